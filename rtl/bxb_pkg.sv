@@ -2,6 +2,8 @@
 // bxb_pkg.sv : configuration, data formats and unit interfaces
 // ============================================================================
 
+// Every build uses a different subset of these constants
+/* verilator lint_off UNUSEDPARAM */
 package bxb_pkg;
 
   // ==========================================================================
@@ -320,3 +322,4 @@ package bxb_pkg;
   endfunction
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

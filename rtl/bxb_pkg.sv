@@ -85,7 +85,7 @@ package bxb_pkg;
   localparam int unsigned AXI_ADDR_W   = 64;
   localparam int unsigned AXI_ID_W     = 4;
   localparam int unsigned AXIL_DATA_W  = 32;
-  localparam int unsigned AXIL_ADDR_W  = 16;
+  localparam int unsigned AXIL_ADDR_W  = 32;
   localparam int unsigned DMA_BEATS_W  = 12;  // beats per client transfer
 
   localparam int unsigned VNU_LATENCY  = 8;   // vnu_in to vnu_out, cycles

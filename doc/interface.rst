@@ -1,0 +1,993 @@
+=========================
+Bixbyite-NBLDPC Interface
+=========================
+
+Bixbyite-NBLDPC is controlled through a 32-bit AXI4-Lite register port and
+moves every byte of job data through one 128-bit AXI4 master. The host places
+64-byte job descriptors in two submission rings in memory, announces them by
+writing a producer index, and receives one 16-byte completion record per job
+in a completion ring. Both AXI ports run on the core clock ``clk``. All
+multi-byte values in memory and in registers are little-endian.
+
+1 Ports
+=======
+
+The top level has the ports listed below. Signal names of the AXI channels
+follow the AXI4 specification with the prefixes ``s_axil_`` and ``m_axi_``.
+
+.. list-table:: Top-level ports
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, all ports are synchronous to its rising edge
+   * - ``rst_n``
+     - in
+     - 1
+     - Reset, active low, asserted asynchronously, released synchronously
+       inside the block
+   * - ``s_axil_awaddr``, ``s_axil_araddr``
+     - in
+     - 32
+     - Register address, bits [11:0] decode a 4 KB window
+   * - ``s_axil_awprot``, ``s_axil_arprot``
+     - in
+     - 3
+     - Protection, ignored
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1
+     - Write address handshake
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     - Write data
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - Write strobes, must be all ones
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1
+     - Write data handshake
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - OKAY (0) or SLVERR (2)
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1
+     - Write response handshake
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1
+     - Read address handshake
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - Read data, 0 with SLVERR
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - OKAY (0) or SLVERR (2)
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1
+     - Read data handshake
+   * - ``m_axi_awid``, ``m_axi_arid``
+     - out
+     - 4
+     - Transaction ID, one fixed ID per DMA client
+   * - ``m_axi_awaddr``, ``m_axi_araddr``
+     - out
+     - 64
+     - Byte address, always 16-byte aligned
+   * - ``m_axi_awlen``, ``m_axi_arlen``
+     - out
+     - 8
+     - Beats minus one, at most 15, a burst never crosses a 4 KB boundary
+   * - ``m_axi_awsize``, ``m_axi_arsize``
+     - out
+     - 3
+     - Always 4 (16 bytes per beat)
+   * - ``m_axi_awburst``, ``m_axi_arburst``
+     - out
+     - 2
+     - Always INCR (1)
+   * - ``m_axi_awcache``, ``m_axi_arcache``
+     - out
+     - 4
+     - Always 0011 (normal, non-cacheable, bufferable)
+   * - ``m_axi_awprot``, ``m_axi_arprot``
+     - out
+     - 3
+     - Always 000
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1
+     - Write address handshake
+   * - ``m_axi_wdata``
+     - out
+     - 128
+     - Write data
+   * - ``m_axi_wstrb``
+     - out
+     - 16
+     - Byte strobes, zero for bytes past the end of a buffer
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - Last beat of a burst
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1
+     - Write data handshake
+   * - ``m_axi_bid``
+     - in
+     - 4
+     - Write response ID
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - OKAY, EXOKAY, SLVERR or DECERR, the last two are errors
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1
+     - Write response handshake
+   * - ``m_axi_rid``
+     - in
+     - 4
+     - Read data ID
+   * - ``m_axi_rdata``
+     - in
+     - 128
+     - Read data
+   * - ``m_axi_rresp``
+     - in
+     - 2
+     - Read response, SLVERR and DECERR are errors
+   * - ``m_axi_rlast``
+     - in
+     - 1
+     - Last beat of a burst
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1
+     - Read data handshake
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, active high level, ``IRQ_STATUS & IRQ_ENABLE`` not zero
+
+The AXI4-Lite slave handles one write and one read at a time. A write is
+performed once both its address and its data have been accepted, and its
+response is returned before the next write address is accepted. Address bits
+[1:0] are ignored. Read responses on the AXI4 master may interleave between
+IDs, and arrive in order within one ID, as AXI4 allows.
+
+2 Registers
+===========
+
+The register map below occupies a 4 KB window. Access types are RW (read and
+write), RO (read only), WO (write only, reads return 0 with OKAY), W1C (write
+one to clear) and W1S (write one to start, reads return 0). Bits not listed
+read 0 and ignore writes. Every register resets to the value given.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 16 8 12 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4E424C44
+     - Block identifier (ASCII "NBLD")
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - [31:16] major, [15:0] minor
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``RING0_EN``, [1] ``RING1_EN``: fetch from the ring.
+       [8] ``CNT_CLEAR`` (W1S): clear the status counters
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0x6
+     - [0] ``GLOBAL_ERR``: a completion record write failed, the completion
+       ring is halted. [1] ``IDLE``: no job in flight and no descriptor
+       waiting in an enabled ring. [2] ``CQ_FULL``, also 1 while ``CQ_SIZE`` is 0. [6:4] ``IN_FLIGHT``:
+       jobs between descriptor fetch and completion (0 to 4)
+   * - 0x020
+     - ``R0_BASE_LO``
+     - RW
+     - 0
+     - [31:6] ring 0 base address bits [31:6], bits [5:0] read 0
+   * - 0x024
+     - ``R0_BASE_HI``
+     - RW
+     - 0
+     - Ring 0 base address bits [63:32]
+   * - 0x028
+     - ``R0_SIZE``
+     - RW
+     - 0
+     - [3:0] ``LOG2``: 0 to 8, the ring has 2^LOG2 slots
+   * - 0x02C
+     - ``R0_PROD``
+     - RW
+     - 0
+     - [7:0] producer index, host written, taken modulo the ring size
+   * - 0x030
+     - ``R0_CONS``
+     - RO
+     - 0
+     - [7:0] consumer index, device written
+   * - 0x040 to 0x050
+     - ``R1_*``
+     -
+     -
+     - Ring 1, same layout as ring 0 at offset 0x040
+   * - 0x060
+     - ``CQ_BASE_LO``
+     - RW
+     - 0
+     - [31:4] completion ring base address bits [31:4], bits [3:0] read 0
+   * - 0x064
+     - ``CQ_BASE_HI``
+     - RW
+     - 0
+     - Completion ring base address bits [63:32]
+   * - 0x068
+     - ``CQ_SIZE``
+     - RW
+     - 0
+     - [3:0] ``LOG2``: 0 to 8, the ring has 2^LOG2 records
+   * - 0x06C
+     - ``CQ_PROD``
+     - RO
+     - 0
+     - [7:0] producer index, device written
+   * - 0x070
+     - ``CQ_CONS``
+     - RW
+     - 0
+     - [7:0] consumer index, host written, taken modulo the ring size
+   * - 0x080
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ``CPL``: coalesced completion event. [1] ``ERR``: completion
+       record write failed
+   * - 0x084
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [0] ``CPL``, [1] ``ERR``
+   * - 0x088
+     - ``IRQ_COUNT``
+     - RW
+     - 1
+     - [7:0] completions per event, 0 acts as 1
+   * - 0x08C
+     - ``IRQ_TIMER``
+     - RW
+     - 0
+     - [23:0] cycles from the oldest unsignalled completion to an event,
+       0 disables the timer
+   * - 0x090
+     - ``ABORT``
+     - WO
+     - 0
+     - [7:0] slot, [8] ring. Aborts the job in that slot
+   * - 0x0A0
+     - ``CT_SEL``
+     - RW
+     - 0
+     - [3:0] code, [14:8] word of the window
+   * - 0x0A4
+     - ``CT_DATA``
+     - RW
+     - 0
+     - Selected window word of the inactive slot of the selected code.
+       Every read and every accepted write adds one to ``CT_SEL`` word
+   * - 0x0A8
+     - ``CT_COMMIT``
+     - WO
+     - 0
+     - [15:0] mask of codes to commit
+   * - 0x0AC
+     - ``CT_ACTIVE``
+     - RO
+     - 0
+     - [15:0] active slot of each code
+   * - 0x0B0
+     - ``CT_VALID``
+     - RO
+     - 0
+     - [15:0] active slot of the code passed validation
+   * - 0x0B4
+     - ``CT_ENCODABLE``
+     - RO
+     - 0
+     - [15:0] active slot of the code is encodable (reads 0, see 5.4)
+   * - 0x0B8
+     - ``CT_BUSY``
+     - RO
+     - 0
+     - [15:0] code has a commit pending, or its inactive slot is held by jobs
+   * - 0x0C0
+     - ``CNT_DONE``
+     - RO
+     - 0
+     - Completion records written
+   * - 0x0C4
+     - ``CNT_DEC_FAIL``
+     - RO
+     - 0
+     - Records with status ``DECODE_FAIL``
+   * - 0x0C8
+     - ``CNT_CRC_FAIL``
+     - RO
+     - 0
+     - Records with status ``CRC_FAIL``
+   * - 0x0CC
+     - ``CNT_BUS_ERR``
+     - RO
+     - 0
+     - Records with status ``DESC_BUS_ERR`` or ``DATA_BUS_ERR``
+   * - 0x0D0
+     - ``CNT_ABORTED``
+     - RO
+     - 0
+     - Records with status ``ABORTED``
+   * - 0x0D4
+     - ``CNT_INVALID``
+     - RO
+     - 0
+     - Records with status ``INVALID_DESC`` or ``INVALID_CODE``
+   * - 0x100 to 0x150
+     - ``OFFSET``
+     - RW
+     - table
+     - Offset table, see section 6
+
+The counters are 32 bits wide, wrap at 2^32 and count a record when its write
+response has arrived. Writing 1 to ``CTRL.CNT_CLEAR`` sets all six to 0.
+
+2.1 Refused accesses
+--------------------
+
+An access is answered with SLVERR and has no effect in the cases below. A
+read answered with SLVERR returns 0.
+
+* The address is not in the map above (including 0x054 to 0x05C and the
+  gaps between blocks).
+* A write has ``WSTRB`` other than 0xF.
+* A write goes to an RO register.
+* A write to ``Rn_BASE_LO``, ``Rn_BASE_HI`` or ``Rn_SIZE`` while
+  ``CTRL.RINGn_EN`` is 1 or a job of ring n is in flight.
+* A write to ``CQ_BASE_LO``, ``CQ_BASE_HI`` or ``CQ_SIZE`` while either ring
+  enable is 1 or any job is in flight.
+* A write of ``LOG2`` greater than 8 to ``Rn_SIZE`` or ``CQ_SIZE``.
+* A ``CT_DATA`` access while ``CT_SEL`` word is greater than 96.
+* A ``CT_DATA`` write while ``CT_BUSY`` of the selected code is 1.
+* A ``CT_COMMIT`` write whose mask has a code with ``CT_BUSY`` set. No code
+  of that mask is committed.
+
+Writes to ``ABORT`` are always answered OKAY, also when they are ignored.
+
+2.2 Rings
+---------
+
+A ring of 2^LOG2 slots holds at most 2^LOG2 - 1 entries, so it is empty when
+its producer and consumer indices are equal and full when the producer index
+plus one equals the consumer index, modulo the size. A ring with ``LOG2`` = 0
+is therefore always empty. Writing ``Rn_SIZE`` sets ``Rn_PROD``, ``Rn_CONS``,
+the ring's internal fetch index and its pending aborts to 0. Writing
+``CQ_SIZE`` sets ``CQ_PROD`` and ``CQ_CONS`` to 0 and the phase to 1.
+
+Descriptor slot s of ring n is read from ``Rn_BASE + 64 * s``. The host
+submits jobs by writing descriptors and then advancing ``Rn_PROD``. The
+device keeps a private fetch index per ring, which advances when a descriptor
+read is issued. ``Rn_CONS`` advances past a slot only after the completion
+record of that job has been written and its write response received, so a
+slot between ``Rn_CONS`` and ``Rn_PROD`` is never overwritten by the host
+while the device may still read it or refer to it. The host must only move
+``Rn_PROD`` forward and must not pass ``Rn_CONS`` minus one.
+
+Completion record p is written at ``CQ_BASE + 16 * p``. The device writes a
+record only while the completion ring is not full, then advances ``CQ_PROD``
+when its write response has arrived. The host frees records by advancing
+``CQ_CONS``.
+
+2.3 Interrupts
+--------------
+
+A completion is counted for coalescing in the cycle its record's write
+response arrives with OKAY. The unit keeps a count of counted completions not
+yet signalled and a timer. ``IRQ_STATUS.CPL`` is set, and count and timer are
+cleared, as soon as either of the following holds:
+
+* the count reaches ``IRQ_COUNT`` (1 if it is 0);
+* ``IRQ_TIMER`` is not 0 and ``IRQ_TIMER`` cycles have passed since the
+  completion that made the count nonzero.
+
+Clearing ``IRQ_STATUS.CPL`` does not clear the count. ``IRQ_STATUS.ERR`` is
+set by a failed completion record write. ``irq`` is high while any bit of
+``IRQ_STATUS & IRQ_ENABLE`` is 1. A W1C write and a setting event on the same
+bit in the same cycle leave the bit set.
+
+3 Descriptors and completion records
+====================================
+
+3.1 Submission descriptor
+-------------------------
+
+A descriptor is 64 bytes at a 64-byte aligned address, laid out as below.
+Reserved bytes are ignored and should be written as 0.
+
+.. list-table:: Submission descriptor
+   :header-rows: 1
+   :widths: 10 8 20 62
+
+   * - Byte
+     - Size
+     - Field
+     - Meaning
+   * - 0x00
+     - 1
+     - ``type``
+     - 0 decode. 1 encode, reserved for the encoder and refused until it is
+       built. Other values are invalid
+   * - 0x01
+     - 1
+     - ``code``
+     - Code table entry 0 to 15, bits [7:4] must be 0
+   * - 0x02
+     - 1
+     - ``nm``
+     - Message entries, 4 to 32 and at most q
+   * - 0x03
+     - 1
+     - ``iter_max``
+     - Iteration limit, 1 to 32
+   * - 0x04
+     - 1
+     - ``flags``
+     - [0] ``EARLY_STOP``: stop at a zero syndrome. [1] ``CRC_EN``: check
+       the CRC-32. [2] ``HARQ_IN``: add the soft input buffer.
+       [3] ``HARQ_OUT``: write the soft output buffer. [7:4] ignored
+   * - 0x05
+     - 3
+     - reserved
+     -
+   * - 0x08
+     - 4
+     - ``tag``
+     - Echoed in the completion record
+   * - 0x0C
+     - 4
+     - ``llr_len``
+     - LLR buffer length in bytes
+   * - 0x10
+     - 8
+     - ``llr_addr``
+     - LLR buffer address, 16-byte aligned
+   * - 0x18
+     - 8
+     - ``soft_in_addr``
+     - Soft input buffer address, 16-byte aligned, read when ``HARQ_IN``
+   * - 0x20
+     - 8
+     - ``soft_out_addr``
+     - Soft output buffer address, 16-byte aligned, written when
+       ``HARQ_OUT``
+   * - 0x28
+     - 8
+     - ``dec_addr``
+     - Decision buffer address, 16-byte aligned
+   * - 0x30
+     - 2
+     - ``punct_start``
+     - First punctured symbol
+   * - 0x32
+     - 2
+     - ``punct_len``
+     - Punctured symbols, 0 for none
+   * - 0x34
+     - 2
+     - ``short_start``
+     - First shortened symbol
+   * - 0x36
+     - 2
+     - ``short_len``
+     - Shortened symbols, 0 for none
+   * - 0x38
+     - 8
+     - reserved
+     -
+
+A descriptor is valid when every rule below holds. A range of length 0 is
+empty and its start is not checked. N, K and q are those of the code's slot
+that is active in the cycle of step 2, and m = log2 q.
+
+.. list-table:: Descriptor validation
+   :header-rows: 1
+   :widths: 8 62 30
+
+   * - Step
+     - Rule
+     - Status when broken
+   * - 1
+     - ``type`` = 0, ``code`` < 16, 4 <= ``nm`` <= 32,
+       1 <= ``iter_max`` <= 32, ``llr_addr`` and ``dec_addr`` 16-byte
+       aligned, ``soft_in_addr`` aligned when ``HARQ_IN``,
+       ``soft_out_addr`` aligned when ``HARQ_OUT``
+     - ``INVALID_DESC``
+   * - 2
+     - the active slot of ``code`` is valid
+     - ``INVALID_CODE``
+   * - 3
+     - ``nm`` <= q, ``punct_start + punct_len`` <= N,
+       ``short_start + short_len`` <= K, the two ranges do not overlap,
+       ``llr_len`` = (N - ``punct_len`` - ``short_len``) * m
+     - ``INVALID_DESC``
+
+The first step that fails decides the status.
+
+3.2 Completion record
+---------------------
+
+A completion record is 16 bytes, written as one beat with all strobes set.
+
+.. list-table:: Completion record
+   :header-rows: 1
+   :widths: 10 8 20 62
+
+   * - Byte
+     - Size
+     - Field
+     - Meaning
+   * - 0x00
+     - 4
+     - ``tag``
+     - Descriptor ``tag``, 0 when the descriptor read failed
+   * - 0x04
+     - 1
+     - ``status``
+     - Status code, see the table below
+   * - 0x05
+     - 1
+     - ``iterations``
+     - Iterations run, 0 when the decoder did not run
+   * - 0x06
+     - 1
+     - ``flags``
+     - [0] ``CRC_CHECKED``: ``CRC_EN`` was set and the status is ``OK``,
+       ``DECODE_FAIL`` or ``CRC_FAIL``. [1] ``CRC_OK``: checked and matched.
+       [2] ``SOFT_OUT_FULL``: the soft output buffer was written in full and
+       every write got OKAY
+   * - 0x07
+     - 1
+     - ``ring``
+     - [0] submission ring of the job
+   * - 0x08
+     - 2
+     - ``slot``
+     - [7:0] slot of the descriptor in its ring
+   * - 0x0A
+     - 2
+     - ``seq``
+     - [7:0] dispatch sequence number, [15:8] read 0
+   * - 0x0C
+     - 4
+     - ``phase``
+     - [31] phase, [30:0] read 0
+
+The phase bit is 1 in records written during the first pass through the
+completion ring after reset or a ``CQ_SIZE`` write, and it inverts each time
+``CQ_PROD`` wraps to 0. A host that clears the ring memory before use finds
+new records by the phase bit alone.
+
+The status codes are listed below.
+
+.. list-table:: Status codes
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``OK``
+     - Decode succeeded (zero syndrome) and, with ``CRC_EN``, the CRC matched
+   * - 1
+     - ``DECODE_FAIL``
+     - Iteration limit reached with a nonzero syndrome
+   * - 2
+     - ``CRC_FAIL``
+     - Zero syndrome but the CRC-32 did not match. The CRC covers the
+       information bytes as the Bixbyite-NBLDPC Fixed-Point Algorithm,
+       section 11, defines
+   * - 3
+     - ``INVALID_DESC``
+     - Descriptor broke a validation rule
+   * - 4
+     - ``INVALID_CODE``
+     - Active slot of the code is invalid
+   * - 5
+     - ``DESC_BUS_ERR``
+     - Descriptor read got SLVERR or DECERR
+   * - 6
+     - ``DATA_BUS_ERR``
+     - A data read or write of the job got SLVERR or DECERR
+   * - 7
+     - ``ABORTED``
+     - Job aborted before its decode finished
+
+When several apply to one decode job the precedence is ``ABORTED``,
+``DATA_BUS_ERR``, ``DECODE_FAIL``, ``CRC_FAIL``, ``OK``. ``CRC_CHECKED`` and
+``CRC_OK`` report the CRC comparison whenever it was made, also with
+``DECODE_FAIL``.
+
+4 Memory formats
+================
+
+The bit and symbol orders below are fixed by the decoder's algorithm and are
+the same in the fixed-point model. Symbol n of a codeword of N symbols over
+GF(q), m = log2 q, is a polynomial in the primitive element alpha, and its
+bit i is the coefficient of alpha^i. That bit is codeword bit n*m + i.
+
+4.1 LLR input
+-------------
+
+The LLR buffer holds one LLR per byte, in bits [5:0] as a 6-bit two's
+complement value, and bits [7:6] are ignored. The value -32 is read as -31.
+A positive LLR means that bit 0 is more likely. Byte k of the buffer is at
+byte k mod 16 of beat k div 16 (little-endian). The buffer holds only the
+transmitted bits, in codeword bit order, so the bits of punctured and
+shortened symbols are skipped. Its length is ``llr_len`` bytes. The device
+may read up to the next 16-byte boundary past the end.
+
+4.2 Soft buffers
+----------------
+
+A soft buffer holds one signed 8-bit value per codeword bit for all N*m bits,
+at byte n*m + i. With ``HARQ_IN`` each bit gets the combined value
+S = sat127(soft_in + L), where soft_in is the soft input byte, L is the bit's
+LLR (0 for the bits of punctured and shortened symbols) and sat127 clamps to
+-127 to 127. Without ``HARQ_IN``, soft_in is taken as 0. With ``HARQ_OUT`` the
+value S of every codeword bit is written to the soft output buffer. The soft
+input buffer is never written, and the two buffers must not overlap. How the
+decoder uses S is defined in the Bixbyite-NBLDPC Fixed-Point Algorithm,
+section 2.3.
+
+4.3 Decisions and codewords
+---------------------------
+
+The decision buffer holds one byte per symbol for all N symbols, with the
+symbol in bits [m-1:0] and the bits above it 0. Shortened symbols are written
+as 0. Codewords of the encoder use the same format.
+
+5 Code table
+============
+
+The code table holds 16 codes. Each code has two slots and an active-slot
+bit. A reduced build with fewer codes treats the missing codes as never valid,
+refuses their window accesses and ignores their commit mask bits. Jobs read
+the slot that is active when their descriptor is validated, and the host
+edits the other slot through a window and then commits it.
+
+5.1 Window
+----------
+
+The window of the inactive slot of code ``CT_SEL.code`` has 97 words of
+24 bits, laid out as below.
+
+.. list-table:: Code window
+   :header-rows: 1
+   :widths: 12 12 20 56
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - [1:0]
+     - ``field``
+     - 0 GF(16), 1 GF(64), 2 GF(256), 3 invalid
+   * - 0
+     - [3:2]
+     - ``zsel``
+     - Circulant size Z = 16 * (zsel + 1)
+   * - 0
+     - [7:4]
+     - ``mb``
+     - Block rows
+   * - 0
+     - [13:8]
+     - ``nb``
+     - Block columns
+   * - 0
+     - [22:16]
+     - ``blocks``
+     - Nonzero blocks, the number of block words used
+   * - 1 + b
+     - [3:0]
+     - ``row``
+     - Block row of block b
+   * - 1 + b
+     - [9:4]
+     - ``col``
+     - Block column of block b
+   * - 1 + b
+     - [15:10]
+     - ``shift``
+     - Cyclic shift of block b
+   * - 1 + b
+     - [23:16]
+     - ``h``
+     - GF coefficient of block b, polynomial representation
+
+Unused bits read as written. Block b, for b from 0 to 95, lies at word 1 + b,
+and blocks must be listed by increasing row and, within a row, by increasing
+column. A block in row r and column c with shift s connects check r*Z + t to
+variable node c*Z + ((t + s) mod Z) for t from 0 to Z-1, with coefficient h.
+
+5.2 Commit and busy
+-------------------
+
+Writing ``CT_COMMIT`` queues every code of the mask for validation. Queued
+codes are validated one at a time in increasing code order. When the
+validation of a code ends, in one cycle its active bit inverts, its
+``CT_VALID`` bit takes the result and its commit is no longer pending. A code
+that fails validation is still switched, and jobs that use it complete with
+``INVALID_CODE``.
+
+A job whose descriptor passes steps 1 and 2 of the validation holds the slot
+that is active in the cycle of step 2, from that cycle until its completion
+record has been written. A job that then fails step 3 releases the slot one
+cycle later. ``CT_BUSY`` of
+a code is 1 while the code has a commit queued or in validation, or while a
+job holds its inactive slot. While it is 1 the window of the code refuses
+writes and the code cannot be committed. A host that commits a code and waits
+for ``CT_BUSY`` to read 0 knows that every later descriptor uses the new slot
+and that the other slot can be written.
+
+5.3 Validation
+--------------
+
+A slot is valid when every rule below holds. Validation of one code takes at
+most 2 * ``blocks`` + ``nb`` + 16 cycles.
+
+* ``field`` is not 3.
+* 1 <= ``mb`` <= 12 and ``mb`` < ``nb`` <= 36.
+* N = ``nb`` * Z <= 576.
+* 1 <= ``blocks`` <= 96 and ``blocks`` * Z <= 1152 (edges).
+* Every block has ``row`` < ``mb``, ``col`` < ``nb``, ``shift`` < Z and
+  0 < ``h`` < q.
+* Blocks are in strictly increasing (``row``, ``col``) order, so no column
+  appears twice in a row.
+* Every block row holds 4 to 8 blocks.
+* Every block column holds 2 or 3 blocks.
+
+After reset every slot of every code is invalid and every active bit is 0.
+
+5.4 Derived fields
+------------------
+
+Validation also derives the description that the decoder reads, one block
+row per access. For each block of a row, in increasing column order, it holds
+the column j, shift, coefficient h, the column weight dv, the position of the
+block among the blocks of its column (its edge slot), the column's node base
+j*Z/16 and its edge base, which is the sum of (Z/16)*dv over the columns
+before j. K = N - ``mb`` * Z is the number of information symbols.
+
+The encodable flag (a block dual-diagonal parity part with an invertible
+first-parity circulant) is not built in this version, and ``CT_ENCODABLE``
+reads 0.
+
+6 Offset table
+==============
+
+The offset table holds offset(q, nm), a 4-bit unsigned value from 0 to 15, for
+each field and each nm from 4 to 32, in the registers below. The nibble of nm
+lies in register ``0x100 + 0x20 * f + 4 * (nm div 8)``, bits
+[4 * (nm mod 8) + 3 : 4 * (nm mod 8)], with f = 0, 1, 2 for GF(16), GF(64),
+GF(256).
+
+.. list-table:: Offset table registers
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Offset
+     - Access
+     - Contents
+   * - 0x100 to 0x110
+     - RW
+     - GF(16), nm 0 to 39
+   * - 0x120 to 0x130
+     - RW
+     - GF(64), nm 0 to 39
+   * - 0x140 to 0x150
+     - RW
+     - GF(256), nm 0 to 39
+
+Nibbles of nm below 4 or above 32 read 0 and ignore writes. The reset value of
+every nibble is the value chosen by sweeping the fixed-point model, held in
+the generated table ``bxb_offset_table_pkg::OFFSET_RESET[f][nm]``. A job takes
+the value of its field and nm in the cycle of validation step 2.
+
+7 Error outcomes
+================
+
+Every error has exactly one outcome, listed below. A job always completes with
+one record, in dispatch order, and its ring's consumer index advances.
+
+.. list-table:: Error outcomes
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Event
+     - Status
+     - Side effects
+   * - SLVERR or DECERR on a descriptor read
+     - ``DESC_BUS_ERR``
+     - Record carries ring, slot and ``seq``, ``tag`` 0, no data traffic
+   * - Descriptor breaks a rule of 3.1
+     - ``INVALID_DESC``
+     - No data traffic, no slot held
+   * - Active slot of the code invalid
+     - ``INVALID_CODE``
+     - No data traffic, no slot held
+   * - Read error on the LLR or soft input buffer
+     - ``DATA_BUS_ERR``
+     - Decode skipped, ``iterations`` 0, decisions not written, soft input
+       untouched, ``SOFT_OUT_FULL`` 0
+   * - Write error on decisions or soft output
+     - ``DATA_BUS_ERR``
+     - Remaining writes of the job still issued, ``SOFT_OUT_FULL`` 0 if the
+       error hit the soft output
+   * - Write error on a completion record
+     - none
+     - ``STATUS.GLOBAL_ERR`` and ``IRQ_STATUS.ERR`` set, the completion ring
+       halts until reset, ``CQ_PROD``, ring consumer indices and counters do
+       not advance for that record
+   * - Completion ring full
+     - none
+     - Records wait, then dispatch stalls once four jobs are in flight
+   * - Iteration limit without zero syndrome
+     - ``DECODE_FAIL``
+     - Decisions written
+   * - CRC-32 mismatch with zero syndrome
+     - ``CRC_FAIL``
+     - Decisions written
+   * - Abort
+     - ``ABORTED``
+     - See 9.5
+   * - Unmapped or refused AXI4-Lite access
+     - none
+     - SLVERR, reads return 0, see 2.1
+
+8 Reset
+=======
+
+``rst_n`` is asserted asynchronously and released synchronously inside the
+block. While it is asserted, and in the cycle it is released, no AXI4-Lite
+channel is ready (``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``
+low) and no AXI4 request is valid (``m_axi_awvalid``, ``m_axi_wvalid``,
+``m_axi_arvalid`` low), and ``irq`` is low. An AXI4-Lite access may start in
+the first cycle after that. AXI4 transactions in flight at reset are
+dropped, so the interconnect and memory must be reset with the block.
+
+Reset sets every register of section 2 to its reset value, empties every ring,
+job stage and pending abort, sets the sequence number to 0, marks every code
+slot invalid with active bit 0, clears every busy count and restores the
+offset table. RAM contents, including the code windows, are kept but never
+relied on.
+
+9 Concurrency and ordering
+==========================
+
+9.1 Register port
+-----------------
+
+When a write and a read are both ready to be performed in the same cycle the
+write is performed first, and the read is performed in the next cycle, so a
+read of the register just written returns the new value. A write of
+``Rn_PROD`` takes effect in the cycle it is performed, and the fetch logic
+sees either the old or the new value in that cycle, both of which are
+consistent. Writes of ``CQ_CONS`` are handled in the same way. A W1C write
+and a setting event on one ``IRQ_STATUS`` bit leave it set.
+
+9.2 Code table
+--------------
+
+A ``CT_DATA`` write to a code whose ``CT_BUSY`` is 1 gets SLVERR and is
+dropped. A descriptor whose step 2 falls in the same cycle in which a code's
+validation ends uses the old slot, and one whose step 2 falls in any later
+cycle uses the new slot. In the cycle of step 2 a job also takes the hold on
+its slot and its offset value.
+
+9.3 Dispatch
+------------
+
+Jobs are fetched strictly by priority. Each time a fetch can start, ring 0 is
+chosen if it is enabled and has a descriptor not yet fetched, and ring 1
+otherwise. A job in flight is never preempted. Every fetched job gets the
+next 8-bit sequence number, counting from 0 after reset and wrapping. Up to
+four jobs are in flight, from the descriptor read to the write response of
+their completion record. Jobs go to the decoder in sequence order.
+
+A job with ``HARQ_IN`` is handed to the decoder only after every earlier job
+with ``HARQ_OUT`` has reported its result, and a result is reported only after
+every data write of its job has received its write response. A job chained on
+the soft output of an earlier job therefore never reads stale data.
+
+9.4 Completion
+--------------
+
+Completion records are written strictly in sequence order, one at a time,
+each after the previous record's write response. If two results become ready
+in the same cycle, the record of the job dispatched first is written first.
+A job's record is written only after every data write of the job has
+received its write response. The interrupt logic counts a completion only
+after the record's own write response.
+
+9.5 Abort
+---------
+
+A write to ``ABORT`` names a ring and a slot. Because a slot is not reused
+before its completion record is written, the pair names one job. The outcome
+depends on where the job is in the cycle the write is performed.
+
+.. list-table:: Abort outcomes
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Job state
+     - Outcome
+   * - Slot not between ``Rn_CONS`` and ``Rn_PROD``, or ``slot`` not below
+       the ring size
+     - Ignored
+   * - Submitted, descriptor not yet read
+     - Descriptor is read, then the job completes ``ABORTED`` with no data
+       traffic (``DESC_BUS_ERR`` if the read fails)
+   * - Descriptor read or being validated, not yet handed to the decoder
+     - Completes ``ABORTED`` with no data traffic
+   * - Loading (LLR and soft buffer reads)
+     - Outstanding bursts finish and are discarded, completes ``ABORTED``,
+       decisions not written, soft output possibly partial
+       (``SOFT_OUT_FULL`` 0)
+   * - Decoding
+     - Decode stops, completes ``ABORTED``, decisions not written
+   * - Decode finished (result pending or decisions being written)
+     - Ignored, the job completes with its own status
+   * - Result already reported, or record written
+     - Ignored
+
+An abort performed in the same cycle as the job's result arrives is ignored.
+An aborted job completes in its dispatch order.
+
+9.6 Completion ring halt
+------------------------
+
+A write error on a completion record sets ``STATUS.GLOBAL_ERR`` and
+``IRQ_STATUS.ERR``, and no further record is written until reset. Jobs
+already in flight finish their data traffic and then wait, and no new
+descriptor is fetched once four jobs wait.

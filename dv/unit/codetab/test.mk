@@ -1,0 +1,3 @@
+UNIT_TESTS += codetab
+codetab_TOP   := tb_codetab
+codetab_SEEDS := 1 2 3

@@ -1,0 +1,856 @@
+// ============================================================================
+// tb_regs.sv : register port, rings, completions and code window
+// ============================================================================
+
+module tb_regs;
+
+  import bxb_pkg::*;
+  import bxb_host_pkg::*;
+
+  localparam cfg_t CFG = CFG_DEFAULT;
+  localparam int unsigned CYCLES_MAX = 300000;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  // Memory layout of the test
+  localparam logic [63:0] RING_BASE[2] = '{64'h1_0000_1000, 64'h2_0000_2000};
+  localparam logic [63:0] CQ_BASE = 64'h3_0000_0400;
+  localparam logic [63:0] BAD_BASE = 64'hDEAD_0000;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic                         clk;
+  logic                         rst_n;
+  logic       [AXIL_ADDR_W-1:0] awaddr;
+  logic                         awvalid;
+  logic                         awready;
+  logic       [           31:0] wdata;
+  logic       [            3:0] wstrb;
+  logic                         wvalid;
+  logic                         wready;
+  logic       [            1:0] bresp;
+  logic                         bvalid;
+  logic                         bready;
+  logic       [AXIL_ADDR_W-1:0] araddr;
+  logic                         arvalid;
+  logic                         arready;
+  logic       [           31:0] rdata;
+  logic       [            1:0] rresp;
+  logic                         rvalid;
+  logic                         rready;
+  logic                         irq;
+  logic                         desc_cmd_valid;
+  logic                         desc_cmd_ready;
+  dma_cmd_t                     desc_cmd;
+  logic                         desc_data_valid;
+  logic                         desc_data_ready;
+  dma_rdata_t                   desc_data;
+  logic                         cpl_cmd_valid;
+  logic                         cpl_cmd_ready;
+  dma_cmd_t                     cpl_cmd;
+  logic                         cpl_data_valid;
+  logic                         cpl_data_ready;
+  dma_wdata_t                   cpl_data;
+  logic                         cpl_rsp_valid;
+  logic                         cpl_rsp_ready;
+  dma_wrsp_t                    cpl_rsp;
+  logic                         job_valid;
+  logic                         job_ready;
+  job_t                         job;
+  logic       [            1:0] result_valid;
+  result_t                      result          [2];
+  logic                         abort_valid;
+  logic       [      SEQ_W-1:0] abort_seq;
+  logic                         ct_req_valid;
+  ct_req_t                      ct_req;
+  logic                         ct_rsp_valid;
+  ct_rsp_t                      ct_rsp;
+
+  bxb_regs #(
+      .CFG(CFG)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axil_awaddr  (awaddr),
+      .s_axil_awprot  (3'b000),
+      .s_axil_awvalid (awvalid),
+      .s_axil_awready (awready),
+      .s_axil_wdata   (wdata),
+      .s_axil_wstrb   (wstrb),
+      .s_axil_wvalid  (wvalid),
+      .s_axil_wready  (wready),
+      .s_axil_bresp   (bresp),
+      .s_axil_bvalid  (bvalid),
+      .s_axil_bready  (bready),
+      .s_axil_araddr  (araddr),
+      .s_axil_arprot  (3'b000),
+      .s_axil_arvalid (arvalid),
+      .s_axil_arready (arready),
+      .s_axil_rdata   (rdata),
+      .s_axil_rresp   (rresp),
+      .s_axil_rvalid  (rvalid),
+      .s_axil_rready  (rready),
+      .irq            (irq),
+      .desc_cmd_valid (desc_cmd_valid),
+      .desc_cmd_ready (desc_cmd_ready),
+      .desc_cmd       (desc_cmd),
+      .desc_data_valid(desc_data_valid),
+      .desc_data_ready(desc_data_ready),
+      .desc_data      (desc_data),
+      .cpl_cmd_valid  (cpl_cmd_valid),
+      .cpl_cmd_ready  (cpl_cmd_ready),
+      .cpl_cmd        (cpl_cmd),
+      .cpl_data_valid (cpl_data_valid),
+      .cpl_data_ready (cpl_data_ready),
+      .cpl_data       (cpl_data),
+      .cpl_rsp_valid  (cpl_rsp_valid),
+      .cpl_rsp_ready  (cpl_rsp_ready),
+      .cpl_rsp        (cpl_rsp),
+      .job_valid      (job_valid),
+      .job_ready      (job_ready),
+      .job            (job),
+      .result_valid   (result_valid),
+      .result         (result),
+      .abort_valid    (abort_valid),
+      .abort_seq      (abort_seq),
+      .ct_req_valid   (ct_req_valid),
+      .ct_req         (ct_req),
+      .ct_rsp_valid   (ct_rsp_valid),
+      .ct_rsp         (ct_rsp)
+  );
+
+  // ==========================================================================
+  // Clock, watchdog, checks
+  // ==========================================================================
+  int unsigned cycles;
+  int unsigned errors;
+  int unsigned checks;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > CYCLES_MAX) begin
+      $display("FAIL regs: watchdog after %0d cycles", cycles);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("regs: %s", what);
+    end
+  endtask
+
+  // No channel ready in reset or in the cycle it is released
+  logic rst_q;
+
+  always @(posedge clk) begin
+    rst_q <= rst_n;
+    if (!rst_n || !rst_q) begin
+      check(!awready && !wready && !arready, "AXI4-Lite ready in or just after reset");
+      check(!desc_cmd_valid && !cpl_cmd_valid && !cpl_data_valid, "DMA request in reset");
+    end
+  end
+
+  // ==========================================================================
+  // AXI4-Lite master with random delays and backpressure
+  // ==========================================================================
+  int unsigned backpressure;
+
+  task automatic random_wait();
+    int n;
+    n = ($urandom_range(0, 99) < backpressure) ? $urandom_range(1, 4) : 0;
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic axil_write(input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, output logic [1:0] resp);
+    fork
+      begin
+        random_wait();
+        awaddr  <= AXIL_ADDR_W'(addr);
+        awvalid <= 1'b1;
+        do @(posedge clk); while (!awready);
+        awvalid <= 1'b0;
+      end
+      begin
+        random_wait();
+        wdata  <= data;
+        wstrb  <= strb;
+        wvalid <= 1'b1;
+        do @(posedge clk); while (!wready);
+        wvalid <= 1'b0;
+      end
+    join
+    random_wait();
+    bready <= 1'b1;
+    do @(posedge clk); while (!bvalid);
+    resp = bresp;
+    bready <= 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [11:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp);
+    random_wait();
+    araddr  <= AXIL_ADDR_W'(addr);
+    arvalid <= 1'b1;
+    do @(posedge clk); while (!arready);
+    arvalid <= 1'b0;
+    random_wait();
+    rready <= 1'b1;
+    do @(posedge clk); while (!rvalid);
+    data = rdata;
+    resp = rresp;
+    rready <= 1'b0;
+  endtask
+
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data,
+                    input logic [1:0] want = OKAY);
+    logic [1:0] resp;
+    axil_write(addr, data, 4'hF, resp);
+    check(resp == want, $sformatf("write %03h resp %0d want %0d", addr, resp, want));
+  endtask
+
+  task automatic rd(input logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    axil_read(addr, data, resp);
+    check(resp == OKAY, $sformatf("read %03h resp %0d", addr, resp));
+  endtask
+
+  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] want, input string what);
+    logic [31:0] data;
+    rd(addr, data);
+    check(data == want, $sformatf("%s: %03h read %08h want %08h", what, addr, data, want));
+  endtask
+
+  // ==========================================================================
+  // Host memory: descriptors and completion records
+  // ==========================================================================
+  logic [7:0] memory[logic [63:0]];
+
+  function automatic logic [127:0] mem_beat(input logic [63:0] addr);
+    logic [127:0] beat;
+    for (int b = 0; b < 16; b++) beat[b*8+:8] = memory.exists(addr + b) ? memory[addr+b] : 8'h00;
+    return beat;
+  endfunction
+
+  // Descriptor reads: command queue, beats with gaps, SLVERR from BAD_BASE
+  logic [63:0] desc_queue[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_cmd_ready <= 1'b0;
+      desc_queue.delete();
+    end else begin
+      if (desc_cmd_valid && desc_cmd_ready) begin
+        check(desc_cmd.beats == 12'd4, "descriptor read is four beats");
+        desc_queue.push_back(desc_cmd.addr);
+      end
+      desc_cmd_ready <= ($urandom_range(0, 99) >= backpressure);
+    end
+  end
+
+  logic [63:0] desc_addr;
+  int          desc_beat;
+  int          desc_gap;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_data_valid <= 1'b0;
+      desc_data       <= '0;
+      desc_beat       <= -1;
+      desc_gap        <= 0;
+    end else begin
+      desc_data_valid <= 1'b0;
+      if (desc_data_valid) check(desc_data_ready, "descriptor data refused");
+      if (desc_gap > 0) begin
+        desc_gap <= desc_gap - 1;
+      end else if (desc_beat < 0) begin
+        if (desc_queue.size() != 0) begin
+          desc_addr <= desc_queue.pop_front();
+          desc_beat <= 0;
+        end
+      end else begin
+        desc_data_valid <= 1'b1;
+        desc_data.data  <= mem_beat(desc_addr + 64'(16 * desc_beat));
+        desc_data.last  <= (desc_beat == 3);
+        desc_data.err   <= (desc_addr[63:16] == BAD_BASE[63:16]);
+        desc_beat       <= (desc_beat == 3) ? -1 : desc_beat + 1;
+        desc_gap        <= ($urandom_range(0, 99) < backpressure) ? $urandom_range(1, 3) : 0;
+      end
+    end
+  end
+
+  // Completion writes with an optional injected error
+  cpl_t        records          [$];
+  bit          fail_next_record;
+  logic [63:0] cpl_addr_q       [$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_cmd_ready  <= 1'b0;
+      cpl_data_ready <= 1'b0;
+      cpl_addr_q.delete();
+    end else begin
+      cpl_cmd_ready  <= ($urandom_range(0, 99) >= backpressure);
+      cpl_data_ready <= ($urandom_range(0, 99) >= backpressure);
+      if (cpl_cmd_valid && cpl_cmd_ready) begin
+        check(cpl_cmd.beats == 12'd1, "record write is one beat");
+        cpl_addr_q.push_back(cpl_cmd.addr);
+      end
+    end
+  end
+
+  initial begin
+    cpl_rsp_valid <= 1'b0;
+    cpl_rsp       <= '0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && cpl_data_valid && cpl_data_ready) begin
+        logic [127:0] data;
+        data = cpl_data.data;
+        while (cpl_addr_q.size() == 0) @(posedge clk);
+        begin
+          logic [63:0] addr;
+          addr = cpl_addr_q.pop_front();
+          if (!fail_next_record) begin
+            for (int b = 0; b < 16; b++) memory[addr+64'(b)] = data[b*8+:8];
+            records.push_back(cpl_t'(data));
+          end
+          random_wait();
+          cpl_rsp_valid <= 1'b1;
+          cpl_rsp.err   <= fail_next_record;
+          fail_next_record = 0;
+          @(posedge clk);
+          cpl_rsp_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Engine model: random order, two result ports, honours aborts
+  // ==========================================================================
+  typedef struct {
+    logic [SEQ_W-1:0] seq;
+    int               due;
+    status_e          status;
+    int               iters;
+    bit               crc_ok;
+    bit               soft_full;
+  } pending_t;
+
+  pending_t engine       [$];
+  job_t     jobs_seen    [$];
+  status_e  engine_status[logic [SEQ_W-1:0]];
+  int       engine_iters [logic [SEQ_W-1:0]];
+  bit       engine_hold;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_ready    <= 1'b0;
+      result_valid <= '0;
+      engine.delete();
+    end else begin
+      result_valid <= '0;
+      job_ready    <= ($urandom_range(0, 99) >= backpressure) && (engine.size() < 3);
+      if (job_valid && job_ready) begin
+        pending_t p;
+        p.seq       = job.seq;
+        p.due       = cycles + $urandom_range(5, 60);
+        p.iters     = $urandom_range(1, 32);
+        p.crc_ok    = $urandom_range(0, 1);
+        p.soft_full = job.flags.harq_out;
+        case ($urandom_range(
+            0, 5
+        ))
+          0:       p.status = ST_DECODE_FAIL;
+          1:       p.status = ST_CRC_FAIL;
+          2:       p.status = ST_BUS_ERR;
+          default: p.status = ST_OK;
+        endcase
+        engine.push_back(p);
+        jobs_seen.push_back(job);
+      end
+      if (abort_valid) begin
+        foreach (engine[i]) begin
+          if (engine[i].seq == abort_seq) engine[i].status = ST_ABORTED;
+        end
+      end
+      if (!engine_hold) begin
+        int port;
+        port = 0;
+        for (int i = 0; i < engine.size() && port < 2; i++) begin
+          if (engine[i].due <= int'(cycles)) begin
+            result_valid[port]        <= 1'b1;
+            result[port].seq          <= engine[i].seq;
+            result[port].status       <= engine[i].status;
+            result[port].iters        <= ITER_W'(engine[i].iters);
+            result[port].crc_ok       <= engine[i].crc_ok;
+            result[port].soft_written <= engine[i].soft_full;
+            engine_status[engine[i].seq] = engine[i].status;
+            engine_iters[engine[i].seq]  = engine[i].iters;
+            engine.delete(i);
+            i--;
+            port++;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Descriptor and code helpers
+  // ==========================================================================
+  function automatic void put_desc(input logic [63:0] addr, input desc_t desc);
+    for (int b = 0; b < 64; b++) memory[addr+64'(b)] = desc[b*8+:8];
+  endfunction
+
+  // Reference-style code: GF(64), Z = 64, 3 rows of 4 blocks, 6 columns of weight 2
+  localparam int CODE_ROWS[12] = '{0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 2, 2};
+  localparam int CODE_COLS[12] = '{0, 1, 2, 3, 0, 2, 4, 5, 1, 3, 4, 5};
+
+  task automatic load_code(input int code, input logic [1:0] want = OKAY);
+    wr(REG_CT_SEL, 32'(code));
+    wr(REG_CT_DATA, {8'd0, 1'b0, 7'd12, 2'b00, 6'd6, 4'd3, 2'd3, 2'd1}, want);
+    for (int b = 0; b < 12; b++) begin
+      wr(REG_CT_DATA, {8'd0, 8'(b + 1), 6'(b * 5), 6'(CODE_COLS[b]), 4'(CODE_ROWS[b])}, want);
+    end
+  endtask
+
+  task automatic wait_not_busy(input int code);
+    logic [31:0] data;
+    int          polls;
+    polls = 0;
+    do begin
+      rd(REG_CT_BUSY, data);
+      polls++;
+    end while (data[code] && polls < 200);
+    check(!data[code], $sformatf("code %0d stays busy", code));
+  endtask
+
+  // Valid decode descriptor for the test code: N = 384, K = 192, m = 6
+  function automatic desc_t good_desc(input int tag, input int code);
+    desc_t desc;
+    desc               = '0;
+    desc.job_type      = DESC_TYPE_DECODE;
+    desc.code          = 8'(code);
+    desc.nm            = 8'($urandom_range(4, 32));
+    desc.iter_max      = 8'($urandom_range(1, 32));
+    desc.early_stop    = $urandom_range(0, 1);
+    desc.crc_en        = $urandom_range(0, 1);
+    desc.harq_in       = $urandom_range(0, 1);
+    desc.harq_out      = $urandom_range(0, 1);
+    desc.tag           = 32'(tag) ^ 32'hA5A5_0000;
+    desc.punct_start   = 16'd0;
+    desc.punct_len     = 16'($urandom_range(0, 2) * 16);
+    desc.short_start   = 16'd64;
+    desc.short_len     = 16'($urandom_range(0, 3) * 8);
+    desc.llr_len       = 32'((384 - desc.punct_len - desc.short_len) * 6);
+    desc.llr_addr      = 64'h5_0000_0000 + 64'(tag * 4096);
+    desc.soft_in_addr  = 64'h6_0000_0000 + 64'(tag * 4096);
+    desc.soft_out_addr = 64'h7_0000_0000 + 64'(tag * 4096);
+    desc.dec_addr      = 64'h8_0000_0000 + 64'(tag * 1024);
+    return desc;
+  endfunction
+
+  // ==========================================================================
+  // Expected records
+  // ==========================================================================
+  typedef struct {
+    int      ring;
+    int      slot;
+    int      tag;
+    int      kind;    // 0 engine, 1 fixed status
+    status_e status;
+    bit      crc_en;
+  } expect_t;
+
+  expect_t expected[$];
+
+  task automatic submit(input int ring, input int slot, input desc_t desc, input int kind,
+                        input status_e status);
+    expect_t e;
+    put_desc(RING_BASE[ring] + 64'(slot * 64), desc);
+    e.ring   = ring;
+    e.slot   = slot;
+    e.tag    = int'(desc.tag);
+    e.kind   = kind;
+    e.status = status;
+    e.crc_en = desc.crc_en;
+    expected.push_back(e);
+  endtask
+
+  // Records in dispatch order; per ring the order of submission
+  task automatic check_records(input int count);
+    int      next_seq;
+    expect_t by_ring  [2][$];
+    foreach (expected[i]) by_ring[expected[i].ring].push_back(expected[i]);
+    check(records.size() == count, $sformatf("%0d records, want %0d", records.size(), count));
+    next_seq = -1;
+    foreach (records[i]) begin
+      cpl_t    r;
+      expect_t e;
+      status_e want;
+      r = records[i];
+      check(r.ring < 2, "record ring");
+      if (r.ring >= 2 || by_ring[r.ring].size() == 0) begin
+        check(0, "record with no job");
+        continue;
+      end
+      e = by_ring[r.ring].pop_front();
+      if (next_seq >= 0) check(int'(r.seq) == ((next_seq + 1) % 256), "sequence order");
+      next_seq = int'(r.seq);
+      check(int'(r.slot) == e.slot, $sformatf("record slot %0d want %0d", r.slot, e.slot));
+      want = (e.kind == 0) ? engine_status[r.seq[SEQ_W-1:0]] : e.status;
+      check(status_e'(r.status[3:0]) == want, $sformatf(
+            "record seq %0d status %0d want %0d", r.seq, r.status, want));
+      check(r.tag == ((e.status == ST_DESC_ERR && e.kind == 1) ? 32'd0 : 32'(e.tag)), "record tag");
+      if (e.kind == 0) begin
+        check(int'(r.iterations) == engine_iters[r.seq[SEQ_W-1:0]], "record iterations");
+        check(r.crc_checked == (e.crc_en && (want inside {ST_OK, ST_DECODE_FAIL, ST_CRC_FAIL})),
+              "record CRC checked flag");
+      end else begin
+        check(r.iterations == 0 && !r.crc_checked && !r.soft_out_full, "record flags of a skip");
+      end
+      check(r.phase == 1'b1, "first pass phase");
+    end
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  initial begin
+    int          seed;
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    int          jobs_total;
+    int          slot_of    [2];
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    errors           = 0;
+    checks           = 0;
+    cycles           = 0;
+    backpressure     = 30;
+    fail_next_record = 0;
+    engine_hold      = 0;
+    awvalid      <= 1'b0;
+    wvalid       <= 1'b0;
+    arvalid      <= 1'b0;
+    bready       <= 1'b0;
+    rready       <= 1'b0;
+    awaddr       <= '0;
+    araddr       <= '0;
+    wdata        <= '0;
+    wstrb        <= '0;
+    ct_req_valid <= 1'b0;
+    ct_req       <= '0;
+    result[0]    <= '0;
+    result[1]    <= '0;
+    rst_n        <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Access in the first cycle after reset
+    axil_read(REG_ID, data, resp);
+    check(data == 32'h4E42_4C44 && resp == OKAY, "ID right after reset");
+
+    // Reset values
+    expect_reg(REG_VERSION, 32'h0001_0000, "version");
+    expect_reg(REG_CTRL, 0, "ctrl reset");
+    expect_reg(REG_STATUS, 32'h6, "status reset");
+    expect_reg(REG_IRQ_COUNT, 1, "irq count reset");
+    expect_reg(REG_IRQ_TIMER, 0, "irq timer reset");
+    expect_reg(REG_CT_VALID, 0, "codes invalid after reset");
+    expect_reg(REG_CT_ACTIVE, 0, "active bits after reset");
+    for (int f = 0; f < 3; f++) begin
+      for (int w = 0; w < 5; w++) begin
+        logic [31:0] want;
+        want = '0;
+        for (int n = 0; n < 8; n++) begin
+          if (w * 8 + n >= 4 && w * 8 + n <= 32) begin
+            want[n*4+:4] = bxb_offset_table_pkg::OFFSET_RESET[f][w*8+n];
+          end
+        end
+        expect_reg(12'(REG_OFFSET + f * 32 + w * 4), want, "offset reset");
+      end
+    end
+
+    // Read-write registers and their masks
+    for (int round = 0; round < 20; round++) begin
+      logic [31:0] value;
+      value = $urandom();
+      wr(REG_R0_BASE_LO, value);
+      expect_reg(REG_R0_BASE_LO, value & 32'hFFFF_FFC0, "ring base low");
+      wr(REG_R1_BASE_HI, value);
+      expect_reg(REG_R1_BASE_HI, value, "ring base high");
+      wr(REG_CQ_BASE_LO, value);
+      expect_reg(REG_CQ_BASE_LO, value & 32'hFFFF_FFF0, "completion base low");
+      wr(REG_IRQ_TIMER, value);
+      expect_reg(REG_IRQ_TIMER, value & 32'h00FF_FFFF, "irq timer");
+      wr(REG_IRQ_ENABLE, value);
+      expect_reg(REG_IRQ_ENABLE, value & 32'h3, "irq enable");
+      wr(REG_CT_SEL, value);
+      expect_reg(REG_CT_SEL, value & 32'h7F0F, "code select");
+      wr(REG_R0_SIZE, 32'(value[2:0]));
+      expect_reg(REG_R0_SIZE, 32'(value[2:0]), "ring size");
+      wr(REG_R0_PROD, value);
+      expect_reg(REG_R0_PROD, value & 32'((1 << value[2:0]) - 1), "producer masked to size");
+      begin
+        int f;
+        int w;
+        f = $urandom_range(0, 2);
+        w = $urandom_range(0, 4);
+        wr(12'(REG_OFFSET + f * 32 + w * 4), value);
+        data = '0;
+        for (int n = 0; n < 8; n++) begin
+          if (w * 8 + n >= 4 && w * 8 + n <= 32) data[n*4+:4] = value[n*4+:4];
+        end
+        expect_reg(12'(REG_OFFSET + f * 32 + w * 4), data, "offset register");
+      end
+    end
+
+    // Refused accesses
+    begin
+      logic [11:0] holes[8] = '{
+          12'h010,
+          12'h054,
+          12'h05C,
+          12'h0D8,
+          12'h0FC,
+          12'h160,
+          12'h114,
+          12'hFFC
+      };
+      foreach (holes[i]) begin
+        axil_read(holes[i], data, resp);
+        check(resp == SLVERR && data == 0, $sformatf("unmapped read %03h", holes[i]));
+        wr(holes[i], 32'hFFFF_FFFF, SLVERR);
+      end
+    end
+    axil_write(REG_IRQ_TIMER, 32'h1234, 4'h3, resp);
+    check(resp == SLVERR, "partial strobe refused");
+    wr(REG_ID, 0, SLVERR);
+    wr(REG_R0_CONS, 0, SLVERR);
+    wr(REG_CT_BUSY, 0, SLVERR);
+    wr(REG_CNT_DONE, 0, SLVERR);
+    wr(REG_R1_SIZE, 9, SLVERR);
+    wr(REG_CQ_SIZE, 15, SLVERR);
+    wr(REG_CT_SEL, 32'(97) << 8);
+    axil_read(REG_CT_DATA, data, resp);
+    check(resp == SLVERR && data == 0, "window word past 96");
+    expect_reg(REG_CT_COMMIT, 0, "write-only reads 0");
+
+    // Read and write of one register in the same cycle: the write goes first
+    for (int round = 0; round < 8; round++) begin
+      logic [31:0] value;
+      value = $urandom() & 32'h00FF_FFFF;
+      @(posedge clk);
+      awaddr  <= AXIL_ADDR_W'(REG_IRQ_TIMER);
+      awvalid <= 1'b1;
+      wdata   <= value;
+      wstrb   <= 4'hF;
+      wvalid  <= 1'b1;
+      araddr  <= AXIL_ADDR_W'(REG_IRQ_TIMER);
+      arvalid <= 1'b1;
+      bready  <= 1'b1;
+      rready  <= 1'b1;
+      fork
+        begin
+          do @(posedge clk); while (!awready);
+          awvalid <= 1'b0;
+        end
+        begin
+          do @(posedge clk); while (!wready);
+          wvalid <= 1'b0;
+        end
+        begin
+          do @(posedge clk); while (!arready);
+          arvalid <= 1'b0;
+        end
+        begin
+          do @(posedge clk); while (!bvalid);
+          bready <= 1'b0;
+        end
+        begin
+          do @(posedge clk); while (!rvalid);
+          data = rdata;
+          rready <= 1'b0;
+        end
+      join
+      check(data == value, $sformatf("same-cycle read got %08h want %08h", data, value));
+    end
+
+    // Code 2 for the jobs, code 7 stays invalid
+    load_code(2);
+    axil_read(REG_CT_DATA, data, resp);
+    check(resp == OKAY, "window read");
+    wr(REG_CT_SEL, 32'(2) | (32'(1) << 8));
+    expect_reg(REG_CT_DATA, {8'd0, 8'd1, 6'd0, 6'd0, 4'd0}, "window read back of block 0");
+    wr(REG_CT_COMMIT, 32'(1) << 2);
+    wait_not_busy(2);
+    expect_reg(REG_CT_VALID, 32'(1) << 2, "code 2 valid");
+    expect_reg(REG_CT_ACTIVE, 32'(1) << 2, "code 2 switched");
+
+    // Rings and interrupts
+    wr(REG_R0_BASE_LO, RING_BASE[0][31:0]);
+    wr(REG_R0_BASE_HI, RING_BASE[0][63:32]);
+    wr(REG_R0_SIZE, 3);
+    wr(REG_R1_BASE_LO, RING_BASE[1][31:0]);
+    wr(REG_R1_BASE_HI, RING_BASE[1][63:32]);
+    wr(REG_R1_SIZE, 2);
+    wr(REG_CQ_BASE_LO, CQ_BASE[31:0]);
+    wr(REG_CQ_BASE_HI, CQ_BASE[63:32]);
+    wr(REG_CQ_SIZE, 6);
+    wr(REG_IRQ_COUNT, 4);
+    wr(REG_IRQ_TIMER, 200);
+    wr(REG_IRQ_ENABLE, 3);
+
+    // Jobs: valid ones, invalid fields, invalid code, bus error, aborted in the ring
+    jobs_total = 0;
+    slot_of    = '{0, 0};
+    for (int batch = 0; batch < 6; batch++) begin
+      for (int k = 0; k < 5; k++) begin
+        int    ring;
+        int    kind;
+        desc_t desc;
+        ring = $urandom_range(0, 1);
+        if (slot_of[ring] == ((ring == 0) ? 7 : 3)) ring = 1 - ring;
+        if (slot_of[ring] == ((ring == 0) ? 7 : 3)) break;
+        desc = good_desc(jobs_total, 2);
+        kind = $urandom_range(0, 9);
+        case (kind)
+          0: begin
+            desc.nm = 8'd3;
+            submit(ring, slot_of[ring], desc, 1, ST_INVALID);
+          end
+          1: begin
+            desc.code = 8'd7;
+            submit(ring, slot_of[ring], desc, 1, ST_BAD_CODE);
+          end
+          2: begin
+            desc.llr_len = desc.llr_len + 1;
+            submit(ring, slot_of[ring], desc, 1, ST_INVALID);
+          end
+          3: begin
+            desc.short_start = 16'd190;
+            desc.short_len   = 16'd8;
+            desc.llr_len     = 32'((384 - desc.punct_len - 8) * 6);
+            submit(ring, slot_of[ring], desc, 1, ST_INVALID);
+          end
+          4: begin
+            desc.job_type = DESC_TYPE_ENCODE;
+            submit(ring, slot_of[ring], desc, 1, ST_INVALID);
+          end
+          5: begin
+            desc.dec_addr[2] = 1'b1;
+            submit(ring, slot_of[ring], desc, 1, ST_INVALID);
+          end
+          default: submit(ring, slot_of[ring], desc, 0, ST_OK);
+        endcase
+        slot_of[ring]++;
+        jobs_total++;
+      end
+      // Abort one submitted slot while its ring is still off
+      if (batch == 0 && slot_of[0] > 0) begin
+        foreach (expected[i]) begin
+          if (expected[i].ring == 0 && expected[i].slot == slot_of[0] - 1) begin
+            expected[i].kind   = 1;
+            expected[i].status = ST_ABORTED;
+          end
+        end
+      end
+      wr(REG_R0_PROD, 32'(slot_of[0]));
+      wr(REG_R1_PROD, 32'(slot_of[1]));
+      if (batch == 0 && slot_of[0] > 0) wr(REG_ABORT, 32'(slot_of[0] - 1));
+      wr(REG_CTRL, 32'h3);
+      // Let the batch drain, then rewind the rings for the next one
+      begin
+        int polls;
+        polls = 0;
+        do begin
+          rd(REG_STATUS, data);
+          polls++;
+        end while (!data[STATUS_IDLE] && polls < 2000);
+        check(data[STATUS_IDLE], "jobs drain");
+      end
+      expect_reg(REG_R0_CONS, 32'(slot_of[0]), "ring 0 consumer after completions");
+      expect_reg(REG_R1_CONS, 32'(slot_of[1]), "ring 1 consumer after completions");
+      check_records(jobs_total);
+      rd(REG_CQ_PROD, data);
+      wr(REG_CQ_CONS, data);
+      wr(REG_CTRL, 0);
+      wr(REG_R0_SIZE, 3);
+      wr(REG_R1_SIZE, 2);
+      expect_reg(REG_R0_CONS, 0, "ring reset by size write");
+      slot_of = '{0, 0};
+      // Keep the expectation list aligned with the next batch
+      records.delete();
+      expected.delete();
+      jobs_total = 0;
+    end
+
+    // Interrupt and counters
+    expect_reg(REG_IRQ_STATUS, 32'h1, "completion interrupt pending");
+    check(irq, "irq asserted");
+    wr(REG_IRQ_STATUS, 32'h1);
+    rd(REG_IRQ_STATUS, data);
+    check(data[0] == 1'b0, "W1C clears the completion bit");
+    rd(REG_CNT_DONE, data);
+    check(data > 0, "done counter");
+    wr(REG_CTRL, 32'(1) << CTRL_CNT_CLEAR);
+    expect_reg(REG_CNT_DONE, 0, "counters cleared");
+
+    // A busy slot refuses window writes and commits
+    engine_hold = 1;
+    put_desc(RING_BASE[0], good_desc(900, 2));
+    wr(REG_R0_PROD, 1);
+    wr(REG_CTRL, 32'h1);
+    repeat (50) @(posedge clk);
+    load_code(2);
+    wr(REG_CT_COMMIT, 32'(1) << 2);
+    repeat (400) @(posedge clk);
+    expect_reg(REG_CT_BUSY, 32'(1) << 2, "old slot held by the job");
+    wr(REG_CT_SEL, 32'(2));
+    wr(REG_CT_DATA, 0, SLVERR);
+    wr(REG_CT_COMMIT, 32'(1) << 2, SLVERR);
+    engine_hold = 0;
+    wait_not_busy(2);
+    wr(REG_CT_SEL, 32'(2));
+    wr(REG_CT_DATA, 0, OKAY);
+
+    // A failed record write halts completions and raises the error interrupt
+    fail_next_record = 1;
+    put_desc(RING_BASE[0] + 64, good_desc(901, 2));
+    wr(REG_R0_PROD, 2);
+    repeat (600) @(posedge clk);
+    rd(REG_STATUS, data);
+    check(data[STATUS_GLOBAL_ERR], "global error after failed record");
+    rd(REG_IRQ_STATUS, data);
+    check(data[IRQ_ERR], "error interrupt");
+    expect_reg(REG_R0_CONS, 1, "consumer index held at the failed record");
+
+    // Reset in mid-traffic, then an access in the first cycle after it
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    axil_read(REG_STATUS, data, resp);
+    check(resp == OKAY && data == 32'h6, "status after reset");
+    expect_reg(REG_CT_VALID, 0, "codes invalid after reset");
+
+    if (errors == 0) begin
+      $display("PASS regs (%0d checks)", checks);
+    end else begin
+      $display("FAIL regs: %0d errors", errors);
+      $error("regs failed");
+    end
+    $finish;
+  end
+
+endmodule

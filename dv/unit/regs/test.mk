@@ -1,0 +1,3 @@
+UNIT_TESTS += regs
+regs_TOP   := tb_regs
+regs_SEEDS := 1 2 3

@@ -1,0 +1,433 @@
+// ============================================================================
+// tb_msgmem.sv : message memory against a reference of every store
+// ============================================================================
+
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off UNUSEDSIGNAL */
+// Reference indices are plain integers sized for any build
+module tb_msgmem;
+
+  import bxb_pkg::*;
+  import bxb_sched_pkg::*;
+
+  localparam cfg_t CFG = CFG_DEFAULT;
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned NODES = CFG.n_max / LANES;
+  localparam int unsigned EDGES = CFG.edge_max / LANES;
+  localparam int unsigned EDGE_ROWS = (EDGES + 2) / 3;
+  localparam int unsigned BEATS = (CFG.nm_max + 15) / 16;
+  localparam int unsigned OUT_WORDS = CFG.n_max / 16;
+  localparam int unsigned OUT_WORD_W = $clog2(OUT_WORDS);
+  localparam int unsigned CYCLES = 6000;
+  localparam int unsigned CYCLES_MAX = 20000;
+
+  logic                         clk;
+  logic                         rst_n;
+  logic                         half;
+  logic                         out_half;
+  logic                         dec_clear;
+  logic                         rd_valid;
+  mem_rd_req_t                  rd_req       [LANES];
+  beat_t                        rd_v1        [LANES];
+  beat_t                        rd_v2        [LANES];
+  count_t                       rd_count1    [LANES];
+  count_t                       rd_count2    [LANES];
+  beat_t                        rd_intr      [LANES];
+  chan_t                        rd_chan      [LANES];
+  logic                         wr_valid;
+  mem_wr_req_t                  wr_req       [LANES];
+  cnp_beat_t                    wr_msg       [LANES];
+  logic                         delta_valid;
+  sym_t                         delta        [LANES];
+  logic                         load_valid   [LANES];
+  load_beat_t                   load_beat    [LANES];
+  logic                         out_rd_valid;
+  logic        [OUT_WORD_W-1:0] out_rd_word;
+  sym_t                         out_rd_sym   [   16];
+
+  bxb_msgmem #(
+      .CFG(CFG)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .half        (half),
+      .out_half    (out_half),
+      .dec_clear   (dec_clear),
+      .rd_valid    (rd_valid),
+      .rd_req      (rd_req),
+      .rd_v1       (rd_v1),
+      .rd_v2       (rd_v2),
+      .rd_count1   (rd_count1),
+      .rd_count2   (rd_count2),
+      .rd_intr     (rd_intr),
+      .rd_chan     (rd_chan),
+      .wr_valid    (wr_valid),
+      .wr_req      (wr_req),
+      .wr_msg      (wr_msg),
+      .delta_valid (delta_valid),
+      .delta       (delta),
+      .load_valid  (load_valid),
+      .load_beat   (load_beat),
+      .out_rd_valid(out_rd_valid),
+      .out_rd_word (out_rd_word),
+      .out_rd_sym  (out_rd_sym)
+  );
+
+  // ==========================================================================
+  // Reference stores, with a written flag per entry
+  // ==========================================================================
+  beat_t       ref_edge    [LANES][    3][EDGE_ROWS] [BEATS];
+  bit          ref_edge_ok [LANES][    3][EDGE_ROWS] [BEATS];
+  count_t      ref_count   [LANES][    3][EDGE_ROWS];
+  bit          ref_count_ok[LANES][    3][EDGE_ROWS];
+  beat_t       ref_intr    [    2][LANES][    NODES] [BEATS];
+  bit          ref_intr_ok [    2][LANES][    NODES] [BEATS];
+  chan_t       ref_chan    [    2][LANES][    NODES];
+  bit          ref_chan_ok [    2][LANES][    NODES];
+  sym_t        ref_dec     [    2][LANES][    NODES];
+  bit          ref_dec_ok  [    2][LANES][    NODES];
+
+  // ==========================================================================
+  // Clock, watchdog, errors
+  // ==========================================================================
+  int unsigned cycles;
+  int unsigned errors;
+  int unsigned checks;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > CYCLES_MAX) begin
+      $display("FAIL msgmem: watchdog after %0d cycles", cycles);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors < 20) $error("msgmem: %s", what);
+  endtask
+
+  function automatic beat_t random_beat();
+    logic [BEAT_W-1:0] bits;
+    for (int w = 0; w < BEAT_W; w += 32) bits[w+:32] = $urandom();
+    return beat_t'(bits);
+  endfunction
+
+  function automatic slot_loc_t random_loc(input int bank);
+    slot_loc_t loc;
+    loc.bank = 2'(bank);
+    loc.row  = EDGE_ROW_W'($urandom_range(0, EDGE_ROWS - 1));
+    return loc;
+  endfunction
+
+  // ==========================================================================
+  // Expected read data, one cycle after the request
+  // ==========================================================================
+  typedef struct {
+    bit     v1_ok[LANES];
+    beat_t  v1[LANES];
+    bit     v2_ok[LANES];
+    beat_t  v2[LANES];
+    bit     c1_ok[LANES];
+    count_t c1[LANES];
+    bit     c2_ok[LANES];
+    count_t c2[LANES];
+    bit     intr_ok[LANES];
+    beat_t  intr[LANES];
+    bit     chan_ok[LANES];
+    chan_t  chan[LANES];
+  } rd_exp_t;
+
+  typedef struct {
+    bit   ok[16];
+    sym_t sym[16];
+  } out_exp_t;
+
+  typedef struct {
+    bit   dec_en;
+    sym_t delta[LANES];
+  } delta_exp_t;
+
+  bit         rd_pending;
+  rd_exp_t    rd_exp;
+  bit         out_pending;
+  out_exp_t   out_exp;
+  delta_exp_t delta_exp;
+  bit         delta_pending;
+
+  // Called one step after the clock edge that registered the outputs
+  task automatic check_outputs();
+    if (rd_pending) begin
+      for (int b = 0; b < LANES; b++) begin
+        if (rd_exp.v1_ok[b] && rd_v1[b] !== rd_exp.v1[b]) fail($sformatf("bank %0d V1 word", b));
+        if (rd_exp.v2_ok[b] && rd_v2[b] !== rd_exp.v2[b]) fail($sformatf("bank %0d V2 word", b));
+        if (rd_exp.c1_ok[b] && rd_count1[b] !== rd_exp.c1[b])
+          fail($sformatf("bank %0d count 1", b));
+        if (rd_exp.c2_ok[b] && rd_count2[b] !== rd_exp.c2[b])
+          fail($sformatf("bank %0d count 2", b));
+        if (rd_exp.intr_ok[b] && rd_intr[b] !== rd_exp.intr[b])
+          fail($sformatf("bank %0d intrinsic", b));
+        if (rd_exp.chan_ok[b] && rd_chan[b] !== rd_exp.chan[b])
+          fail($sformatf("bank %0d channel", b));
+        checks += int'(rd_exp.v1_ok[b]) + int'(rd_exp.v2_ok[b]) + int'(rd_exp.intr_ok[b]);
+      end
+    end
+    if (out_pending) begin
+      for (int i = 0; i < 16; i++) begin
+        if (out_exp.ok[i] && out_rd_sym[i] !== out_exp.sym[i])
+          fail($sformatf("output symbol %0d", i));
+        checks += int'(out_exp.ok[i]);
+      end
+    end
+    if (delta_pending) begin
+      if (delta_valid !== delta_exp.dec_en) fail("delta valid");
+      if (delta_exp.dec_en) begin
+        for (int b = 0; b < LANES; b++) begin
+          if (delta[b] !== delta_exp.delta[b]) fail($sformatf("bank %0d decision change", b));
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Random traffic
+  // ==========================================================================
+  task automatic idle_inputs();
+    rd_valid     = 1'b0;
+    wr_valid     = 1'b0;
+    dec_clear    = 1'b0;
+    out_rd_valid = 1'b0;
+    out_rd_word  = '0;
+    for (int b = 0; b < LANES; b++) begin
+      rd_req[b]     = '0;
+      wr_req[b]     = '0;
+      wr_msg[b]     = '0;
+      load_valid[b] = 1'b0;
+      load_beat[b]  = '0;
+    end
+  endtask
+
+  task automatic one_cycle(input int mode);
+    bit clear;
+    int wr_bank[LANES];
+    int wr_row [LANES];
+    int wr_beat[LANES];
+    bit dec_en;
+    bit write;
+
+    check_outputs();
+    idle_inputs();
+    clear = ($urandom_range(0, 199) == 0);
+    write = !clear && ($urandom_range(0, 2) != 0);
+
+    // Swap halves now and then, as at a frame start
+    if ($urandom_range(0, 299) == 0) half = !half;
+    out_half = write ? !half : 1'($urandom());
+
+    // Writes first pick their slots, reads then avoid those words
+    dec_en   = 1'($urandom());
+    for (int b = 0; b < LANES; b++) begin
+      wr_bank[b] = $urandom_range(0, 2);
+      wr_row[b]  = $urandom_range(0, EDGE_ROWS - 1);
+      wr_beat[b] = (mode == 1) ? 0 : $urandom_range(0, BEATS - 1);
+      if (write) begin
+        wr_req[b].node      = SYMIDX_W'($urandom_range(0, NODES - 1));
+        wr_req[b].beat      = 1'(wr_beat[b]);
+        wr_req[b].slot.bank = 2'(wr_bank[b]);
+        wr_req[b].slot.row  = EDGE_ROW_W'(wr_row[b]);
+        wr_req[b].dec_en    = dec_en;
+        wr_msg[b].entries   = random_beat();
+        wr_msg[b].count     = count_t'($urandom_range(1, 32));
+        wr_msg[b].decision  = sym_t'($urandom());
+      end
+    end
+    wr_valid = write;
+
+    rd_valid = !clear && ($urandom_range(0, 2) != 0);
+    for (int b = 0; b < LANES; b++) begin
+      int m1;
+      int m2;
+      m1 = $urandom_range(0, 2);
+      m2 = (m1 + $urandom_range(1, 2)) % 3;
+      rd_req[b].node  = SYMIDX_W'($urandom_range(0, NODES - 1));
+      rd_req[b].beat  = 1'($urandom_range(0, BEATS - 1));
+      rd_req[b].v1    = random_loc(m1);
+      rd_req[b].v2_en = 1'($urandom());
+      rd_req[b].v2    = random_loc(m2);
+      // A read and a write of one word never meet, as the tracker ensures
+      if (write && rd_valid) begin
+        if (rd_req[b].v1.bank == wr_req[b].slot.bank && rd_req[b].v1.row == wr_req[b].slot.row) begin
+          rd_req[b].v1.row = EDGE_ROW_W'((int'(rd_req[b].v1.row) + 1) % EDGE_ROWS);
+        end
+        if (rd_req[b].v2.bank == wr_req[b].slot.bank && rd_req[b].v2.row == wr_req[b].slot.row) begin
+          rd_req[b].v2.row = EDGE_ROW_W'((int'(rd_req[b].v2.row) + 1) % EDGE_ROWS);
+        end
+      end
+    end
+
+    // Load beats into the other half
+    for (int b = 0; b < LANES; b++) begin
+      if ($urandom_range(0, 1) == 0) begin
+        load_valid[b]        = 1'b1;
+        load_beat[b].node    = SYMIDX_W'($urandom_range(0, NODES - 1));
+        load_beat[b].beat    = 1'($urandom_range(0, BEATS - 1));
+        load_beat[b].last    = 1'($urandom());
+        load_beat[b].entries = random_beat();
+        load_beat[b].chan    = chan_t'({$urandom(), $urandom()});
+      end
+    end
+
+    out_rd_valid = ($urandom_range(0, 3) == 0);
+    out_rd_word  = OUT_WORD_W'($urandom_range(0, OUT_WORDS - 1));
+    dec_clear    = clear;
+
+    // Expected read data from the stores before this cycle
+    rd_pending = rd_valid;
+    for (int b = 0; b < LANES; b++) begin
+      int m1;
+      int d1;
+      int m2;
+      int d2;
+      int bt;
+      int a;
+      m1                = rd_req[b].v1.bank;
+      d1                = rd_req[b].v1.row;
+      m2                = rd_req[b].v2.bank;
+      d2                = rd_req[b].v2.row;
+      bt                = rd_req[b].beat;
+      a                 = rd_req[b].node;
+      rd_exp.v1_ok[b]   = ref_edge_ok[b][m1][d1][bt];
+      rd_exp.v1[b]      = ref_edge[b][m1][d1][bt];
+      rd_exp.v2_ok[b]   = rd_req[b].v2_en && ref_edge_ok[b][m2][d2][bt];
+      rd_exp.v2[b]      = ref_edge[b][m2][d2][bt];
+      rd_exp.c1_ok[b]   = ref_count_ok[b][m1][d1];
+      rd_exp.c1[b]      = ref_count[b][m1][d1];
+      rd_exp.c2_ok[b]   = rd_req[b].v2_en && ref_count_ok[b][m2][d2];
+      rd_exp.c2[b]      = ref_count[b][m2][d2];
+      rd_exp.intr_ok[b] = ref_intr_ok[half][b][a][bt];
+      rd_exp.intr[b]    = ref_intr[half][b][a][bt];
+      rd_exp.chan_ok[b] = ref_chan_ok[half][b][a];
+      rd_exp.chan[b]    = ref_chan[half][b][a];
+    end
+    out_pending = out_rd_valid;
+    for (int i = 0; i < 16; i++) begin
+      int b;
+      int a;
+      b = i % LANES;
+      a = int'(out_rd_word) * (16 / LANES) + i / LANES;
+      out_exp.ok[i] = ref_dec_ok[out_half][b][a];
+      out_exp.sym[i] = ref_dec[out_half][b][a];
+    end
+    delta_pending    = 1'b1;
+    delta_exp.dec_en = write && dec_en;
+    for (int b = 0; b < LANES; b++) begin
+      int a;
+      a = wr_req[b].node;
+      delta_exp.delta[b] = wr_msg[b].decision ^ (ref_dec_ok[half][b][a] ? ref_dec[half][b][a] : 8'h00);
+      if (write && dec_en && !ref_dec_ok[half][b][a]) delta_exp.dec_en = 1'b0;
+    end
+    if (write && dec_en && !delta_exp.dec_en) begin
+      // An unwritten decision gives an unknown change; check the flag only
+      delta_pending = 1'b0;
+    end
+
+    // Stores after this cycle
+    if (clear) begin
+      for (int b = 0; b < LANES; b++) begin
+        for (int a = 0; a < NODES; a++) begin
+          ref_dec[half][b][a]    = '0;
+          ref_dec_ok[half][b][a] = 1'b1;
+        end
+      end
+    end
+    if (write) begin
+      for (int b = 0; b < LANES; b++) begin
+        int a;
+        a = wr_req[b].node;
+        ref_edge[b][wr_bank[b]][wr_row[b]][wr_beat[b]]    = wr_msg[b].entries;
+        ref_edge_ok[b][wr_bank[b]][wr_row[b]][wr_beat[b]] = 1'b1;
+        if (dec_en) begin
+          ref_count[b][wr_bank[b]][wr_row[b]]    = wr_msg[b].count;
+          ref_count_ok[b][wr_bank[b]][wr_row[b]] = 1'b1;
+          ref_dec[half][b][a]                    = wr_msg[b].decision;
+          ref_dec_ok[half][b][a]                 = 1'b1;
+        end
+      end
+    end
+    for (int b = 0; b < LANES; b++) begin
+      if (load_valid[b]) begin
+        int a;
+        int bt;
+        a  = load_beat[b].node;
+        bt = load_beat[b].beat;
+        ref_intr[!half][b][a][bt]    = load_beat[b].entries;
+        ref_intr_ok[!half][b][a][bt] = 1'b1;
+        if (bt == 0) begin
+          ref_chan[!half][b][a]    = load_beat[b].chan;
+          ref_chan_ok[!half][b][a] = 1'b1;
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    errors        = 0;
+    checks        = 0;
+    cycles        = 0;
+    rd_pending    = 1'b0;
+    out_pending   = 1'b0;
+    delta_pending = 1'b0;
+    half          = 1'b0;
+    out_half      = 1'b1;
+    rst_n         = 1'b1;
+    #1 rst_n = 1'b0;
+    idle_inputs();
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    @(posedge clk);
+
+    // Clear both decision halves, then random traffic
+    for (int h = 0; h < 2; h++) begin
+      #1;
+      idle_inputs();
+      half      = 1'(h);
+      dec_clear = 1'b1;
+      for (int b = 0; b < LANES; b++) begin
+        for (int a = 0; a < NODES; a++) begin
+          ref_dec[h][b][a]    = '0;
+          ref_dec_ok[h][b][a] = 1'b1;
+        end
+      end
+      @(posedge clk);
+    end
+    for (int i = 0; i < CYCLES; i++) begin
+      #1;
+      one_cycle((i < CYCLES / 2) ? 0 : 1);
+      @(posedge clk);
+    end
+    #1;
+    check_outputs();
+    idle_inputs();
+    rd_pending    = 1'b0;
+    out_pending   = 1'b0;
+    delta_pending = 1'b0;
+    repeat (2) @(posedge clk);
+
+    if (checks < CYCLES * 4) fail($sformatf("only %0d words checked", checks));
+    if (errors == 0) begin
+      $display("PASS msgmem (%0d words checked)", checks);
+      $finish;
+    end else begin
+      $display("FAIL msgmem: %0d errors", errors);
+      $fatal(1, "msgmem failed");
+    end
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on WIDTHEXPAND */

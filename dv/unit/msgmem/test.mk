@@ -1,0 +1,3 @@
+UNIT_TESTS += msgmem
+msgmem_TOP   := tb_msgmem
+msgmem_SEEDS := 1 2 3

@@ -1,0 +1,46 @@
+// ============================================================================
+// bxb_perm_shift.sv : cyclic lane shifter, logarithmic stages
+// ============================================================================
+
+module bxb_perm_shift #(
+    parameter  int unsigned LANES    = 16,
+    parameter  type         elem_t   = logic                           [7:0],
+    parameter  bit          TO_BANKS = 1'b0,
+    localparam int unsigned LANE_W   = (LANES > 1) ? $clog2(LANES) : 1
+) (
+    input  logic  [LANE_W-1:0] rot,
+    input  elem_t              in_data [LANES],
+    output elem_t              out_data[LANES]
+);
+
+  // Toward lanes, lane k takes bank (k + rot) mod LANES. Toward banks, bank b
+  // takes lane (b - rot) mod LANES.
+  always_comb begin
+    elem_t level_data[LANES];
+    elem_t next_data [LANES];
+    level_data = in_data;
+    for (int unsigned level = 0; level < LANE_W; level++) begin
+      for (int unsigned k = 0; k < LANES; k++) begin
+        if (TO_BANKS) begin
+          next_data[k] = rot[level] ? level_data[(k+LANES-(1<<level))&(LANES-1)] : level_data[k];
+        end else begin
+          next_data[k] = rot[level] ? level_data[(k+(1<<level))&(LANES-1)] : level_data[k];
+        end
+      end
+      level_data = next_data;
+    end
+    out_data = level_data;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  initial begin
+    a_lanes_power_of_two :
+    assert ((LANES & (LANES - 1)) == 0)
+    else $error("bxb_perm_shift: lane count must be a power of two");
+  end
+`endif
+
+endmodule

@@ -1,0 +1,351 @@
+// ============================================================================
+// bxb_sched.sv : layered schedule, hazards, syndrome and frame control
+// ============================================================================
+
+module bxb_sched
+  import bxb_pkg::*;
+  import bxb_sched_pkg::*;
+#(
+    parameter  cfg_t        CFG         = CFG_DEFAULT,
+    parameter  type         job_t       = bxb_pkg::job_t,
+    parameter  type         result_t    = bxb_pkg::result_t,
+    parameter  type         ct_req_t    = bxb_pkg::ct_req_t,
+    parameter  type         ct_rsp_t    = bxb_pkg::ct_rsp_t,
+    parameter  type         dma_cmd_t   = bxb_pkg::dma_cmd_t,
+    parameter  type         dma_wdata_t = bxb_pkg::dma_wdata_t,
+    parameter  type         dma_wrsp_t  = bxb_pkg::dma_wrsp_t,
+    parameter  type         rd_req_t    = bxb_sched_pkg::mem_rd_req_t,
+    parameter  type         wr_req_t    = bxb_sched_pkg::mem_wr_req_t,
+    parameter  type         tag_t       = bxb_sched_pkg::dec_tag_t,
+    localparam int unsigned LANES       = CFG.lanes,
+    localparam int unsigned LANE_W      = (LANES > 1) ? $clog2(LANES) : 1,
+    localparam int unsigned OUT_SYMS    = BEAT_ENTRIES,
+    localparam int unsigned OUT_WORD_W  = $clog2(CFG.n_max / OUT_SYMS)
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    // Jobs, results and abort
+    input  logic                        job_valid,
+    output logic                        job_ready,
+    input  job_t                        job,
+    output logic                        result_valid,
+    input  logic                        result_ready,
+    output result_t                     result,
+    input  logic                        abort_valid,
+    input  logic       [     SEQ_W-1:0] abort_seq,
+    // Load half
+    input  logic                        load_done,
+    output logic                        load_free,
+    // Code table
+    output logic                        ct_req_valid,
+    output ct_req_t                     ct_req,
+    input  logic                        ct_rsp_valid,
+    input  ct_rsp_t                     ct_rsp,
+    // Datapath mode and memory halves
+    output mode_t                       mode,
+    output logic                        half,
+    output logic                        out_half,
+    output logic                        dec_clear,
+    // Read path
+    output logic                        mem_rd_valid,
+    output rd_req_t                     mem_rd_req     [   LANES],
+    output logic                        rd_valid,
+    output logic       [    LANE_W-1:0] rd_rot,
+    output rd_ctl_t                     rd_ctl,
+    output tag_t                        rd_tag,
+    // CNP credits and output
+    input  logic                        cnp_credit,
+    input  logic                        cnp_out_valid,
+    output logic                        cnp_out_ready,
+    input  logic       [    PORT_W-1:0] cnp_out_port,
+    input  tag_t                        cnp_out_tag,
+    input  logic                        cnp_out_first,
+    input  logic                        cnp_out_last,
+    // Write path
+    output logic                        div_valid,
+    output sym_t                        div_h,
+    output logic       [    LANE_W-1:0] div_rot,
+    output logic                        mem_wr_valid,
+    output wr_req_t                     mem_wr_req     [   LANES],
+    input  logic                        delta_valid,
+    input  sym_t                        delta          [   LANES],
+    // Output stage
+    output logic                        out_rd_valid,
+    output logic       [OUT_WORD_W-1:0] out_rd_word,
+    input  sym_t                        out_rd_sym     [OUT_SYMS],
+    output logic                        dma_cmd_valid,
+    input  logic                        dma_cmd_ready,
+    output dma_cmd_t                    dma_cmd,
+    output logic                        dma_wdata_valid,
+    input  logic                        dma_wdata_ready,
+    output dma_wdata_t                  dma_wdata,
+    input  logic                        dma_wrsp_valid,
+    output logic                        dma_wrsp_ready,
+    input  dma_wrsp_t                   dma_wrsp
+);
+
+  // ==========================================================================
+  // Frame control
+  // ==========================================================================
+  frame_cfg_t              cfg;
+  logic                    frame_start;
+  logic                    frame_clear;
+  logic                    run;
+  logic                    stop;
+  logic                    table_start;
+  logic       [CODE_W-1:0] table_code;
+  logic                    table_slot;
+  logic                    table_done;
+  logic                    issue;
+  logic                    all_issued;
+  logic                    group_done;
+  logic                    zero_valid;
+  logic                    zero_all;
+  logic                    zero_wait;
+  logic                    synd_busy;
+  logic                    tracker_empty;
+  logic                    rec_valid;
+  logic                    rec_ready;
+  frame_rec_t              rec;
+  logic       [       1:0] out_half_busy;
+
+  bxb_sched_frame #(
+      .CFG  (CFG),
+      .job_t(job_t)
+  ) u_frame (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job_valid    (job_valid),
+      .job_ready    (job_ready),
+      .job          (job),
+      .load_done    (load_done),
+      .load_free    (load_free),
+      .abort_valid  (abort_valid),
+      .abort_seq    (abort_seq),
+      .cfg          (cfg),
+      .half         (half),
+      .frame_start  (frame_start),
+      .frame_clear  (frame_clear),
+      .run          (run),
+      .stop         (stop),
+      .table_start  (table_start),
+      .table_code   (table_code),
+      .table_slot   (table_slot),
+      .table_done   (table_done),
+      .issue        (issue),
+      .group_done   (group_done),
+      .zero_valid   (zero_valid),
+      .zero_all     (zero_all),
+      .zero_wait    (zero_wait),
+      .synd_busy    (synd_busy),
+      .tracker_empty(tracker_empty),
+      .rec_valid    (rec_valid),
+      .rec_ready    (rec_ready),
+      .rec          (rec),
+      .out_half_busy(out_half_busy)
+  );
+
+  assign dec_clear   = frame_clear;
+  assign mode.field  = cfg.field;
+  assign mode.nm     = cfg.nm;
+  assign mode.offset = cfg.offset;
+
+  // ==========================================================================
+  // Code tables
+  // ==========================================================================
+  row_info_t row_table[CFG.mb_max];
+  col_slot_t col_table[CFG.nb_max] [3];
+
+  bxb_sched_table #(
+      .CFG     (CFG),
+      .ct_req_t(ct_req_t),
+      .ct_rsp_t(ct_rsp_t)
+  ) u_table (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (table_start),
+      .code        (table_code),
+      .slot        (table_slot),
+      .mb          (job.info.mb),
+      .done        (table_done),
+      .ct_req_valid(ct_req_valid),
+      .ct_req      (ct_req),
+      .ct_rsp_valid(ct_rsp_valid),
+      .ct_rsp      (ct_rsp),
+      .row_table   (row_table),
+      .col_table   (col_table)
+  );
+
+  // ==========================================================================
+  // Issue and hazards
+  // ==========================================================================
+  logic                  need_load;
+  port_addr_t            need_addr   [CFG.ports];
+  logic       [DC_W-1:0] need_dc;
+  logic                  conflict;
+  logic                  clear_valid;
+  port_addr_t            clear_addr;
+
+  bxb_sched_issue #(
+      .CFG     (CFG),
+      .rd_req_t(rd_req_t),
+      .tag_t   (tag_t)
+  ) u_issue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .frame_start (frame_start),
+      .run         (run),
+      .stop        (stop),
+      .cfg         (cfg),
+      .row_table   (row_table),
+      .cnp_credit  (cnp_credit),
+      .issue       (issue),
+      .all_issued  (all_issued),
+      .need_load   (need_load),
+      .need_addr   (need_addr),
+      .need_dc     (need_dc),
+      .conflict    (conflict),
+      .mem_rd_valid(mem_rd_valid),
+      .mem_rd_req  (mem_rd_req),
+      .rd_valid    (rd_valid),
+      .rd_rot      (rd_rot),
+      .rd_ctl      (rd_ctl),
+      .rd_tag      (rd_tag)
+  );
+
+  bxb_sched_hazard #(
+      .CFG(CFG)
+  ) u_hazard (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .need_load  (need_load),
+      .need_addr  (need_addr),
+      .need_dc    (need_dc),
+      .conflict   (conflict),
+      .set        (issue),
+      .clear_valid(clear_valid),
+      .clear_addr (clear_addr),
+      .empty      (tracker_empty)
+  );
+
+  // ==========================================================================
+  // Write slot
+  // ==========================================================================
+  logic                   upd_valid;
+  port_addr_t             upd_addr;
+  logic       [COL_W-1:0] upd_col;
+  logic       [      1:0] upd_dv;
+  logic                   upd_mark;
+
+  bxb_sched_write #(
+      .CFG     (CFG),
+      .wr_req_t(wr_req_t),
+      .tag_t   (tag_t)
+  ) u_write (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .squash      (stop),
+      .cfg         (cfg),
+      .row_table   (row_table),
+      .cnp_valid   (cnp_out_valid),
+      .cnp_ready   (cnp_out_ready),
+      .cnp_port    (cnp_out_port),
+      .cnp_tag     (cnp_out_tag),
+      .cnp_first   (cnp_out_first),
+      .cnp_last    (cnp_out_last),
+      .div_valid   (div_valid),
+      .div_h       (div_h),
+      .div_rot     (div_rot),
+      .mem_wr_valid(mem_wr_valid),
+      .mem_wr_req  (mem_wr_req),
+      .clear_valid (clear_valid),
+      .clear_addr  (clear_addr),
+      .group_done  (group_done),
+      .upd_valid   (upd_valid),
+      .upd_addr    (upd_addr),
+      .upd_col     (upd_col),
+      .upd_dv      (upd_dv),
+      .upd_mark    (upd_mark),
+      .zero_valid  (zero_valid),
+      .zero_wait   (zero_wait)
+  );
+
+  // ==========================================================================
+  // Syndrome
+  // ==========================================================================
+  bxb_sched_synd #(
+      .CFG(CFG)
+  ) u_synd (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (frame_clear),
+      .cfg        (cfg),
+      .col_table  (col_table),
+      .upd_valid  (upd_valid),
+      .upd_addr   (upd_addr),
+      .upd_col    (upd_col),
+      .upd_dv     (upd_dv),
+      .upd_mark   (upd_mark),
+      .delta_valid(delta_valid),
+      .delta      (delta),
+      .zero_valid (zero_valid),
+      .zero_all   (zero_all),
+      .busy       (synd_busy)
+  );
+
+  // ==========================================================================
+  // Output stage
+  // ==========================================================================
+  bxb_sched_out #(
+      .CFG        (CFG),
+      .result_t   (result_t),
+      .dma_cmd_t  (dma_cmd_t),
+      .dma_wdata_t(dma_wdata_t),
+      .dma_wrsp_t (dma_wrsp_t)
+  ) u_out (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rec_valid      (rec_valid),
+      .rec_ready      (rec_ready),
+      .rec            (rec),
+      .half_busy      (out_half_busy),
+      .out_half       (out_half),
+      .out_rd_valid   (out_rd_valid),
+      .out_rd_word    (out_rd_word),
+      .out_rd_sym     (out_rd_sym),
+      .dma_cmd_valid  (dma_cmd_valid),
+      .dma_cmd_ready  (dma_cmd_ready),
+      .dma_cmd        (dma_cmd),
+      .dma_wdata_valid(dma_wdata_valid),
+      .dma_wdata_ready(dma_wdata_ready),
+      .dma_wdata      (dma_wdata),
+      .dma_wrsp_valid (dma_wrsp_valid),
+      .dma_wrsp_ready (dma_wrsp_ready),
+      .dma_wrsp       (dma_wrsp),
+      .result_valid   (result_valid),
+      .result_ready   (result_ready),
+      .result         (result)
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Sampling the reset in disable iff is not a synchronous use of it
+  /* verilator lint_off SYNCASYNCNET */
+  a_drained_tracker_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) (job_valid && job_ready) |-> tracker_empty)
+  else $error("bxb_sched: new frame with pending nodes of the last one");
+
+  a_issue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !all_issued)
+  else $error("bxb_sched: group issued past the iteration limit");
+
+  a_result_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (result_valid && !result_ready) |=> result_valid)
+  else $error("bxb_sched: result withdrawn");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

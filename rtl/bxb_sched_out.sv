@@ -1,0 +1,326 @@
+// ============================================================================
+// bxb_sched_out.sv : decision write, CRC-32 check and job result
+// ============================================================================
+
+module bxb_sched_out
+  import bxb_pkg::*;
+  import bxb_sched_pkg::*;
+#(
+    parameter  cfg_t        CFG         = CFG_DEFAULT,
+    parameter  type         result_t    = bxb_pkg::result_t,
+    parameter  type         dma_cmd_t   = bxb_pkg::dma_cmd_t,
+    parameter  type         dma_wdata_t = bxb_pkg::dma_wdata_t,
+    parameter  type         dma_wrsp_t  = bxb_pkg::dma_wrsp_t,
+    localparam int unsigned OUT_SYMS    = BEAT_ENTRIES,
+    localparam int unsigned OUT_WORDS   = CFG.n_max / OUT_SYMS,
+    localparam int unsigned OUT_WORD_W  = $clog2(OUT_WORDS)
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    // Finished frames
+    input  logic                        rec_valid,
+    output logic                        rec_ready,
+    input  frame_rec_t                  rec,
+    output logic       [           1:0] half_busy,
+    // Decision reads
+    output logic                        out_half,
+    output logic                        out_rd_valid,
+    output logic       [OUT_WORD_W-1:0] out_rd_word,
+    input  sym_t                        out_rd_sym     [OUT_SYMS],
+    // DMA write client
+    output logic                        dma_cmd_valid,
+    input  logic                        dma_cmd_ready,
+    output dma_cmd_t                    dma_cmd,
+    output logic                        dma_wdata_valid,
+    input  logic                        dma_wdata_ready,
+    output dma_wdata_t                  dma_wdata,
+    input  logic                        dma_wrsp_valid,
+    output logic                        dma_wrsp_ready,
+    input  dma_wrsp_t                   dma_wrsp,
+    // Result
+    output logic                        result_valid,
+    input  logic                        result_ready,
+    output result_t                     result
+);
+
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam logic [31:0] CRC_POLY = 32'hEDB8_8320;
+
+  typedef enum logic [2:0] {
+    OUT_IDLE,
+    OUT_CMD,
+    OUT_DATA,
+    OUT_RESP,
+    OUT_RESULT
+  } out_state_e;
+
+  // ==========================================================================
+  // CRC-32, reflected
+  // ==========================================================================
+  function automatic logic [31:0] crc_word(input logic [31:0] crc, input logic [31:0] data);
+    logic [31:0] value;
+    value = crc ^ data;
+    for (int unsigned i = 0; i < 32; i++) begin
+      value = value[0] ? ((value >> 1) ^ CRC_POLY) : (value >> 1);
+    end
+    return value;
+  endfunction
+
+  // Information bits of 16 symbols, bit k of symbol i at i*m + k
+  function automatic logic [127:0] pack_bits(input sym_t syms[OUT_SYMS], input field_e field);
+    logic [127:0] bits;
+    bits = '0;
+    for (int unsigned i = 0; i < OUT_SYMS; i++) begin
+      case (field)
+        GF16:    bits[i*4+:4] = syms[i][3:0];
+        GF64:    bits[i*6+:6] = syms[i][5:0];
+        default: bits[i*8+:8] = syms[i];
+      endcase
+    end
+    return bits;
+  endfunction
+
+  // ==========================================================================
+  // Frame record
+  // ==========================================================================
+  out_state_e                   state;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Code size fields are used once, when the record is taken
+  frame_rec_t                   cur;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [DMA_BEATS_W-1:0] beats;
+  logic       [DMA_BEATS_W-1:0] info_beats;
+  logic       [ OUT_WORD_W-1:0] rd_word;
+  logic                         rd_done;
+  logic       [DMA_BEATS_W-1:0] push_word;
+  logic                         rd_pending;
+  logic                         write_err;
+  logic       [           31:0] crc;
+  logic       [           31:0] crc_rx;
+  logic       [            2:0] chunks;
+  logic       [DMA_BEATS_W-1:0] blocks16;
+
+  assign rec_ready = (state == OUT_IDLE);
+  assign out_half  = cur.half;
+  assign blocks16  = DMA_BEATS_W'(int'(rec.zsel) + 1);
+
+  always_comb begin
+    case (cur.field)
+      GF16:    chunks = 3'd2;
+      GF64:    chunks = 3'd3;
+      default: chunks = 3'd4;
+    endcase
+  end
+
+  // ==========================================================================
+  // Decision reads into the write FIFO
+  // ==========================================================================
+  dma_wdata_t                  fifo_in;
+  logic                        fifo_push;
+  logic                        fifo_in_ready;
+  logic       [FIFO_CNT_W-1:0] fifo_count;
+  logic       [FIFO_CNT_W-1:0] fifo_used;
+
+  assign fifo_used    = fifo_count + FIFO_CNT_W'(rd_pending);
+  assign out_rd_valid = (state == OUT_DATA) && !rd_done && (fifo_used < FIFO_CNT_W'(FIFO_DEPTH));
+  assign out_rd_word  = rd_word;
+  assign fifo_push    = rd_pending;
+
+  always_comb begin
+    fifo_in      = '0;
+    fifo_in.last = (push_word == beats - 1'b1);
+    for (int unsigned i = 0; i < OUT_SYMS; i++) begin
+      fifo_in.data[i*8+:8] = out_rd_sym[i] & field_mask(cur.field);
+    end
+  end
+
+  bxb_fifo #(
+      .T    (dma_wdata_t),
+      .DEPTH(FIFO_DEPTH)
+  ) u_wdata (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fifo_push),
+      .in_ready (fifo_in_ready),
+      .in_data  (fifo_in),
+      .out_valid(dma_wdata_valid),
+      .out_ready(dma_wdata_ready),
+      .out_data (dma_wdata),
+      .count    (fifo_count)
+  );
+
+  // ==========================================================================
+  // CRC over the information beats
+  // ==========================================================================
+  logic [127:0] info_bits;
+  logic [ 31:0] crc_next;
+  logic         info_beat;
+  logic         info_last;
+
+  assign info_bits = pack_bits(out_rd_sym, cur.field);
+  assign info_beat = (push_word < info_beats);
+  assign info_last = (push_word == info_beats - 1'b1);
+
+  // The last four information bytes carry the received CRC and are not hashed
+  always_comb begin
+    crc_next = crc;
+    for (int unsigned c = 0; c < 4; c++) begin
+      if (3'(c) < chunks - 3'(info_last)) begin
+        crc_next = crc_word(crc_next, info_bits[c*32+:32]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Control
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state      <= OUT_IDLE;
+      cur        <= '0;
+      beats      <= '0;
+      info_beats <= '0;
+      rd_word    <= '0;
+      rd_done    <= 1'b0;
+      push_word  <= '0;
+      rd_pending <= 1'b0;
+      write_err  <= 1'b0;
+      crc        <= '0;
+      crc_rx     <= '0;
+    end else begin
+      rd_pending <= out_rd_valid;
+      if (out_rd_valid) begin
+        rd_word <= rd_word + 1'b1;
+        if (DMA_BEATS_W'(rd_word) == beats - 1'b1) begin
+          rd_done <= 1'b1;
+        end
+      end
+      if (fifo_push) begin
+        push_word <= push_word + 1'b1;
+        if (info_beat) begin
+          crc <= crc_next;
+        end
+        if (info_last) begin
+          case (cur.field)
+            GF16:    crc_rx <= info_bits[32+:32];
+            GF64:    crc_rx <= info_bits[64+:32];
+            default: crc_rx <= info_bits[96+:32];
+          endcase
+        end
+      end
+
+      case (state)
+        OUT_IDLE: begin
+          if (rec_valid) begin
+            cur        <= rec;
+            beats      <= DMA_BEATS_W'(rec.nb) * blocks16;
+            info_beats <= DMA_BEATS_W'(rec.nb - COL_W'(rec.mb)) * blocks16;
+            rd_word    <= '0;
+            rd_done    <= 1'b0;
+            push_word  <= '0;
+            write_err  <= 1'b0;
+            crc        <= '1;
+            crc_rx     <= '0;
+            state      <= rec.aborted ? OUT_RESULT : OUT_CMD;
+          end
+        end
+        OUT_CMD: begin
+          if (dma_cmd_ready) begin
+            state <= OUT_DATA;
+          end
+        end
+        OUT_DATA: begin
+          if (rd_done && !rd_pending && fifo_count == '0) begin
+            state <= OUT_RESP;
+          end
+        end
+        OUT_RESP: begin
+          if (dma_wrsp_valid) begin
+            write_err <= dma_wrsp.err;
+            state     <= OUT_RESULT;
+          end
+        end
+        default: begin
+          if (result_ready) begin
+            state <= OUT_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_comb begin
+    dma_cmd       = '0;
+    dma_cmd.addr  = cur.dec_addr;
+    dma_cmd.beats = beats;
+  end
+
+  assign dma_cmd_valid  = (state == OUT_CMD);
+  assign dma_wrsp_ready = (state == OUT_RESP);
+
+  // ==========================================================================
+  // Result
+  // ==========================================================================
+  logic crc_match;
+
+  assign crc_match    = ((crc ^ 32'hFFFF_FFFF) == crc_rx);
+  assign result_valid = (state == OUT_RESULT);
+
+  always_comb begin
+    result        = '0;
+    result.seq    = cur.seq;
+    result.iters  = cur.iters;
+    result.crc_ok = cur.crc_check && !cur.aborted && crc_match;
+    if (cur.aborted) begin
+      result.status = ST_ABORTED;
+    end else if (write_err) begin
+      result.status = ST_BUS_ERR;
+    end else if (!cur.success) begin
+      result.status = ST_DECODE_FAIL;
+    end else if (cur.crc_check && !crc_match) begin
+      result.status = ST_CRC_FAIL;
+    end else begin
+      result.status = ST_OK;
+    end
+  end
+
+  assign half_busy[0] = (state != OUT_IDLE) && !cur.half;
+  assign half_busy[1] = (state != OUT_IDLE) && cur.half;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Sampling the reset in disable iff is not a synchronous use of it
+  /* verilator lint_off SYNCASYNCNET */
+  a_ctrl_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {rec_valid, dma_cmd_ready, dma_wdata_ready, dma_wrsp_valid, result_ready}
+  ))
+  else $error("bxb_sched_out: unknown handshake");
+
+  a_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_in_ready)
+  else $error("bxb_sched_out: decision beat pushed into a full FIFO");
+
+  a_info_covers_crc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rec_valid && rec_ready && !rec.aborted) |-> (rec.nb > (COL_W + 1)'(rec.mb)))
+  else $error("bxb_sched_out: code without information symbols");
+
+  a_no_early_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_wrsp_valid |-> (state == OUT_RESP || state == OUT_DATA))
+  else $error("bxb_sched_out: write response before the data");
+
+  a_result_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (result_valid && !result_ready) |=> (result_valid && $stable(
+      result
+  )))
+  else $error("bxb_sched_out: result changed while stalled");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

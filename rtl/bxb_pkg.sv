@@ -89,7 +89,7 @@ package bxb_pkg;
   localparam int unsigned DMA_BEATS_W  = 12;  // beats per client transfer
 
   localparam int unsigned VNU_LATENCY  = 8;   // vnu_in to vnu_out, cycles
-  localparam int unsigned CNP_CHECKS   = 4;   // scheduler credits per CNP
+  localparam int unsigned CNP_CHECKS   = 6;   // scheduler credits per CNP
 
   typedef logic [SYM_W-1:0]    sym_t;
   typedef logic [LDR_W-1:0]    ldr_t;

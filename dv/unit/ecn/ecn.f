@@ -1,0 +1,4 @@
+rtl/bxb_pkg.sv
+rtl/bxb_gf_tables_pkg.sv
+rtl/bxb_ecn.sv
+dv/unit/ecn/tb_ecn.sv

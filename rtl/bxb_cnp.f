@@ -1,0 +1,7 @@
+rtl/bxb_pkg.sv
+rtl/bxb_gf_tables_pkg.sv
+rtl/bxb_ecn.sv
+rtl/bxb_cnp_ring.sv
+rtl/bxb_cnp_dec.sv
+rtl/bxb_cnp_lane.sv
+rtl/bxb_cnp.sv

@@ -1,0 +1,344 @@
+// ============================================================================
+// bxb_cnp.sv : check-node processors of all lanes, aligned output
+// ============================================================================
+
+module bxb_cnp
+  import bxb_pkg::*;
+#(
+    parameter  cfg_t        CFG   = CFG_DEFAULT,
+    parameter  type         tag_t = logic       [7:0],
+    parameter  int unsigned SLOTS = CNP_CHECKS,
+    localparam int unsigned LANES = CFG.lanes,
+    localparam int unsigned PORTS = CFG.ports
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       in_valid,
+    input check_ctl_t in_ctl,
+    input tag_t       in_tag,
+    input msg_beat_t  in_msg  [LANES],
+
+    output logic                   out_valid,
+    input  logic                   out_ready,
+    output logic      [PORT_W-1:0] out_port,
+    output tag_t                   out_tag,
+    output cnp_beat_t              out_msg  [LANES],
+
+    output logic credit
+);
+
+  localparam int unsigned NM_MAX = CFG.nm_max;
+  localparam int unsigned SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam int unsigned BEATS = (NM_MAX + BEAT_ENTRIES - 1) / BEAT_ENTRIES;
+  localparam int unsigned BEAT_IDX_W = (BEATS > 1) ? $clog2(BEATS) : 1;
+
+  function automatic logic [SLOT_W-1:0] slot_after(input logic [SLOT_W-1:0] slot);
+    return (slot == SLOT_W'(SLOTS - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  function automatic logic [BEAT_IDX_W-1:0] last_beat(input logic [NM_W-1:0] nm);
+    return BEAT_IDX_W'((32'(nm) + BEAT_ENTRIES - 1) / BEAT_ENTRIES - 1);
+  endfunction
+
+  // ==========================================================================
+  // Check table
+  // ==========================================================================
+  logic                   slot_lap [SLOTS];
+  logic  [      DC_W-1:0] slot_dc  [SLOTS];
+  mode_t                  slot_mode[SLOTS];
+  tag_t                   slot_tag [SLOTS];
+
+  logic  [    SLOT_W-1:0] in_slot;
+  logic                   in_lap;
+  logic  [BEAT_IDX_W-1:0] in_beat;
+  logic                   arrive;
+  logic                   in_alias;
+
+  assign arrive   = in_valid && (in_ctl.port == '0) && in_msg[0].first;
+  assign in_alias = (32'(in_ctl.dc) < PORTS) && (4'(in_ctl.port) + 1'b1 == in_ctl.dc);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_slot <= '0;
+      in_lap  <= 1'b0;
+      in_beat <= '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_lap[s] <= 1'b1;
+      end
+    end else begin
+      if (arrive) begin
+        slot_lap[in_slot] <= in_lap;
+      end
+      if (in_valid) begin
+        in_beat <= in_msg[0].last ? '0 : in_beat + 1'b1;
+        if (in_msg[0].last && in_ctl.last_port) begin
+          in_slot <= slot_after(in_slot);
+          if (in_slot == SLOT_W'(SLOTS - 1)) begin
+            in_lap <= !in_lap;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrive) begin
+      slot_dc[in_slot]   <= in_ctl.dc;
+      slot_mode[in_slot] <= in_ctl.mode;
+      slot_tag[in_slot]  <= in_tag;
+    end
+  end
+
+  // ==========================================================================
+  // Lanes
+  // ==========================================================================
+  logic   [    SLOT_W-1:0] sel_slot;
+  logic   [    PORT_W-1:0] sel_port;
+  logic   [BEAT_IDX_W-1:0] sel_beat;
+  logic   [     PORTS-1:0] lane_ready  [LANES];
+  count_t                  lane_count  [LANES];
+  beat_t                   lane_entries[LANES];
+  sym_t                    lane_sym    [LANES];
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    bxb_cnp_lane #(
+        .CFG  (CFG),
+        .SLOTS(SLOTS)
+    ) u_lane (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .slot_lap    (slot_lap),
+        .slot_dc     (slot_dc),
+        .slot_mode   (slot_mode),
+        .arrive_valid(arrive),
+        .arrive_slot (in_slot),
+        .in_valid    (in_valid),
+        .in_slot     (in_slot),
+        .in_port     (in_ctl.port),
+        .in_alias    (in_alias),
+        .in_beat     (in_msg[l].first ? '0 : in_beat),
+        .in_msg      (in_msg[l]),
+        .out_slot    (sel_slot),
+        .out_port    (sel_port),
+        .out_beat    (sel_beat),
+        .out_ready   (lane_ready[l]),
+        .out_count   (lane_count[l]),
+        .out_entries (lane_entries[l]),
+        .out_decision(lane_sym[l])
+    );
+  end
+
+  // ==========================================================================
+  // Output order
+  // ==========================================================================
+  // Checks leave in arrival order. Inside a check the lowest port that is
+  // complete in every lane goes next, so late ports do not hold early ones.
+  logic              out_lap;
+  logic [ PORTS-1:0] pending;
+  logic              pending_loaded;
+  logic              in_port_busy;
+  logic [ PORTS-1:0] ready_all;
+  logic [ PORTS-1:0] eligible;
+  logic              present;
+  logic              load;
+  logic              pick_valid;
+  logic [PORT_W-1:0] pick_port;
+  logic              sel_valid;
+  logic              sel_port_last;
+  logic              sel_check_last;
+  logic [ PORTS-1:0] pending_now;
+  logic              out_check_last;
+
+  always_comb begin
+    ready_all = '1;
+    for (int l = 0; l < LANES; l++) begin
+      ready_all &= lane_ready[l];
+    end
+  end
+
+  always_comb begin
+    pending_now = pending;
+    if (!pending_loaded) begin
+      for (int p = 0; p < PORTS; p++) begin
+        pending_now[p] = (32'(p) < 32'(slot_dc[sel_slot]));
+      end
+    end
+  end
+
+  assign present  = (slot_lap[sel_slot] == out_lap);
+  assign eligible = pending_now & ready_all;
+  assign load     = !out_valid || out_ready;
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_port  = '0;
+    for (int p = PORTS - 1; p >= 0; p--) begin
+      if (eligible[p]) begin
+        pick_valid = 1'b1;
+        pick_port  = PORT_W'(p);
+      end
+    end
+  end
+
+  logic [PORT_W-1:0] cur_port;
+  logic [BEAT_IDX_W-1:0] cur_beat;
+
+  assign sel_valid      = present && (in_port_busy || pick_valid);
+  assign sel_port       = in_port_busy ? cur_port : pick_port;
+  assign sel_beat       = in_port_busy ? cur_beat : '0;
+  assign sel_port_last  = (sel_beat == last_beat(slot_mode[sel_slot].nm));
+  assign sel_check_last = sel_port_last && ((pending_now & ~(PORTS'(1) << sel_port)) == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_slot       <= '0;
+      out_lap        <= 1'b0;
+      pending        <= '0;
+      pending_loaded <= 1'b0;
+      in_port_busy   <= 1'b0;
+      cur_port       <= '0;
+      cur_beat       <= '0;
+    end else if (load && sel_valid) begin
+      if (sel_check_last) begin
+        sel_slot       <= slot_after(sel_slot);
+        pending_loaded <= 1'b0;
+        in_port_busy   <= 1'b0;
+        if (sel_slot == SLOT_W'(SLOTS - 1)) begin
+          out_lap <= !out_lap;
+        end
+      end else begin
+        pending_loaded <= 1'b1;
+        pending        <= sel_port_last ? (pending_now & ~(PORTS'(1) << sel_port)) : pending_now;
+        in_port_busy   <= !sel_port_last;
+        cur_port       <= sel_port;
+        cur_beat       <= sel_beat + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Output register
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid      <= 1'b0;
+      out_check_last <= 1'b0;
+      credit         <= 1'b0;
+    end else begin
+      if (load) begin
+        out_valid      <= sel_valid;
+        out_check_last <= sel_valid && sel_check_last;
+      end
+      credit <= out_valid && out_ready && out_check_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load && sel_valid) begin
+      out_port <= sel_port;
+      out_tag  <= slot_tag[sel_slot];
+      for (int l = 0; l < LANES; l++) begin
+        out_msg[l].first    <= (sel_beat == '0);
+        out_msg[l].last     <= sel_port_last;
+        out_msg[l].count    <= lane_count[l];
+        out_msg[l].entries  <= lane_entries[l];
+        out_msg[l].decision <= lane_sym[l];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  logic [SLOTS-1:0] occupied;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occupied <= '0;
+    end else begin
+      if (arrive) begin
+        occupied[in_slot] <= 1'b1;
+      end
+      if (load && sel_valid && sel_check_last) begin
+        occupied[sel_slot] <= 1'b0;
+      end
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+  a_no_live_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) arrive |-> !occupied[in_slot])
+  else $error("bxb_cnp: check arrived without a credit, slot still live");
+
+  a_ctl_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arrive |-> (in_ctl.dc >= DC_W'(4)) && (32'(in_ctl.dc) <= PORTS)
+              && (in_ctl.mode.nm >= NM_W'(4)) && (32'(in_ctl.mode.nm) <= NM_MAX))
+  else $error("bxb_cnp: dc or nm out of range");
+
+  a_ctl_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({in_valid, out_ready}))
+  else $error("bxb_cnp: unknown valid or ready");
+
+  cnp_beat_t [LANES-1:0] out_packed;
+  for (genvar l = 0; l < LANES; l++) begin : g_out_packed
+    assign out_packed[l] = out_msg[l];
+  end
+
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_port
+  ) && $stable(
+      out_packed
+  ) && $stable(
+      out_tag
+  ))
+  else $error("bxb_cnp: output changed while stalled");
+
+  a_credit_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) credit |=> !credit)
+  else $error("bxb_cnp: credit held high");
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_checks
+    a_out_message :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid |-> (out_msg[l].count >= COUNT_W'(1))
+                   && (32'(out_msg[l].count) <= NM_MAX)
+                   && (!out_msg[l].first || (out_msg[l].entries[0].ldr == '0)))
+    else $error("bxb_cnp: lane %0d output count out of range or first LDR not 0", l);
+
+    a_out_sorted :
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> sorted_distinct(out_msg[l]))
+    else $error("bxb_cnp: lane %0d output beat not sorted or symbols repeat", l);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Only the first flag, count and entries matter here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic sorted_distinct(input cnp_beat_t beat);
+    int unsigned base;
+    int unsigned valid;
+    base  = beat.first ? 0 : BEAT_ENTRIES;
+    valid = (32'(beat.count) > base) ? 32'(beat.count) - base : 0;
+    if (valid > BEAT_ENTRIES) begin
+      valid = BEAT_ENTRIES;
+    end
+    for (int e = 1; e < BEAT_ENTRIES; e++) begin
+      if (e < valid && beat.entries[e].ldr < beat.entries[e-1].ldr) begin
+        return 1'b0;
+      end
+      for (int f = 0; f < e; f++) begin
+        if (e < valid && beat.entries[e].sym == beat.entries[f].sym) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+`endif
+
+endmodule

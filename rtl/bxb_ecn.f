@@ -1,0 +1,3 @@
+rtl/bxb_pkg.sv
+rtl/bxb_gf_tables_pkg.sv
+rtl/bxb_ecn.sv

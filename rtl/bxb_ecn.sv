@@ -1,0 +1,520 @@
+// ============================================================================
+// bxb_ecn.sv : elementary check-node step over a sorted frontier
+// ============================================================================
+
+module bxb_ecn
+  import bxb_pkg::*;
+#(
+    parameter  cfg_t        CFG    = CFG_DEFAULT,
+    parameter  int unsigned SLOTS  = CNP_CHECKS,
+    localparam int unsigned NM_MAX = CFG.nm_max,
+    localparam int unsigned SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1,
+    localparam int unsigned IDX_W  = $clog2(NM_MAX)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    output logic   [SLOT_W-1:0] next_slot,
+    output logic                next_lap,
+    input  logic                next_arrived,
+    input  logic                next_active,
+    input  logic   [  NM_W-1:0] next_nm,
+    input  ldr_t   [       1:0] next_a_ldr,
+    input  count_t              next_a_count,
+    input  logic                next_a_done,
+    input  ldr_t   [       1:0] next_b_ldr,
+    input  count_t              next_b_count,
+    input  logic                next_b_done,
+
+    output logic   [SLOT_W-1:0] cur_slot,
+    input  entry_t [NM_MAX-1:0] a_entries,
+    input  count_t              a_count,
+    input  logic                a_done,
+    input  entry_t [NM_MAX-1:0] b_entries,
+    input  count_t              b_count,
+    input  logic                b_done,
+
+    output logic                wr_valid,
+    output logic   [SLOT_W-1:0] wr_slot,
+    output logic   [ IDX_W-1:0] wr_index,
+    output entry_t              wr_entry,
+    output logic                fin_valid,
+    output logic   [SLOT_W-1:0] fin_slot,
+    output count_t              fin_count
+);
+
+  localparam int unsigned BUBBLES = CFG.ecn_bubbles;
+  localparam int unsigned SUM_W = LDR_W + 1;
+  localparam int unsigned SYMBOLS = 1 << SYM_W;
+  localparam int unsigned EXTRA = 4;
+  localparam int unsigned LEFT_W = $clog2(NM_MAX + EXTRA + 1);
+  localparam int unsigned EXTRACT_MAX = NM_MAX + EXTRA;
+
+  typedef logic [IDX_W-1:0] idx_t;
+  typedef logic [IDX_W:0] pos_t;
+  typedef logic [SUM_W-1:0] sum_t;
+
+  typedef struct packed {
+    logic valid;
+    idx_t row;
+    idx_t col;
+    sum_t sum;
+    sum_t sum_right;
+    logic right_ok;
+    sum_t sum_down;
+    logic down_ok;
+  } bubble_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  function automatic ldr_t ldr_at(input entry_t [NM_MAX-1:0] entries, input pos_t pos);
+    return (pos < pos_t'(NM_MAX)) ? entries[idx_t'(pos)].ldr : '0;
+  endfunction
+
+  // An index is settled once it exists or the message is complete
+  function automatic logic settled(input pos_t pos, input count_t count, input logic done);
+    return (COUNT_W'(pos) < count) || done || (pos >= pos_t'(NM_MAX));
+  endfunction
+
+  function automatic logic precedes(input logic valid, input sum_t old_sum, input idx_t old_row,
+                                    input sum_t sum, input pos_t row);
+    return valid && ({old_sum, 1'b0, old_row} < {sum, row});
+  endfunction
+
+  function automatic sum_t add(input ldr_t a, input ldr_t b);
+    return sum_t'(a) + sum_t'(b);
+  endfunction
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  bubble_t [BUBBLES-1:0] bubble;
+  bubble_t [BUBBLES-1:0] bubble_next;
+  count_t                row_count    [NM_MAX];
+  logic                  busy;
+  logic                  first;
+  logic    [ LEFT_W-1:0] left;
+  logic    [   NM_W-1:0] cur_nm;
+
+  // ==========================================================================
+  // Extraction loop
+  // ==========================================================================
+  bubble_t               head;
+  pos_t                  row0;
+  pos_t                  row1;
+  pos_t                  row2;
+  pos_t                  col0;
+  pos_t                  col1;
+  pos_t                  col2;
+  ldr_t                  a_ldr0;
+  ldr_t                  a_ldr1;
+  ldr_t                  a_ldr2;
+  ldr_t                  b_ldr0;
+  ldr_t                  b_ldr1;
+  ldr_t                  b_ldr2;
+  count_t                count_above;
+  count_t                count_below;
+  logic                  right_free;
+  logic                  down_free;
+  logic                  ins_right;
+  logic                  ins_down;
+  logic                  wait_right;
+  logic                  wait_down;
+  logic                  stop_now;
+  logic                  stop_pair;
+  logic                  extract;
+  logic                  last_cap;
+  logic                  empty_after;
+  logic                  finish;
+  bubble_t               right;
+  bubble_t               down;
+  bubble_t               ins_x;
+  bubble_t               ins_y;
+  logic                  right_first;
+
+  logic    [  BUBBLES:0] right_before;
+  logic    [  BUBBLES:0] down_before;
+  logic    [  BUBBLES:0] valid_before;
+  logic    [  BUBBLES:0] x_before;
+  logic    [  BUBBLES:0] y_before;
+
+  assign head        = bubble[0];
+  assign row0        = pos_t'(head.row);
+  assign row1        = row0 + 1'b1;
+  assign row2        = row0 + pos_t'(2);
+  assign col0        = pos_t'(head.col);
+  assign col1        = col0 + 1'b1;
+  assign col2        = col0 + pos_t'(2);
+
+  assign a_ldr0      = ldr_at(a_entries, row0);
+  assign a_ldr1      = ldr_at(a_entries, row1);
+  assign a_ldr2      = ldr_at(a_entries, row2);
+  assign b_ldr0      = ldr_at(b_entries, col0);
+  assign b_ldr1      = ldr_at(b_entries, col1);
+  assign b_ldr2      = ldr_at(b_entries, col2);
+
+  // Staircase test from the extracted count of the neighbouring rows
+  assign count_above = (head.row != '0) ? row_count[head.row-1'b1] : '0;
+  assign count_below = (row1 < pos_t'(NM_MAX)) ? row_count[idx_t'(row1)] : '0;
+  assign right_free  = (head.row == '0) || (count_above > COUNT_W'(col1));
+  assign down_free   = (head.col == '0) || (count_below >= COUNT_W'(col0));
+  assign ins_right   = head.right_ok && right_free;
+  assign ins_down    = head.down_ok && down_free;
+
+  // Entry-level chaining: wait only for an entry a new bubble needs
+  assign wait_right  = ins_right && !settled(col2, b_count, b_done);
+  assign wait_down   = ins_down && !settled(row2, a_count, a_done);
+  assign stop_now    = busy && stop_pair;
+  assign extract     = busy && !stop_now && !wait_right && !wait_down;
+  assign last_cap    = (left == LEFT_W'(1));
+  assign empty_after = !bubble[1].valid && !ins_right && !ins_down;
+  assign finish      = stop_now || (extract && (last_cap || empty_after));
+
+  // Successor bubbles carry the sums of their own successors
+  always_comb begin
+    right           = '0;
+    right.valid     = 1'b1;
+    right.row       = head.row;
+    right.col       = idx_t'(col1);
+    right.sum       = head.sum_right;
+    right.sum_right = add(a_ldr0, b_ldr2);
+    right.right_ok  = COUNT_W'(col2) < b_count;
+    right.sum_down  = add(a_ldr1, b_ldr1);
+    right.down_ok   = head.down_ok;
+
+    down            = '0;
+    down.valid      = 1'b1;
+    down.row        = idx_t'(row1);
+    down.col        = head.col;
+    down.sum        = head.sum_down;
+    down.sum_right  = add(a_ldr1, b_ldr1);
+    down.right_ok   = head.right_ok;
+    down.sum_down   = add(a_ldr2, b_ldr0);
+    down.down_ok    = COUNT_W'(row2) < a_count;
+  end
+
+  // Positions against the remaining bubbles, compared before the choice
+  always_comb begin
+    right_before = '0;
+    down_before  = '0;
+    valid_before = '0;
+    for (int m = 1; m < BUBBLES; m++) begin
+      right_before[m] =
+          precedes(bubble[m].valid, bubble[m].sum, bubble[m].row, head.sum_right, row0);
+      down_before[m] = precedes(bubble[m].valid, bubble[m].sum, bubble[m].row, head.sum_down, row1);
+      valid_before[m] = bubble[m].valid;
+    end
+  end
+
+  assign right_first = (head.sum_right <= head.sum_down);
+
+  always_comb begin
+    ins_x    = '0;
+    ins_y    = '0;
+    x_before = valid_before;
+    y_before = valid_before;
+    if (ins_right && ins_down) begin
+      ins_x    = right_first ? right : down;
+      ins_y    = right_first ? down : right;
+      x_before = right_first ? right_before : down_before;
+      y_before = right_first ? down_before : right_before;
+    end else if (ins_right) begin
+      ins_x    = right;
+      x_before = right_before;
+    end else if (ins_down) begin
+      ins_x    = down;
+      x_before = down_before;
+    end
+    x_before[0]       = 1'b1;
+    y_before[0]       = 1'b1;
+    x_before[BUBBLES] = 1'b0;
+    y_before[BUBBLES] = 1'b0;
+  end
+
+  // Merge: drop the head, place X then Y among the rest
+  always_comb begin
+    bubble_next[0] = x_before[1] ? bubble[1] : ins_x;
+    for (int k = 1; k < BUBBLES; k++) begin
+      if (x_before[k+1]) begin
+        bubble_next[k] = (k + 1 < BUBBLES) ? bubble[(k+1)%BUBBLES] : '0;
+      end else if (x_before[k]) begin
+        bubble_next[k] = ins_x;
+      end else if (y_before[k]) begin
+        bubble_next[k] = bubble[k];
+      end else if (y_before[k-1]) begin
+        bubble_next[k] = ins_y;
+      end else begin
+        bubble_next[k] = (k > 1) ? bubble[k-1] : '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Check sequencing
+  // ==========================================================================
+  logic    next_ready;
+  logic    start;
+  logic    skip;
+  bubble_t init;
+
+  assign next_ready = next_arrived && next_active
+                   && (next_a_count != '0) && ((next_a_count > COUNT_W'(1)) || next_a_done)
+                   && (next_b_count != '0) && ((next_b_count > COUNT_W'(1)) || next_b_done);
+  assign start = next_ready && (!busy || finish);
+  assign skip = next_arrived && !next_active;
+
+  always_comb begin
+    init           = '0;
+    init.valid     = 1'b1;
+    init.sum       = add(next_a_ldr[0], next_b_ldr[0]);
+    init.sum_right = add(next_a_ldr[0], next_b_ldr[1]);
+    init.right_ok  = next_b_count > COUNT_W'(1);
+    init.sum_down  = add(next_a_ldr[1], next_b_ldr[0]);
+    init.down_ok   = next_a_count > COUNT_W'(1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy      <= 1'b0;
+      first     <= 1'b0;
+      left      <= '0;
+      cur_nm    <= '0;
+      cur_slot  <= '0;
+      next_slot <= '0;
+      next_lap  <= 1'b0;
+      for (int k = 0; k < BUBBLES; k++) begin
+        bubble[k].valid <= 1'b0;
+      end
+    end else begin
+      if (start || skip) begin
+        if (next_slot == SLOT_W'(SLOTS - 1)) begin
+          next_slot <= '0;
+          next_lap  <= !next_lap;
+        end else begin
+          next_slot <= next_slot + 1'b1;
+        end
+      end
+      if (start) begin
+        busy      <= 1'b1;
+        first     <= 1'b1;
+        left      <= LEFT_W'(next_nm) + LEFT_W'(EXTRA);
+        cur_nm    <= next_nm;
+        cur_slot  <= next_slot;
+        bubble    <= '0;
+        bubble[0] <= init;
+      end else if (finish) begin
+        busy <= 1'b0;
+        for (int k = 0; k < BUBBLES; k++) begin
+          bubble[k].valid <= 1'b0;
+        end
+      end else if (extract) begin
+        first  <= 1'b0;
+        left   <= left - 1'b1;
+        bubble <= bubble_next;
+      end
+    end
+  end
+
+  // Row counts are cleared with the frontier when a check starts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int r = 0; r < NM_MAX; r++) begin
+        row_count[r] <= '0;
+      end
+    end else if (start) begin
+      for (int r = 0; r < NM_MAX; r++) begin
+        row_count[r] <= '0;
+      end
+    end else if (extract) begin
+      row_count[head.row] <= COUNT_W'(col1);
+    end
+  end
+
+  // ==========================================================================
+  // Extracted pair
+  // ==========================================================================
+  logic              pair_valid;
+  logic              pair_first;
+  logic              pair_last;
+  logic [SLOT_W-1:0] pair_slot;
+  logic [  NM_W-1:0] pair_nm;
+  sym_t              pair_sym;
+  ldr_t              pair_ldr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_valid <= 1'b0;
+      pair_first <= 1'b0;
+      pair_last  <= 1'b0;
+      pair_slot  <= '0;
+      pair_nm    <= '0;
+    end else begin
+      pair_valid <= extract;
+      if (extract) begin
+        pair_first <= first;
+        pair_last  <= last_cap || empty_after;
+        pair_slot  <= cur_slot;
+        pair_nm    <= cur_nm;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (extract) begin
+      pair_sym <= a_entries[head.row].sym ^ b_entries[head.col].sym;
+      pair_ldr <= (head.sum > sum_t'(LDR_MAX)) ? ldr_t'(LDR_MAX) : ldr_t'(head.sum);
+    end
+  end
+
+  // ==========================================================================
+  // Duplicate filter and distinct count
+  // ==========================================================================
+  // The emitted set is cleared by masking it on the first pair of a check,
+  // so back-to-back checks lose no cycle.
+  logic   [SYMBOLS-1:0] emitted;
+  logic                 closed;
+  count_t               distinct;
+  logic                 live;
+  logic                 dup;
+  logic                 emit;
+  logic                 reach;
+  logic                 close;
+  count_t               base;
+
+  assign live = pair_valid && (pair_first || !closed);
+  assign dup = !pair_first && emitted[pair_sym];
+  assign emit = live && !dup;
+  assign base = pair_first ? '0 : distinct;
+  assign reach = emit && (base + 1'b1 == COUNT_W'(pair_nm));
+  assign close = live && (reach || pair_last);
+
+  // The nm-th distinct entry ends the check in the same cycle, so the step
+  // spends one cycle past that extraction and never more than nm+4 in all.
+  assign stop_pair = reach && !pair_last && (pair_slot == cur_slot);
+
+  always_ff @(posedge clk) begin
+    if (live) begin
+      emitted <= (pair_first ? '0 : emitted) | (SYMBOLS'(1) << pair_sym);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed   <= 1'b1;
+      distinct <= '0;
+    end else begin
+      if (live) begin
+        distinct <= base + COUNT_W'(emit);
+        closed   <= close;
+      end
+    end
+  end
+
+  assign wr_valid  = emit;
+  assign wr_slot   = pair_slot;
+  assign wr_index  = idx_t'(base);
+  assign wr_entry  = '{sym: pair_sym, ldr: pair_ldr};
+  assign fin_valid = close;
+  assign fin_slot  = pair_slot;
+  assign fin_count = base + COUNT_W'(emit);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // A staircase of n cells has at most d+1 corners, with d(d+1)/2 <= n
+  function automatic int unsigned corners_max(input int unsigned cells);
+    int unsigned depth;
+    depth = 0;
+    while ((depth + 1) * (depth + 2) / 2 <= cells) begin
+      depth++;
+    end
+    return depth + 1;
+  endfunction
+
+  if (corners_max(EXTRACT_MAX) > BUBBLES) begin : g_bubbles_short
+    $error(
+        "bxb_ecn: %0d bubbles cannot hold the frontier of %0d extractions", BUBBLES, EXTRACT_MAX
+    );
+  end
+
+  logic [5:0] extracted;
+  int         occupancy;
+  int         occupancy_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      extracted <= '0;
+    end else if (start) begin
+      extracted <= '0;
+    end else if (extract) begin
+      extracted <= extracted + 1'b1;
+    end
+  end
+
+  always_comb begin
+    occupancy = 0;
+    for (int k = 0; k < BUBBLES; k++) begin
+      occupancy += int'(bubble[k].valid);
+    end
+    occupancy_next = occupancy - 1 + int'(ins_right) + int'(ins_down);
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+  a_nm_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> (next_nm >= NM_W'(1)) && (32'(next_nm) <= NM_MAX))
+  else $error("bxb_ecn: nm out of range");
+
+  a_head_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> head.valid)
+  else $error("bxb_ecn: busy with an empty frontier");
+
+  a_frontier_packed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy |-> (occupancy >= 1) && (bubble[occupancy-1].valid))
+  else $error("bxb_ecn: frontier not packed");
+
+  a_frontier_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      extract |-> (occupancy_next <= BUBBLES) && (32'(extracted) < EXTRACT_MAX))
+  else
+    $error("bxb_ecn: frontier past %0d bubbles or more than %0d extractions", BUBBLES, EXTRACT_MAX);
+
+  a_frontier_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy |-> (occupancy < 2) || (bubble[0].sum <= bubble[1].sum))
+  else $error("bxb_ecn: frontier head not the smallest");
+
+  a_operand_known :
+  assert property (@(posedge clk) disable iff (!rst_n) extract |-> !$isunknown(
+      {a_entries[head.row], b_entries[head.col]}
+  ))
+  else $error("bxb_ecn: extracted pair reads an unwritten entry");
+
+  a_first_ldr_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid && (wr_index == '0) |-> (wr_entry.ldr == '0))
+  else $error("bxb_ecn: first output entry not at LDR 0");
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fin_valid |-> (fin_count >= COUNT_W'(1)) && (fin_count <= COUNT_W'(pair_nm)))
+  else $error("bxb_ecn: output count out of range");
+  /* verilator lint_on SYNCASYNCNET */
+
+  ldr_t last_ldr;
+  always_ff @(posedge clk) begin
+    if (wr_valid) begin
+      last_ldr <= wr_entry.ldr;
+    end
+  end
+
+  a_output_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid && (wr_index != '0) |-> (wr_entry.ldr >= last_ldr))
+  else $error("bxb_ecn: output not sorted by LDR");
+`endif
+
+endmodule

@@ -1,0 +1,250 @@
+# ============================================================================
+# Makefile : lint, tests, elaboration and synthesis
+# ============================================================================
+
+SHELL         := /bin/bash
+.DEFAULT_GOAL := help
+
+BUILD         := build
+PYTHON        ?= python3
+VERILATOR     ?= verilator
+SLANG         ?= slang
+VERIBLE_FMT   ?= verible-verilog-format
+RUN_TIMEOUT   ?= 1200
+
+include tools/tools.mk
+
+# ============================================================================
+# Unit tests
+# ============================================================================
+UNIT_TESTS :=
+include $(sort $(wildcard dv/unit/*/test.mk))
+
+TB_WAIVERS      := dv/tb_waivers.vlt
+VERILATOR_TEST  := $(VERILATOR) --binary --timing --assert -Wall \
+                   --x-initial unique --x-assign unique --timescale 1ns/1ps \
+                   --build-jobs 2 $(TB_WAIVERS)
+VERILATOR_RAND  := +verilator+rand+reset+2
+
+unit_list  = dv/unit/$(1)/$(1).f
+unit_dir   = $(BUILD)/test/$(1)
+unit_scope = $(if $(filter undefined,$(origin $(1)_DUT)),$($(1)_TOP).dut,$($(1)_DUT))
+
+# These helpers are expanded twice (call, then eval), hence the doubled escapes.
+# A run passes when the simulator exits 0 and the testbench printed PASS.
+# $(call record,LOG,STATUS,LABEL)
+define record
+if [[ $$$$rc -eq 0 ]] && grep -q '^PASS' $(1); then echo PASS > $(2); \
+else echo FAIL > $(2); fi; echo "$$$$(cat $(2)) $(3) ($(1))"
+endef
+
+# $(call check_status,FILES)
+define check_status
+bad=0; for f in $(1); do [[ "$$$$(cat $$$$f 2>/dev/null)" == PASS ]] || bad=1; done; exit $$$$bad
+endef
+
+define seed_rules
+.PHONY: prun-$(1)-$(2) vrun-$(1)-$(2)
+prun-$(1)-$(2): $($(1)_PRE)
+	@mkdir -p $(call unit_dir,$(1))
+	@rm -f $(call unit_dir,$(1))/sim-$(2).status
+	@rc=0; timeout $(RUN_TIMEOUT) $(call sim_run,$(call unit_list,$(1)),$($(1)_TOP),$(2),$(call unit_scope,$(1)),$($(1)_PLUSARGS)) \
+	  > $(call unit_dir,$(1))/sim-$(2).log 2>&1 || rc=$$$$?; \
+	$(call record,$(call unit_dir,$(1))/sim-$(2).log,$(call unit_dir,$(1))/sim-$(2).status,simulator $(1) seed $(2))
+
+vrun-$(1)-$(2): vbuild-$(1)
+	@rm -f $(call unit_dir,$(1))/verilator-$(2).status
+	@rc=0; if [[ -x $(call unit_dir,$(1))/verilator/sim ]]; then \
+	  timeout $(RUN_TIMEOUT) $(call unit_dir,$(1))/verilator/sim $(VERILATOR_RAND) +verilator+seed+$(2) $($(1)_PLUSARGS) \
+	  > $(call unit_dir,$(1))/verilator-$(2).log 2>&1 || rc=$$$$?; \
+	else echo "no binary, see $(call unit_dir,$(1))/verilator/build.log" > $(call unit_dir,$(1))/verilator-$(2).log; rc=1; fi; \
+	$(call record,$(call unit_dir,$(1))/verilator-$(2).log,$(call unit_dir,$(1))/verilator-$(2).status,verilator $(1) seed $(2))
+endef
+
+define unit_rules
+.PHONY: test-$(1) vtest-$(1) vbuild-$(1)
+$(foreach seed,$($(1)_SEEDS),$(eval $(call seed_rules,$(1),$(seed))))
+
+vbuild-$(1): $($(1)_PRE)
+	@mkdir -p $(call unit_dir,$(1))/verilator
+	@rm -f $(call unit_dir,$(1))/verilator/sim
+	@$(VERILATOR_TEST) -f $(call unit_list,$(1)) --top-module $($(1)_TOP) \
+	  --Mdir $(call unit_dir,$(1))/verilator/obj -o ../sim \
+	  > $(call unit_dir,$(1))/verilator/build.log 2>&1 \
+	  || echo "FAIL verilator build $(1) ($(call unit_dir,$(1))/verilator/build.log)"
+
+test-$(1): $(foreach seed,$($(1)_SEEDS),prun-$(1)-$(seed))
+	@$(call check_status,$(foreach seed,$($(1)_SEEDS),$(call unit_dir,$(1))/sim-$(seed).status))
+
+vtest-$(1): $(foreach seed,$($(1)_SEEDS),vrun-$(1)-$(seed))
+	@$(call check_status,$(foreach seed,$($(1)_SEEDS),$(call unit_dir,$(1))/verilator-$(seed).status))
+endef
+
+$(foreach test,$(UNIT_TESTS),$(eval $(call unit_rules,$(test))))
+
+ALL_RUNS   := $(foreach test,$(UNIT_TESTS),$(foreach seed,$($(test)_SEEDS),prun-$(test)-$(seed) vrun-$(test)-$(seed)))
+ALL_STATUS := $(foreach test,$(UNIT_TESTS),$(foreach seed,$($(test)_SEEDS), \
+                $(call unit_dir,$(test))/sim-$(seed).status $(call unit_dir,$(test))/verilator-$(seed).status))
+
+# ============================================================================
+# Model tests
+# ============================================================================
+MODEL_TESTS := $(wildcard dv/model/tests)
+ifneq ($(MODEL_TESTS),)
+ALL_STATUS += $(BUILD)/test/pytest/pytest.status
+endif
+
+.PHONY: pytest
+pytest:
+ifneq ($(MODEL_TESTS),)
+	@mkdir -p $(BUILD)/test/pytest
+	@rm -f $(BUILD)/test/pytest/pytest.status
+	@rc=0; $(PYTHON) -m pytest -q -p no:cacheprovider dv/model > $(BUILD)/test/pytest/pytest.log 2>&1 || rc=$$?; \
+	if [[ $$rc -eq 0 ]]; then echo PASS; else echo FAIL; fi > $(BUILD)/test/pytest/pytest.status; \
+	echo "$$(cat $(BUILD)/test/pytest/pytest.status) model tests ($(BUILD)/test/pytest/pytest.log)"
+else
+	@echo "dv/model/tests is absent, model tests not run"
+endif
+
+.PHONY: test
+test: $(ALL_RUNS) pytest
+	@pass=0; fail=0; \
+	for f in $(ALL_STATUS); do \
+	  if [[ "$$(cat $$f 2>/dev/null)" == PASS ]]; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); echo "failed: $${f%.status}.log"; fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[[ $$fail -eq 0 ]]
+
+# ============================================================================
+# Lint
+# ============================================================================
+# Every rtl/NAME.f is one build. Its tops are listed here as NAME:TOP; a build
+# without an entry has the top NAME.
+LINT_BUILDS ?= bxb_prims:bxb_rst_sync \
+               bxb_prims:bxb_ram_1r1w \
+               bxb_prims:bxb_ram_sp \
+               bxb_prims:bxb_fifo \
+               bxb_prims:bxb_skid
+
+RTL_BUILDS   := $(basename $(notdir $(wildcard rtl/*.f)))
+RTL_WAIVERS  := $(wildcard rtl/*.vlt)
+build_tops    = $(or $(patsubst $(1):%,%,$(filter $(1):%,$(LINT_BUILDS))),$(1))
+LINT_TARGETS := $(foreach build,$(RTL_BUILDS),$(foreach top,$(call build_tops,$(build)),lint-$(build)-$(top)))
+
+define lint_rules
+.PHONY: lint-$(1)-$(2)
+lint-$(1)-$(2):
+	@mkdir -p $(BUILD)/lint/$(1)-$(2)
+	@$(VERILATOR) --lint-only --quiet -Wall $(RTL_WAIVERS) -f rtl/$(1).f --top-module $(2) \
+	  --Mdir $(BUILD)/lint/$(1)-$(2)/obj
+	@$(SLANG) -q -Werror -f rtl/$(1).f --top $(2)
+	@echo "lint $(1) $(2): clean"
+endef
+
+$(foreach build,$(RTL_BUILDS),$(foreach top,$(call build_tops,$(build)),$(eval $(call lint_rules,$(build),$(top)))))
+
+.PHONY: lint
+lint: $(LINT_TARGETS)
+
+# ============================================================================
+# Elaboration check
+# ============================================================================
+ELAB_TARGETS := $(foreach build,$(RTL_BUILDS),elab-$(build))
+
+define elab_rules
+.PHONY: elab-$(1)
+elab-$(1):
+	@mkdir -p $(BUILD)/elab
+	@$(call elab_run,rtl/$(1).f,$(call build_tops,$(1))) > $(BUILD)/elab/$(1).log 2>&1 \
+	  || { cat $(BUILD)/elab/$(1).log; echo "elab $(1): refused"; exit 1; }
+	@echo "elab $(1): clean"
+endef
+
+$(foreach build,$(RTL_BUILDS),$(eval $(call elab_rules,$(build))))
+
+.PHONY: elab
+elab: $(ELAB_TARGETS)
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+SYN_TOP ?= bxb_top
+SYN_F   ?= rtl/$(SYN_TOP).f
+SYN_SDC ?= syn/bxb.sdc
+
+# $(call synth_recipe,TOP,FILE_LIST)
+define synth_recipe
+@test -f $(2) || { echo "synthesis: $(2) is missing"; exit 1; }
+@rm -rf $(BUILD)/syn/$(1) && mkdir -p $(BUILD)/syn/$(1)
+@echo "synthesis of $(1) from $(2)"
+@$(call synth_run,$(1),$(2),$(SYN_SDC),$(BUILD)/syn/$(1)) > $(BUILD)/syn/$(1)/synth.log 2>&1 \
+  || { cat $(BUILD)/syn/$(1)/synth.log; exit 1; }
+@grep -E '^(cells|registers|area) ' $(BUILD)/syn/$(1)/results.rpt
+@$(call synth_slack,$(BUILD)/syn/$(1))
+endef
+
+.PHONY: synth synth-ecn
+synth:
+	$(call synth_recipe,$(SYN_TOP),$(SYN_F))
+
+synth-ecn:
+	$(call synth_recipe,bxb_ecn,rtl/bxb_ecn.f)
+
+# ============================================================================
+# Equivalence of the synthesized netlist
+# ============================================================================
+.PHONY: equiv
+equiv: synth
+	@$(call equiv_run,$(SYN_TOP),$(SYN_F),$(BUILD)/syn/$(SYN_TOP)/$(SYN_TOP).v,$(BUILD)/syn/$(SYN_TOP)/stages,$(BUILD)/equiv/$(SYN_TOP)/synth)
+
+# ============================================================================
+# Layout
+# ============================================================================
+PNR_TOP ?= $(SYN_TOP)
+PNR_F   ?= rtl/$(PNR_TOP).f
+PNR_DIR  = $(abspath $(BUILD)/pnr/$(PNR_TOP))
+
+# The block is synthesized first, then laid out from that netlist
+.PHONY: pnr
+pnr:
+	$(call synth_recipe,$(PNR_TOP),$(PNR_F))
+	@mkdir -p $(PNR_DIR)
+	@echo "layout of $(PNR_TOP) in $(PNR_DIR)"
+	@$(call pnr_run,$(abspath syn/config.mk),$(PNR_TOP),$(abspath $(BUILD)/syn/$(PNR_TOP)/$(PNR_TOP).v),$(PNR_DIR)) \
+	  > $(PNR_DIR)/flow.log 2>&1 || { tail -40 $(PNR_DIR)/flow.log; exit 1; }
+	@$(PYTHON) syn/pnr_summary.py $(PNR_DIR)/logs/asap7/$(PNR_TOP)/base
+	@$(call equiv_run,$(PNR_TOP),$(PNR_F),$(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v,$(BUILD)/syn/$(PNR_TOP)/stages,$(BUILD)/equiv/$(PNR_TOP)/route)
+
+# ============================================================================
+# Formatting
+# ============================================================================
+FORMAT_FILES := $(sort $(wildcard rtl/*.sv rtl/macros/*.sv dv/*/*.sv dv/*/*/*.sv))
+
+.PHONY: format format-check
+format:
+	@$(VERIBLE_FMT) --inplace $(FORMAT_FILES)
+
+# With --verify the files are only checked, even beside --inplace
+format-check:
+	@$(VERIBLE_FMT) --verify --inplace $(FORMAT_FILES) \
+	  || { echo "format-check: run make format"; exit 1; }
+	@echo "format-check: clean"
+
+# ============================================================================
+# Housekeeping
+# ============================================================================
+.PHONY: help clean check-tools
+check-tools:
+	@missing=0; for tool in $(VERILATOR) $(SLANG) $(VERIBLE_FMT) $(TEAM_TOOLS); do \
+	  command -v $$tool > /dev/null 2>&1 || { echo "$$tool is not on PATH"; missing=1; }; \
+	done; exit $$missing
+
+help:
+	@echo "make lint | test | elab | synth SYN_TOP=T SYN_F=F | synth-ecn | equiv SYN_TOP=T SYN_F=F"
+	@echo "make pnr PNR_TOP=T PNR_F=F"
+	@echo "make format | format-check | clean"
+	@echo "make test-NAME (simulator) | vtest-NAME (Verilator), NAME in: $(UNIT_TESTS)"
+
+clean:
+	rm -rf $(BUILD)

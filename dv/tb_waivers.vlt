@@ -1,0 +1,13 @@
+// ============================================================================
+// tb_waivers.vlt : lint waivers for testbench code
+// ============================================================================
+`verilator_config
+
+// Scoreboards update their counters with blocking assignments at the clock
+lint_off -rule BLKSEQ -file "dv/*"
+
+// Testbenches sample the asynchronous reset at the clock edge
+lint_off -rule SYNCASYNCNET -file "dv/*"
+
+// Random delays in stimulus are never zero, but cannot be proved so
+lint_off -rule ZERODLY -file "dv/*"

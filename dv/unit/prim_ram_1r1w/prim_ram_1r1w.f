@@ -1,0 +1,2 @@
+rtl/bxb_ram_1r1w.sv
+dv/unit/prim_ram_1r1w/tb_prim_ram_1r1w.sv

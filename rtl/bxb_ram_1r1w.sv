@@ -1,0 +1,238 @@
+// ============================================================================
+// bxb_ram_1r1w.sv : one-read one-write RAM wrapper
+// ============================================================================
+
+module bxb_ram_1r1w #(
+    parameter  int unsigned WIDTH  = 8,
+    parameter  int unsigned DEPTH  = 16,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              wr_en,
+    input  logic [ADDR_W-1:0] wr_addr,
+    input  logic [ WIDTH-1:0] wr_data,
+    input  logic              rd_en,
+    input  logic [ADDR_W-1:0] rd_addr,
+    output logic [ WIDTH-1:0] rd_data
+);
+
+  // ==========================================================================
+  // Macro choice
+  // ==========================================================================
+  // Areas are the LEF outlines in units of 0.01 um^2.
+  localparam int unsigned KINDS = 3;
+
+  function automatic longint unsigned macro_depth(input int unsigned kind);
+    case (kind)
+      0:       return 32;
+      1:       return 64;
+      default: return 128;
+    endcase
+  endfunction
+
+  function automatic longint unsigned macro_width(input int unsigned kind);
+    case (kind)
+      0:       return 46;
+      default: return 64;
+    endcase
+  endfunction
+
+  function automatic longint unsigned macro_area(input int unsigned kind);
+    case (kind)
+      0:       return 10214;
+      1:       return 23408;
+      default: return 28090;
+    endcase
+  endfunction
+
+  function automatic longint unsigned tiling_area(input int unsigned kind);
+    longint unsigned rows;
+    longint unsigned cols;
+    rows = (longint'(DEPTH) + macro_depth(kind) - 1) / macro_depth(kind);
+    cols = (longint'(WIDTH) + macro_width(kind) - 1) / macro_width(kind);
+    return rows * cols * macro_area(kind);
+  endfunction
+
+  function automatic int unsigned best_kind();
+    int unsigned best;
+    best = 0;
+    for (int unsigned kind = 1; kind < KINDS; kind++) begin
+      if (tiling_area(kind) < tiling_area(best)) begin
+        best = kind;
+      end
+    end
+    return best;
+  endfunction
+
+`ifdef BXB_ASAP7_MACROS
+  localparam longint unsigned FLOP_BITS_MAX = 4096;
+  localparam bit USE_MACROS = (longint'(WIDTH) * DEPTH) > FLOP_BITS_MAX;
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
+
+  if (!USE_MACROS) begin : g_flops
+
+    // ========================================================================
+    // Flop array
+    // ========================================================================
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        mem[wr_addr] <= wr_data;
+      end
+    end
+
+    logic [WIDTH-1:0] rd_word;
+
+    // Addresses past DEPTH read as zero, so no read is left undefined
+    if (DEPTH == 2 ** ADDR_W) begin : g_full
+      assign rd_word = mem[rd_addr];
+    end else begin : g_partial
+      assign rd_word = (32'(rd_addr) < DEPTH) ? mem[rd_addr] : '0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_data <= rd_word;
+      end
+    end
+
+  end else begin : g_macros
+
+    // ========================================================================
+    // Macro tiles
+    // ========================================================================
+    localparam int unsigned KIND = best_kind();
+    localparam int unsigned TILE_DEPTH = 32'(macro_depth(KIND));
+    localparam int unsigned TILE_WIDTH = 32'(macro_width(KIND));
+    localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
+    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned PAD_WIDTH = COLS * TILE_WIDTH;
+    localparam int unsigned SLOTS = 2 ** ROW_W;
+
+    logic [TILE_ADDR_W-1:0] wr_word;
+    logic [TILE_ADDR_W-1:0] rd_word;
+    logic [      ROW_W-1:0] wr_row;
+    logic [      ROW_W-1:0] rd_row;
+    logic [      ROW_W-1:0] rd_row_q;
+    logic [  PAD_WIDTH-1:0] wr_data_pad;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Padding columns above WIDTH are never read
+    logic [  PAD_WIDTH-1:0] rd_data_pad [SLOTS];
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign wr_word     = TILE_ADDR_W'(wr_addr);
+    assign rd_word     = TILE_ADDR_W'(rd_addr);
+    assign wr_data_pad = PAD_WIDTH'(wr_data);
+
+    if (ROWS > 1) begin : g_rows
+      assign wr_row = ROW_W'(wr_addr >> TILE_ADDR_W);
+      assign rd_row = ROW_W'(rd_addr >> TILE_ADDR_W);
+    end else begin : g_row
+      assign wr_row = '0;
+      assign rd_row = '0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_row_q <= rd_row;
+      end
+    end
+
+    assign rd_data = WIDTH'(rd_data_pad[rd_row_q]);
+
+    // Unused row slots read as zero, so no select value is left undefined
+    for (genvar row = ROWS; row < SLOTS; row++) begin : g_spare_row
+      assign rd_data_pad[row] = '0;
+    end
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_tile_row
+      logic wr_sel;
+      logic rd_sel;
+
+      assign wr_sel = wr_en && (wr_row == ROW_W'(row));
+      assign rd_sel = rd_en && (rd_row == ROW_W'(row));
+
+      for (genvar col = 0; col < COLS; col++) begin : g_tile_col
+        logic [TILE_WIDTH-1:0] tile_wdata;
+        logic [TILE_WIDTH-1:0] tile_rdata;
+
+        assign tile_wdata = wr_data_pad[col*TILE_WIDTH+:TILE_WIDTH];
+        assign rd_data_pad[row][col*TILE_WIDTH+:TILE_WIDTH] = tile_rdata;
+
+        if (KIND == 0) begin : g_rf32x46
+          fakeregfile_32x46 u_macro (
+              .rclk     (clk),
+              .ren_in   (rd_sel),
+              .raddr_in (rd_word),
+              .rdata_out(tile_rdata),
+              .wclk     (clk),
+              .wen_in   (wr_sel),
+              .waddr_in (wr_word),
+              .wdata_in (tile_wdata),
+              .wmask_in ('1)
+          );
+        end else if (KIND == 1) begin : g_rf64x64
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk),
+              .ren_in   (rd_sel),
+              .raddr_in (rd_word),
+              .rdata_out(tile_rdata),
+              .wclk     (clk),
+              .wen_in   (wr_sel),
+              .waddr_in (wr_word),
+              .wdata_in (tile_wdata),
+              .wmask_in ('1)
+          );
+        end else begin : g_rf128x64
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk),
+              .ren_in   (rd_sel),
+              .raddr_in (rd_word),
+              .rdata_out(tile_rdata),
+              .wclk     (clk),
+              .wen_in   (wr_sel),
+              .waddr_in (wr_word),
+              .wdata_in (tile_wdata),
+              .wmask_in ('1)
+          );
+        end
+      end
+    end
+
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_wr_ctrl_known :
+  assert property (@(posedge clk) !$isunknown(wr_en))
+  else $error("bxb_ram_1r1w: unknown write enable");
+
+  a_rd_ctrl_known :
+  assert property (@(posedge clk) !$isunknown(rd_en))
+  else $error("bxb_ram_1r1w: unknown read enable");
+
+  a_wr_addr_known :
+  assert property (@(posedge clk) wr_en |-> !$isunknown(wr_addr))
+  else $error("bxb_ram_1r1w: unknown write address");
+
+  a_rd_addr_known :
+  assert property (@(posedge clk) rd_en |-> !$isunknown(rd_addr))
+  else $error("bxb_ram_1r1w: unknown read address");
+
+  a_wr_addr_range :
+  assert property (@(posedge clk) wr_en |-> (32'(wr_addr) < DEPTH))
+  else $error("bxb_ram_1r1w: write address past the end");
+
+  a_rd_addr_range :
+  assert property (@(posedge clk) rd_en |-> (32'(rd_addr) < DEPTH))
+  else $error("bxb_ram_1r1w: read address past the end");
+`endif
+
+endmodule

@@ -1,0 +1,56 @@
+#!/usr/bin/env bash
+# ============================================================================
+# equiv.sh : equivalence of a netlist against its RTL
+# ============================================================================
+# Words: top, file list, netlist, stages folder of its synthesis, work folder,
+# then the Liberty files (cells first, macros last).
+set -euo pipefail
+
+top=$1
+file_list=$2
+netlist=$3
+stages=$4
+work=$5
+shift 5
+libs=("$@")
+
+# Inputs sit one folder below the real work folder
+rm -rf "$work"
+mkdir -p "$work/in"
+work=$(realpath "$work")
+
+lib_args=()
+lib_items=()
+for lib in "${libs[@]}"; do
+  lib_args+=(--lib "$lib")
+  lib_items+=("'$lib'")
+done
+
+gatesyn ref --top "$top" "${lib_args[@]}" -D BXB_ASAP7_MACROS \
+  -o "$work/in/ref.v" --findings "$work/in/ref.found" -f "$file_list" > "$work/ref.log" 2>&1 \
+  || { cat "$work/ref.log"; exit 1; }
+cp "$netlist" "$work/in/net.v"
+cp -r "$stages" "$work/in/stages"
+
+joined=$(IFS=,; echo "${lib_items[*]}")
+cat > "$work/job.yaml" << JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${joined}]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+budget_wall_s: ${EQUIV_WALL_S:-1200}
+report_json: 'report.json'
+JOB
+
+cd "$work"
+rc=0
+eqcheck --config job.yaml > equiv.log 2>&1 || rc=$?
+grep -m 1 'Verdict:' equiv.log | sed 's/^.*Verdict: /equivalence: /' || echo "equivalence: no verdict ($work/equiv.log)"
+exit $rc

@@ -1,0 +1,182 @@
+// ============================================================================
+// bxb_intrinsic.sv : intrinsic list search, all lanes
+// ============================================================================
+
+module bxb_intrinsic
+  import bxb_pkg::*;
+#(
+    parameter cfg_t        CFG         = CFG_DEFAULT,
+    parameter type         chan_t      = bxb_pkg::chan_t,
+    parameter type         load_beat_t = bxb_pkg::load_beat_t,
+    parameter int unsigned FIFO_DEPTH  = 2
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    // The offset of the mode is not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mode_t                     mode,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Symbols from the rate matcher, in any order
+    input  logic                      sym_valid,
+    output logic                      sym_ready,
+    input  logic       [SYMIDX_W-1:0] sym_index,
+    input  chan_t                     sym_chan,
+    // Lists into the load half
+    output logic                      load_valid[CFG.lanes],
+    output load_beat_t                load_beat [CFG.lanes],
+    output logic                      idle
+);
+
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+
+  typedef struct packed {
+    logic [SYMIDX_W-1:0] index;
+    chan_t               chan;
+  } symbol_t;
+
+  // ==========================================================================
+  // Mode and input register
+  // ==========================================================================
+  // The lanes see a registered copy of the mode. A symbol spends at least
+  // two cycles in the skid buffer and a FIFO, so the copy is settled first.
+  field_e            field;
+  logic   [NM_W-1:0] nm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      field <= GF16;
+      nm    <= NM_W'(BEAT_ENTRIES);
+    end else begin
+      field <= mode.field;
+      nm    <= mode.nm;
+    end
+  end
+
+  symbol_t in_symbol;
+  symbol_t symbol;
+  logic    symbol_valid;
+  logic    symbol_ready;
+
+  assign in_symbol.index = sym_index;
+  assign in_symbol.chan  = sym_chan;
+
+  bxb_skid #(
+      .T(symbol_t)
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sym_valid),
+      .in_ready (sym_ready),
+      .in_data  (in_symbol),
+      .out_valid(symbol_valid),
+      .out_ready(symbol_ready),
+      .out_data (symbol)
+  );
+
+  // ==========================================================================
+  // Bit order by (magnitude, index)
+  // ==========================================================================
+  // One sort serves every lane, so the lane FIFOs carry the order and the
+  // lanes only look the magnitudes up.
+  localparam int unsigned POS_W = $clog2(BITS_MAX);
+  localparam int unsigned BIT_KEY_W = 1 + LDR_W + POS_W;
+
+  logic [BIT_KEY_W-1:0]            bit_keys [BITS_MAX];
+  logic [BIT_KEY_W-1:0]            bit_order[BITS_MAX];
+  logic [ BITS_MAX-1:0][POS_W-1:0] bits;
+
+  for (genvar b = 0; b < BITS_MAX; b++) begin : g_bit_key
+    assign bit_keys[b] = {b >= field_bits(field), symbol.chan.mag[b], POS_W'(b)};
+    assign bits[b]     = bit_order[b][POS_W-1:0];
+  end
+
+  bxb_vnu_sortnet #(
+      .KIND            (0),
+      .N               (BITS_MAX),
+      .KEY_W           (BIT_KEY_W),
+      .FIRST_LEVELS    (BITS_MAX),
+      .LEVELS_PER_STAGE(1),
+      .OUT_REG         (1'b0),
+      .side_t          (logic)
+  ) u_bit_sort (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (symbol_valid),
+      .in_key   (bit_keys),
+      .in_side  (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The sort is combinational here and carries no side data
+      .out_valid(),
+      .out_key  (bit_order),
+      .out_side ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ==========================================================================
+  // Lanes
+  // ==========================================================================
+  logic [ LANES-1:0] lane_ready;
+  logic [ LANES-1:0] lane_idle;
+  logic [LANE_W-1:0] target;
+
+  assign target       = (LANES > 1) ? LANE_W'(symbol.index) : '0;
+  assign symbol_ready = lane_ready[target];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic lane_valid;
+    assign lane_valid = symbol_valid && (target == LANE_W'(lane));
+
+    bxb_intrinsic_lane #(
+        .CFG        (CFG),
+        .chan_t     (chan_t),
+        .load_beat_t(load_beat_t),
+        .FIFO_DEPTH (FIFO_DEPTH)
+    ) u_lane (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .field     (field),
+        .nm        (nm),
+        .in_valid  (lane_valid),
+        .in_ready  (lane_ready[lane]),
+        .in_node   (SYMIDX_W'(symbol.index >> $clog2(LANES))),
+        .in_chan   (symbol.chan),
+        .in_bits   (bits),
+        .load_valid(load_valid[lane]),
+        .load_beat (load_beat[lane]),
+        .idle      (lane_idle[lane])
+    );
+  end
+
+  assign idle = !symbol_valid && (&lane_idle);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  if ((LANES & (LANES - 1)) != 0) begin : g_bad_lanes
+    $error("bxb_intrinsic: lanes must be a power of two");
+  end
+
+  // Sampling the reset in disable iff is not a synchronous use of it
+  /* verilator lint_off SYNCASYNCNET */
+  a_sym_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(sym_valid))
+  else $error("bxb_intrinsic: unknown sym_valid");
+
+  a_sym_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sym_valid && !sym_ready |=> sym_valid && $stable(
+      sym_index
+  ) && $stable(
+      sym_chan
+  ))
+  else $error("bxb_intrinsic: symbol changed or dropped while stalled");
+
+  a_sym_range :
+  assert property (@(posedge clk) disable iff (!rst_n) sym_valid |-> 32'(sym_index) < CFG.n_max)
+  else $error("bxb_intrinsic: symbol index out of range");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

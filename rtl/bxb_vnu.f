@@ -1,0 +1,5 @@
+rtl/bxb_pkg.sv
+rtl/bxb_gf_tables_pkg.sv
+rtl/bxb_vnu_sortnet.sv
+rtl/bxb_vnu_lane.sv
+rtl/bxb_vnu.sv

@@ -1,0 +1,94 @@
+// ============================================================================
+// bxb_vnu.sv : variable-node units of all lanes
+// ============================================================================
+
+module bxb_vnu
+  import bxb_pkg::*;
+#(
+    parameter cfg_t        CFG     = CFG_DEFAULT,
+    parameter type         tag_t   = logic,
+    parameter int unsigned LATENCY = VNU_LATENCY
+) (
+    input  logic      clk,
+    input  logic      rst_n,
+    input  mode_t     mode,
+    input  logic      in_valid,
+    input  tag_t      in_tag,
+    input  vnu_req_t  in_req   [CFG.lanes],
+    output logic      out_valid,
+    output tag_t      out_tag,
+    output msg_beat_t out_msg  [CFG.lanes]
+);
+
+  // ==========================================================================
+  // Lanes
+  // ==========================================================================
+  logic [CFG.lanes-1:0] lane_valid;
+
+  for (genvar lane = 0; lane < CFG.lanes; lane++) begin : g_lane
+    bxb_vnu_lane #(
+        .CFG    (CFG),
+        .LATENCY(LATENCY)
+    ) u_lane (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .mode     (mode),
+        .in_valid (in_valid),
+        .in_req   (in_req[lane]),
+        .out_valid(lane_valid[lane]),
+        .out_msg  (out_msg[lane])
+    );
+  end
+
+  // ==========================================================================
+  // Tag delay line
+  // ==========================================================================
+  logic [LATENCY-1:0] valid_line;
+  tag_t [LATENCY-1:0] tag_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_line <= '0;
+    end else begin
+      valid_line[0] <= in_valid;
+      for (int stage = 1; stage < LATENCY; stage++) begin
+        valid_line[stage] <= valid_line[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_line[0] <= in_tag;
+    for (int stage = 1; stage < LATENCY; stage++) begin
+      tag_line[stage] <= tag_line[stage-1];
+    end
+  end
+
+  assign out_valid = valid_line[LATENCY-1];
+  assign out_tag   = tag_line[LATENCY-1];
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Sampling the reset in disable iff is not a synchronous use of it
+  /* verilator lint_off SYNCASYNCNET */
+  a_lanes_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_valid == {CFG.lanes{out_valid}})
+  else $error("bxb_vnu: lane output out of step with the tag line");
+
+  a_in_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(in_valid))
+  else $error("bxb_vnu: unknown in_valid");
+
+  a_mode_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid || (|valid_line) |-> $stable(
+      mode
+  ) || !$past(
+      in_valid || (|valid_line)
+  ))
+  else $error("bxb_vnu: mode changed with messages in flight");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,35 @@
+# ============================================================================
+# model.mk : fixed-point model targets, run from the repository root
+# ============================================================================
+
+PYTHON      ?= python3
+MODEL_DIR   := dv/model
+MODEL_BUILD := build/model
+
+.PHONY: model-test model-vectors model-codes model-sweep model-fer model-bench
+
+# Self-tests
+model-test:
+	$(PYTHON) -m pytest -q $(MODEL_DIR)/tests
+
+# Frame vectors and traces for the testbenches
+model-vectors:
+	$(PYTHON) $(MODEL_DIR)/gen_vectors.py --out $(MODEL_BUILD)/vectors
+
+# Code definitions
+model-codes:
+	$(PYTHON) dv/tests/cases/gen_codes.py
+
+# Offset sweep, rewrites the RTL reset table
+model-sweep:
+	$(PYTHON) $(MODEL_DIR)/offset_sweep.py --frames 200
+
+# Accuracy target, outside CI
+model-fer:
+	mkdir -p $(MODEL_BUILD)
+	$(PYTHON) $(MODEL_DIR)/fer_target.py > $(MODEL_BUILD)/fer_target.log; \
+	  status=$$?; cat $(MODEL_BUILD)/fer_target.log; exit $$status
+
+# Model rate on 3,000 reference frames
+model-bench:
+	$(PYTHON) $(MODEL_DIR)/fer_target.py --bench 2.7 --frames 3000

@@ -1,0 +1,178 @@
+#!/usr/bin/env python3
+# ============================================================================
+# gen_codes.py : generates the project's code definitions
+# ============================================================================
+import argparse
+import math
+import os
+import random
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
+
+from bxbmodel.code import Block, Code, base_cycles  # noqa: E402
+
+STALL_INTERVAL = 20
+STALL_LATENCY = 56
+
+
+# ----------------------------------------------------------------------------
+# Scoring
+# ----------------------------------------------------------------------------
+def score(code, max_length):
+    """Girth, shortest harmful cycle and layer stalls, best first when largest.
+
+    A base walk with shift sum d closes in the lifted graph after
+    Z / gcd(Z, d) turns, and the cycle is harmful for a non-binary code when
+    the coefficient ratio raised to that power is one.
+    """
+    girth = max_length + 2
+    bad = 64
+    order = code.q - 1
+    log = code.gf.log
+    for length, total, ratio in base_cycles(code, max_length):
+        turns = code.z // math.gcd(code.z, total) if total else 1
+        if turns == 1:
+            girth = min(girth, length)
+        if (int(log[ratio]) * turns) % order == 0:
+            bad = min(bad, length * turns)
+    stall = sum(code.layer_stalls(STALL_INTERVAL, STALL_LATENCY))
+    return (girth, bad, -stall)
+
+
+# ----------------------------------------------------------------------------
+# Reference code
+# ----------------------------------------------------------------------------
+def reference_code(seed):
+    """GF(64), Z 64, 3 x 6 base matrix, every column of weight 2.
+
+    Column pairs per block row pair are (0, 4) on rows 0-1, (1, 5) on rows
+    1-2 and (2, 3) on rows 2-0. Columns 4 and 5 are the identity dual
+    diagonal and column 3 is the first parity column on rows 0 and 2. The
+    shift of a shared column steps by 0 to 16 from one layer to the next so
+    that a node is read by the same group or the one before it.
+    """
+    rng = random.Random(seed)
+    z = 64
+    base = {"a": rng.randrange(z), "b": rng.randrange(z),
+            "c": rng.randrange(z), "x": rng.randrange(z)}
+    best = None
+    for _ in range(1500):
+        e = [rng.randrange(0, 17) for _ in range(4)]
+        h = [rng.randrange(1, 64) for _ in range(12)]
+        blocks = [
+            Block(0, 0, base["a"], h[0]),
+            Block(1, 0, (base["a"] + e[0]) % z, h[1]),
+            Block(1, 1, base["b"], h[2]),
+            Block(2, 1, (base["b"] + e[1]) % z, h[3]),
+            Block(2, 2, base["c"], h[4]),
+            Block(0, 2, (base["c"] + e[2]) % z, h[5]),
+            Block(2, 3, base["x"], h[6]),
+            Block(0, 3, (base["x"] + e[3]) % z, h[7]),
+            Block(0, 4, 0, h[8]),
+            Block(1, 4, 0, h[9]),
+            Block(1, 5, 0, h[10]),
+            Block(2, 5, 0, h[11]),
+        ]
+        code = Code(64, z, 3, 6, blocks, name="ref_gf64_n384")
+        if any(len({b.h for b in row}) < len(row) for row in code.rows):
+            continue
+        if not code.encodable():
+            continue
+        value = score(code, 10)
+        if best is None or value > best[0]:
+            best = (value, code)
+    return best[1]
+
+
+# ----------------------------------------------------------------------------
+# Generic dual-diagonal and general codes
+# ----------------------------------------------------------------------------
+def place_columns(mb, weights, rng, fixed_rows):
+    """Assign rows to each column, balancing row weights."""
+    load = [0] * mb
+    for rows in fixed_rows:
+        for r in rows:
+            load[r] += 1
+    placement = []
+    for w in weights:
+        order = sorted(range(mb), key=lambda r: (load[r], rng.random()))
+        rows = sorted(order[:w])
+        for r in rows:
+            load[r] += 1
+        placement.append(rows)
+    return placement, load
+
+
+def generic_code(name, q, z, mb, nb, info_weights, first_weight, seed,
+                 dual_diagonal=True, tries=150, max_length=6):
+    rng = random.Random(seed)
+    kb = nb - mb
+    best = None
+    for _ in range(tries):
+        if dual_diagonal:
+            fixed = [[t - 1, t] for t in range(1, mb)]
+            first_rows = sorted([0, mb - 1] + ([mb // 2] if first_weight == 3 else []))
+            fixed.append(first_rows)
+            placement, load = place_columns(mb, info_weights, rng, fixed)
+            columns = placement + [first_rows] + [[t - 1, t] for t in range(1, mb)]
+        else:
+            placement, load = place_columns(mb, info_weights, rng, [])
+            columns = placement
+        if not all(4 <= w <= 8 for w in load):
+            continue
+        blocks = []
+        for col, rows in enumerate(columns):
+            identity = dual_diagonal and col > kb
+            for r in rows:
+                shift = 0 if identity else rng.randrange(z)
+                blocks.append(Block(r, col, shift, rng.randrange(1, q)))
+        code = Code(q, z, mb, nb, blocks, name=name)
+        if code.limit_errors():
+            continue
+        if dual_diagonal and not code.encodable():
+            continue
+        if not dual_diagonal:
+            from bxbmodel.encoder import GeneralEncoder
+            try:
+                GeneralEncoder(code)
+            except ValueError:
+                continue
+        value = score(code, max_length)
+        if best is None or value > best[0]:
+            best = (value, code)
+    return best[1]
+
+
+def all_codes():
+    codes = [reference_code(seed=64384)]
+    codes.append(generic_code("gf16_z32_n384", 16, 32, 4, 12, [2] * 8, 2, seed=1632))
+    codes.append(generic_code("gf256_z16_n128", 256, 16, 4, 8, [2] * 4, 2, seed=25616))
+    codes.append(generic_code("gf256_z48_n576", 256, 48, 3, 12, [2] * 9, 2, seed=25648))
+    codes.append(generic_code("gf64_mixed_z32_n384", 64, 32, 4, 12,
+                              [3, 3, 3, 3, 2, 2, 2, 2], 3, seed=6432))
+    codes.append(generic_code("gf16_dv3_z48_n384", 16, 48, 4, 8, [3] * 8, 3,
+                              seed=1648, dual_diagonal=False, tries=100))
+    codes.append(generic_code("gf64_dv3_z16_n192", 64, 16, 6, 12, [3] * 6, 3,
+                              seed=6416, tries=100))
+    codes.append(generic_code("gf16_z16_n64", 16, 16, 2, 4, [2] * 2, 2, seed=1616))
+    return codes
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", default=HERE)
+    args = parser.parse_args()
+    for code in all_codes():
+        code.check_limits()
+        path = os.path.join(args.out, code.name + ".code")
+        code.write(path)
+        stalls = code.layer_stalls(STALL_INTERVAL, STALL_LATENCY)
+        print(f"{code.name:22s} q={code.q:3d} Z={code.z:2d} {code.mb}x{code.nb} "
+              f"N={code.n} K={code.k} edges={code.edges} girth={code.girth()} "
+              f"encodable={code.encodable()} stalls={stalls}")
+
+
+if __name__ == "__main__":
+    main()

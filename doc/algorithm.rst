@@ -120,10 +120,15 @@ shorter.
 The value of a symbol x in message M is M[x], the LDR of its entry, when x is
 in M, and gamma(M) otherwise, with
 
-   gamma(M) = min(31, LDR of entry c - 1 + Lq(q - c) + offset(q, nm))
+   gamma(M) = min(31, LDR of entry c - 1 + max(0, Lq(q - c) - offset(q, nm)))
 
 where offset(q, nm) is the 4-bit unsigned value (0 to 15) of the offset table
-for the job's field and nm. A message that holds all q symbols never needs
+for the job's field and nm. This is the tutorial's compensation
+A[nm - 1] - log(q - nm) - offset in the LDR sign convention, with the offset
+taken with the opposite sign and gamma never below the last kept entry. The
+sweep of the fixed-point model showed that the truncated symbols lie closer to
+the last kept entry than log(q - c) suggests, so the offset reduces the
+distance. A message that holds all q symbols never needs
 gamma. Where a formula below still adds it, gamma of such a message is 31.
 
 An absent message has no entries and gamma 0, so it gives every symbol the

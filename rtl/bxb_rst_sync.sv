@@ -10,7 +10,10 @@ module bxb_rst_sync #(
     output logic rst_sync_n
 );
 
+  // The last stage drives the block's asynchronous resets by design
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] chain;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

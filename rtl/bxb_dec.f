@@ -1,0 +1,26 @@
+rtl/bxb_pkg.sv
+rtl/bxb_gf_tables_pkg.sv
+rtl/bxb_sched_pkg.sv
+rtl/bxb_ram_1r1w.sv
+rtl/bxb_fifo.sv
+rtl/bxb_perm_shift.sv
+rtl/bxb_perm_matrix.sv
+rtl/bxb_perm.sv
+rtl/bxb_msgmem.sv
+rtl/bxb_sched_table.sv
+rtl/bxb_sched_hazard.sv
+rtl/bxb_sched_issue.sv
+rtl/bxb_sched_write.sv
+rtl/bxb_sched_synd.sv
+rtl/bxb_sched_out.sv
+rtl/bxb_sched_frame.sv
+rtl/bxb_sched.sv
+rtl/bxb_vnu_sortnet.sv
+rtl/bxb_vnu_lane.sv
+rtl/bxb_vnu.sv
+rtl/bxb_ecn.sv
+rtl/bxb_cnp_ring.sv
+rtl/bxb_cnp_dec.sv
+rtl/bxb_cnp_lane.sv
+rtl/bxb_cnp.sv
+rtl/bxb_dec.sv

@@ -63,7 +63,7 @@ module bxb_cnp_dec
     end
     missing     = 8'(q - 9'(count));
     log_missing = bxb_gf_tables_pkg::LQ[missing];
-    sum         = 9'(last_ldr) + 9'(log_missing) + 9'(add);
+    sum         = 9'(last_ldr) + ((log_missing > 8'(add)) ? 9'(log_missing - 8'(add)) : 9'd0);
     return (sum > 9'(LDR_MAX)) ? ldr_t'(LDR_MAX) : ldr_t'(sum);
   endfunction
 

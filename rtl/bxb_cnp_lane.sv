@@ -122,17 +122,19 @@ module bxb_cnp_lane
   // ==========================================================================
   // Rings
   // ==========================================================================
-  entry_t [NM_MAX-1:0] ring_entries  [RINGS] [SLOTS];
-  count_t              ring_count    [RINGS] [SLOTS];
-  logic                ring_done     [RINGS] [SLOTS];
+  entry_t [NM_MAX-1:0] ring_entries   [RINGS] [SLOTS];
+  count_t              ring_count     [RINGS] [SLOTS];
+  logic                ring_done      [RINGS] [SLOTS];
+  count_t              ring_count_next[RINGS] [SLOTS];
+  logic                ring_done_next [RINGS] [SLOTS];
 
-  logic                step_wr_valid [STEPS];
-  logic   [SLOT_W-1:0] step_wr_slot  [STEPS];
-  logic   [ IDX_W-1:0] step_wr_index [STEPS];
-  entry_t              step_wr_entry [STEPS];
-  logic                step_fin_valid[STEPS];
-  logic   [SLOT_W-1:0] step_fin_slot [STEPS];
-  count_t              step_fin_count[STEPS];
+  logic                step_wr_valid  [STEPS];
+  logic   [SLOT_W-1:0] step_wr_slot   [STEPS];
+  logic   [ IDX_W-1:0] step_wr_index  [STEPS];
+  entry_t              step_wr_entry  [STEPS];
+  logic                step_fin_valid [STEPS];
+  logic   [SLOT_W-1:0] step_fin_slot  [STEPS];
+  count_t              step_fin_count [STEPS];
 
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
     logic                wr_valid   [2];
@@ -215,7 +217,9 @@ module bxb_cnp_lane
         .fin_count  (fin_count),
         .entries    (ring_entries[r]),
         .count      (ring_count[r]),
-        .done       (ring_done[r])
+        .done       (ring_done[r]),
+        .count_next (ring_count_next[r]),
+        .done_next  (ring_done_next[r])
     );
   end
 
@@ -227,14 +231,35 @@ module bxb_cnp_lane
     localparam int unsigned B = step_b(s);
     localparam int unsigned K = step_k(s);
 
-    logic [SLOT_W-1:0] next_slot;
-    logic              next_lap;
-    logic [SLOT_W-1:0] cur_slot;
-    ldr_t [       1:0] next_a_ldr;
-    ldr_t [       1:0] next_b_ldr;
+    logic   [SLOT_W-1:0] next_slot;
+    logic                next_lap;
+    logic   [SLOT_W-1:0] cur_slot;
+    logic                cur_load;
+    ldr_t   [       1:0] next_a_ldr;
+    ldr_t   [       1:0] next_b_ldr;
+    count_t              a_count;
+    logic                a_done;
+    count_t              b_count;
+    logic                b_done;
 
     assign next_a_ldr = {ring_entries[A][next_slot][1].ldr, ring_entries[A][next_slot][0].ldr};
     assign next_b_ldr = {ring_entries[B][next_slot][1].ldr, ring_entries[B][next_slot][0].ldr};
+
+    // Fill state of the current slot, registered from the next state of the
+    // rings, so the wait decision of the step does not pass the slot mux
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        a_count <= '0;
+        a_done  <= 1'b0;
+        b_count <= '0;
+        b_done  <= 1'b0;
+      end else begin
+        a_count <= ring_count_next[A][cur_load?next_slot : cur_slot];
+        a_done  <= ring_done_next[A][cur_load?next_slot : cur_slot];
+        b_count <= ring_count_next[B][cur_load?next_slot : cur_slot];
+        b_done  <= ring_done_next[B][cur_load?next_slot : cur_slot];
+      end
+    end
 
     bxb_ecn #(
         .CFG  (CFG),
@@ -254,12 +279,13 @@ module bxb_cnp_lane
         .next_b_count(ring_count[B][next_slot]),
         .next_b_done (ring_done[B][next_slot]),
         .cur_slot    (cur_slot),
+        .cur_load    (cur_load),
         .a_entries   (ring_entries[A][cur_slot]),
-        .a_count     (ring_count[A][cur_slot]),
-        .a_done      (ring_done[A][cur_slot]),
+        .a_count     (a_count),
+        .a_done      (a_done),
         .b_entries   (ring_entries[B][cur_slot]),
-        .b_count     (ring_count[B][cur_slot]),
-        .b_done      (ring_done[B][cur_slot]),
+        .b_count     (b_count),
+        .b_done      (b_done),
         .wr_valid    (step_wr_valid[s]),
         .wr_slot     (step_wr_slot[s]),
         .wr_index    (step_wr_index[s]),
@@ -371,6 +397,19 @@ module bxb_cnp_lane
     assert property (@(posedge clk) disable iff (!rst_n)
         g_dec[p].res_valid |-> ring_done[V][g_dec[p].res_slot])
     else $error("bxb_cnp_lane: decision before its message is complete");
+  end
+
+  for (genvar s = 0; s < STEPS; s++) begin : g_step_checks
+    localparam int unsigned A = step_a(s);
+    localparam int unsigned B = step_b(s);
+
+    a_fill_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (g_step[s].a_count == ring_count[A][g_step[s].cur_slot])
+        && (g_step[s].a_done == ring_done[A][g_step[s].cur_slot])
+        && (g_step[s].b_count == ring_count[B][g_step[s].cur_slot])
+        && (g_step[s].b_done == ring_done[B][g_step[s].cur_slot]))
+    else $error("bxb_cnp_lane: registered fill state disagrees with the rings");
   end
 
   for (genvar r = PORTS; r < RINGS; r++) begin : g_message_checks

@@ -36,9 +36,11 @@ module bxb_cnp_ring
     input logic   [SLOT_W-1:0] fin_slot [WRITERS],
     input count_t              fin_count[WRITERS],
 
-    output entry_t [NM_MAX-1:0] entries[SLOTS],
-    output count_t              count  [SLOTS],
-    output logic                done   [SLOTS]
+    output entry_t [NM_MAX-1:0] entries   [SLOTS],
+    output count_t              count     [SLOTS],
+    output logic                done      [SLOTS],
+    output count_t              count_next[SLOTS],
+    output logic                done_next [SLOTS]
 );
 
   // ==========================================================================
@@ -62,7 +64,30 @@ module bxb_cnp_ring
   // ==========================================================================
   // Fill level and completion
   // ==========================================================================
-  // A slot is cleared when its check arrives; writes of that cycle win.
+  // A slot is cleared when its check arrives; writes of that cycle win. The
+  // next state is an output, so a reader can keep a registered copy.
+  always_comb begin
+    count_next = count;
+    done_next  = done;
+    if (clear_valid) begin
+      count_next[clear_slot] = '0;
+      done_next[clear_slot]  = 1'b0;
+    end
+    for (int w = 0; w < WRITERS; w++) begin
+      if (wr_valid[w]) begin
+        count_next[wr_slot[w]] = COUNT_W'(wr_index[w]) + 1'b1;
+      end
+      if (fin_valid[w]) begin
+        count_next[fin_slot[w]] = fin_count[w];
+        done_next[fin_slot[w]]  = 1'b1;
+      end
+    end
+    if (beat_valid) begin
+      count_next[beat_slot] = beat.last ? beat.count : COUNT_W'((32'(beat_index) + 1) * BEAT_ENTRIES);
+      done_next[beat_slot] = beat.last;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < SLOTS; s++) begin
@@ -70,23 +95,8 @@ module bxb_cnp_ring
         done[s]  <= 1'b0;
       end
     end else begin
-      if (clear_valid) begin
-        count[clear_slot] <= '0;
-        done[clear_slot]  <= 1'b0;
-      end
-      for (int w = 0; w < WRITERS; w++) begin
-        if (wr_valid[w]) begin
-          count[wr_slot[w]] <= COUNT_W'(wr_index[w]) + 1'b1;
-        end
-        if (fin_valid[w]) begin
-          count[fin_slot[w]] <= fin_count[w];
-          done[fin_slot[w]]  <= 1'b1;
-        end
-      end
-      if (beat_valid) begin
-        count[beat_slot] <= beat.last ? beat.count : COUNT_W'((32'(beat_index) + 1) * BEAT_ENTRIES);
-        done[beat_slot] <= beat.last;
-      end
+      count <= count_next;
+      done  <= done_next;
     end
   end
 

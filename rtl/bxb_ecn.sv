@@ -27,6 +27,7 @@ module bxb_ecn
     input  logic                next_b_done,
 
     output logic   [SLOT_W-1:0] cur_slot,
+    output logic                cur_load,
     input  entry_t [NM_MAX-1:0] a_entries,
     input  count_t              a_count,
     input  logic                a_done,
@@ -63,6 +64,8 @@ module bxb_ecn
     logic right_ok;
     sum_t sum_down;
     logic down_ok;
+    logic right_free;
+    logic down_free;
   } bubble_t;
 
   // ==========================================================================
@@ -115,8 +118,7 @@ module bxb_ecn
   ldr_t                  b_ldr2;
   count_t                count_above;
   count_t                count_below;
-  logic                  right_free;
-  logic                  down_free;
+  count_t                count_below2;
   logic                  ins_right;
   logic                  ins_down;
   logic                  wait_right;
@@ -129,6 +131,7 @@ module bxb_ecn
   logic                  finish;
   bubble_t               right;
   bubble_t               down;
+  bubble_t [BUBBLES-1:0] kept;
   bubble_t               ins_x;
   bubble_t               ins_y;
   logic                  right_first;
@@ -139,59 +142,78 @@ module bxb_ecn
   logic    [  BUBBLES:0] x_before;
   logic    [  BUBBLES:0] y_before;
 
-  assign head        = bubble[0];
-  assign row0        = pos_t'(head.row);
-  assign row1        = row0 + 1'b1;
-  assign row2        = row0 + pos_t'(2);
-  assign col0        = pos_t'(head.col);
-  assign col1        = col0 + 1'b1;
-  assign col2        = col0 + pos_t'(2);
+  assign head         = bubble[0];
+  assign row0         = pos_t'(head.row);
+  assign row1         = row0 + 1'b1;
+  assign row2         = row0 + pos_t'(2);
+  assign col0         = pos_t'(head.col);
+  assign col1         = col0 + 1'b1;
+  assign col2         = col0 + pos_t'(2);
 
-  assign a_ldr0      = ldr_at(a_entries, row0);
-  assign a_ldr1      = ldr_at(a_entries, row1);
-  assign a_ldr2      = ldr_at(a_entries, row2);
-  assign b_ldr0      = ldr_at(b_entries, col0);
-  assign b_ldr1      = ldr_at(b_entries, col1);
-  assign b_ldr2      = ldr_at(b_entries, col2);
+  assign a_ldr0       = ldr_at(a_entries, row0);
+  assign a_ldr1       = ldr_at(a_entries, row1);
+  assign a_ldr2       = ldr_at(a_entries, row2);
+  assign b_ldr0       = ldr_at(b_entries, col0);
+  assign b_ldr1       = ldr_at(b_entries, col1);
+  assign b_ldr2       = ldr_at(b_entries, col2);
 
-  // Staircase test from the extracted count of the neighbouring rows
-  assign count_above = (head.row != '0) ? row_count[head.row-1'b1] : '0;
-  assign count_below = (row1 < pos_t'(NM_MAX)) ? row_count[idx_t'(row1)] : '0;
-  assign right_free  = (head.row == '0) || (count_above > COUNT_W'(col1));
-  assign down_free   = (head.col == '0) || (count_below >= COUNT_W'(col0));
-  assign ins_right   = head.right_ok && right_free;
-  assign ins_down    = head.down_ok && down_free;
+  // Each bubble keeps its staircase test in two free flags, set from the row
+  // counts when it is made and updated as its neighbours leave, so the
+  // extraction decision needs no row-count lookup.
+  assign count_above  = (head.row != '0) ? row_count[head.row-1'b1] : '0;
+  assign count_below  = (row1 < pos_t'(NM_MAX)) ? row_count[idx_t'(row1)] : '0;
+  assign count_below2 = (row2 < pos_t'(NM_MAX)) ? row_count[idx_t'(row2)] : '0;
+  assign ins_right    = head.right_ok && head.right_free;
+  assign ins_down     = head.down_ok && head.down_free;
 
   // Entry-level chaining: wait only for an entry a new bubble needs
-  assign wait_right  = ins_right && !settled(col2, b_count, b_done);
-  assign wait_down   = ins_down && !settled(row2, a_count, a_done);
-  assign stop_now    = busy && stop_pair;
-  assign extract     = busy && !stop_now && !wait_right && !wait_down;
-  assign last_cap    = (left == LEFT_W'(1));
-  assign empty_after = !bubble[1].valid && !ins_right && !ins_down;
-  assign finish      = stop_now || (extract && (last_cap || empty_after));
+  assign wait_right   = ins_right && !settled(col2, b_count, b_done);
+  assign wait_down    = ins_down && !settled(row2, a_count, a_done);
+  assign stop_now     = busy && stop_pair;
+  assign extract      = busy && !stop_now && !wait_right && !wait_down;
+  assign last_cap     = (left == LEFT_W'(1));
+  assign empty_after  = !bubble[1].valid && !ins_right && !ins_down;
+  assign finish       = stop_now || (extract && (last_cap || empty_after));
 
   // Successor bubbles carry the sums of their own successors
   always_comb begin
-    right           = '0;
-    right.valid     = 1'b1;
-    right.row       = head.row;
-    right.col       = idx_t'(col1);
-    right.sum       = head.sum_right;
-    right.sum_right = add(a_ldr0, b_ldr2);
-    right.right_ok  = COUNT_W'(col2) < b_count;
-    right.sum_down  = add(a_ldr1, b_ldr1);
-    right.down_ok   = head.down_ok;
+    right            = '0;
+    right.valid      = 1'b1;
+    right.row        = head.row;
+    right.col        = idx_t'(col1);
+    right.sum        = head.sum_right;
+    right.sum_right  = add(a_ldr0, b_ldr2);
+    right.right_ok   = COUNT_W'(col2) < b_count;
+    right.sum_down   = add(a_ldr1, b_ldr1);
+    right.down_ok    = head.down_ok;
+    right.right_free = (head.row == '0) || (count_above > COUNT_W'(col2));
+    right.down_free  = count_below >= COUNT_W'(col1);
 
-    down            = '0;
-    down.valid      = 1'b1;
-    down.row        = idx_t'(row1);
-    down.col        = head.col;
-    down.sum        = head.sum_down;
-    down.sum_right  = add(a_ldr1, b_ldr1);
-    down.right_ok   = head.right_ok;
-    down.sum_down   = add(a_ldr2, b_ldr0);
-    down.down_ok    = COUNT_W'(row2) < a_count;
+    down             = '0;
+    down.valid       = 1'b1;
+    down.row         = idx_t'(row1);
+    down.col         = head.col;
+    down.sum         = head.sum_down;
+    down.sum_right   = add(a_ldr1, b_ldr1);
+    down.right_ok    = head.right_ok;
+    down.sum_down    = add(a_ldr2, b_ldr0);
+    down.down_ok     = COUNT_W'(row2) < a_count;
+    down.right_free  = 1'b0;
+    down.down_free   = (head.col == '0) || (count_below2 >= COUNT_W'(col0));
+  end
+
+  // Extracting (r, c) frees the right step of (r+1, c-1) and the down step
+  // of (r-1, c+1)
+  always_comb begin
+    kept = bubble;
+    for (int m = 1; m < BUBBLES; m++) begin
+      if ((pos_t'(bubble[m].row) == row1) && (pos_t'(bubble[m].col) + 1'b1 == col0)) begin
+        kept[m].right_free = 1'b1;
+      end
+      if ((pos_t'(bubble[m].row) + 1'b1 == row0) && (pos_t'(bubble[m].col) == col1)) begin
+        kept[m].down_free = 1'b1;
+      end
+    end
   end
 
   // Positions against the remaining bubbles, compared before the choice
@@ -234,18 +256,18 @@ module bxb_ecn
 
   // Merge: drop the head, place X then Y among the rest
   always_comb begin
-    bubble_next[0] = x_before[1] ? bubble[1] : ins_x;
+    bubble_next[0] = x_before[1] ? kept[1] : ins_x;
     for (int k = 1; k < BUBBLES; k++) begin
       if (x_before[k+1]) begin
-        bubble_next[k] = (k + 1 < BUBBLES) ? bubble[(k+1)%BUBBLES] : '0;
+        bubble_next[k] = (k + 1 < BUBBLES) ? kept[(k+1)%BUBBLES] : '0;
       end else if (x_before[k]) begin
         bubble_next[k] = ins_x;
       end else if (y_before[k]) begin
-        bubble_next[k] = bubble[k];
+        bubble_next[k] = kept[k];
       end else if (y_before[k-1]) begin
         bubble_next[k] = ins_y;
       end else begin
-        bubble_next[k] = (k > 1) ? bubble[k-1] : '0;
+        bubble_next[k] = (k > 1) ? kept[k-1] : '0;
       end
     end
   end
@@ -263,15 +285,18 @@ module bxb_ecn
                    && (next_b_count != '0) && ((next_b_count > COUNT_W'(1)) || next_b_done);
   assign start = next_ready && (!busy || finish);
   assign skip = next_arrived && !next_active;
+  assign cur_load = start;
 
   always_comb begin
-    init           = '0;
-    init.valid     = 1'b1;
-    init.sum       = add(next_a_ldr[0], next_b_ldr[0]);
-    init.sum_right = add(next_a_ldr[0], next_b_ldr[1]);
-    init.right_ok  = next_b_count > COUNT_W'(1);
-    init.sum_down  = add(next_a_ldr[1], next_b_ldr[0]);
-    init.down_ok   = next_a_count > COUNT_W'(1);
+    init            = '0;
+    init.valid      = 1'b1;
+    init.sum        = add(next_a_ldr[0], next_b_ldr[0]);
+    init.sum_right  = add(next_a_ldr[0], next_b_ldr[1]);
+    init.right_ok   = next_b_count > COUNT_W'(1);
+    init.sum_down   = add(next_a_ldr[1], next_b_ldr[0]);
+    init.down_ok    = next_a_count > COUNT_W'(1);
+    init.right_free = 1'b1;
+    init.down_free  = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -341,6 +366,9 @@ module bxb_ecn
   logic [  NM_W-1:0] pair_nm;
   sym_t              pair_sym;
   ldr_t              pair_ldr;
+  logic              pair_seen;
+  sym_t              extract_sym;
+  logic              extract_seen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -360,10 +388,13 @@ module bxb_ecn
     end
   end
 
+  assign extract_sym = a_entries[head.row].sym ^ b_entries[head.col].sym;
+
   always_ff @(posedge clk) begin
     if (extract) begin
-      pair_sym <= a_entries[head.row].sym ^ b_entries[head.col].sym;
-      pair_ldr <= (head.sum > sum_t'(LDR_MAX)) ? ldr_t'(LDR_MAX) : ldr_t'(head.sum);
+      pair_sym  <= extract_sym;
+      pair_ldr  <= (head.sum > sum_t'(LDR_MAX)) ? ldr_t'(LDR_MAX) : ldr_t'(head.sum);
+      pair_seen <= extract_seen;
     end
   end
 
@@ -382,8 +413,14 @@ module bxb_ecn
   logic                 close;
   count_t               base;
 
+  // The duplicate test is looked up as the pair is extracted, against the
+  // set as it stands after the pair now in the filter, so the stop decision
+  // does not wait for a 256-way read.
+  assign extract_seen = !first && (live ? ((!pair_first && emitted[extract_sym])
+                                          || (pair_sym == extract_sym)) : emitted[extract_sym]);
+
   assign live = pair_valid && (pair_first || !closed);
-  assign dup = !pair_first && emitted[pair_sym];
+  assign dup = pair_seen;
   assign emit = live && !dup;
   assign base = pair_first ? '0 : distinct;
   assign reach = emit && (base + 1'b1 == COUNT_W'(pair_nm));
@@ -481,6 +518,17 @@ module bxb_ecn
       extract |-> (occupancy_next <= BUBBLES) && (32'(extracted) < EXTRACT_MAX))
   else
     $error("bxb_ecn: frontier past %0d bubbles or more than %0d extractions", BUBBLES, EXTRACT_MAX);
+
+  a_seen_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_valid |-> (pair_seen == (!pair_first && emitted[pair_sym])))
+  else $error("bxb_ecn: early duplicate lookup disagrees with the emitted set");
+
+  a_free_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy |-> (head.right_free == ((head.row == '0) || (count_above > COUNT_W'(col1))))
+            && (head.down_free == ((head.col == '0) || (count_below >= COUNT_W'(col0)))))
+  else $error("bxb_ecn: free flags disagree with the row counts");
 
   a_frontier_sorted :
   assert property (@(posedge clk) disable iff (!rst_n)

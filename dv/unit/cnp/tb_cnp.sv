@@ -134,7 +134,7 @@ module tb_cnp;
     if (m.size() >= q) begin
       return 31;
     end
-    value = 32'(m[m.size()-1].ldr) + log_units(q - m.size()) + offset;
+    value = 32'(m[m.size()-1].ldr) + ((log_units(q - m.size()) > offset) ? log_units(q - m.size()) - offset : 0);
     return (value > 31) ? 31 : value;
   endfunction
 
@@ -310,9 +310,40 @@ module tb_cnp;
   int unsigned credit_cycle[$];
   int          ready_pct;
 
+  // ==========================================================================
+  // Input driver
+  // ==========================================================================
+  // One process drives the inputs, on the falling edge. Nonblocking writes to
+  // one signal from two statements in one time step can be committed in
+  // source order rather than execution order, which dropped the first beat
+  // of a check sent right after another.
+  typedef struct {
+    check_ctl_t            ctl;
+    tag_t                  tag;
+    msg_beat_t [LANES-1:0] msg;
+  } drive_t;
+
+  drive_t beats[$];
+
+  always @(negedge clk) begin
+    if (beats.size() != 0) begin
+      automatic drive_t beat = beats.pop_front();
+      in_valid <= 1'b1;
+      in_ctl   <= beat.ctl;
+      in_tag   <= beat.tag;
+      for (int unsigned l = 0; l < LANES; l++) begin
+        in_msg[l] <= beat.msg[l];
+      end
+    end else begin
+      in_valid <= 1'b0;
+    end
+  end
+
+  // A check is queued whole, so its beats leave in consecutive cycles; the
+  // task returns on the edge that takes the last one
   task automatic send(input check_t chk);
-    int unsigned beats;
-    beats = (chk.nm + BEAT_ENTRIES - 1) / BEAT_ENTRIES;
+    int unsigned beat_count;
+    beat_count = (chk.nm + BEAT_ENTRIES - 1) / BEAT_ENTRIES;
     while (credits == 0) begin
       @(posedge clk);
     end
@@ -320,29 +351,30 @@ module tb_cnp;
     issue_cycle.push_back(cycles);
     expected.push_back(chk);
     for (int unsigned p = 0; p < chk.dc; p++) begin
-      for (int unsigned b = 0; b < beats; b++) begin
-        in_valid           <= 1'b1;
-        in_tag             <= chk.tag;
-        in_ctl.port        <= PORT_W'(p);
-        in_ctl.last_port   <= (p == chk.dc - 1);
-        in_ctl.dc          <= DC_W'(chk.dc);
-        in_ctl.mode.field  <= chk.field;
-        in_ctl.mode.nm     <= NM_W'(chk.nm);
-        in_ctl.mode.offset <= chk.offset;
+      for (int unsigned b = 0; b < beat_count; b++) begin
+        drive_t beat;
+        beat.tag             = chk.tag;
+        beat.ctl.port        = PORT_W'(p);
+        beat.ctl.last_port   = (p == chk.dc - 1);
+        beat.ctl.dc          = DC_W'(chk.dc);
+        beat.ctl.mode.field  = chk.field;
+        beat.ctl.mode.nm     = NM_W'(chk.nm);
+        beat.ctl.mode.offset = chk.offset;
         for (int unsigned l = 0; l < LANES; l++) begin
-          msg_beat_t beat;
-          beat.first = (b == 0);
-          beat.last  = (b == beats - 1);
-          beat.count = count_t'(chk.nm);
+          beat.msg[l].first = (b == 0);
+          beat.msg[l].last  = (b == beat_count - 1);
+          beat.msg[l].count = count_t'(chk.nm);
           for (int unsigned e = 0; e < BEAT_ENTRIES; e++) begin
-            beat.entries[e] = (b * BEAT_ENTRIES + e < chk.nm) ? chk.u[l][p][b*BEAT_ENTRIES+e] : '0;
+            beat.msg[l].entries[e] =
+                (b * BEAT_ENTRIES + e < chk.nm) ? chk.u[l][p][b*BEAT_ENTRIES+e] : '0;
           end
-          in_msg[l] <= beat;
         end
-        @(posedge clk);
+        beats.push_back(beat);
       end
     end
-    in_valid <= 1'b0;
+    while (beats.size() != 0) begin
+      @(posedge clk);
+    end
     sent++;
   endtask
 

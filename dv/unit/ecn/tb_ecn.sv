@@ -41,6 +41,7 @@ module tb_ecn;
   count_t              next_b_count;
   logic                next_b_done;
   logic   [SLOT_W-1:0] cur_slot;
+  logic                cur_load;
   entry_t [NM_MAX-1:0] a_entries;
   count_t              a_count;
   logic                a_done;
@@ -84,6 +85,7 @@ module tb_ecn;
       .next_b_count(next_b_count),
       .next_b_done (next_b_done),
       .cur_slot    (cur_slot),
+      .cur_load    (cur_load),
       .a_entries   (a_entries),
       .a_count     (a_count),
       .a_done      (a_done),
@@ -386,7 +388,7 @@ module tb_ecn;
   // Start-to-start spacing is the step's own rate; closing times jitter by a
   // cycle between a close on the nm-th entry and a close on the last pair.
   always @(posedge clk) begin
-    if (dut.start) begin
+    if (cur_load) begin
       start_cycle.push_back(cycles);
     end
   end

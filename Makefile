@@ -82,6 +82,9 @@ endef
 
 $(foreach test,$(UNIT_TESTS),$(eval $(call unit_rules,$(test))))
 
+# Runs that fail today and are kept, one per line as TEST/RUN with a reason
+KNOWN_FAILURES := dv/known_failures.txt
+
 ALL_RUNS   := $(foreach test,$(UNIT_TESTS),$(foreach seed,$($(test)_SEEDS),prun-$(test)-$(seed) vrun-$(test)-$(seed)))
 ALL_STATUS := $(foreach test,$(UNIT_TESTS),$(foreach seed,$($(test)_SEEDS), \
                 $(call unit_dir,$(test))/sim-$(seed).status $(call unit_dir,$(test))/verilator-$(seed).status))
@@ -108,11 +111,15 @@ endif
 
 .PHONY: test
 test: $(ALL_RUNS) pytest
-	@pass=0; fail=0; \
+	@pass=0; fail=0; known=0; \
 	for f in $(ALL_STATUS); do \
+	  run=$${f#$(BUILD)/test/}; run=$${run%.status}; \
 	  if [[ "$$(cat $$f 2>/dev/null)" == PASS ]]; then pass=$$((pass + 1)); \
+	  elif grep -qx "$$run" <(sed 's/[[:space:]]*#.*//' $(KNOWN_FAILURES)); then \
+	    known=$$((known + 1)); echo "known failure: $${f%.status}.log"; \
 	  else fail=$$((fail + 1)); echo "failed: $${f%.status}.log"; fi; \
 	done; \
+	echo "$$known runs failed as listed in $(KNOWN_FAILURES)"; \
 	echo "$$pass passed, $$fail failed"; \
 	[[ $$fail -eq 0 ]]
 

@@ -121,7 +121,8 @@ module bxb_intrinsic
   logic [LANE_W-1:0] target;
 
   assign target       = (LANES > 1) ? LANE_W'(symbol.index) : '0;
-  assign symbol_ready = lane_ready[target];
+  // The index is unknown while the skid buffer is empty
+  assign symbol_ready = symbol_valid && lane_ready[target];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic lane_valid;

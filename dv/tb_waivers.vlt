@@ -11,3 +11,6 @@ lint_off -rule SYNCASYNCNET -file "dv/*"
 
 // Random delays in stimulus are never zero, but cannot be proved so
 lint_off -rule ZERODLY -file "dv/*"
+
+// Reference functions take 32-bit arguments and use only the field's bits
+lint_off -rule UNUSEDSIGNAL -file "dv/*"

@@ -38,17 +38,17 @@ package bxb_pkg;
     jobs_max:    4
   };
 
-  // Fewer lanes and shorter messages for layout trials and fast tests
+  // Four lanes for layout trials and fast tests, every job decodes the same
   localparam cfg_t CFG_REDUCED = '{
     lanes:       4,
     ports:       8,
-    nm_max:      16,
+    nm_max:      32,
     n_max:       576,
     edge_max:    1152,
     mb_max:      12,
     nb_max:      36,
     iter_max:    32,
-    codes:       4,
+    codes:       16,
     ecn_bubbles: 9,
     jobs_max:    4
   };

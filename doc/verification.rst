@@ -1,0 +1,421 @@
+==================================
+Bixbyite-NBLDPC Verification
+==================================
+
+The top-level testbench surrounds ``bxb_top`` with behavioral models of the
+system around it: an AXI4 memory, a host on the AXI4-Lite port and a loader
+that places channel frames in memory. Every expected value comes from the
+fixed-point model in ``dv/model`` or from a check computed in the testbench
+from the specification, never from the design. The testbench is written in
+plain SystemVerilog classes and runs in Poppy and in Verilator.
+
+1 Testbench
+===========
+
+The components of the testbench are listed below. All files are in
+``dv/tb``.
+
+.. list-table:: Testbench components
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Component
+     - Files
+     - Role
+   * - Top
+     - ``tb_top.sv``
+     - Clock, reset, design, models, reset rules of the ports, cycle
+       watchdog, test selection by ``+test=NAME``
+   * - AXI4 memory
+     - ``bxb_tb_axi_mem.sv``, ``bxb_tb_memory.svh``
+     - Sparse byte memory with named buffers, random latency, backpressure
+       on every channel, read data interleaved between IDs, SLVERR injected
+       per buffer, read data held back on request, AXI4 rule checks
+   * - Host
+     - ``bxb_tb_host.svh``, ``bxb_tb_axil_if.sv``
+     - AXI4-Lite master with random gaps on every channel, code windows with
+       read-back and commit, offset table, rings, aborts
+   * - Loader
+     - ``gen_vectors.py``, ``bxb_tb_env.svh``
+     - LLR frames, soft input buffers and descriptors in memory, canary
+       fill of every output buffer
+   * - Scoreboard
+     - ``bxb_tb_scoreboard.svh``, ``bxb_tb_code.svh``
+     - Completion records, decisions, soft output, syndrome and CRC of the
+       decisions, message traces and invariants
+   * - Message monitors
+     - ``bxb_tb_msg_mon.sv``, ``bxb_tb_paths.svh``
+     - ``vnu_out`` and ``wr_msg`` of all 16 lanes, frame start
+   * - Tests
+     - ``tests/test_*.svh``
+     - One class per scenario of section 4
+
+Every random choice goes through one seeded generator per component, so a
+seed gives the same traffic in both simulators. Inputs of the design change
+one time unit after the rising clock edge and its outputs are sampled at the
+falling edge, which keeps the testbench free of races in either simulator.
+The hierarchical paths of the monitors are kept in ``bxb_tb_paths.svh`` and
+nowhere else. A frame starts with the job handshake of the frame control,
+which carries the job's sequence number. ``vnu_out`` is the output of the VNU
+array. ``wr_msg`` is taken at the divide output of the permutation unit,
+which is already rotated into bank order, so the scoreboard turns each port
+back by its shift modulo 16 before comparing.
+
+The memory model runs in one of the profiles below, chosen by the test.
+
+.. list-table:: Memory profiles
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Profile
+     - Ready and valid rate
+     - Read latency (cycles)
+     - Read interleaving
+   * - fast
+     - 100 %
+     - 2 to 4
+     - none
+   * - random
+     - 70 to 75 %
+     - 2 to 40
+     - 20 % of beats
+   * - slow
+     - 30 to 40 %
+     - 40 to 250
+     - 30 % of beats
+
+2 Checks
+========
+
+The checks below run in every test. A check whose scenario cannot be
+reached fails the test instead of passing it silently.
+
+.. list-table:: Checks
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Check
+     - Expected value
+   * - Status, iteration count, ``CRC_CHECKED`` and ``CRC_OK``
+     - Fixed-point model, or the outcome the test forces (abort, bus error,
+       invalid descriptor or code)
+   * - Decisions
+     - Fixed-point model; shortened symbols and bits above the field are 0
+   * - Syndrome of the decisions
+     - H times the decisions, computed in the testbench from the code
+       definition with its own GF multiply, is zero exactly when the status
+       is ``OK`` or ``CRC_FAIL``
+   * - CRC flags
+     - CRC-32 of the information bytes of the decisions, computed in the
+       testbench; ``CRC_FAIL`` exactly when the syndrome is zero, the CRC was
+       enabled and it did not match
+   * - Iteration count
+     - Equals the limit without early stop and with ``DECODE_FAIL``
+   * - Soft output and ``SOFT_OUT_FULL``
+     - Fixed-point model; the soft input buffer is unchanged after every job
+   * - Untouched buffers
+     - Decision buffers keep their canary after an abort or a read error;
+       invalid and failed descriptors cause no data traffic
+   * - Completion order
+     - Every submitted job completes once, in order within its ring; the
+       record carries its ring, slot and tag, its ``seq`` equals the order
+       of its descriptor read, records follow ``seq`` without gaps, reserved
+       bits are 0 and the phase bit flips with each pass of the ring
+   * - Counters and idle state
+     - ``CNT_*`` equal the records seen by status, ``STATUS`` reads idle,
+       consumer indices equal producer indices after the last completion
+   * - ``vnu_out`` messages
+     - Every lane message in issue order against the model trace (count and
+       every valid entry)
+   * - ``wr_msg`` messages
+     - Every lane message and decision of a group against the model trace;
+       the ports of one check are matched by content because the check node
+       returns them in any order
+   * - Extra messages
+     - Allowed only after an early stop or an abort, at most one iteration
+   * - Message invariants
+     - Count 1 to nm (nm on ``vnu_out``), first LDR 0, LDRs sorted, symbols
+       distinct and inside the field
+   * - AXI4 requests
+     - 16-byte aligned, at most 16 beats, no 4 KB crossing, size 4, INCR,
+       cache 0011, prot 000, ``WLAST`` on the last beat, no strobe past the
+       end of a buffer, every burst inside one buffer, writes only into
+       output buffers, valid and payload held until ready, no X
+   * - AXI4-Lite responses
+     - Held until ready, no X; refused accesses answer SLVERR with data 0
+   * - Reset
+     - No AXI4-Lite ready, no AXI4 valid and no ``irq`` while ``rst_n`` is
+       low and in the cycle it is released
+   * - Progress
+     - A cycle watchdog (``+watchdog=N``, 3,000,000 cycles by default)
+       fails the test
+
+Mismatching frames are printed as one list at the end of the test, one
+line per frame with its job, vector, ring, slot, ``seq`` and first
+difference.
+
+3 Vector files
+==============
+
+``dv/tb/gen_vectors.py`` writes one folder per test under
+``build/tb/vectors``. It encodes random information (with a CRC-32 tail
+where the job checks it) with the model's encoder, checks each codeword with
+galois, sends it over BPSK and AWGN with a fixed seed, decodes it with the
+model's job function at the offset of the reset table, and converts the
+model trace. Where a test needs a given outcome (an early stop, a limit
+failure, a CRC failure or short check messages) the generator tries up to 12
+fixed seeds and fails when none reaches it.
+
+3.1 Vector records
+------------------
+
+``vectors.txt`` is a stream of records, each starting with a keyword. Byte
+lists are a decimal count followed by that many hexadecimal bytes.
+
+.. list-table:: Vector records
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Keyword
+     - Fields
+   * - ``code``
+     - definition, q, Z, mb, nb, blocks, then one ``row col shift h`` line
+       per block in window order
+   * - ``offset``
+     - field (0 to 2), nm, offset value used by the model
+   * - ``job``
+     - vector, definition, nm, iteration limit, flags, punctured start and
+       length, shortened start and length, offset
+   * - ``llr``
+     - LLR buffer bytes; bits [7:6] carry noise and some -31 values are
+       written as -32
+   * - ``softin``
+     - soft input bytes (count 0 without ``HARQ_IN``)
+   * - ``expect``
+     - status, iterations, CRC checked, CRC ok, lane messages on
+       ``vnu_out``, lane messages on ``wr_msg``, short ``wr_msg`` messages
+   * - ``dec``
+     - N decision bytes
+   * - ``softout``
+     - soft output bytes (count 0 without ``HARQ_OUT``)
+
+3.2 Message traces
+------------------
+
+``job_V.trace`` holds one line per lane message of vector V: the letter
+``u`` (``vnu_out``) or ``v`` (``wr_msg``), iteration, block row, group, port,
+lane, count and decision in decimal, then nm entries in hexadecimal as
+symbol times 32 plus LDR. Entries past the count are 0 and are not
+compared. Lines are sorted by iteration, row, group, port and lane, which is
+the issue order of the decoder.
+
+4 Tests
+=======
+
+The tests are listed below. Each runs as ``make test-top_NAME`` in Poppy and
+``make vtest-top_NAME`` in Verilator.
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+   :widths: 16 48 36
+
+   * - Test
+     - Scenario
+     - Also checks
+   * - ``ref_ebn0``
+     - 21 reference-code frames from 1.5 to 4.0 dB Eb/N0 over both rings,
+       limits 4 and 10, early stop, CRC on two frames of three, plus a
+       frame with a wrong CRC, a limit failure and an early stop
+     - Early stop, limit failure, CRC check and CRC failure all occur
+       (DR-9, DR-12)
+   * - ``fields``
+     - Six codes in entries 0 to 5: GF(16) at nm = q, GF(256) at nm = 32,
+       GF(64) with mixed column weights, weight-3 codes of GF(16) and
+       GF(64), GF(256) at N = 576
+     - A successful frame in every field (DR-5)
+   * - ``throughput``
+     - Eight reference frames at ten fixed iterations, back to back, fast
+       memory
+     - Frame interval between completion record writes at most 4,500
+       cycles, printed with the make target (DR-11)
+   * - ``bus_errors``
+     - SLVERR on an LLR read, a soft input read, a decision write, a soft
+       output write, a descriptor read and a completion record write, on a
+       slow memory; invalid descriptors and an invalid code; refused
+       AXI4-Lite accesses; recovery by reset
+     - Every armed error met a transfer, soft input unchanged (DR-8),
+       ``GLOBAL_ERR`` and ``IRQ_STATUS.ERR`` set, completion ring halted
+   * - ``reset``
+     - Reset in mid-decode with DMA traffic, reset during a register write,
+       accesses in the first cycle after each release
+     - Reset value of every register but the offset table, decoding after
+       a new setup
+   * - ``dr1_early_stop``
+     - Four early-stopping frames back to back, then an abort during decode
+       followed by two jobs of the same code
+     - No hang (DR-1)
+   * - ``dr3_short``
+     - A frame of the reference code, then frames of another code at
+       nm = 32, twice
+     - The model and the design both give short check messages (DR-3)
+   * - ``abort``
+     - Abort with LLR bursts outstanding and held, abort during decode,
+       abort before the descriptor read, aborts of an empty slot and of the
+       other ring
+     - ``SOFT_OUT_FULL`` 0 and no decision write after a load abort, soft
+       input unchanged (DR-8), no LLR read before fetch
+   * - ``code_swap``
+     - Entries 2 and 3 rewritten and committed one after the other while
+       their earlier jobs run
+     - Each job decodes with the code it was validated with, ``CT_BUSY``
+       set while old jobs hold a slot, window write and commit refused then
+       (DR-4)
+   * - ``harq_chain``
+     - Two pairs of reference frames where the second job reads the soft
+       output of the first, submitted back to back on a slow memory
+     - The second job combines the complete first output (DR-13)
+   * - ``abort_wrap``
+     - Ring of four slots wrapped twice, abort of a waiting job by ring and
+       slot, aborts of an empty and of a completed slot
+     - Only the named job is aborted (DR-14)
+   * - ``short_column``
+     - Reference code with block column 0 or 1 fully shortened, with
+       puncturing of a parity column and with HARQ output
+     - Shortened symbols decided 0 (DR-15)
+
+5 Cover points
+==============
+
+The cover points below are counted during the run. The test named in the
+last column fails when its count stays at zero.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Cover point
+     - Counted by
+     - Test that requires it
+   * - Frame stopped before its limit
+     - scoreboard ``early_stops``
+     - ``ref_ebn0``, ``dr1_early_stop``
+   * - Iteration-limit failure
+     - scoreboard ``limit_failures``
+     - ``ref_ebn0``
+   * - CRC checked, CRC failure
+     - ``crc_checks``, ``status_count``
+     - ``ref_ebn0``
+   * - Short ``wr_msg`` message at nm = 32
+     - job ``short_seen``
+     - ``dr3_short``
+   * - Successful frame per field
+     - records by code
+     - ``fields``
+   * - LLR bursts outstanding at an abort
+     - buffer ``reads_open``
+     - ``abort``
+   * - Armed SLVERR met by a transfer
+     - buffer error counts
+     - ``bus_errors``
+   * - Decoding under way at reset
+     - ``frames_started``, records
+     - ``reset``
+   * - Old slot held after a commit
+     - ``CT_BUSY`` read
+     - ``code_swap``
+
+The run summary also prints the status counts, the message counts, the short
+and extra messages and the number of frames, which are not required.
+
+6 Running
+=========
+
+``make tb-vectors`` runs the vector generator, and every top-level test
+depends on it. It fails when ``rtl/bxb_top.sv`` is missing, so the top-level
+tests fail rather than skip without the design. The plusargs are listed
+below.
+
+.. list-table:: Plusargs
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Plusarg
+     - Meaning
+   * - ``+test=NAME``
+     - Test of section 4
+   * - ``+seed=N``
+     - Stimulus seed; without it the simulator's own seed is used
+   * - ``+vectors=DIR``
+     - Vector folder, ``build/tb/vectors/NAME`` by default
+   * - ``+watchdog=N``
+     - Cycle limit
+
+The make targets start the design from a random state (Poppy with a random
+two-state start of ``tb_top.dut``, Verilator with ``--x-initial unique`` and
+``+verilator+rand+reset+2``).
+
+7 Status
+========
+
+The testbench compiles without warnings in slang and in Verilator lint with
+``-Wall``. The results of the top-level tests on the RTL in Poppy, run with
+the make targets of section 6, are listed below.
+
+.. list-table:: Results on the RTL
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Test
+     - Seeds
+     - Result
+   * - ``ref_ebn0``
+     - 1
+     - Pass
+   * - ``fields``
+     - 1
+     - Pass
+   * - ``throughput``
+     - 1
+     - Pass, frame interval 2,451 cycles against the target of 4,500
+       (``make test-top_throughput``)
+   * - ``bus_errors``
+     - 1, 2
+     - Fail. After a SLVERR on a decision write the record has
+       ``CRC_CHECKED`` 0, where the model and this test expect the CRC
+       comparison of the decoded frame. Every other check of the test
+       passes.
+   * - ``reset``
+     - 1, 2
+     - Fail. ``STATUS`` reads 0x6 after reset (``CQ_FULL`` set) against the
+       reset value 0x2 of the register map. With ``CQ_SIZE`` at its reset
+       value of 0 the completion ring has one record and counts as full
+       under the ring rule, so the specification must settle which value is
+       right. Every other check of the test passes.
+   * - ``dr1_early_stop``
+     - 1
+     - Pass
+   * - ``dr3_short``
+     - 1
+     - Pass
+   * - ``abort``
+     - 1, 2
+     - Pass
+   * - ``code_swap``
+     - 1
+     - Pass
+   * - ``harq_chain``
+     - 1
+     - Pass
+   * - ``abort_wrap``
+     - 1
+     - Pass
+   * - ``short_column``
+     - 1
+     - Pass
+
+No top-level test has run in Verilator on the RTL. The C++ compile of the
+full design with the testbench needs more than 2 GB per compile job and ran
+out of memory on the shared build machine, so the build did not complete.
+Every test ran in Verilator and Poppy against a behavioral model of the
+ports that replays the model's vectors, which is not part of the project,
+and gave the same results in both simulators.

@@ -1,0 +1,565 @@
+// ============================================================================
+// bxb_tb_scoreboard.svh : completions, decisions and message traces
+// ============================================================================
+
+class bxb_tb_scoreboard;
+  bxb_tb_memory    mem;
+  bxb_tb_job       jobs                 [$];
+  bxb_tb_job       unfetched            [2] [$];
+  bxb_tb_job       in_ring              [2] [$];
+  bxb_tb_job       by_seq[int unsigned];
+  int unsigned     next_seq;
+  int              last_record_seq;
+  int unsigned     errors;
+  string           mismatch_list        [$];
+  bit              messages_on;
+  bit              wr_rotated;
+
+  // current frame of the message monitors
+  bxb_tb_job       frame;
+  int unsigned     frames_started;
+
+  // coverage of the run
+  int unsigned     records;
+  int unsigned     status_count         [8];
+  int unsigned     early_stops;
+  int unsigned     limit_failures;
+  int unsigned     crc_checks;
+  int unsigned     short_messages;
+  int unsigned     u_messages;
+  int unsigned     v_messages;
+  int unsigned     extra_messages;
+  longint unsigned record_cycles        [$];
+
+  function new(bxb_tb_memory mem);
+    this.mem        = mem;
+    last_record_seq = -1;
+    messages_on     = 1;
+  endfunction
+
+  function void fail(string what);
+    errors++;
+    $display("ERROR %0t scoreboard: %s", $time, what);
+  endfunction
+
+  function void mismatch(bxb_tb_job job, string what);
+    fail({job.name(), ": ", what});
+    mismatch_list.push_back($sformatf("%s seq %0d: %s", job.name(), job.seq, what));
+  endfunction
+
+  // Reset drops every job in flight; the jobs still in a ring never complete
+  function void device_reset();
+    foreach (jobs[i]) begin
+      if (!jobs[i].done) begin
+        jobs[i].expect_kind = EXPECT_LOST;
+        jobs[i].done        = 1;
+      end
+    end
+    foreach (unfetched[r]) unfetched[r].delete();
+    foreach (in_ring[r]) in_ring[r].delete();
+    by_seq.delete();
+    next_seq        = 0;
+    last_record_seq = -1;
+    frame           = null;
+    records         = 0;
+    foreach (status_count[i]) status_count[i] = 0;
+    mem.desc_reads.delete();
+  endfunction
+
+  function void submitted(bxb_tb_job job);
+    jobs.push_back(job);
+    unfetched[job.ring].push_back(job);
+    in_ring[job.ring].push_back(job);
+  endfunction
+
+  // ==========================================================================
+  // Sequence numbers from descriptor reads
+  // ==========================================================================
+  function void take_descriptor_reads(longint unsigned ring_base[2], int unsigned ring_log2[2]);
+    while (mem.desc_reads.size() > 0) begin
+      longint unsigned address = mem.desc_reads.pop_front();
+      int ring = -1;
+      for (int r = 0; r < 2; r++) begin
+        if (address >= ring_base[r] && address < ring_base[r] + 64'(64 << ring_log2[r])) ring = r;
+      end
+      if (ring < 0) begin
+        fail($sformatf("descriptor read at %h is in no ring", address));
+        continue;
+      end
+      if (unfetched[ring].size() == 0) begin
+        fail($sformatf("descriptor read at %h of ring %0d with no job submitted", address, ring));
+        continue;
+      end
+      begin
+        bxb_tb_job job = unfetched[ring].pop_front();
+        if (job.desc_address != address) begin
+          fail($sformatf(
+               "ring %0d fetched %h, next submitted descriptor is at %h",
+               ring,
+               address,
+               job.desc_address
+               ));
+        end
+        job.fetched      = 1;
+        job.seq          = next_seq;
+        by_seq[next_seq] = job;
+        next_seq         = (next_seq + 1) % 256;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Completion record
+  // ==========================================================================
+  function void complete(bxb_tb_record_t record, longint unsigned cycle);
+    bxb_tb_job job;
+    records++;
+    record_cycles.push_back(cycle);
+    if (record.ring > 1 || in_ring[record.ring].size() == 0) begin
+      fail($sformatf(
+           "record for ring %0d slot %0d matches no job in flight", record.ring, record.slot));
+      return;
+    end
+    job = in_ring[record.ring].pop_front();
+    if (job.slot != record.slot) begin
+      fail($sformatf("%s: ring completed slot %0d out of order", job.name(), record.slot));
+    end
+    if (job.done) fail({job.name(), ": completed twice"});
+    job.done       = 1;
+    job.record     = record;
+    job.done_cycle = cycle;
+    if (record.status < 8) status_count[record.status]++;
+
+    if (!job.fetched) mismatch(job, "completed without a descriptor read");
+    else if (record.seq != job.seq) begin
+      mismatch(job, $sformatf("seq %0d, its descriptor read was number %0d", record.seq, job.seq));
+    end
+    if (last_record_seq >= 0 && record.seq != (last_record_seq + 1) % 256) begin
+      fail($sformatf("record seq %0d follows %0d", record.seq, last_record_seq));
+    end
+    last_record_seq = record.seq;
+    if (record.slot_word[15:8] != 0 || record.seq_word[15:8] != 0 ||
+        record.phase_word[30:0] != 0 || record.flags[7:3] != 0) begin
+      mismatch(job, "reserved record bits not 0");
+    end
+    check_outcome(job);
+  endfunction
+
+  local function void check_outcome(bxb_tb_job job);
+    bxb_tb_record_t rec = job.record;
+    bxb_tb_vec vec = job.vec;
+    bit soft_full = rec.flags[2];
+    bit want_tag_zero = (job.expect_kind == EXPECT_DESC_ERROR);
+
+    if (want_tag_zero ? rec.tag != 0 : rec.tag != job.tag) begin
+      mismatch(job, $sformatf("tag %h", rec.tag));
+    end
+
+    case (job.expect_kind)
+      EXPECT_MODEL: check_model(job, 1, 1);
+      EXPECT_DEC_WRITE_ERROR: begin
+        if (rec.status != STATUS_DATA_BUS_ERR)
+          mismatch(job, status_text(rec.status, "DATA_BUS_ERR"));
+        check_model(job, 0, 0);
+        if (job.soft_out != null && !soft_full)
+          mismatch(job, "SOFT_OUT_FULL 0 after a decision write error");
+      end
+      EXPECT_SOFT_WRITE_ERROR: begin
+        if (rec.status != STATUS_DATA_BUS_ERR)
+          mismatch(job, status_text(rec.status, "DATA_BUS_ERR"));
+        check_model(job, 0, 1);
+        if (soft_full) mismatch(job, "SOFT_OUT_FULL 1 after a soft output write error");
+      end
+      EXPECT_ABORTED, EXPECT_ABORTED_OR_MODEL: begin
+        if (rec.status == STATUS_ABORTED) begin
+          check_untouched(job.dec, DEC_CANARY, job, "decision buffer written by an aborted job");
+        end else if (job.expect_kind == EXPECT_ABORTED_OR_MODEL) begin
+          check_model(job, 1, 1);
+        end else begin
+          mismatch(job, status_text(rec.status, "ABORTED"));
+        end
+      end
+      EXPECT_READ_ERROR: begin
+        if (rec.status != STATUS_DATA_BUS_ERR)
+          mismatch(job, status_text(rec.status, "DATA_BUS_ERR"));
+        if (rec.iterations != 0)
+          mismatch(job, $sformatf("%0d iterations after a read error", rec.iterations));
+        if (soft_full) mismatch(job, "SOFT_OUT_FULL 1 after a read error");
+        check_untouched(job.dec, DEC_CANARY, job, "decisions written after a read error");
+      end
+      EXPECT_DESC_ERROR, EXPECT_INVALID_DESC, EXPECT_INVALID_CODE: begin
+        int unsigned want = (job.expect_kind == EXPECT_DESC_ERROR) ? STATUS_DESC_BUS_ERR :
+            (job.expect_kind == EXPECT_INVALID_DESC) ? STATUS_INVALID_DESC : STATUS_INVALID_CODE;
+        if (rec.status != want) mismatch(job, status_text(rec.status, $sformatf("%0d", want)));
+        if (rec.iterations != 0) mismatch(job, "iterations not 0 without decode");
+        if (job.llr.reads_issued != 0 || job.dec.writes_issued != 0) begin
+          mismatch(job, "data traffic for a job that was not decoded");
+        end
+      end
+      default: mismatch(job, "completed after the reset that dropped it");
+    endcase
+
+    if (job.soft_in != null) check_soft_in(job);
+  endfunction
+
+  function string status_text(int unsigned status, string want);
+    return $sformatf("status %0d, expected %s", status, want);
+  endfunction
+
+  local function void check_untouched(bxb_tb_region region, byte unsigned canary, bxb_tb_job job,
+                                      string what);
+    for (int unsigned i = 0; i < region.length; i++) begin
+      if (mem.read_byte(region.base + 64'(i)) != canary) begin
+        mismatch(job, what);
+        return;
+      end
+    end
+  endfunction
+
+  local function void check_soft_in(bxb_tb_job job);
+    foreach (job.soft_in_copy[i]) begin
+      if (mem.read_byte(job.soft_in.base + 64'(i)) != job.soft_in_copy[i]) begin
+        mismatch(job, $sformatf("soft input byte %0d changed", i));
+        return;
+      end
+    end
+  endfunction
+
+  // Model comparison plus the checks made from the decisions alone
+  local function void check_model(bxb_tb_job job, bit with_status, bit with_decisions);
+    bxb_tb_record_t rec = job.record;
+    bxb_tb_vec vec = job.vec;
+    bxb_tb_code code = job.code;
+    byte unsigned decisions[];
+    int unsigned failed_checks;
+    int unsigned wrong = 0;
+    int unsigned above = 0;
+    int unsigned shortened = 0;
+    bit crc_checked = rec.flags[0];
+    bit crc_ok = rec.flags[1];
+    bit soft_full = rec.flags[2];
+    bit crc_reported = rec.status inside {STATUS_OK, STATUS_DECODE_FAIL, STATUS_CRC_FAIL};
+    bit expect_checked = crc_reported && vec.crc_checked;
+    bit expect_ok = crc_reported && vec.crc_ok;
+
+    if (with_status && rec.status != vec.status) begin
+      mismatch(job, status_text(rec.status, $sformatf("%0d from the model", vec.status)));
+    end
+    if (rec.iterations != vec.iterations) begin
+      mismatch(job, $sformatf("%0d iterations, model ran %0d", rec.iterations, vec.iterations));
+    end
+    if (crc_checked != expect_checked || crc_ok != expect_ok) begin
+      mismatch(job, $sformatf(
+               "CRC flags checked %b ok %b, model %b %b",
+               crc_checked,
+               crc_ok,
+               expect_checked,
+               expect_ok
+               ));
+    end
+    if (rec.iterations < job.iter_max && rec.iterations > 0) early_stops++;
+    if (rec.status == STATUS_DECODE_FAIL) limit_failures++;
+    if (crc_checked) crc_checks++;
+
+    // decisions, the model's own where a write failed
+    mem.dump(job.dec.base, code.n(), decisions);
+    if (!with_decisions) decisions = vec.decisions;
+    foreach (decisions[i]) begin
+      if (decisions[i] != vec.decisions[i]) begin
+        if (wrong == 0) begin
+          mismatch(job, $sformatf("decision %0d is %h, model %h", i, decisions[i], vec.decisions[i]
+                   ));
+        end
+        wrong++;
+      end
+      if ((decisions[i] >> code.bits()) != 0) above++;
+      if (i >= vec.short_start && i < vec.short_start + vec.short_len && decisions[i] != 0) begin
+        shortened++;
+      end
+    end
+    if (wrong > 1) mismatch(job, $sformatf("%0d decisions differ from the model", wrong));
+    if (above > 0) mismatch(job, $sformatf("%0d decisions with bits above the field", above));
+    if (shortened > 0) mismatch(job, $sformatf("%0d shortened symbols not decided 0", shortened));
+
+    // syndrome and CRC from the decisions, independent of the model
+    failed_checks = code.unsatisfied(decisions);
+    if ((failed_checks == 0) != (rec.status inside {STATUS_OK, STATUS_CRC_FAIL} ||
+                                 (!with_status && vec.status inside {STATUS_OK, STATUS_CRC_FAIL}))) begin
+      mismatch(job, $sformatf("status %0d with %0d unsatisfied checks", rec.status, failed_checks));
+    end
+    if ((job.flags & FLAG_CRC_EN) != 0 && crc_reported) begin
+      if (!crc_checked) mismatch(job, "CRC enabled but not checked");
+      else if (crc_ok != code.crc_matches(decisions))
+        mismatch(job, "CRC_OK differs from the CRC of the decisions");
+      if (with_status && failed_checks == 0 && (rec.status == STATUS_CRC_FAIL) == crc_ok) begin
+        mismatch(job, "CRC_FAIL does not follow the CRC comparison");
+      end
+    end else if (crc_checked) begin
+      mismatch(job, "CRC checked without CRC_EN");
+    end
+    if (rec.iterations < 1 || rec.iterations > job.iter_max) begin
+      mismatch(job, $sformatf("%0d iterations with a limit of %0d", rec.iterations, job.iter_max));
+    end
+    if (((job.flags & FLAG_EARLY_STOP) == 0 || rec.status == STATUS_DECODE_FAIL) &&
+        rec.iterations != job.iter_max) begin
+      mismatch(
+          job, $sformatf(
+          "stopped after %0d of %0d iterations without early stop", rec.iterations, job.iter_max));
+    end
+
+    // soft output
+    if (job.soft_out != null && job.expect_kind != EXPECT_SOFT_WRITE_ERROR) begin
+      byte unsigned soft_bytes[];
+      mem.dump(job.soft_out.base, job.soft_out.length, soft_bytes);
+      foreach (soft_bytes[i]) begin
+        if (soft_bytes[i] != vec.soft_out[i]) begin
+          mismatch(job, $sformatf(
+                   "soft output byte %0d is %h, model %h", i, soft_bytes[i], vec.soft_out[i]));
+          break;
+        end
+      end
+      if (!soft_full) mismatch(job, "SOFT_OUT_FULL 0 with the soft output written");
+    end else if (job.soft_out == null && soft_full) begin
+      mismatch(job, "SOFT_OUT_FULL 1 without HARQ_OUT");
+    end
+
+    // every message of the frame was seen
+    if (messages_on && rec.status inside {STATUS_OK, STATUS_DECODE_FAIL, STATUS_CRC_FAIL}) begin
+      if (!job.frame_seen) mismatch(job, "no frame start seen on the decoder");
+      else if (job.u_next != vec.u_total || job.v_group != v_groups(vec)) begin
+        mismatch(job, $sformatf(
+                 "decoder sent %0d of %0d U messages and %0d of %0d V groups",
+                 job.u_next,
+                 vec.u_total,
+                 job.v_group,
+                 v_groups(
+                     vec
+                 )
+                 ));
+      end
+      if (job.msg_mismatches != 0) begin
+        mismatch(job, $sformatf(
+                 "%0d message mismatches, first: %s", job.msg_mismatches, job.first_mismatch));
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Message traces
+  // ==========================================================================
+  function int unsigned v_groups(bxb_tb_vec vec);
+    int unsigned group_count = 0;
+    int unsigned i = 0;
+    while (i < vec.v.size()) begin
+      i += group_size(vec, i);
+      group_count++;
+    end
+    return group_count;
+  endfunction
+
+  // Messages of the (iteration, row, group) starting at index
+  function int unsigned group_size(bxb_tb_vec vec, int unsigned index);
+    int unsigned size = 0;
+    while (index + size < vec.v.size() && vec.v[index+size].iteration == vec.v[index].iteration &&
+           vec.v[index+size].row == vec.v[index].row &&
+           vec.v[index+size].group == vec.v[index].group) begin
+      size++;
+    end
+    return size;
+  endfunction
+
+  function int unsigned group_start(bxb_tb_vec vec, int unsigned group);
+    int unsigned i = 0;
+    repeat (group) i += group_size(vec, i);
+    return i;
+  endfunction
+
+  function void frame_start(int unsigned seq);
+    frames_started++;
+    if (!by_seq.exists(seq)) begin
+      fail($sformatf("decoder started a frame for seq %0d, which no descriptor read gave", seq));
+      frame = null;
+      return;
+    end
+    frame = by_seq[seq];
+    if (frame.frame_seen) mismatch(frame, "frame started twice");
+    frame.frame_seen = 1;
+    if (messages_on && !frame.vec.load_trace()) begin
+      mismatch(frame, {"message trace ", frame.vec.trace_path, " missing or short"});
+      frame = null;
+    end
+  endfunction
+
+  function bit msg_equal(bxb_tb_msg_t got, bxb_tb_msg_t want, int unsigned nm, bit with_decision);
+    if (got.count != want.count) return 0;
+    if (with_decision && got.decision != want.decision) return 0;
+    for (int unsigned i = 0; i < want.count && i < nm; i++) begin
+      if (got.entry[i] != want.entry[i]) return 0;
+    end
+    return 1;
+  endfunction
+
+  function string msg_text(bxb_tb_msg_t msg);
+    string text = $sformatf("count %0d dec %h [", msg.count, msg.decision);
+    for (int unsigned i = 0; i < msg.count && i < 32; i++) begin
+      text = {text, $sformatf(" %0h:%0d", msg.entry[i][12:5], msg.entry[i][4:0])};
+    end
+    return {text, " ]"};
+  endfunction
+
+  function void msg_mismatch(bxb_tb_job job, string where, bxb_tb_msg_t got, bxb_tb_msg_t want);
+    job.msg_mismatches++;
+    if (job.msg_mismatches == 1) begin
+      job.first_mismatch = where;
+      $display("scoreboard: %s %s\n  got  %s\n  want %s", job.name(), where, msg_text(got),
+               msg_text(want));
+    end
+  endfunction
+
+  // Extra messages may follow an early stop or an abort, never more than one
+  // iteration of them
+  function void extra(bxb_tb_job job, string interface_name);
+    bxb_tb_vec   vec = job.vec;
+    int unsigned per_iteration = (vec.iterations > 0) ? vec.u_total / vec.iterations : 0;
+    extra_messages++;
+    if (interface_name == "vnu_out") job.u_extra++;
+    else job.v_extra++;
+    if (!(vec.iterations < job.iter_max) && job.expect_kind != EXPECT_ABORTED &&
+        job.expect_kind != EXPECT_ABORTED_OR_MODEL) begin
+      if (job.u_extra + job.v_extra == 1)
+        mismatch(job, {interface_name, " message after the last one of the model"});
+    end else if (job.u_extra > per_iteration) begin
+      if (job.u_extra == per_iteration + 1)
+        mismatch(job, "more than one iteration of messages after the stop");
+    end
+  endfunction
+
+  // One port of one group: lane messages in lane order
+  function void vnu_message(bxb_tb_msg_t lanes[16]);
+    bxb_tb_vec vec;
+    u_messages++;
+    if (frame == null || !messages_on) return;
+    vec = frame.vec;
+    if (frame.u_next + 16 > vec.u.size()) begin
+      extra(frame, "vnu_out");
+      return;
+    end
+    for (int unsigned lane = 0; lane < 16; lane++) begin
+      bxb_tb_msg_t want = vec.u[frame.u_next+lane];
+      if (!msg_equal(lanes[lane], want, vec.nm, 0)) begin
+        msg_mismatch(frame, $sformatf(
+                     "vnu_out iteration %0d row %0d group %0d port %0d lane %0d",
+                     want.iteration,
+                     want.row,
+                     want.group,
+                     want.port,
+                     lane
+                     ), lanes[lane], want);
+      end
+    end
+    frame.u_next += 16;
+  endfunction
+
+  // Lane of the check order that sits in position `lane` of the monitored
+  // beat. Where the monitor sees wr_msg after the write shifter, lane k of a
+  // port with shift s is in bank (k + s) mod 16.
+  function int unsigned wr_lane(bxb_tb_vec vec, int unsigned start, int unsigned port,
+                                int unsigned lane);
+    if (!wr_rotated) return lane;
+    return (lane + 16 - frame.code.port_shift(vec.v[start+16*port].row, port) % 16) % 16;
+  endfunction
+
+  function bit port_matches(bxb_tb_msg_t lanes[16], bxb_tb_vec vec, int unsigned start,
+                            int unsigned port);
+    for (int unsigned lane = 0; lane < 16; lane++) begin
+      if (!msg_equal(
+              lanes[lane], vec.v[start+16*port+wr_lane(vec, start, port, lane)], vec.nm, 1
+          )) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Ports of a check leave in any order, so a port is matched by content to
+  // the ports of the group not yet seen
+  function void wr_message(bxb_tb_msg_t lanes[16]);
+    bxb_tb_vec   vec;
+    int unsigned start;
+    int unsigned ports;
+    int          match = -1;
+    v_messages++;
+    foreach (lanes[lane]) begin
+      if (lanes[lane].count < ((frame != null) ? frame.vec.nm : 32)) short_messages++;
+    end
+    if (frame == null || !messages_on) return;
+    vec = frame.vec;
+    foreach (lanes[lane]) if (lanes[lane].count < vec.nm) frame.short_seen++;
+    if (frame.v_group >= v_groups(vec)) begin
+      extra(frame, "wr_msg");
+      return;
+    end
+    start = group_start(vec, frame.v_group);
+    ports = group_size(vec, start) / 16;
+    for (int unsigned port = 0; port < ports && match < 0; port++) begin
+      if (!frame.v_port_used[port] && port_matches(lanes, vec, start, port)) match = port;
+    end
+    if (match < 0) begin
+      for (int unsigned port = 0; port < ports && match < 0; port++) begin
+        if (!frame.v_port_used[port]) match = port;
+      end
+      for (int unsigned lane = 0; lane < 16; lane++) begin
+        bxb_tb_msg_t want = vec.v[start+16*match+wr_lane(vec, start, match, lane)];
+        if (!msg_equal(lanes[lane], want, vec.nm, 1)) begin
+          msg_mismatch(frame, $sformatf(
+                       "wr_msg iteration %0d row %0d group %0d, no port matches, beat lane %0d against port %0d lane %0d",
+                       want.iteration,
+                       want.row,
+                       want.group,
+                       lane,
+                       match,
+                       want.lane
+                       ), lanes[lane], want);
+          break;
+        end
+      end
+    end
+    frame.v_port_used[match] = 1;
+    frame.v_group_ports_done++;
+    if (frame.v_group_ports_done == ports) begin
+      frame.v_group++;
+      frame.v_group_ports_done = 0;
+      foreach (frame.v_port_used[p]) frame.v_port_used[p] = 0;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Message invariants, with or without a trace
+  // ==========================================================================
+  function void invariants(string interface_name, bxb_tb_msg_t lanes[16], bit full_count);
+    int unsigned nm = (frame != null) ? frame.vec.nm : 32;
+    int unsigned q = (frame != null) ? frame.code.q : 256;
+    foreach (lanes[lane]) begin
+      bxb_tb_msg_t msg = lanes[lane];
+      string where = $sformatf(
+          "%s lane %0d%s", interface_name, lane, (frame != null) ? {" in ", frame.name()} : ""
+      );
+      bit seen[256];
+      if (msg.count < 1 || msg.count > nm || (full_count && msg.count != nm)) begin
+        fail($sformatf("%s: count %0d with nm %0d", where, msg.count, nm));
+        continue;
+      end
+      if (msg.entry[0][4:0] != 0) fail($sformatf("%s: first LDR %0d", where, msg.entry[0][4:0]));
+      foreach (seen[s]) seen[s] = 0;
+      for (int unsigned i = 0; i < msg.count; i++) begin
+        int unsigned symbol = 32'(msg.entry[i][12:5]);
+        if (i > 0 && msg.entry[i][4:0] < msg.entry[i-1][4:0]) begin
+          fail($sformatf("%s: entry %0d not sorted", where, i));
+        end
+        if (symbol >= q) fail($sformatf("%s: symbol %0h outside GF(%0d)", where, symbol, q));
+        else if (seen[symbol]) fail($sformatf("%s: symbol %0h twice", where, symbol));
+        seen[symbol&255] = 1;
+      end
+    end
+  endfunction
+endclass

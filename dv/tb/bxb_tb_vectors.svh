@@ -1,0 +1,191 @@
+// ============================================================================
+// bxb_tb_vectors.svh : frame vectors and message traces from the model
+// ============================================================================
+
+// One message of one lane, entries as {symbol, LDR}
+typedef struct {
+  int unsigned iteration;
+  int unsigned row;
+  int unsigned group;
+  int unsigned port;
+  int unsigned lane;
+  int unsigned count;
+  int unsigned decision;
+  bit [12:0]   entry[32];
+} bxb_tb_msg_t;
+
+// ============================================================================
+// One frame vector
+// ============================================================================
+class bxb_tb_vec;
+  int unsigned  id;
+  int unsigned  code_def;
+  int unsigned  nm;
+  int unsigned  iter_max;
+  int unsigned  flags;
+  int unsigned  punct_start;
+  int unsigned  punct_len;
+  int unsigned  short_start;
+  int unsigned  short_len;
+  int unsigned  offset;
+  byte unsigned llr          [];
+  byte unsigned soft_in      [];
+
+  // model results
+  int unsigned  status;
+  int unsigned  iterations;
+  bit           crc_checked;
+  bit           crc_ok;
+  int unsigned  u_total;
+  int unsigned  v_total;
+  int unsigned  v_short;
+  byte unsigned decisions    [];
+  byte unsigned soft_out     [];
+
+  string        trace_path;
+  bit           trace_loaded;
+  bxb_tb_msg_t  u            [$ ];
+  bxb_tb_msg_t  v            [$ ];
+
+  function bit early_stop();
+    return flags[0];
+  endfunction
+
+  // Message trace, read on the first frame start of the vector
+  function bit load_trace();
+    int    fd;
+    string kind;
+    bxb_tb_msg_t msg;
+    if (trace_loaded) return 1;
+    fd = $fopen(trace_path, "r");
+    if (fd == 0) return 0;
+    while ($fscanf(
+        fd, "%s", kind
+    ) == 1) begin
+      void'($fscanf(
+          fd,
+          "%d %d %d %d %d %d %d",
+          msg.iteration,
+          msg.row,
+          msg.group,
+          msg.port,
+          msg.lane,
+          msg.count,
+          msg.decision
+      ));
+      foreach (msg.entry[i]) msg.entry[i] = '0;
+      for (int unsigned i = 0; i < nm; i++) begin
+        void'($fscanf(fd, "%h", msg.entry[i]));
+      end
+      if (kind == "u") u.push_back(msg);
+      else v.push_back(msg);
+    end
+    $fclose(fd);
+    trace_loaded = 1;
+    return (u.size() == u_total) && (v.size() == v_total);
+  endfunction
+endclass
+
+// ============================================================================
+// Vector set of one test
+// ============================================================================
+class bxb_tb_vectors;
+  string       dir;
+  bxb_tb_code  codes[int unsigned];
+  bxb_tb_vec   vecs[int unsigned];
+  int unsigned offsets             [3][33];
+  bit          offset_given        [3][33];
+
+  local function void read_bytes(int fd, ref byte unsigned data[]);
+    int unsigned count;
+    void'($fscanf(fd, "%d", count));
+    data = new[count];
+    foreach (data[i]) void'($fscanf(fd, "%h", data[i]));
+  endfunction
+
+  function string load(string path);
+    int    fd;
+    string kind;
+    int unsigned last_id = 0;
+    dir = path;
+    fd  = $fopen({path, "/vectors.txt"}, "r");
+    if (fd == 0) return {"cannot open ", path, "/vectors.txt (run the vector generator first)"};
+    while ($fscanf(
+        fd, "%s", kind
+    ) == 1) begin
+      if (kind == "code") begin
+        bxb_tb_code  code = new();
+        int unsigned count;
+        void'($fscanf(
+            fd, "%d %d %d %d %d %d", code.index, code.q, code.z, code.mb, code.nb, count
+        ));
+        for (int unsigned b = 0; b < count; b++) begin
+          int unsigned row, col, shift, h;
+          void'($fscanf(fd, "%d %d %d %d", row, col, shift, h));
+          code.block_row.push_back(row);
+          code.block_col.push_back(col);
+          code.block_shift.push_back(shift);
+          code.block_h.push_back(h);
+        end
+        codes[code.index] = code;
+      end else if (kind == "offset") begin
+        int unsigned field, nm, value;
+        void'($fscanf(fd, "%d %d %d", field, nm, value));
+        offsets[field][nm] = value;
+        offset_given[field][nm] = 1;
+      end else if (kind == "job") begin
+        bxb_tb_vec vec = new();
+        void'($fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d %d %d",
+            vec.id,
+            vec.code_def,
+            vec.nm,
+            vec.iter_max,
+            vec.flags,
+            vec.punct_start,
+            vec.punct_len,
+            vec.short_start,
+            vec.short_len,
+            vec.offset
+        ));
+        vec.trace_path = $sformatf("%s/job_%0d.trace", path, vec.id);
+        vecs[vec.id]   = vec;
+        last_id        = vec.id;
+      end else if (kind == "llr") begin
+        read_bytes(fd, vecs[last_id].llr);
+      end else if (kind == "softin") begin
+        read_bytes(fd, vecs[last_id].soft_in);
+      end else if (kind == "expect") begin
+        bxb_tb_vec vec = vecs[last_id];
+        int unsigned checked, ok;
+        void'($fscanf(
+            fd,
+            "%d %d %d %d %d %d %d",
+            vec.status,
+            vec.iterations,
+            checked,
+            ok,
+            vec.u_total,
+            vec.v_total,
+            vec.v_short
+        ));
+        vec.crc_checked = checked[0];
+        vec.crc_ok      = ok[0];
+      end else if (kind == "dec") begin
+        read_bytes(fd, vecs[last_id].decisions);
+      end else if (kind == "softout") begin
+        read_bytes(fd, vecs[last_id].soft_out);
+      end else begin
+        $fclose(fd);
+        return {"unknown record '", kind, "' in ", path, "/vectors.txt"};
+      end
+    end
+    $fclose(fd);
+    if (vecs.size() == 0) return {"no job in ", path, "/vectors.txt"};
+    foreach (vecs[i]) begin
+      if (!codes.exists(vecs[i].code_def)) return $sformatf("vector %0d names a missing code", i);
+    end
+    return "";
+  endfunction
+endclass

@@ -1,0 +1,358 @@
+#!/usr/bin/env python3
+# ============================================================================
+# gen_vectors.py : frame vectors and message traces for top-level tests
+# ============================================================================
+"""Writes build/tb/vectors/<test>/vectors.txt and job_<id>.trace.
+
+Every expected value comes from the fixed-point model. The testbench reads
+the files with the formats given in doc/verification.rst, section 3.
+"""
+import argparse
+import dataclasses
+import io
+import multiprocessing
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+REPO = os.path.normpath(os.path.join(HERE, "..", ".."))
+CASES = os.path.join(REPO, "dv", "tests", "cases")
+sys.path.insert(0, os.path.join(REPO, "dv", "model"))
+
+from bxbmodel import channel, encoder  # noqa: E402
+from bxbmodel.code import read_code  # noqa: E402
+from bxbmodel.job import CPL_CRC_CHECKED, CPL_CRC_OK, Job, run_jobs  # noqa: E402
+from bxbmodel.rtl_tables import read_tables  # noqa: E402
+from bxbmodel.trace import KIND_DECISION, KIND_VNU_OUT, KIND_WR_MSG, Trace  # noqa: E402
+
+FLAG_EARLY_STOP = 1
+FLAG_CRC_EN = 2
+FLAG_HARQ_IN = 4
+FLAG_HARQ_OUT = 8
+
+STATUS_OK = 0
+STATUS_DECODE_FAIL = 1
+STATUS_CRC_FAIL = 2
+
+REFERENCE = "ref_gf64_n384"
+FIELDS = [16, 64, 256]
+ATTEMPTS = 12
+
+
+# ----------------------------------------------------------------------------
+# Frame plan
+# ----------------------------------------------------------------------------
+@dataclasses.dataclass
+class Frame:
+    code: str
+    nm: int
+    iter_max: int
+    flags: int
+    ebn0: float
+    seed: int
+    punct: tuple = (0, 0)
+    short: tuple = (0, 0)
+    bad_crc: bool = False
+    chain: int = -1          # vector whose soft output is this one's soft input
+    chain_word: int = -1     # vector whose codeword this one retransmits
+    want: str = ""           # outcome the search must reach
+
+
+def plan_ref_ebn0():
+    frames = []
+    seed = 100
+    for ebn0 in (1.5, 2.0, 2.5, 3.0, 3.5, 4.0):
+        for k in range(3):
+            flags = FLAG_EARLY_STOP | (FLAG_CRC_EN if k != 2 else 0)
+            frames.append(Frame(REFERENCE, 16, 10 if k != 1 else 4, flags, ebn0, seed))
+            seed += 1
+    frames.append(Frame(REFERENCE, 16, 10, FLAG_EARLY_STOP | FLAG_CRC_EN, 4.0, seed,
+                        bad_crc=True, want="crc_fail"))
+    frames.append(Frame(REFERENCE, 16, 3, FLAG_EARLY_STOP | FLAG_CRC_EN, 0.5, seed + 1,
+                        want="limit"))
+    frames.append(Frame(REFERENCE, 16, 10, FLAG_EARLY_STOP, 3.0, seed + 2, want="early"))
+    return [REFERENCE], frames
+
+
+def plan_fields():
+    codes = ["gf16_z32_n384", "gf256_z16_n128", "gf64_mixed_z32_n384",
+             "gf16_dv3_z48_n384", "gf64_dv3_z16_n192", "gf256_z48_n576"]
+    nms = [16, 32, 12, 8, 20, 24]
+    frames = []
+    for index, (code, nm) in enumerate(zip(codes, nms)):
+        for k in range(2):
+            frames.append(Frame(code, nm, 8, FLAG_EARLY_STOP | FLAG_CRC_EN * k, 4.0 - k,
+                                300 + 10 * index + k, want="ok" if k == 0 else ""))
+    return codes, frames
+
+
+def plan_throughput():
+    return [REFERENCE], [Frame(REFERENCE, 16, 10, 0, 4.0, 400 + k) for k in range(8)]
+
+
+def plan_bus_errors():
+    frames = [Frame(REFERENCE, 16, 10, FLAG_EARLY_STOP | FLAG_CRC_EN, 3.0, 500 + k)
+              for k in range(10)]
+    for k in range(2):
+        frames.append(Frame(REFERENCE, 16, 10, FLAG_EARLY_STOP | FLAG_HARQ_IN | FLAG_HARQ_OUT,
+                            2.0, 510 + k))
+    return [REFERENCE], frames
+
+
+def plan_reset():
+    return [REFERENCE], [Frame(REFERENCE, 16, 10, FLAG_EARLY_STOP, 2.5, 600 + k)
+                         for k in range(6)]
+
+
+def plan_dr1_early_stop():
+    frames = [Frame(REFERENCE, 16, 12, FLAG_EARLY_STOP, 3.0, 700 + k, want="early")
+              for k in range(4)]
+    frames += [Frame(REFERENCE, 16, 10, 0, 3.0, 710 + k) for k in range(2)]
+    return [REFERENCE], frames
+
+
+def plan_dr3_short():
+    frames = [Frame(REFERENCE, 16, 6, FLAG_EARLY_STOP, 2.0, 800),
+              Frame("gf64_mixed_z32_n384", 32, 4, FLAG_EARLY_STOP, 1.5, 801, want="short"),
+              Frame("gf64_mixed_z32_n384", 32, 4, 0, 2.5, 802, want="short")]
+    return [REFERENCE, "gf64_mixed_z32_n384"], frames
+
+
+def plan_abort():
+    frames = [Frame(REFERENCE, 16, 10, FLAG_HARQ_IN | FLAG_HARQ_OUT, 2.5, 900 + k)
+              for k in range(2)]
+    frames += [Frame(REFERENCE, 16, 10, 0, 3.0, 902 + k) for k in range(4)]
+    return [REFERENCE], frames
+
+
+def plan_code_swap():
+    codes = [REFERENCE, "gf64_mixed_z32_n384", "gf16_z32_n384", "gf256_z16_n128"]
+    nms = [16, 12, 8, 16]
+    frames = []
+    for index, (code, nm) in enumerate(zip(codes, nms)):
+        for k in range(4):
+            frames.append(Frame(code, nm, 8, FLAG_EARLY_STOP, 3.0, 1000 + 10 * index + k))
+    return codes, frames
+
+
+def plan_harq_chain():
+    frames = []
+    for pair in range(2):
+        first = 2 * pair
+        frames.append(Frame(REFERENCE, 16, 6, FLAG_EARLY_STOP | FLAG_HARQ_OUT, 0.5,
+                            1100 + first))
+        frames.append(Frame(REFERENCE, 16, 10, FLAG_EARLY_STOP | FLAG_HARQ_IN | FLAG_HARQ_OUT,
+                            0.5, 1101 + first, chain=first, chain_word=first))
+    return [REFERENCE], frames
+
+
+def plan_abort_wrap():
+    return ["gf16_z16_n64"], [Frame("gf16_z16_n64", 8, 6, FLAG_EARLY_STOP, 4.0, 1200 + k)
+                              for k in range(6)]
+
+
+def plan_short_column():
+    frames = [Frame(REFERENCE, 16, 10, FLAG_EARLY_STOP | FLAG_CRC_EN, 2.5, 1300,
+                    short=(0, 64)),
+              Frame(REFERENCE, 16, 10, FLAG_EARLY_STOP | FLAG_CRC_EN, 3.0, 1301,
+                    short=(0, 64), punct=(320, 64)),
+              Frame(REFERENCE, 16, 10, FLAG_EARLY_STOP | FLAG_HARQ_OUT, 2.5, 1302,
+                    short=(64, 64))]
+    return [REFERENCE], frames
+
+
+PLANS = {
+    "ref_ebn0": plan_ref_ebn0,
+    "fields": plan_fields,
+    "throughput": plan_throughput,
+    "bus_errors": plan_bus_errors,
+    "reset": plan_reset,
+    "dr1_early_stop": plan_dr1_early_stop,
+    "dr3_short": plan_dr3_short,
+    "abort": plan_abort,
+    "code_swap": plan_code_swap,
+    "harq_chain": plan_harq_chain,
+    "abort_wrap": plan_abort_wrap,
+    "short_column": plan_short_column,
+}
+
+
+# ----------------------------------------------------------------------------
+# Frames through the model
+# ----------------------------------------------------------------------------
+def offset_table():
+    """Reset values of the offset table, which the model also uses."""
+    path = os.path.join(REPO, "rtl", "bxb_offset_table_pkg.sv")
+    return read_tables(path)["OFFSET_RESET"]
+
+
+def llr_bytes(llr, rng):
+    """Buffer bytes: bits [7:6] carry noise and an LLR of -31 is sometimes -32."""
+    data = np.array([channel.llr_byte(v) for v in llr], dtype=np.int64)
+    data[(llr == -31) & (rng.random(llr.size) < 0.5)] = 0x20
+    data |= rng.integers(0, 4, size=llr.size) << 6
+    return data
+
+
+@dataclasses.dataclass
+class Message:
+    count: int = 0
+    entries: list = dataclasses.field(default_factory=list)
+    decision: int = 0
+
+
+def parse_trace(text):
+    """vnu_out and wr_msg messages of one frame, keyed by position."""
+    u, v = {}, {}
+    for line in text.splitlines():
+        kind, _, it, layer, group, lane, port, count, index, sym, ldr = (
+            int(tok, 16) for tok in line.split())
+        key = (it, layer, group, port, lane)
+        if kind == KIND_VNU_OUT:
+            msg = u.setdefault(key, Message(count))
+            msg.entries.append((sym, ldr))
+        elif kind == KIND_WR_MSG:
+            msg = v.setdefault(key, Message(count))
+            msg.entries.append((sym, ldr))
+        elif kind == KIND_DECISION:
+            v.setdefault(key, Message()).decision = sym
+    return u, v
+
+
+def run_frame(code, frame, offset, soft_in, rng, words):
+    m = code.bits_per_symbol
+    rate_match = channel.RateMatch(frame.punct[0], frame.punct[1], frame.short[0],
+                                   frame.short[1])
+    if frame.chain_word >= 0:
+        word = words[frame.chain_word]
+    else:
+        info = channel.random_info(rng, 1, code.k, m, rate_match,
+                                   bool(frame.flags & FLAG_CRC_EN))
+        if frame.bad_crc:
+            info[0, code.k - 1] ^= 1
+        word = encoder.encoder_for(code)(info)[0]
+    _, quant = channel.awgn_llrs(rng, word[None, :], m, frame.ebn0,
+                                 channel.code_rate(code, rate_match))
+    llr = channel.transmitted_stream(quant, code, rate_match)[0]
+    job = Job(frame.nm, frame.iter_max, frame.flags, offset, rate_match)
+    handle = io.StringIO()
+    outcome = run_jobs(code, job, llr[None, :], None if soft_in is None else soft_in[None, :],
+                       trace=Trace(handle))[0]
+    u, v = parse_trace(handle.getvalue())
+    return word, llr, outcome, u, v
+
+
+def reached(frame, outcome, v):
+    shorts = sum(1 for msg in v.values() if msg.count < frame.nm)
+    return {
+        "": True,
+        "ok": outcome.status == STATUS_OK,
+        "crc_fail": outcome.status == STATUS_CRC_FAIL,
+        "limit": outcome.status == STATUS_DECODE_FAIL,
+        "early": outcome.status == STATUS_OK and 1 < outcome.iterations < frame.iter_max,
+        "short": shorts > 0,
+    }[frame.want]
+
+
+# ----------------------------------------------------------------------------
+# Files
+# ----------------------------------------------------------------------------
+def hex_bytes(values):
+    values = [int(v) & 0xFF for v in values]
+    lines = []
+    for start in range(0, len(values), 32):
+        lines.append(" ".join(f"{v:02x}" for v in values[start:start + 32]))
+    return f"{len(values)}\n" + "\n".join(lines)
+
+
+def trace_lines(kind, messages, nm):
+    lines = []
+    for key in sorted(messages):
+        msg = messages[key]
+        it, layer, group, port, lane = key
+        entries = [(s << 5) | l for s, l in msg.entries] + [0] * (nm - len(msg.entries))
+        lines.append(f"{kind} {it} {layer} {group} {port} {lane} {msg.count} {msg.decision} "
+                     + " ".join(f"{e:04x}" for e in entries))
+    return lines
+
+
+def make_test(name, out_dir, offsets):
+    code_names, frames = PLANS[name]()
+    directory = os.path.join(out_dir, name)
+    os.makedirs(directory, exist_ok=True)
+    codes = [read_code(os.path.join(CASES, c + ".code")) for c in code_names]
+    index = {c: i for i, c in enumerate(code_names)}
+    out = []
+    for d, code in enumerate(codes):
+        out.append(f"code {d} {code.q} {code.z} {code.mb} {code.nb} {len(code.blocks)}")
+        out += [f"{b.row} {b.col} {b.shift} {b.h}" for b in code.blocks]
+    for q, nm in sorted({(codes[index[f.code]].q, f.nm) for f in frames}):
+        field = FIELDS.index(q)
+        out.append(f"offset {field} {nm} {offsets[field][nm]}")
+
+    words, soft_out = {}, {}
+    for vid, frame in enumerate(frames):
+        code = codes[index[frame.code]]
+        n_bits = code.n * code.bits_per_symbol
+        offset = offsets[FIELDS.index(code.q)][frame.nm]
+        for attempt in range(ATTEMPTS):
+            rng = np.random.default_rng(frame.seed * 1000 + attempt)
+            soft_in = None
+            if frame.chain >= 0:
+                soft_in = soft_out[frame.chain]
+            elif frame.flags & FLAG_HARQ_IN:
+                soft_in = rng.integers(-40, 41, size=n_bits)
+            word, llr, outcome, u, v = run_frame(code, frame, offset, soft_in, rng, words)
+            if reached(frame, outcome, v):
+                break
+        else:
+            raise RuntimeError(f"{name} vector {vid} never reached '{frame.want}'")
+        if not encoder.check_codewords_galois(code, word[None, :]).all():
+            raise RuntimeError(f"{name} vector {vid} is not a codeword")
+        words[vid] = word
+        if frame.flags & FLAG_HARQ_OUT:
+            soft_out[vid] = np.asarray(outcome.soft_out)
+
+        v_short = sum(1 for msg in v.values() if msg.count < frame.nm)
+        out.append(f"job {vid} {index[frame.code]} {frame.nm} {frame.iter_max} {frame.flags} "
+                   f"{frame.punct[0]} {frame.punct[1]} {frame.short[0]} {frame.short[1]} "
+                   f"{offset}")
+        out.append("llr " + hex_bytes(llr_bytes(llr, rng)))
+        out.append("softin " + hex_bytes([] if soft_in is None else soft_in))
+        out.append(f"expect {outcome.status} {outcome.iterations} "
+                   f"{outcome.cpl_flags & CPL_CRC_CHECKED and 1} "
+                   f"{outcome.cpl_flags & CPL_CRC_OK and 1} {len(u)} {len(v)} {v_short}")
+        out.append("dec " + hex_bytes(outcome.decisions))
+        out.append("softout " + hex_bytes(soft_out[vid] if vid in soft_out else []))
+        with open(os.path.join(directory, f"job_{vid}.trace"), "w") as handle:
+            handle.write("\n".join(trace_lines("u", u, frame.nm) + trace_lines("v", v, frame.nm))
+                         + "\n")
+        print(f"{name:15s} vector {vid:2d}: {frame.code:20s} nm {frame.nm:2d} "
+              f"Eb/N0 {frame.ebn0:3.1f} status {outcome.status} iterations {outcome.iterations} "
+              f"short {v_short}")
+    with open(os.path.join(directory, "vectors.txt"), "w") as handle:
+        handle.write("\n".join(out) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", default=os.path.join(REPO, "build", "tb", "vectors"))
+    parser.add_argument("--tests", default=",".join(PLANS))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    args = parser.parse_args()
+    offsets = offset_table()
+    names = args.tests.split(",")
+    for name in names:
+        if name not in PLANS:
+            sys.exit(f"gen_vectors: no test named {name}")
+    try:
+        with multiprocessing.Pool(max(1, min(args.jobs, len(names)))) as pool:
+            pool.starmap(make_test, [(name, args.out, offsets) for name in names])
+    except RuntimeError as error:
+        sys.exit(f"gen_vectors: {error}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,2 @@
+-f rtl/bxb_top.f
+-f dv/tb/tb.f

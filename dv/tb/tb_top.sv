@@ -1,0 +1,297 @@
+// ============================================================================
+// tb_top.sv : top-level testbench of the decoder subsystem
+// ============================================================================
+
+module tb_top;
+  import bxb_tb_pkg::*;
+
+  localparam longint unsigned WATCHDOG_DEFAULT = 3_000_000;
+
+  logic         clk;
+  logic         rst_n;
+
+  logic [  3:0] m_axi_awid;
+  logic [ 63:0] m_axi_awaddr;
+  logic [  7:0] m_axi_awlen;
+  logic [  2:0] m_axi_awsize;
+  logic [  1:0] m_axi_awburst;
+  logic [  3:0] m_axi_awcache;
+  logic [  2:0] m_axi_awprot;
+  logic         m_axi_awvalid;
+  logic         m_axi_awready;
+  logic [127:0] m_axi_wdata;
+  logic [ 15:0] m_axi_wstrb;
+  logic         m_axi_wlast;
+  logic         m_axi_wvalid;
+  logic         m_axi_wready;
+  logic [  3:0] m_axi_bid;
+  logic [  1:0] m_axi_bresp;
+  logic         m_axi_bvalid;
+  logic         m_axi_bready;
+  logic [  3:0] m_axi_arid;
+  logic [ 63:0] m_axi_araddr;
+  logic [  7:0] m_axi_arlen;
+  logic [  2:0] m_axi_arsize;
+  logic [  1:0] m_axi_arburst;
+  logic [  3:0] m_axi_arcache;
+  logic [  2:0] m_axi_arprot;
+  logic         m_axi_arvalid;
+  logic         m_axi_arready;
+  logic [  3:0] m_axi_rid;
+  logic [127:0] m_axi_rdata;
+  logic [  1:0] m_axi_rresp;
+  logic         m_axi_rlast;
+  logic         m_axi_rvalid;
+  logic         m_axi_rready;
+
+  bxb_tb_axil_if axil (.clk(clk));
+
+  assign rst_n = axil.rst_n;
+
+  // ==========================================================================
+  // Design and models
+  // ==========================================================================
+  bxb_top dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (axil.awaddr),
+      .s_axil_awprot (axil.awprot),
+      .s_axil_awvalid(axil.awvalid),
+      .s_axil_awready(axil.awready),
+      .s_axil_wdata  (axil.wdata),
+      .s_axil_wstrb  (axil.wstrb),
+      .s_axil_wvalid (axil.wvalid),
+      .s_axil_wready (axil.wready),
+      .s_axil_bresp  (axil.bresp),
+      .s_axil_bvalid (axil.bvalid),
+      .s_axil_bready (axil.bready),
+      .s_axil_araddr (axil.araddr),
+      .s_axil_arprot (axil.arprot),
+      .s_axil_arvalid(axil.arvalid),
+      .s_axil_arready(axil.arready),
+      .s_axil_rdata  (axil.rdata),
+      .s_axil_rresp  (axil.rresp),
+      .s_axil_rvalid (axil.rvalid),
+      .s_axil_rready (axil.rready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .irq           (axil.irq)
+  );
+
+  bxb_tb_axi_mem memory (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awcache(m_axi_awcache),
+      .awprot (m_axi_awprot),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arcache(m_axi_arcache),
+      .arprot (m_axi_arprot),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready)
+  );
+
+  bxb_tb_msg_mon monitor (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // ==========================================================================
+  // Clock, watchdog and reset rules
+  // ==========================================================================
+  longint unsigned cycles;
+  longint unsigned watchdog;
+  string           test_name;
+  logic            rst_q;
+  logic            reset_seen;
+  int unsigned     port_errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > watchdog) begin
+      if (tb_env != null) tb_env.report();
+      $display("FAIL top_%s: watchdog after %0d cycles", test_name, cycles);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  function automatic void port_error(string what);
+    port_errors++;
+    $display("ERROR %0t %s", $time, what);
+  endfunction
+
+  // No channel ready, no request valid and no interrupt while reset is
+  // asserted and in the cycle it is released
+  always @(negedge rst_n) reset_seen = 1'b1;
+
+  always @(negedge clk) begin
+    rst_q <= rst_n;
+    if (reset_seen && (!rst_n || !rst_q)) begin
+      if (axil.awready !== 1'b0 || axil.wready !== 1'b0 || axil.arready !== 1'b0 ||
+          m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0 || m_axi_arvalid !== 1'b0 ||
+          axil.irq !== 1'b0) begin
+        port_error($sformatf(
+                   "port active in reset: ready %b%b%b valid %b%b%b irq %b",
+                   axil.awready,
+                   axil.wready,
+                   axil.arready,
+                   m_axi_awvalid,
+                   m_axi_wvalid,
+                   m_axi_arvalid,
+                   axil.irq
+                   ));
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_axil_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {axil.awready, axil.wready, axil.arready, axil.bvalid, axil.rvalid, axil.irq}
+  ))
+  else port_error("X on an AXI4-Lite handshake or irq");
+
+  a_axil_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   axil.bvalid && !axil.bready |=> axil.bvalid && $stable(
+      axil.bresp
+  ))
+  else port_error("B response changed or dropped before BREADY");
+
+  a_axil_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   axil.rvalid && !axil.rready |=> axil.rvalid && $stable(
+      {axil.rdata, axil.rresp}
+  ))
+  else port_error("R response changed or dropped before RREADY");
+`endif
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+  initial begin
+    bxb_tb_test  test;
+    string       vector_dir;
+    int unsigned seed;
+    int unsigned errors;
+
+    cycles      = 0;
+    port_errors = 0;
+    rst_q       = 1'b0;
+    reset_seen  = 1'b0;
+    axil.rst_n  = 1'b1;
+    #2;
+    axil.rst_n = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "ref_ebn0";
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    if (!$value$plusargs("vectors=%s", vector_dir)) vector_dir = {"build/tb/vectors/", test_name};
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = WATCHDOG_DEFAULT;
+
+    tb_env    = new(axil, seed, test_name, vector_dir);
+    tb_memory = tb_env.mem;
+    tb_env.host.idle_outputs();
+    test = make_test(test_name, tb_env);
+    $display("top_%s: seed %0d, vectors %s", test_name, seed, vector_dir);
+
+    if (test == null) begin
+      $display("FAIL top_%s: no such test", test_name);
+      $fatal(1, "unknown test");
+    end
+    if (tb_env.error_count() != 0) begin
+      $display("FAIL top_%s: vectors not loaded", test_name);
+      $fatal(1, "vectors");
+    end
+
+    repeat (5) @(posedge clk);
+    tb_env.reset_device(1);
+    fork
+      tb_env.tick();
+      tb_env.service();
+    join_none
+    test.run();
+    tb_env.wait_cycles(20);
+    tb_env.report();
+
+    errors = tb_env.error_count() + port_errors;
+    foreach (tb_env.sb.jobs[i]) begin
+      if (!tb_env.sb.jobs[i].done) begin
+        errors++;
+        $display("ERROR %s left without a completion", tb_env.sb.jobs[i].name());
+      end
+    end
+    if (tb_env.sb.jobs.size() == 0) begin
+      errors++;
+      $display("ERROR no job was submitted");
+    end
+    if (errors == 0) begin
+      $display("PASS top_%s", test_name);
+    end else begin
+      $display("FAIL top_%s: %0d errors, %0d mismatching frames", test_name, errors,
+               tb_env.sb.mismatch_list.size());
+      $fatal(1, "errors");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,48 @@
+# ============================================================================
+# test.mk : top-level tests, registered like the unit tests
+# ============================================================================
+
+TOP_TESTS := ref_ebn0 fields throughput bus_errors reset dr1_early_stop dr3_short \
+             abort code_swap harq_chain abort_wrap short_column
+
+# Stimulus seeds per test; protocol-heavy tests run two
+TOP_SEEDS_DEFAULT    := 1
+TOP_SEEDS_bus_errors := 1 2
+TOP_SEEDS_reset      := 1 2
+TOP_SEEDS_abort      := 1 2
+
+# A registered test may name its own file list; the others use dv/unit/NAME/NAME.f
+unit_list = $(or $($(1)_F),dv/unit/$(1)/$(1).f)
+
+define top_test
+UNIT_TESTS += top_$(1)
+top_$(1)_TOP      := tb_top
+top_$(1)_DUT      := tb_top.dut
+top_$(1)_F        := dv/tb/tb_top.f
+top_$(1)_SEEDS    := $(or $(TOP_SEEDS_$(1)),$(TOP_SEEDS_DEFAULT))
+top_$(1)_PLUSARGS := +test=$(1)
+top_$(1)_PRE      := tb-vectors
+endef
+
+$(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(test))))
+
+# ============================================================================
+# Vectors from the fixed-point model
+# ============================================================================
+TB_VECTOR_DIR  := $(BUILD)/tb/vectors
+TB_VECTOR_DEPS := dv/tb/gen_vectors.py rtl/bxb_offset_table_pkg.sv \
+                  $(wildcard dv/model/bxbmodel/*.py) $(wildcard dv/tests/cases/*.code)
+
+.PHONY: tb-vectors tb-top-present
+
+# A missing top fails every top-level test instead of skipping it
+tb-top-present:
+	@test -f rtl/bxb_top.sv || { echo "FAIL top-level tests: rtl/bxb_top.sv is missing"; exit 1; }
+
+tb-vectors: tb-top-present $(TB_VECTOR_DIR)/.stamp
+
+$(TB_VECTOR_DIR)/.stamp: $(TB_VECTOR_DEPS)
+	@mkdir -p $(TB_VECTOR_DIR)
+	$(PYTHON) dv/tb/gen_vectors.py --out $(TB_VECTOR_DIR) > $(TB_VECTOR_DIR)/gen_vectors.log 2>&1 \
+	  || { echo "FAIL top-level vectors ($(TB_VECTOR_DIR)/gen_vectors.log)"; exit 1; }
+	@touch $@

@@ -1,0 +1,70 @@
+// ============================================================================
+// bxb_tb_tests.svh : top-level tests selected by +test=NAME
+// ============================================================================
+
+`include "test_ref_ebn0.svh"
+`include "test_fields.svh"
+`include "test_throughput.svh"
+`include "test_bus_errors.svh"
+`include "test_reset.svh"
+`include "test_dr1_early_stop.svh"
+`include "test_dr3_short.svh"
+`include "test_abort.svh"
+`include "test_code_swap.svh"
+`include "test_harq_chain.svh"
+`include "test_abort_wrap.svh"
+`include "test_short_column.svh"
+
+function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
+  case (name)
+    "ref_ebn0": begin
+      test_ref_ebn0 t = new(env);
+      return t;
+    end
+    "fields": begin
+      test_fields t = new(env);
+      return t;
+    end
+    "throughput": begin
+      test_throughput t = new(env);
+      return t;
+    end
+    "bus_errors": begin
+      test_bus_errors t = new(env);
+      return t;
+    end
+    "reset": begin
+      test_reset t = new(env);
+      return t;
+    end
+    "dr1_early_stop": begin
+      test_dr1_early_stop t = new(env);
+      return t;
+    end
+    "dr3_short": begin
+      test_dr3_short t = new(env);
+      return t;
+    end
+    "abort": begin
+      test_abort t = new(env);
+      return t;
+    end
+    "code_swap": begin
+      test_code_swap t = new(env);
+      return t;
+    end
+    "harq_chain": begin
+      test_harq_chain t = new(env);
+      return t;
+    end
+    "abort_wrap": begin
+      test_abort_wrap t = new(env);
+      return t;
+    end
+    "short_column": begin
+      test_short_column t = new(env);
+      return t;
+    end
+    default: return null;
+  endcase
+endfunction

@@ -642,8 +642,9 @@ The status codes are listed below.
 
 When several apply to one decode job the precedence is ``ABORTED``,
 ``DATA_BUS_ERR``, ``DECODE_FAIL``, ``CRC_FAIL``, ``OK``. ``CRC_CHECKED`` and
-``CRC_OK`` report the CRC comparison whenever it was made, also with
-``DECODE_FAIL``.
+``CRC_OK`` report the CRC comparison with the statuses ``OK``,
+``DECODE_FAIL`` and ``CRC_FAIL``, and read 0 with every other status, also
+when the decoder ran before a decision write failed.
 
 4 Memory formats
 ================

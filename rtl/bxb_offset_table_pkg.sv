@@ -7,9 +7,9 @@
 // frame errors then symbol errors then the smaller offset decide.
 // nm swept: 4 6 8 12 16 20 24 28 32, others take the nearest swept nm below.
 // offsets tried: 0 2 4 8 and the neighbours of the best.
-// GF(16): gf16_z32_n384 at Eb/N0 3.00 dB, frame seed 1601.
-// GF(64): ref_gf64_n384 at Eb/N0 2.50 dB, frame seed 6401.
-// GF(256): gf256_z16_n128 at Eb/N0 3.00 dB, frame seed 25601.
+// GF(16): gf16_z32_n384 at Eb/N0 2.25 dB, frame seed 1601.
+// GF(64): ref_gf64_n384 at Eb/N0 1.75 dB, frame seed 6401.
+// GF(256): gf256_z16_n128 at Eb/N0 2.25 dB, frame seed 25601.
 // Indexed OFFSET_RESET[f][nm] with f = 0 GF(16), 1 GF(64), 2 GF(256) and
 // nm = 0 to 32. Entries with nm below 4 or above q are 0 and never used.
 
@@ -17,9 +17,9 @@ package bxb_offset_table_pkg;
 
   // verilog_format: off
   localparam logic [3:0] OFFSET_RESET[3][33] = '{
-      '{4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd1, 4'd1, 4'd1, 4'd1, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0},
-      '{4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0},
-      '{4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0}
+      '{4'd0, 4'd0, 4'd0, 4'd0, 4'd2, 4'd2, 4'd3, 4'd3, 4'd3, 4'd3, 4'd3, 4'd3, 4'd5, 4'd5, 4'd5, 4'd5, 4'd4, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0},
+      '{4'd0, 4'd0, 4'd0, 4'd0, 4'd3, 4'd3, 4'd4, 4'd4, 4'd4, 4'd4, 4'd4, 4'd4, 4'd5, 4'd5, 4'd5, 4'd5, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd5, 4'd5, 4'd5, 4'd5, 4'd6, 4'd6, 4'd6, 4'd6, 4'd7},
+      '{4'd0, 4'd0, 4'd0, 4'd0, 4'd4, 4'd4, 4'd5, 4'd5, 4'd5, 4'd5, 4'd5, 4'd5, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd5, 4'd5, 4'd5, 4'd5, 4'd6}
   };
   // verilog_format: on
 

@@ -14,3 +14,14 @@ lint_off -rule ZERODLY -file "dv/*"
 
 // Reference functions take 32-bit arguments and use only the field's bits
 lint_off -rule UNUSEDSIGNAL -file "dv/*"
+
+// Reference arithmetic in testbenches mixes int with field widths on purpose
+lint_off -rule WIDTHEXPAND -file "dv/*"
+lint_off -rule WIDTHTRUNC -file "dv/*"
+
+// Testbench locals with initial values are per call only where marked
+lint_off -rule IMPLICITSTATIC -file "dv/*"
+
+// Stimulus tasks and responders in one testbench share its request signals
+lint_off -rule MULTIDRIVEN -file "dv/*"
+lint_off -rule MULTIDRIVENPROC -file "dv/*"

@@ -553,7 +553,10 @@ module tb_regs;
     ct_req       <= '0;
     result[0]    <= '0;
     result[1]    <= '0;
-    rst_n        <= 1'b0;
+    // A falling edge, so that the random start state is cleared at once
+    rst_n = 1'b1;
+    #1;
+    rst_n <= 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 

@@ -30,6 +30,8 @@ unit_list  = dv/unit/$(1)/$(1).f
 unit_dir   = $(BUILD)/test/$(1)
 unit_scope = $(if $(filter undefined,$(origin $(1)_DUT)),$($(1)_TOP).dut,$($(1)_DUT))
 
+include dv/tb/test.mk
+
 # These helpers are expanded twice (call, then eval), hence the doubled escapes.
 # A run passes when the simulator exits 0 and the testbench printed PASS.
 # $(call record,LOG,STATUS,LABEL)
@@ -68,10 +70,13 @@ $(foreach seed,$($(1)_SEEDS),$(eval $(call seed_rules,$(1),$(seed))))
 vbuild-$(1): $($(1)_PRE)
 	@mkdir -p $(call unit_dir,$(1))/verilator
 	@rm -f $(call unit_dir,$(1))/verilator/sim
-	@$(VERILATOR_TEST) -f $(call unit_list,$(1)) --top-module $($(1)_TOP) \
+	@if [[ -n "$($(1)_VREFUSE)" ]]; then \
+	  echo "not built: $($(1)_VREFUSE)" > $(call unit_dir,$(1))/verilator/build.log; \
+	  echo "FAIL verilator build $(1): $($(1)_VREFUSE)"; \
+	else $(VERILATOR_TEST) $($(1)_VDEFINES) -f $(call unit_list,$(1)) --top-module $($(1)_TOP) \
 	  --Mdir $(call unit_dir,$(1))/verilator/obj -o ../sim \
 	  > $(call unit_dir,$(1))/verilator/build.log 2>&1 \
-	  || echo "FAIL verilator build $(1) ($(call unit_dir,$(1))/verilator/build.log)"
+	  || echo "FAIL verilator build $(1) ($(call unit_dir,$(1))/verilator/build.log)"; fi
 
 test-$(1): $(foreach seed,$($(1)_SEEDS),prun-$(1)-$(seed))
 	@$(call check_status,$(foreach seed,$($(1)_SEEDS),$(call unit_dir,$(1))/sim-$(seed).status))

@@ -1,0 +1,4 @@
+-f rtl/bxb_dec.f
++incdir+dv/unit/dec
+dv/unit/dec/tb_dec_pkg.sv
+dv/unit/dec/tb_dec.sv

@@ -1,0 +1,24 @@
+// ============================================================================
+// dec_probes.svh : decoder core signals watched by the testbench
+// ============================================================================
+
+`ifndef DEC_PROBES_SVH
+`define DEC_PROBES_SVH
+
+`define DEC_CORE tb_dec.dut
+
+// vnu_out, lane order, one msg_beat_t per lane and a dec_tag_t per beat
+`define DEC_VNU_OUT_VALID `DEC_CORE.vnu_out_valid
+`define DEC_VNU_OUT_MSG `DEC_CORE.vnu_out_msg
+`define DEC_VNU_OUT_TAG `DEC_CORE.vnu_out_tag
+
+// wr_msg, the output of the divide by h, no backpressure
+`define DEC_WR_MSG_VALID `DEC_CORE.div_out_valid
+`define DEC_WR_MSG_MSG `DEC_CORE.div_out_msg
+`define DEC_WR_MSG_TAG `DEC_CORE.div_out_tag
+
+// Set to 1 when the wr_msg signals above are taken after the write shifter,
+// so lane k of a port with shift s shows on bank (k + s) mod 16.
+`define DEC_WR_MSG_BANK_ORDER 1
+
+`endif

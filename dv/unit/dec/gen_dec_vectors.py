@@ -1,0 +1,309 @@
+#!/usr/bin/env python3
+# ============================================================================
+# gen_dec_vectors.py : decoder core frames and message traces from the model
+# ============================================================================
+import argparse
+import io
+import os
+import sys
+from dataclasses import dataclass, field
+from functools import partial
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+from bxbmodel import channel, encoder  # noqa: E402
+from bxbmodel.code import read_code  # noqa: E402
+from bxbmodel.decoder import Decoder  # noqa: E402
+from bxbmodel.job import FLAG_CRC_EN, FLAG_EARLY_STOP, Job, run_jobs  # noqa: E402
+from bxbmodel.rtl_tables import read_tables  # noqa: E402
+from bxbmodel.trace import (KIND_CNP_IN, KIND_CNP_OUT, KIND_DECISION,  # noqa: E402
+                            KIND_ITERATION, KIND_VNU_OUT, KIND_WR_MSG, Trace)
+
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
+FORMAT_VERSION = 1
+LLR_MAX = 31
+BITS_MAX = 8
+
+
+@dataclass
+class Step:
+    """Frames of one code and one job description, in decode order."""
+    test: int
+    code: str
+    nm: int
+    iter_max: int
+    flags: int
+    ebn0: float
+    seed: int
+    frames: int = 1
+    rate_match: channel.RateMatch = field(default_factory=channel.RateMatch)
+    need_fail: bool = False    # keep drawing until a frame fails at the limit
+    dma_err: tuple = ()        # frame positions whose decision write gets SLVERR
+
+
+ES = FLAG_EARLY_STOP
+
+# Tests 1 to 6 of the unit test plan, short enough for CI
+CI_STEPS = [
+    Step(1, "ref_gf64_n384", 16, 10, ES, 3.0, 6401, frames=2),
+    Step(1, "ref_gf64_n384", 16, 10, ES, 1.0, 6402, need_fail=True),
+    Step(2, "gf16_z16_n64", 16, 8, ES, 2.5, 1601, frames=2, dma_err=(1,)),
+    Step(6, "gf256_z16_n128", 32, 6, ES, 3.0, 25601),
+    Step(3, "gf64_dv3_z16_n192", 32, 6, ES, 3.0, 6403),
+    Step(4, "gf64_mixed_z32_n384", 16, 8, ES, 3.0, 6404),
+    Step(5, "ref_gf64_n384", 16, 8, ES | FLAG_CRC_EN, 2.5, 6405,
+         rate_match=channel.RateMatch(short_start=64, short_len=64)),
+]
+
+# The same tests with more frames, and the remaining codes
+LONG_STEPS = [
+    Step(1, "ref_gf64_n384", 16, 10, ES, 3.0, 6411, frames=6),
+    Step(1, "ref_gf64_n384", 16, 10, ES, 1.5, 6412, frames=4),
+    Step(1, "ref_gf64_n384", 16, 10, ES, 1.0, 6413, need_fail=True),
+    Step(1, "ref_gf64_n384", 16, 4, 0, 3.0, 6414, frames=2),
+    Step(2, "gf16_z16_n64", 16, 8, ES, 2.0, 1611, frames=4, dma_err=(2,)),
+    Step(2, "gf16_z32_n384", 4, 10, ES, 3.5, 1612, frames=2),
+    Step(6, "gf256_z16_n128", 32, 8, ES, 2.5, 25611, frames=2),
+    Step(3, "ref_gf64_n384", 32, 6, ES, 2.5, 6415),
+    Step(6, "gf256_z48_n576", 12, 6, ES, 4.5, 25612),
+    Step(3, "gf64_mixed_z32_n384", 32, 6, ES, 3.0, 6416),
+    Step(4, "gf16_dv3_z48_n384", 8, 10, ES, 3.0, 1613, frames=2),
+    Step(4, "gf64_dv3_z16_n192", 16, 10, ES, 3.0, 6417, frames=2),
+    Step(5, "ref_gf64_n384", 8, 6, ES | FLAG_CRC_EN, 2.5, 6418, frames=2,
+         rate_match=channel.RateMatch(short_start=64, short_len=64)),
+]
+
+SETS = {"ci": CI_STEPS, "long": LONG_STEPS}
+
+
+def offset_reset():
+    table = read_tables(os.path.join(ROOT, "rtl", "bxb_offset_table_pkg.sv"))["OFFSET_RESET"]
+    return {16: table[0], 64: table[1], 256: table[2]}
+
+
+# ----------------------------------------------------------------------------
+# Frames
+# ----------------------------------------------------------------------------
+class MonitoredTrace(Trace):
+    """Trace of the kinds the testbench monitors, optionally of one iteration.
+
+    cnp_in and cnp_out are dropped before formatting, which halves the run
+    time of the generator.
+    """
+
+    def __init__(self, handle, frame_ids, iteration=None):
+        super().__init__(handle, frame_ids=frame_ids)
+        self.iteration = iteration
+
+    def _line(self, *fields):
+        if fields[0] in (KIND_CNP_IN, KIND_CNP_OUT):
+            return
+        super()._line(*fields)
+
+    def port(self, frames_idx, it, *rest):
+        if self.iteration is None or it == self.iteration:
+            super().port(frames_idx, it, *rest)
+
+    def iteration_end(self, frames_idx, it, zero):
+        if self.iteration is None or it == self.iteration:
+            super().iteration_end(frames_idx, it, zero)
+
+
+def draw_frames(code, step, count):
+    """Channel streams of the first count frames of the step's seed."""
+    m = code.bits_per_symbol
+    rng = np.random.default_rng(step.seed)
+    crc = bool(step.flags & FLAG_CRC_EN)
+    info = channel.random_info(rng, count, code.k, m, step.rate_match, crc)
+    words = encoder.encoder_for(code)(info)
+    if not encoder.check_codewords_galois(code, words).all():
+        raise RuntimeError(f"{code.name}: encoder produced a non-codeword")
+    rate = channel.code_rate(code, step.rate_match)
+    _, quant = channel.awgn_llrs(rng, words, m, step.ebn0, rate)
+    return channel.transmitted_stream(quant, code, step.rate_match)
+
+
+def channel_records(code, job, stream):
+    values, _, forced = channel.recover(code, stream, job.rate_match)
+    return channel.channel_record(code, values[None], forced)
+
+
+def front_end(code, job, stream):
+    """Channel records and intrinsic lists, exactly as the model decodes them."""
+    hard, mags, forced = channel_records(code, job, stream)
+    decoder = Decoder(code, job.nm, job.offset, fixed=True, iter_max=job.iter_max,
+                      early_stop=bool(job.flags & FLAG_EARLY_STOP))
+    front = decoder.prepare(hard, mags, forced)
+    return hard[0], mags[0], forced[0], front["i_sym"][0], front["i_ldr"][0]
+
+
+def model_trace(code, job, stream, frame_id):
+    text = io.StringIO()
+    outcome = run_jobs(code, job, stream[None],
+                       trace=MonitoredTrace(text, frame_ids=[frame_id]))[0]
+    return outcome, text.getvalue()
+
+
+def continuation_trace(code, job, stream, frame_id, iterations):
+    """Messages of the iteration after an early stop.
+
+    The decoder core keeps issuing the next iteration until the zero test
+    answers, so its first groups reach the VNU. The model run one iteration
+    longer without early stop gives their values.
+    """
+    hard, mags, forced = channel_records(code, job, stream)
+    decoder = Decoder(code, job.nm, job.offset, fixed=True, iter_max=iterations + 1,
+                      early_stop=False)
+    text = io.StringIO()
+    trace = MonitoredTrace(text, frame_ids=[frame_id], iteration=iterations + 1)
+    decoder.decode(hard, mags, forced, trace=trace)
+    trace.flush()
+    return text.getvalue()
+
+
+# ----------------------------------------------------------------------------
+# Trace condensing
+# ----------------------------------------------------------------------------
+def condense(trace_text):
+    """Per-message records out of TRACE_FORMAT lines.
+
+    Output records: (0 | 3, iter, layer, group, lane, port, count, pairs),
+    (4, iter, layer, group, lane, port, decision), (5, iter, ok). A wr_msg
+    of count 0 has no trace line, so it is restored from its decision record.
+    """
+    tokens = trace_text.split()
+    if len(tokens) % 11:
+        raise ValueError("trace records must have 11 fields")
+    rows = np.array(list(map(partial(int, base=16), tokens)), dtype=np.int64).reshape(-1, 11)
+    records = []
+    pairs = {KIND_VNU_OUT: None, KIND_WR_MSG: None}
+    start = 0
+    while start < len(rows):
+        kind, _, it, layer, group, lane, port, count = (int(v) for v in rows[start, :8])
+        where = (it, layer, group, lane, port)
+        if kind in (KIND_VNU_OUT, KIND_WR_MSG):
+            block = rows[start:start + count]
+            if (block[:, 8] != np.arange(count)).any() or (block[:, 7] != count).any() \
+                    or (block[:, 2:7] != where).any() or (block[:, 0] != kind).any():
+                raise ValueError(f"trace entries out of order at {where}")
+            pairs[kind] = (where, count, block[:, 9:11].reshape(-1).tolist())
+            start += count
+            continue
+        if kind == KIND_DECISION:
+            vnu, wr = pairs[KIND_VNU_OUT], pairs[KIND_WR_MSG]
+            if vnu is None or vnu[0] != where:
+                raise ValueError(f"decision without vnu_out at {where}")
+            if wr is None or wr[0] != where:
+                wr = (where, 0, [])
+            records.append((KIND_VNU_OUT,) + where + (vnu[1],) + tuple(vnu[2]))
+            records.append((KIND_WR_MSG,) + where + (wr[1],) + tuple(wr[2]))
+            records.append((KIND_DECISION,) + where + (int(rows[start, 9]),))
+            pairs = {KIND_VNU_OUT: None, KIND_WR_MSG: None}
+        elif kind == KIND_ITERATION:
+            records.append((KIND_ITERATION, it, int(rows[start, 9])))
+        start += 1
+    return records
+
+
+# ----------------------------------------------------------------------------
+# Output
+# ----------------------------------------------------------------------------
+def hexline(values):
+    return " ".join(f"{int(v):x}" for v in values) + "\n"
+
+
+def write_code(out, index, code):
+    out.write(hexline((index, code.q, code.z, code.mb, code.nb, len(code.blocks))))
+    for b in code.blocks:
+        out.write(hexline((b.row, b.col, b.shift, b.h)))
+
+
+def write_frame(out, frame):
+    code, job = frame["code"], frame["job"]
+    rm = job.rate_match
+    outcome = frame["outcome"]
+    out.write(hexline((frame["id"], frame["code_index"], frame["test"], job.nm, job.iter_max,
+                       job.flags, job.offset, rm.punct_start, rm.punct_len, rm.short_start,
+                       rm.short_len, int(frame["dma_err"]), outcome.iterations,
+                       outcome.status, outcome.cpl_flags, int(outcome.success))))
+    hard, mags, forced, i_sym, i_ldr = frame["front"]
+    m = code.bits_per_symbol
+    for n in range(code.n):
+        mag = [int(v) for v in mags[n]] + [LLR_MAX if forced[n] else 0] * (BITS_MAX - m)
+        out.write(hexline([int(forced[n]), hard[n]] + mag))
+    for n in range(code.n):
+        pairs = []
+        for i in range(job.nm):
+            pairs += [i_sym[n, i], i_ldr[n, i]]
+        out.write(hexline(pairs))
+    for start in range(0, code.n, 16):
+        out.write(hexline(outcome.decisions[start:start + 16]))
+    records = frame["records"]
+    out.write(hexline((len(records),)))
+    for record in records:
+        out.write(hexline(record))
+
+
+def build(steps, path, quiet=False):
+    offsets = offset_reset()
+    codes, frames = [], []
+    code_index = {}
+    for step in steps:
+        if step.code not in code_index:
+            code_index[step.code] = len(codes)
+            codes.append(read_code(os.path.join(CASES, step.code + ".code")))
+        code = codes[code_index[step.code]]
+        job = Job(step.nm, step.iter_max, step.flags, offsets[code.q][step.nm], step.rate_match)
+        pool = 24 if step.need_fail else step.frames
+        streams = draw_frames(code, step, pool)
+        chosen = range(step.frames)
+        if step.need_fail:
+            outcomes = run_jobs(code, job, streams)
+            chosen = [f for f, o in enumerate(outcomes) if not o.success][:step.frames]
+            if len(chosen) < step.frames:
+                raise RuntimeError(f"{step.code}: too few failing frames at {step.ebn0} dB")
+        for kept, f in enumerate(chosen):
+            stream = streams[f]
+            frame_id = len(frames)
+            outcome, text = model_trace(code, job, stream, frame_id)
+            records = condense(text)
+            stopped_early = (step.flags & FLAG_EARLY_STOP and outcome.success
+                             and outcome.iterations < step.iter_max)
+            if stopped_early:
+                extra = continuation_trace(code, job, stream, frame_id, outcome.iterations)
+                records += [r for r in condense(extra) if r[0] != KIND_ITERATION]
+            frames.append({"id": frame_id, "code": code, "code_index": code_index[step.code],
+                           "test": step.test, "job": job, "outcome": outcome,
+                           "front": front_end(code, job, stream), "records": records,
+                           "dma_err": kept in step.dma_err})
+            if not quiet:
+                print(f"frame {frame_id:2d} test {step.test} {step.code:20s} nm={step.nm:2d} "
+                      f"offset={job.offset:2d} ebn0={step.ebn0} iterations={outcome.iterations} "
+                      f"status={outcome.status} records={len(records)}")
+
+    with open(path, "w") as out:
+        out.write(hexline((FORMAT_VERSION, len(codes), len(frames))))
+        for index, code in enumerate(codes):
+            write_code(out, index, code)
+        for frame in frames:
+            write_frame(out, frame)
+    return frames
+
+
+def main():
+    parser = argparse.ArgumentParser(description="decoder core vectors")
+    parser.add_argument("--out", default=os.path.join(ROOT, "build", "dec", "vectors"))
+    parser.add_argument("--set", choices=sorted(SETS), nargs="*", default=["ci"])
+    parser.add_argument("--quiet", action="store_true")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    for name in args.set:
+        build(SETS[name], os.path.join(args.out, name + ".vec"), args.quiet)
+
+
+if __name__ == "__main__":
+    main()

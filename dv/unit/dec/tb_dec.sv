@@ -1,0 +1,873 @@
+// ============================================================================
+// tb_dec.sv : decoder core against the fixed-point model trace
+// ============================================================================
+
+`include "dec_probes.svh"
+
+module tb_dec;
+  import bxb_pkg::*;
+  import bxb_sched_pkg::*;
+  import tb_dec_pkg::*;
+
+  localparam cfg_t CFG = CFG_DEFAULT;
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned DETAIL_MAX = 12;
+  localparam logic [AXI_ADDR_W-1:0] DEC_BASE = 64'h0000_0040_0000_0000;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+  logic                   clk;
+  logic                   rst_n;
+  logic                   job_valid;
+  logic                   job_ready;
+  job_t                   job;
+  logic                   result_valid;
+  logic                   result_ready;
+  result_t                result;
+  logic                   abort_valid;
+  logic       [SEQ_W-1:0] abort_seq;
+  logic                   load_valid      [LANES];
+  load_beat_t             load_beat       [LANES];
+  logic                   load_done;
+  logic                   load_free;
+  logic                   ct_req_valid;
+  ct_req_t                ct_req;
+  logic                   ct_rsp_valid;
+  ct_rsp_t                ct_rsp;
+  logic                   dma_cmd_valid;
+  logic                   dma_cmd_ready;
+  dma_cmd_t               dma_cmd;
+  logic                   dma_wdata_valid;
+  logic                   dma_wdata_ready;
+  dma_wdata_t             dma_wdata;
+  logic                   dma_wrsp_valid;
+  logic                   dma_wrsp_ready;
+  dma_wrsp_t              dma_wrsp;
+
+  bxb_dec #(
+      .CFG(CFG)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_valid      (job_valid),
+      .job_ready      (job_ready),
+      .job            (job),
+      .result_valid   (result_valid),
+      .result_ready   (result_ready),
+      .result         (result),
+      .abort_valid    (abort_valid),
+      .abort_seq      (abort_seq),
+      .load_valid     (load_valid),
+      .load_beat      (load_beat),
+      .load_done      (load_done),
+      .load_free      (load_free),
+      .ct_req_valid   (ct_req_valid),
+      .ct_req         (ct_req),
+      .ct_rsp_valid   (ct_rsp_valid),
+      .ct_rsp         (ct_rsp),
+      .dma_cmd_valid  (dma_cmd_valid),
+      .dma_cmd_ready  (dma_cmd_ready),
+      .dma_cmd        (dma_cmd),
+      .dma_wdata_valid(dma_wdata_valid),
+      .dma_wdata_ready(dma_wdata_ready),
+      .dma_wdata      (dma_wdata),
+      .dma_wrsp_valid (dma_wrsp_valid),
+      .dma_wrsp_ready (dma_wrsp_ready),
+      .dma_wrsp       (dma_wrsp)
+  );
+
+  // ==========================================================================
+  // Vectors, clock, reset and watchdog
+  // ==========================================================================
+  dec_code     codes        [$];
+  dec_frame    frames       [$];
+  string       vector_path;
+  int unsigned cycles_max;
+  int unsigned errors;
+  longint      cycles;
+  int unsigned results_seen;
+  bit          vectors_ok;
+
+  initial begin
+    if (!$value$plusargs("vectors=%s", vector_path)) vector_path = "build/dec/vectors/ci.vec";
+    if (!$value$plusargs("max_cycles=%d", cycles_max)) cycles_max = 3_000_000;
+    vectors_ok = read_vectors(vector_path, codes, frames);
+    if (!vectors_ok || frames.size() == 0) begin
+      $display("FAIL tb_dec: cannot read vectors from %s", vector_path);
+      $fatal(1, "vectors");
+    end
+    $display("tb_dec: %0d frames of %0d codes from %s", frames.size(), codes.size(), vector_path);
+  end
+
+  initial begin
+    cycles       = 0;
+    results_seen = 0;
+    clk          = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // A falling edge at 1 ns, so the asynchronous reset acts before the first clock
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > longint'(cycles_max)) begin
+      $display("FAIL tb_dec: watchdog after %0d cycles, %0d of %0d results", cycles, results_seen,
+               frames.size());
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Detail lines of the first mismatches, and the frame's error count
+  function automatic void mismatch(input int frame_index, input string what);
+    errors++;
+    if (frame_index >= 0 && frame_index < frames.size()) begin
+      frames[frame_index].errors++;
+      if (frames[frame_index].errors <= DETAIL_MAX) begin
+        $display("ERROR tb_dec: frame %0d (test %0d): %s", frames[frame_index].id,
+                 frames[frame_index].test, what);
+      end
+    end else if (errors <= 40) begin
+      $display("ERROR tb_dec: %s", what);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Load half and jobs
+  // ==========================================================================
+  int started;  // frames whose job handshake has happened
+
+  function automatic job_t make_job(input dec_frame frame);
+    job_t    value;
+    dec_code code;
+    code                   = codes[frame.code_index];
+    value                  = '0;
+    value.seq              = SEQ_W'(frame.id + 'h30);
+    value.code             = CODE_W'(frame.code_index);
+    value.slot             = frame.id[0];
+    value.info             = code.info();
+    value.nm               = NM_W'(frame.nm);
+    value.offset           = offset_t'(frame.offset);
+    value.iters            = ITER_W'(frame.iter_max);
+    value.flags.early_stop = frame.flags[0];
+    value.flags.crc_check  = frame.flags[1];
+    value.flags.harq_in    = 1'b0;
+    value.flags.harq_out   = 1'b0;
+    value.dec_addr         = DEC_BASE + AXI_ADDR_W'(frame.id) * 64'h1_0000;
+    value.punct_start      = SYMIDX_W'(frame.punct_start);
+    value.punct_len        = SYMIDX_W'(frame.punct_len);
+    value.short_start      = SYMIDX_W'(frame.short_start);
+    value.short_len        = SYMIDX_W'(frame.short_len);
+    return value;
+  endfunction
+
+  // Lane b writes node a*16 + b, beat by beat, each lane at its own pace
+  task automatic load_frame(input dec_frame frame);
+    dec_code     code;
+    int unsigned beats;
+    int unsigned nodes;
+    int unsigned step      [LANES];
+    int unsigned remaining;
+    code      = codes[frame.code_index];
+    beats     = (frame.nm + BEAT_ENTRIES - 1) / BEAT_ENTRIES;
+    nodes     = code.n() / LANES;
+    remaining = LANES;
+    foreach (step[b]) step[b] = 0;
+    while (remaining != 0) begin
+      @(posedge clk);
+      if (load_free !== 1'b1) begin
+        mismatch(int'(frame.id), "load_free fell during the load");
+      end
+      remaining = 0;
+      for (int b = 0; b < LANES; b++) begin
+        load_valid[b] <= 1'b0;
+        if (step[b] < nodes * beats) begin
+          remaining++;
+          if ($urandom_range(3) != 0) begin
+            int unsigned a;
+            int unsigned bt;
+            int unsigned n;
+            load_beat_t  value;
+            a          = step[b] / beats;
+            bt         = step[b] % beats;
+            n          = a * LANES + b;
+            value      = '0;
+            value.node = SYMIDX_W'(a);
+            value.beat = 1'(bt);
+            value.last = (bt == beats - 1);
+            value.chan = frame.chan[n];
+            for (int i = 0; i < BEAT_ENTRIES; i++) begin
+              int unsigned k;
+              k = bt * BEAT_ENTRIES + i;
+              if (k < frame.nm) begin
+                value.entries[i].sym = frame.list_sym[n*frame.nm+k];
+                value.entries[i].ldr = frame.list_ldr[n*frame.nm+k];
+              end
+            end
+            load_valid[b] <= 1'b1;
+            load_beat[b]  <= value;
+            step[b]++;
+          end
+        end
+      end
+    end
+    @(posedge clk);
+    for (int b = 0; b < LANES; b++) load_valid[b] <= 1'b0;
+    repeat ($urandom_range(3)) @(posedge clk);
+    load_done <= 1'b1;
+    @(posedge clk);
+    load_done <= 1'b0;
+  endtask
+
+  initial begin
+    started     = 0;
+    job_valid   = 1'b0;
+    job         = '0;
+    load_done   = 1'b0;
+    abort_valid = 1'b0;
+    abort_seq   = '0;
+    for (int b = 0; b < LANES; b++) begin
+      load_valid[b] = 1'b0;
+      load_beat[b]  = '0;
+    end
+    wait (rst_n === 1'b1);
+    // The vector file is read at time zero, before reset ends
+    for (int f = 0; f < frames.size(); f++) begin
+      @(posedge clk);
+      while (load_free !== 1'b1) @(posedge clk);
+      load_frame(frames[f]);
+      repeat ($urandom_range(4)) @(posedge clk);
+      job_valid <= 1'b1;
+      job       <= make_job(frames[f]);
+      @(posedge clk);
+      while (job_ready !== 1'b1) @(posedge clk);
+      job_valid <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Code table
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ct_rsp_valid <= 1'b0;
+      ct_rsp       <= '0;
+    end else begin
+      ct_rsp_valid <= 1'b0;
+      if (ct_req_valid === 1'b1) begin
+        if (started == 0) begin
+          mismatch(-1, "code table read before the first frame");
+        end else begin
+          dec_frame frame;
+          dec_code  code;
+          frame = frames[started-1];
+          code  = codes[frame.code_index];
+          if (int'(ct_req.code) != int'(frame.code_index) || ct_req.slot !== frame.id[0] ||
+              int'(ct_req.row) >= int'(code.mb)) begin
+            mismatch(started - 1, $sformatf(
+                     "code table read code %0d slot %0d row %0d, job has code %0d slot %0d mb %0d",
+                     ct_req.code,
+                     ct_req.slot,
+                     ct_req.row,
+                     frame.code_index,
+                     frame.id[0],
+                     code.mb
+                     ));
+          end
+          ct_rsp_valid <= 1'b1;
+          ct_rsp.code  <= code.info();
+          ct_rsp.row   <= code.row_info(int'(ct_req.row) % code.mb);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Message monitors
+  // ==========================================================================
+  msg_beat_t vnu_beat[LANES];
+  dec_tag_t vnu_tag;
+  cnp_beat_t wr_beat[LANES];
+  dec_tag_t wr_tag;
+
+  int unsigned vnu_beats;
+  int unsigned vnu_count[LANES];
+  logic [SYM_W-1:0] vnu_sym[LANES][ENTRY_COUNT];
+  logic [LDR_W-1:0] vnu_ldr[LANES][ENTRY_COUNT];
+  int unsigned wr_beats;
+  int unsigned wr_count[LANES];
+  logic [SYM_W-1:0] wr_sym[LANES][ENTRY_COUNT];
+  logic [LDR_W-1:0] wr_ldr[LANES][ENTRY_COUNT];
+  logic [SYM_W-1:0] wr_decision[LANES];
+
+  int unsigned vnu_group;  // next expected group of the running frame
+  int unsigned vnu_port;
+  int unsigned wr_group;
+  longint unsigned messages_checked;
+  int unsigned wr_tag_port_differs;
+  int unsigned after_stop;  // lane messages of the iteration after an early stop
+
+  assign vnu_beat = `DEC_VNU_OUT_MSG;
+  assign vnu_tag  = `DEC_VNU_OUT_TAG;
+  assign wr_beat  = `DEC_WR_MSG_MSG;
+  assign wr_tag   = `DEC_WR_MSG_TAG;
+
+  // Sorted by LDR, first LDR 0, symbols distinct and inside the field
+  function automatic string message_fault(
+      input int unsigned count, input logic [SYM_W-1:0] sym[ENTRY_COUNT],
+      input logic [LDR_W-1:0] ldr[ENTRY_COUNT], input int unsigned q);
+    if (count == 0) return "";
+    if (ldr[0] !== '0) return $sformatf("entry 0 has LDR %0d", ldr[0]);
+    for (int unsigned i = 0; i < count; i++) begin
+      if ($isunknown(sym[i]) || $isunknown(ldr[i])) return $sformatf("entry %0d unknown", i);
+      if (int'(sym[i]) >= int'(q)) return $sformatf("entry %0d symbol %0d >= q", i, sym[i]);
+      if (i > 0 && ldr[i] < ldr[i-1])
+        return $sformatf("entry %0d LDR %0d after %0d", i, ldr[i], ldr[i-1]);
+      for (int unsigned k = 0; k < i; k++) begin
+        if (sym[k] == sym[i])
+          return $sformatf("entries %0d and %0d share symbol %0d", k, i, sym[i]);
+      end
+    end
+    return "";
+  endfunction
+
+  function automatic string entries_text(input int unsigned count,
+                                         input logic [SYM_W-1:0] sym[ENTRY_COUNT],
+                                         input logic [LDR_W-1:0] ldr[ENTRY_COUNT]);
+    string text;
+    text = $sformatf("count %0d:", count);
+    for (int unsigned i = 0; i < count && i < ENTRY_COUNT; i++) begin
+      text = {text, $sformatf(" %0d/%0d", sym[i], ldr[i])};
+    end
+    return text;
+  endfunction
+
+  function automatic string where_text(input dec_group g, input int unsigned lane,
+                                       input int unsigned port);
+    return $sformatf(
+        "iteration %0d layer %0d group %0d lane %0d port %0d%s",
+        g.iter,
+        g.layer,
+        g.group,
+        lane,
+        port,
+        g.optional ? " (after the stop)" : ""
+    );
+  endfunction
+
+  // Frame boundary: every group that the model decoded must have been seen
+  function automatic void close_frame(input int frame_index);
+    dec_frame frame;
+    if (frame_index < 0) return;
+    frame = frames[frame_index];
+    if (vnu_group < frame.mandatory) begin
+      mismatch(frame_index, $sformatf(
+               "vnu_out ended after %0d of %0d groups", vnu_group, frame.mandatory));
+    end
+    if (wr_group < frame.mandatory) begin
+      mismatch(frame_index, $sformatf(
+               "wr_msg ended after %0d of %0d groups", wr_group, frame.mandatory));
+    end
+  endfunction
+
+  // Tag of a port: its place, the row weight, the coefficient and the last group mark
+  function automatic bit tag_matches(input dec_tag_t tag, input dec_group g,
+                                     input int unsigned port);
+    dec_code code;
+    bit      last;
+    code = codes[frames[started-1].code_index];
+    if (port >= g.dc) return 1'b0;
+    last = g.layer == code.mb - 1 && g.group == code.z / LANES - 1;
+    return int'(tag.layer) == int'(g.layer) && int'(tag.group) == int'(g.group) &&
+        int'(tag.port) == int'(port) && int'(tag.dc) == int'(g.dc) &&
+        int'(tag.h) == int'(code.h[code.block_of(
+        g.layer, port
+    )]) && tag.iter_last == last;
+  endfunction
+
+  function automatic void vnu_message(input dec_tag_t tag);
+    dec_frame frame;
+    dec_group g;
+    string    fault;
+    frame = frames[started-1];
+    if (vnu_group >= frame.groups.size()) begin
+      mismatch(started - 1, $sformatf(
+               "vnu_out message past the model's groups (layer %0d group %0d port %0d)",
+               tag.layer,
+               tag.group,
+               tag.port
+               ));
+      return;
+    end
+    g = frame.groups[vnu_group];
+    if (!tag_matches(tag, g, vnu_port)) begin
+      mismatch(started - 1, $sformatf(
+               "vnu_out tag layer %0d group %0d port %0d dc %0d h %0d last %b, expected %s dc %0d",
+               tag.layer,
+               tag.group,
+               tag.port,
+               tag.dc,
+               tag.h,
+               tag.iter_last,
+               where_text(
+                   g, 0, vnu_port
+               ),
+               g.dc
+               ));
+    end
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      bit same;
+      fault =
+          message_fault(vnu_count[lane], vnu_sym[lane], vnu_ldr[lane], codes[frame.code_index].q);
+      if (fault != "") begin
+        mismatch(started - 1, $sformatf("vnu_out %s: %s", where_text(g, lane, vnu_port), fault));
+      end
+      same = vnu_count[lane] == g.vnu_count[vnu_port][lane] && vnu_count[lane] == frame.nm;
+      for (int unsigned i = 0; i < g.vnu_count[vnu_port][lane] && same; i++) begin
+        same = vnu_sym[lane][i] === g.vnu_sym[vnu_port][lane][i] &&
+            vnu_ldr[lane][i] === g.vnu_ldr[vnu_port][lane][i];
+      end
+      if (!same) begin
+        mismatch(started - 1, $sformatf(
+                 "vnu_out %s expected %s got %s",
+                 where_text(
+                     g, lane, vnu_port
+                 ),
+                 entries_text(
+                     g.vnu_count[vnu_port][lane],
+                     g.vnu_sym[vnu_port][lane],
+                     g.vnu_ldr[vnu_port][lane]
+                 ),
+                 entries_text(
+                     vnu_count[lane], vnu_sym[lane], vnu_ldr[lane]
+                 )
+                 ));
+      end
+      messages_checked++;
+      if (g.optional) after_stop++;
+    end
+    vnu_port++;
+    if (vnu_port >= g.dc) begin
+      vnu_port = 0;
+      vnu_group++;
+    end
+  endfunction
+
+  // Lanes of the gathered wr_msg that equal port p of group g
+  function automatic int unsigned wr_lanes_equal(input dec_group g, input int unsigned port,
+                                                 input int unsigned rotate);
+    int unsigned equal;
+    equal = 0;
+    if (port >= PORT_COUNT) return 0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      logic [$clog2(LANES)-1:0] bank;
+      bit                       same;
+      bank = $clog2(LANES)'(lane + rotate);
+      same = wr_count[bank] == g.wr_count[port][lane] &&
+          wr_decision[bank] === g.decision[port][lane];
+      for (int unsigned i = 0; i < g.wr_count[port][lane] && same; i++) begin
+        same = wr_sym[bank][i] === g.wr_sym[port][lane][i] &&
+            wr_ldr[bank][i] === g.wr_ldr[port][lane][i];
+      end
+      if (same) equal++;
+    end
+    return equal;
+  endfunction
+
+  function automatic int unsigned wr_rotation(input dec_code code, input dec_group g,
+                                              input int unsigned port);
+    if (`DEC_WR_MSG_BANK_ORDER) return code.shift[code.block_of(g.layer, port)] % LANES;
+    return 0;
+  endfunction
+
+  // The ports of a check leave the CNP in any order, and the tag at the divide
+  // output does not name the port, so the port is the unseen one whose
+  // expected message equals the one observed, or else the closest one.
+  function automatic void wr_message(input dec_tag_t tag);
+    dec_frame    frame;
+    dec_code     code;
+    dec_group    g;
+    string       fault;
+    int unsigned port;
+    int unsigned best;
+    int unsigned rotate;
+    bit          last;
+    frame = frames[started-1];
+    code  = codes[frame.code_index];
+    if (wr_group >= frame.groups.size()) begin
+      mismatch(started - 1, $sformatf(
+               "wr_msg message past the model's groups (layer %0d group %0d)", tag.layer, tag.group
+               ));
+      return;
+    end
+    g    = frame.groups[wr_group];
+    last = g.layer == code.mb - 1 && g.group == code.z / LANES - 1;
+    if (int'(tag.layer) != int'(g.layer) || int'(tag.group) != int'(g.group) ||
+        int'(tag.dc) != int'(g.dc) || tag.iter_last != last) begin
+      mismatch(started - 1, $sformatf(
+               "wr_msg tag layer %0d group %0d dc %0d last %b, expected iteration %0d layer %0d group %0d dc %0d",
+               tag.layer,
+               tag.group,
+               tag.dc,
+               tag.iter_last,
+               g.iter,
+               g.layer,
+               g.group,
+               g.dc
+               ));
+    end
+
+    port = g.dc;
+    best = 0;
+    for (int unsigned p = 0; p < g.dc; p++) begin
+      int unsigned equal;
+      if (g.wr_seen[p]) continue;
+      equal = wr_lanes_equal(g, p, wr_rotation(code, g, p));
+      if (port == g.dc || equal > best) begin
+        port = p;
+        best = equal;
+      end
+    end
+    if (port == g.dc) begin
+      mismatch(started - 1, $sformatf(
+               "wr_msg beyond the %0d ports of iteration %0d layer %0d group %0d",
+               g.dc,
+               g.iter,
+               g.layer,
+               g.group
+               ));
+      return;
+    end
+    if (int'(tag.port) != int'(port) || int'(tag.h) != int'(code.h[code.block_of(
+            g.layer, port
+        )])) begin
+      wr_tag_port_differs++;
+    end
+
+    rotate = wr_rotation(code, g, port);
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      logic [$clog2(LANES)-1:0] bank;
+      bit                       same;
+      bank  = $clog2(LANES)'(lane + rotate);
+      fault = message_fault(wr_count[bank], wr_sym[bank], wr_ldr[bank], code.q);
+      if (fault == "" && (wr_count[bank] == 0 || wr_count[bank] > frame.nm)) begin
+        fault = $sformatf("count %0d", wr_count[bank]);
+      end
+      if (fault != "") begin
+        mismatch(started - 1, $sformatf("wr_msg %s: %s", where_text(g, lane, port), fault));
+      end
+      same = wr_count[bank] == g.wr_count[port][lane];
+      for (int unsigned i = 0; i < g.wr_count[port][lane] && same; i++) begin
+        same = wr_sym[bank][i] === g.wr_sym[port][lane][i] &&
+            wr_ldr[bank][i] === g.wr_ldr[port][lane][i];
+      end
+      if (!same) begin
+        mismatch(started - 1, $sformatf(
+                 "wr_msg %s expected %s got %s",
+                 where_text(
+                     g, lane, port
+                 ),
+                 entries_text(
+                     g.wr_count[port][lane], g.wr_sym[port][lane], g.wr_ldr[port][lane]
+                 ),
+                 entries_text(
+                     wr_count[bank], wr_sym[bank], wr_ldr[bank]
+                 )
+                 ));
+      end
+      if (wr_decision[bank] !== g.decision[port][lane]) begin
+        mismatch(started - 1, $sformatf(
+                 "decision %s expected %0d got %0d",
+                 where_text(
+                     g, lane, port
+                 ),
+                 g.decision[port][lane],
+                 wr_decision[bank]
+                 ));
+      end
+      messages_checked++;
+      if (g.optional) after_stop++;
+    end
+    g.wr_seen[port] = 1'b1;
+    g.wr_done++;
+    if (g.wr_done == g.dc) wr_group++;
+  endfunction
+
+  // Beats are gathered per lane, entry i of beat k being entry 16k + i
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vnu_beats = 0;
+      wr_beats  = 0;
+    end else begin
+      if (job_valid === 1'b1 && job_ready === 1'b1) begin
+        close_frame(started - 1);
+        started   = started + 1;
+        vnu_group = 0;
+        vnu_port  = 0;
+        wr_group  = 0;
+        vnu_beats = 0;
+        wr_beats  = 0;
+      end
+
+      if (`DEC_VNU_OUT_VALID === 1'b1) begin
+        if (started == 0) begin
+          mismatch(-1, "vnu_out before the first frame");
+        end else begin
+          if (vnu_beat[0].first) vnu_beats = 0;
+          for (int unsigned lane = 0; lane < LANES; lane++) begin
+            vnu_count[lane] = int'(vnu_beat[lane].count);
+            for (int unsigned i = 0; i < BEAT_ENTRIES; i++) begin
+              if (vnu_beats * BEAT_ENTRIES + i < ENTRY_COUNT) begin
+                vnu_sym[lane][vnu_beats*BEAT_ENTRIES+i] = vnu_beat[lane].entries[i].sym;
+                vnu_ldr[lane][vnu_beats*BEAT_ENTRIES+i] = vnu_beat[lane].entries[i].ldr;
+              end
+            end
+          end
+          vnu_beats = vnu_beats + 1;
+          if (vnu_beat[0].last) vnu_message(vnu_tag);
+        end
+      end
+
+      if (`DEC_WR_MSG_VALID === 1'b1) begin
+        if (started == 0) begin
+          mismatch(-1, "wr_msg before the first frame");
+        end else begin
+          if (wr_beat[0].first) wr_beats = 0;
+          for (int unsigned lane = 0; lane < LANES; lane++) begin
+            wr_count[lane] = int'(wr_beat[lane].count);
+            if (wr_beat[0].first) wr_decision[lane] = wr_beat[lane].decision;
+            for (int unsigned i = 0; i < BEAT_ENTRIES; i++) begin
+              if (wr_beats * BEAT_ENTRIES + i < ENTRY_COUNT) begin
+                wr_sym[lane][wr_beats*BEAT_ENTRIES+i] = wr_beat[lane].entries[i].sym;
+                wr_ldr[lane][wr_beats*BEAT_ENTRIES+i] = wr_beat[lane].entries[i].ldr;
+              end
+            end
+          end
+          wr_beats = wr_beats + 1;
+          if (wr_beat[0].last) wr_message(wr_tag);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Decision writes
+  // ==========================================================================
+  int unsigned       cmd_frames;  // commands accepted
+  int unsigned       data_frames;  // frames whose data has fully arrived
+  int unsigned       data_beat;
+  int unsigned       rsp_frames;  // write responses given
+  int unsigned       rsp_wait;
+  logic        [7:0] written                                             [$][];
+
+  initial begin
+    cmd_frames  = 0;
+    data_frames = 0;
+    data_beat   = 0;
+    rsp_frames  = 0;
+    rsp_wait    = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dma_cmd_ready   <= 1'b0;
+      dma_wdata_ready <= 1'b0;
+      dma_wrsp_valid  <= 1'b0;
+      dma_wrsp        <= '0;
+    end else begin
+      dma_cmd_ready   <= $urandom_range(2) != 0;
+      dma_wdata_ready <= $urandom_range(3) != 0;
+
+      if (dma_cmd_valid === 1'b1 && dma_cmd_ready) begin
+        if (cmd_frames >= frames.size()) begin
+          mismatch(-1, "decision write command past the last frame");
+        end else begin
+          dec_frame frame;
+          frame = frames[cmd_frames];
+          if (dma_cmd.addr !== DEC_BASE + AXI_ADDR_W'(frame.id) * 64'h1_0000 ||
+              int'(dma_cmd.beats) != int'(codes[frame.code_index].n() / 16)) begin
+            mismatch(cmd_frames, $sformatf(
+                     "decision command addr %h beats %0d", dma_cmd.addr, dma_cmd.beats));
+          end
+        end
+        cmd_frames++;
+      end
+
+      if (dma_wdata_valid === 1'b1 && dma_wdata_ready) begin
+        if (data_frames >= frames.size()) begin
+          mismatch(-1, "decision data past the last frame");
+        end else begin
+          dec_frame    frame;
+          int unsigned beats;
+          frame = frames[data_frames];
+          beats = codes[frame.code_index].n() / 16;
+          if (data_beat == 0) begin
+            logic [7:0] fresh[];
+            fresh = new[codes[frame.code_index].n()];
+            written.push_back(fresh);
+          end
+          for (int i = 0; i < 16; i++) begin
+            written[data_frames][data_beat*16+i] = dma_wdata.data[8*i+:8];
+          end
+          if (dma_wdata.last !== (data_beat == beats - 1)) begin
+            mismatch(data_frames, $sformatf(
+                     "decision beat %0d of %0d has last %b", data_beat, beats, dma_wdata.last));
+          end
+          data_beat++;
+          if (data_beat == beats) begin
+            data_beat = 0;
+            data_frames++;
+          end
+        end
+      end
+
+      // One response per command, after its data, with SLVERR where the frame asks
+      if (dma_wrsp_valid && dma_wrsp_ready === 1'b1) begin
+        dma_wrsp_valid <= 1'b0;
+        rsp_frames++;
+        rsp_wait = $urandom_range(12);
+      end else if (!dma_wrsp_valid && rsp_frames < data_frames && rsp_frames < cmd_frames) begin
+        if (rsp_wait == 0) begin
+          dma_wrsp_valid <= 1'b1;
+          dma_wrsp.err   <= frames[rsp_frames].dma_err;
+        end else begin
+          rsp_wait--;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Results
+  // ==========================================================================
+  // soft_written belongs to the load stage and is not judged here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic void check_result(input int frame_index, input result_t value);
+    dec_frame    frame;
+    dec_code     code;
+    status_e     status;
+    bit          success;
+    int unsigned weight;
+    frame  = frames[frame_index];
+    code   = codes[frame.code_index];
+
+    status = frame.dma_err ? ST_BUS_ERR : status_e'(frame.exp_status);
+    if (value.seq !== SEQ_W'(frame.id + 'h30) || value.status !== status ||
+        int'(value.iters) != int'(frame.exp_iters)) begin
+      mismatch(frame_index, $sformatf(
+               "result seq %0d status %0d iterations %0d, expected seq %0d status %0d iterations %0d",
+               value.seq,
+               value.status,
+               value.iters,
+               frame.id + 'h30,
+               status,
+               frame.exp_iters
+               ));
+    end
+    if (!frame.dma_err && value.crc_ok !== (frame.flags[1] && frame.exp_cpl[1])) begin
+      mismatch(frame_index, $sformatf("result crc_ok %b", value.crc_ok));
+    end
+
+    if (frame_index >= written.size()) begin
+      mismatch(frame_index, "result before its decisions were written");
+      return;
+    end
+    for (int unsigned s = 0; s < code.n(); s++) begin
+      if (written[frame_index][s] !== frame.decisions[s]) begin
+        mismatch(frame_index, $sformatf(
+                 "decision of symbol %0d expected %0d got %0d",
+                 s,
+                 frame.decisions[s],
+                 written[frame_index][s]
+                 ));
+      end
+      if (frame.shortened(s) && written[frame_index][s] !== 8'd0) begin
+        mismatch(frame_index, $sformatf(
+                 "shortened symbol %0d decided %0d", s, written[frame_index][s]));
+      end
+      if ((written[frame_index][s] >> code.m) != 0) begin
+        mismatch(frame_index, $sformatf(
+                 "symbol %0d byte %h has bits above the field", s, written[frame_index][s]));
+      end
+    end
+
+    // Independent of the model: the syndrome is zero exactly on success
+    weight = code.syndrome_weight(written[frame_index]);
+    if (!frame.dma_err) begin
+      success = value.status == ST_OK || value.status == ST_CRC_FAIL;
+      if (success != (weight == 0)) begin
+        mismatch(frame_index, $sformatf(
+                 "status %0d with %0d nonzero syndromes", value.status, weight));
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      result_ready <= 1'b0;
+    end else begin
+      result_ready <= $urandom_range(3) != 0;
+      if (result_valid === 1'b1 && result_ready) begin
+        if (results_seen >= frames.size()) begin
+          mismatch(-1, "result past the last frame");
+        end else begin
+          check_result(results_seen, result);
+        end
+        results_seen++;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // End of test
+  // ==========================================================================
+  initial begin
+    string failing;
+    errors              = 0;
+    messages_checked    = 0;
+    wr_tag_port_differs = 0;
+    after_stop          = 0;
+    wait (rst_n === 1'b1);
+    wait (results_seen == frames.size() && frames.size() != 0);
+    repeat (200) @(posedge clk);
+    close_frame(started - 1);
+    if (cmd_frames != frames.size() || data_frames != frames.size() ||
+        rsp_frames != frames.size()) begin
+      mismatch(-1, $sformatf(
+               "decision writes: %0d commands, %0d data, %0d responses",
+               cmd_frames,
+               data_frames,
+               rsp_frames
+               ));
+    end
+    if (messages_checked == 0) mismatch(-1, "no message was compared");
+
+    failing = "";
+    foreach (frames[f]) begin
+      $display("tb_dec: frame %0d test %0d nm %0d iterations %0d status %0d: %0d mismatches",
+               frames[f].id, frames[f].test, frames[f].nm, frames[f].exp_iters,
+               frames[f].exp_status, frames[f].errors);
+      if (frames[f].errors != 0) failing = {failing, $sformatf(" %0d", frames[f].id)};
+    end
+    $display("tb_dec: %0d lane messages compared in %0d cycles, %0d of them after a stop",
+             messages_checked, cycles, after_stop);
+    $display("tb_dec: %0d wr_msg messages carry a tag port or h other than their own",
+             wr_tag_port_differs);
+    if (errors == 0) begin
+      $display("PASS tb_dec");
+    end else begin
+      $display("tb_dec: mismatching frames:%s", failing);
+      $display("FAIL tb_dec: %0d mismatches", errors);
+      $fatal(1, "mismatches");
+    end
+    $finish;
+  end
+
+endmodule

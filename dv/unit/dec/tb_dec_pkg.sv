@@ -1,0 +1,397 @@
+// ============================================================================
+// tb_dec_pkg.sv : codes, frames and expected messages of tb_dec
+// ============================================================================
+
+// Members of these classes are read and written through handles in tb_dec,
+// which the unused-signal check does not follow
+/* verilator lint_off UNUSEDSIGNAL */
+// One package holds the reader and every class of the vectors
+/* verilator lint_off DECLFILENAME */
+package tb_dec_pkg;
+  import bxb_pkg::*;
+
+  localparam int unsigned VECTOR_VERSION = 1;
+  localparam int unsigned LANE_COUNT = 16;
+  localparam int unsigned PORT_COUNT = 8;
+  localparam int unsigned ENTRY_COUNT = 32;
+
+  // Record kinds of the condensed model trace
+  localparam int unsigned KIND_VNU_OUT = 0;
+  localparam int unsigned KIND_WR_MSG = 3;
+  localparam int unsigned KIND_DECISION = 4;
+  localparam int unsigned KIND_ITERATION = 5;
+
+  typedef logic [SYM_W-1:0] msg_sym_t[LANE_COUNT][ENTRY_COUNT];
+  typedef logic [LDR_W-1:0] msg_ldr_t[LANE_COUNT][ENTRY_COUNT];
+
+  // ==========================================================================
+  // Token reader
+  // ==========================================================================
+  class vector_file;
+    int    fd;
+    string path;
+    bit    broken;
+
+    function new(string file_path);
+      path   = file_path;
+      fd     = $fopen(file_path, "r");
+      broken = (fd == 0);
+    endfunction
+
+    function int unsigned next();
+      int unsigned value;
+      int          got;
+      value = 0;
+      if (broken) return 0;
+      got = $fscanf(fd, "%h", value);
+      if (got != 1) begin
+        broken = 1'b1;
+        return 0;
+      end
+      return value;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Code and its derived table fields
+  // ==========================================================================
+  class dec_code;
+    int unsigned index;
+    int unsigned q;
+    int unsigned m;
+    int unsigned z;
+    int unsigned mb;
+    int unsigned nb;
+    int unsigned blocks;
+    int unsigned row      [];
+    int unsigned col      [];
+    int unsigned shift    [];
+    int unsigned h        [];
+    int unsigned slot     [];
+    int unsigned dv       [];
+    int unsigned edge_base[];
+
+    function void read(vector_file file);
+      index  = file.next();
+      q      = file.next();
+      z      = file.next();
+      mb     = file.next();
+      nb     = file.next();
+      blocks = file.next();
+      m      = $clog2(q);
+      row    = new[blocks];
+      col    = new[blocks];
+      shift  = new[blocks];
+      h      = new[blocks];
+      slot   = new[blocks];
+      for (int b = 0; b < blocks; b++) begin
+        row[b]   = file.next();
+        col[b]   = file.next();
+        shift[b] = file.next();
+        h[b]     = file.next();
+      end
+      derive();
+    endfunction
+
+    // Column weight, edge slot and edge base of interface section 5.4
+    function void derive();
+      int unsigned base;
+      dv        = new[nb];
+      edge_base = new[nb];
+      foreach (dv[j]) dv[j] = 0;
+      for (int b = 0; b < blocks; b++) begin
+        slot[b] = dv[col[b]];
+        dv[col[b]]++;
+      end
+      base = 0;
+      for (int j = 0; j < nb; j++) begin
+        edge_base[j] = base;
+        base += (z / 16) * dv[j];
+      end
+    endfunction
+
+    function int unsigned n();
+      return nb * z;
+    endfunction
+
+    function field_e field();
+      case (q)
+        16:      return GF16;
+        64:      return GF64;
+        default: return GF256;
+      endcase
+    endfunction
+
+    function code_info_t info();
+      code_info_t value;
+      value           = '0;
+      value.valid     = 1'b1;
+      value.encodable = 1'b0;
+      value.field     = field();
+      value.zsel      = zsel_e'(z / 16 - 1);
+      value.mb        = (ROW_W + 1)'(mb);
+      value.nb        = (COL_W + 1)'(nb);
+      return value;
+    endfunction
+
+    // Block index of port p of row r, -1 past the row weight
+    function int block_of(int unsigned r, int unsigned p);
+      int unsigned seen;
+      seen = 0;
+      for (int b = 0; b < blocks; b++) begin
+        if (row[b] == r) begin
+          if (seen == p) return b;
+          seen++;
+        end
+      end
+      return -1;
+    endfunction
+
+    function row_info_t row_info(int unsigned r);
+      row_info_t value;
+      int        b;
+      value = '0;
+      for (int unsigned p = 0; p < PORT_COUNT; p++) begin
+        b = block_of(r, p);
+        if (b < 0) break;
+        value.dc                = DC_W'(p + 1);
+        value.port[p].col       = COL_W'(col[b]);
+        value.port[p].shift     = SHIFT_W'(shift[b]);
+        value.port[p].h         = sym_t'(h[b]);
+        value.port[p].dv        = 2'(dv[col[b]]);
+        value.port[p].slot      = 2'(slot[b]);
+        value.port[p].edge_base = SYMIDX_W'(edge_base[col[b]]);
+        value.port[p].node_base = SYMIDX_W'(col[b] * z / 16);
+      end
+      return value;
+    endfunction
+
+    // Multiplication in the polynomial basis, written from the field definition
+    function int unsigned gf_mul(int unsigned a, int unsigned b);
+      int unsigned poly;
+      int unsigned product;
+      int unsigned x;
+      case (q)
+        16:      poly = 'h13;
+        64:      poly = 'h43;
+        default: poly = 'h11d;
+      endcase
+      product = 0;
+      x       = a;
+      for (int unsigned k = 0; k < m; k++) begin
+        if (b[k]) product ^= x;
+        x = x << 1;
+        if ((x & q) != 0) x ^= poly;
+      end
+      return product;
+    endfunction
+
+    // Number of nonzero syndromes of a word
+    function int unsigned syndrome_weight(input logic [7:0] word[]);
+      int unsigned synd[];
+      int unsigned weight;
+      synd = new[mb * z];
+      foreach (synd[i]) synd[i] = 0;
+      for (int b = 0; b < blocks; b++) begin
+        for (int unsigned t = 0; t < z; t++) begin
+          synd[row[b]*z+t] ^= gf_mul(h[b], int'(word[col[b]*z+(t+shift[b])%z]));
+        end
+      end
+      weight = 0;
+      foreach (synd[i]) if (synd[i] != 0) weight++;
+      return weight;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Expected messages of one group: every port and lane of one check group
+  // ==========================================================================
+  class dec_group;
+    int unsigned       iter;
+    int unsigned       layer;
+    int unsigned       group;
+    int unsigned       dc;
+    bit                optional;
+    int unsigned       vnu_count[PORT_COUNT] [LANE_COUNT];
+    msg_sym_t          vnu_sym  [PORT_COUNT];
+    msg_ldr_t          vnu_ldr  [PORT_COUNT];
+    int unsigned       wr_count [PORT_COUNT] [LANE_COUNT];
+    msg_sym_t          wr_sym   [PORT_COUNT];
+    msg_ldr_t          wr_ldr   [PORT_COUNT];
+    logic        [7:0] decision [PORT_COUNT] [LANE_COUNT];
+    bit                wr_seen  [PORT_COUNT];
+    int unsigned       wr_done;
+
+    function new(int unsigned iteration, int unsigned block_row, int unsigned group_index);
+      iter    = iteration;
+      layer   = block_row;
+      group   = group_index;
+      dc      = 0;
+      wr_done = 0;
+      foreach (wr_seen[p]) wr_seen[p] = 1'b0;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Frame: job, load data, expected outcome and messages
+  // ==========================================================================
+  class dec_frame;
+    int unsigned       id;
+    int unsigned       code_index;
+    int unsigned       test;
+    int unsigned       nm;
+    int unsigned       iter_max;
+    int unsigned       flags;
+    int unsigned       offset;
+    int unsigned       punct_start;
+    int unsigned       punct_len;
+    int unsigned       short_start;
+    int unsigned       short_len;
+    bit                dma_err;
+    int unsigned       exp_iters;
+    int unsigned       exp_status;
+    int unsigned       exp_cpl;
+    bit                exp_success;
+    chan_t             chan        [];
+    logic        [7:0] list_sym    [];
+    logic        [4:0] list_ldr    [];
+    logic        [7:0] decisions   [];
+    dec_group          groups      [$ ];
+    int unsigned       mandatory;
+    int unsigned       errors;
+
+    function void read(vector_file file, dec_code codes[$]);
+      int unsigned n;
+      int unsigned records;
+      dec_group    current;
+      id          = file.next();
+      code_index  = file.next();
+      test        = file.next();
+      nm          = file.next();
+      iter_max    = file.next();
+      flags       = file.next();
+      offset      = file.next();
+      punct_start = file.next();
+      punct_len   = file.next();
+      short_start = file.next();
+      short_len   = file.next();
+      dma_err     = file.next() != 0;
+      exp_iters   = file.next();
+      exp_status  = file.next();
+      exp_cpl     = file.next();
+      exp_success = file.next() != 0;
+      errors      = 0;
+      if (code_index >= codes.size()) begin
+        file.broken = 1'b1;
+        return;
+      end
+      n         = codes[code_index].n();
+      chan      = new[n];
+      list_sym  = new[n * nm];
+      list_ldr  = new[n * nm];
+      decisions = new[n];
+      for (int unsigned s = 0; s < n; s++) begin
+        chan[s]        = '0;
+        chan[s].forced = file.next() != 0;
+        chan[s].hard   = sym_t'(file.next());
+        for (int b = 0; b < BITS_MAX; b++) chan[s].mag[b] = LDR_W'(file.next());
+      end
+      for (int unsigned s = 0; s < n * nm; s++) begin
+        list_sym[s] = 8'(file.next());
+        list_ldr[s] = 5'(file.next());
+      end
+      for (int unsigned s = 0; s < n; s++) decisions[s] = 8'(file.next());
+
+      records = file.next();
+      current = null;
+      for (int unsigned r = 0; r < records && !file.broken; r++) begin
+        int unsigned kind;
+        int unsigned iter;
+        int unsigned layer;
+        int unsigned group;
+        int unsigned lane;
+        int unsigned port;
+        int unsigned count;
+        kind = file.next();
+        iter = file.next();
+        if (kind == KIND_ITERATION) begin
+          void'(file.next());
+          continue;
+        end
+        layer = file.next();
+        group = file.next();
+        lane  = file.next();
+        port  = file.next();
+        if (lane >= LANE_COUNT || port >= PORT_COUNT) begin
+          file.broken = 1'b1;
+          break;
+        end
+        if (current == null || current.iter != iter || current.layer != layer ||
+            current.group != group) begin
+          current          = new(iter, layer, group);
+          current.optional = iter > exp_iters;
+          groups.push_back(current);
+        end
+        if (port + 1 > current.dc) current.dc = port + 1;
+        count = file.next();
+        case (kind)
+          KIND_VNU_OUT: begin
+            current.vnu_count[port][lane] = count;
+            for (int unsigned i = 0; i < count; i++) begin
+              current.vnu_sym[port][lane][i] = 8'(file.next());
+              current.vnu_ldr[port][lane][i] = 5'(file.next());
+            end
+          end
+          KIND_WR_MSG: begin
+            current.wr_count[port][lane] = count;
+            for (int unsigned i = 0; i < count; i++) begin
+              current.wr_sym[port][lane][i] = 8'(file.next());
+              current.wr_ldr[port][lane][i] = 5'(file.next());
+            end
+          end
+          KIND_DECISION: current.decision[port][lane] = 8'(count);
+          default: file.broken = 1'b1;
+        endcase
+      end
+      mandatory = 0;
+      foreach (groups[g]) if (!groups[g].optional) mandatory++;
+    endfunction
+
+    function bit shortened(int unsigned symbol);
+      return symbol >= short_start && symbol < short_start + short_len;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Whole vector file
+  // ==========================================================================
+  function automatic bit read_vectors(input string path, ref dec_code codes[$],
+                                      ref dec_frame frames[$]);
+    vector_file  file;
+    int unsigned version;
+    int unsigned code_count;
+    int unsigned frame_count;
+    file        = new(path);
+    version     = file.next();
+    code_count  = file.next();
+    frame_count = file.next();
+    if (file.broken || version != VECTOR_VERSION) return 1'b0;
+    for (int unsigned c = 0; c < code_count; c++) begin
+      dec_code code;
+      code = new();
+      code.read(file);
+      codes.push_back(code);
+    end
+    for (int unsigned f = 0; f < frame_count && !file.broken; f++) begin
+      dec_frame frame;
+      frame = new();
+      frame.read(file, codes);
+      frames.push_back(frame);
+    end
+    if (file.fd != 0) $fclose(file.fd);
+    return !file.broken;
+  endfunction
+
+endpackage
+/* verilator lint_on DECLFILENAME */
+/* verilator lint_on UNUSEDSIGNAL */

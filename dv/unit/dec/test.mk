@@ -1,0 +1,31 @@
+UNIT_TESTS += dec
+dec_TOP   := tb_dec
+dec_SEEDS := 1 2 3
+dec_PRE   := dec-vectors
+
+# ============================================================================
+# Vectors from the fixed-point model
+# ============================================================================
+DEC_GEN     := dv/unit/dec/gen_dec_vectors.py
+DEC_INPUTS  := $(DEC_GEN) $(wildcard dv/model/bxbmodel/*.py) $(wildcard dv/tests/cases/*.code) \
+               rtl/bxb_offset_table_pkg.sv
+DEC_VECTORS := $(BUILD)/dec/vectors
+
+.PHONY: dec-vectors dec-long
+dec-vectors: $(DEC_VECTORS)/ci.vec
+
+$(DEC_VECTORS)/%.vec: $(DEC_INPUTS)
+	@mkdir -p $(DEC_VECTORS)
+	$(PYTHON) $(DEC_GEN) --quiet --set $* --out $(DEC_VECTORS)
+
+# More frames of every test and the remaining codes, outside CI
+dec-long: $(DEC_VECTORS)/long.vec
+	@mkdir -p $(BUILD)/test/dec
+	@rc=0; $(call sim_run,dv/unit/dec/dec.f,tb_dec,1,tb_dec.dut,+vectors=$< +max_cycles=50000000) \
+	  > $(BUILD)/test/dec/long.log 2>&1 || rc=$$?; \
+	if [[ $$rc -eq 0 ]] && grep -q '^PASS' $(BUILD)/test/dec/long.log; then echo "PASS dec-long"; \
+	else echo "FAIL dec-long ($(BUILD)/test/dec/long.log)"; exit 1; fi
+
+# The C++ build of the 16-lane decoder does not finish within this machine's
+# memory, so the Verilator runs of this test fail without a build
+dec_VREFUSE := 16-lane decoder core exceeds the build machine's memory in Verilator

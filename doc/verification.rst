@@ -7,7 +7,7 @@ system around it: an AXI4 memory, a host on the AXI4-Lite port and a loader
 that places channel frames in memory. Every expected value comes from the
 fixed-point model in ``dv/model`` or from a check computed in the testbench
 from the specification, never from the design. The testbench is written in
-plain SystemVerilog classes and runs in Poppy and in Verilator.
+plain SystemVerilog classes and runs in the simulator and in Verilator.
 
 1 Testbench
 ===========
@@ -212,7 +212,7 @@ the issue order of the decoder.
 4 Tests
 =======
 
-The tests are listed below. Each runs as ``make test-top_NAME`` in Poppy and
+The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator and
 ``make vtest-top_NAME`` in Verilator.
 
 .. list-table:: Top-level tests
@@ -350,7 +350,7 @@ below.
    * - ``+watchdog=N``
      - Cycle limit
 
-The make targets start the design from a random state (Poppy with a random
+The make targets start the design from a random state (the simulator with a random
 two-state start of ``tb_top.dut``, Verilator with ``--x-initial unique`` and
 ``+verilator+rand+reset+2``).
 
@@ -358,7 +358,7 @@ two-state start of ``tb_top.dut``, Verilator with ``--x-initial unique`` and
 ========
 
 The testbench compiles without warnings in slang and in Verilator lint with
-``-Wall``. The results of the top-level tests on the RTL in Poppy, run with
+``-Wall``. The results of the top-level tests on the RTL in the simulator, run with
 the make targets of section 6, are listed below.
 
 .. list-table:: Results on the RTL
@@ -416,6 +416,6 @@ the make targets of section 6, are listed below.
 No top-level test has run in Verilator on the RTL. The C++ compile of the
 full design with the testbench needs more than 2 GB per compile job and ran
 out of memory on the shared build machine, so the build did not complete.
-Every test ran in Verilator and Poppy against a behavioral model of the
+Every test ran in Verilator and the simulator against a behavioral model of the
 ports that replays the model's vectors, which is not part of the project,
 and gave the same results in both simulators.

@@ -1,0 +1,148 @@
+==============================
+Bixbyite-NBLDPC Design Review
+==============================
+
+The architecture was reviewed before design work by reviewers who took no part
+in it and worked concrete cases through it. A second review of the plan added
+the cases DR-12 to DR-17. Each row below gives the failing case, its severity,
+the fix now in the design, and the test or run that covers it. A row whose
+test does not exist yet says so.
+
+1 Findings
+==========
+
+The findings and their coverage are listed below.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-1
+     - An early stop squashes groups of the next iteration, their pending bits
+       are never cleared, and the next job of the same code waits forever.
+       Abort during decode hangs the same way.
+     - high
+     - A squashed group still passes its write slot and clears its pending
+       bits; only its message and decision writes are suppressed. A frame
+       starts only with the pipeline drained and the tracker empty
+       (assertion).
+     - Top-level test ``dr1_early_stop`` (early stop, then a job of the same code) and the scheduler unit test (abort then a job of the same code, squash clearing pending bits); assertion that the tracker is empty at frame start.
+   * - DR-2
+     - At dc = 8 and nm = 4, U_1 is still needed by the backward chain and the
+       decision unit when the input of check c+2 would overwrite it.
+     - high
+     - CNP arrays are entry-addressed rings sized from their lifetime, with
+       an assertion that no live entry is overwritten.
+     - CNP unit test measures the acceptance interval at dc = 8: 8 cycles at nm = 4 and 24 at nm = 20 (``make test-cnp``); ring assertions.
+   * - DR-3
+     - A short check-to-variable message was read back with stale entries of
+       an earlier frame behind its valid ones.
+     - high
+     - A 6-bit count per edge slot is stored beside the message.
+     - Top-level test ``dr3_short``; message memory unit test.
+   * - DR-4
+     - Swapping whole code-table banks left a code from two commits ago
+       active after two partial updates.
+     - high
+     - Every code has its own two slots, an active-slot bit, a commit mask
+       and a busy bit.
+     - Top-level test ``code_swap``; code-table unit test (busy-slot SLVERR, commit mask).
+   * - DR-5
+     - At nm = q an elementary step can give fewer than q distinct symbols,
+       so gamma is needed, but its formula took log(q - nm) = log 0.
+     - medium
+     - Gamma uses the message's own count, Lq(q - c), plus offset(q, nm).
+     - ECN, CNP and VNU unit tests at GF(16) with nm = 16; top-level test ``fields``.
+   * - DR-6
+     - The extraction loop of the elementary step was estimated at 3.9 ns
+       against a 2.5 ns clock.
+     - medium
+     - Sorted frontier, successor sums a cycle ahead, duplicate filter and
+       stop after the loop; the step is synthesized and timed alone.
+     - ``make synth-ecn``: bxb_ecn alone meets 2.5 ns at the ASAP7 slow corner with 277 ps of slack. The whole CNP lane still misses by 51 ps (known issues).
+   * - DR-7
+     - A weight-3 first parity column was required, which excluded the
+       dv = 2 reference code from encoding.
+     - medium
+     - The first parity column may have weight 2 or 3 with an invertible
+       circulant, checked at commit.
+     - The model's encoder encodes the reference code and galois checks H·c = 0 (model tests). The RTL encoder is not built, so its test does not exist.
+   * - DR-8
+     - HARQ write-back to the input buffer left it half combined after a read
+       error or abort, and a retry counted the first part twice.
+     - medium
+     - The combined buffer goes to a separate output address, and the
+       completion says whether it was written in full.
+     - Top-level tests ``bus_errors`` and ``abort`` (input soft buffer compared unchanged); rate-matcher unit test.
+   * - DR-9
+     - Early stop needed an unchanged decision as well as zero syndromes, so
+       a frame corrected in the first iteration ran a second one.
+     - medium
+     - The syndrome of the stored decisions is kept per check, and the frame
+       stops after the first iteration whose syndromes are all zero.
+     - Top-level test ``ref_ebn0`` compares iteration counts with the model; model tests.
+   * - DR-10
+     - The two serial encoder passes gave about 0.45 circulant rows per cycle.
+     - low
+     - Double-buffered information and check memories overlap the passes of
+       consecutive codewords.
+     - Not built. The encoder throughput test does not exist.
+   * - DR-11
+     - The budget assumed three layer boundaries, which does not hold at
+       Z = 48.
+     - low
+     - The reference code is fixed at Z = 64, and the group latency limit at
+       Z = 48 is 69 cycles.
+     - Top-level test ``throughput``: 2,451 cycles per reference frame at 10 iterations (``make test-top_throughput``).
+   * - DR-12
+     - The first decision write of the next iteration can follow the last
+       write of a successful iteration before the zero test has answered, so
+       a changed decision is reported as a success that fails the syndrome.
+     - high
+     - The first write slot of each iteration is held until the zero test of
+       the previous iteration has answered.
+     - Scheduler unit test (held write slot, syndrome against H at every zero test); top-level test ``ref_ebn0``.
+   * - DR-13
+     - A chained HARQ job can read a soft buffer whose writes by the previous
+       job have no B response yet, and combine stale values silently.
+     - high
+     - A job's soft-buffer reads are issued only after every soft-buffer write
+       of earlier jobs has its B response.
+     - DMA unit test (soft input read issued only after the last soft output B response); top-level test ``harq_chain``.
+   * - DR-14
+     - With the consumer index advanced at dispatch, the host can reuse a slot
+       whose job is still in flight, and an abort by ring and slot matches two
+       jobs.
+     - high
+     - The host-visible consumer index passes a slot only after the job's
+       completion record is written; dispatch uses a private fetch index.
+     - Top-level test ``abort_wrap``; register unit test.
+   * - DR-15
+     - A shortened symbol is only weighted by its channel record, so strong
+       check messages can outvote it and decide a nonzero symbol.
+     - high
+     - The channel record carries a forced flag. A forced node sends its
+       intrinsic list (symbol 0 at LDR 0, all others at 31), which makes the
+       decision 0.
+     - Top-level test ``short_column``; VNU unit test with forced symbols; model tests.
+   * - DR-16
+     - The encoder has no step that solves for the first parity block, whose
+       inverse circulant is dense.
+     - high
+     - A solve stage with inverse coefficients derived at commit sits between
+       the two encoder passes.
+     - Not built. The rule is in the microarchitecture (encoder) and the case in the test plan; no test exists.
+   * - DR-17
+     - Duplicates in upstream elementary steps stall downstream steps and
+       stretch the lifetime of the input rings beyond three messages, so the
+       CNP would have to refuse a check.
+     - high
+     - The scheduler issues against six CNP credits and the rings hold one
+       check per credit, so a stalled check delays the next one instead of
+       corrupting it. The interval of nm+4 still slips under stalls.
+     - CNP unit test with duplicate-heavy inputs that stall steps, every entry compared. With stalls the CNP accepts a check later than nm+4 cycles (known issues).

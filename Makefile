@@ -32,6 +32,9 @@ unit_scope = $(if $(filter undefined,$(origin $(1)_DUT)),$($(1)_TOP).dut,$($(1)_
 
 include dv/tb/test.mk
 
+# Fixed-point model targets, outside CI
+include dv/model/model.mk
+
 # These helpers are expanded twice (call, then eval), hence the doubled escapes.
 # A run passes when the simulator exits 0 and the testbench printed PASS.
 # $(call record,LOG,STATUS,LABEL)

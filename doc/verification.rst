@@ -327,6 +327,30 @@ last column fails when its count stays at zero.
 The run summary also prints the status counts, the message counts, the short
 and extra messages and the number of frames, which are not required.
 
+5.1 Planned tests
+-----------------
+
+The tests below belong to the plan and do not exist yet.
+
+.. list-table:: Planned tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - Encoder on the reference code
+     - Encode frames of the dv = 2 reference code, whose first parity column
+       has weight 2, and check H·c = 0 independently of the model.
+   * - Encoder first parity block
+     - A code whose first-parity circulant aI + bP is invertible but dense:
+       the solve stage must give p0 exactly and keep one circulant row per
+       cycle on back-to-back codewords.
+   * - CNP under duplicate stalls
+     - GF(64), dc = 8, nm = 32, every input starting with symbols 0 to 3 at
+       LDRs 0, 0, 0, 0 (U_8) and 0, 1, 1, 1 (the others), all later entries at
+       20: the backward chain stalls on duplicates, every entry must still
+       match and the acceptance interval is measured.
+
 6 Running
 =========
 

@@ -28,6 +28,9 @@ VERILATOR_RAND  := +verilator+rand+reset+2
 
 unit_list  = dv/unit/$(1)/$(1).f
 unit_dir   = $(BUILD)/test/$(1)
+# Tests that differ only in plusargs run on the binary of the test named by NAME_VSHARE
+unit_vbuild = $(or $($(1)_VSHARE),$(1))
+unit_vdir   = $(call unit_dir,$(call unit_vbuild,$(1)))/verilator
 unit_scope = $(if $(filter undefined,$(origin $(1)_DUT)),$($(1)_TOP).dut,$($(1)_DUT))
 
 include dv/tb/test.mk
@@ -57,12 +60,13 @@ prun-$(1)-$(2): $($(1)_PRE)
 	  > $(call unit_dir,$(1))/sim-$(2).log 2>&1 || rc=$$$$?; \
 	$(call record,$(call unit_dir,$(1))/sim-$(2).log,$(call unit_dir,$(1))/sim-$(2).status,simulator $(1) seed $(2))
 
-vrun-$(1)-$(2): vbuild-$(1)
+vrun-$(1)-$(2): vbuild-$(call unit_vbuild,$(1))
+	@mkdir -p $(call unit_dir,$(1))
 	@rm -f $(call unit_dir,$(1))/verilator-$(2).status
-	@rc=0; if [[ -x $(call unit_dir,$(1))/verilator/sim ]]; then \
-	  timeout $(RUN_TIMEOUT) $(call unit_dir,$(1))/verilator/sim $(VERILATOR_RAND) +verilator+seed+$(2) $($(1)_PLUSARGS) \
+	@rc=0; if [[ -x $(call unit_vdir,$(1))/sim ]]; then \
+	  timeout $(RUN_TIMEOUT) $(call unit_vdir,$(1))/sim $(VERILATOR_RAND) +verilator+seed+$(2) $($(1)_PLUSARGS) \
 	  > $(call unit_dir,$(1))/verilator-$(2).log 2>&1 || rc=$$$$?; \
-	else echo "no binary, see $(call unit_dir,$(1))/verilator/build.log" > $(call unit_dir,$(1))/verilator-$(2).log; rc=1; fi; \
+	else echo "no binary, see $(call unit_vdir,$(1))/build.log" > $(call unit_dir,$(1))/verilator-$(2).log; rc=1; fi; \
 	$(call record,$(call unit_dir,$(1))/verilator-$(2).log,$(call unit_dir,$(1))/verilator-$(2).status,verilator $(1) seed $(2))
 endef
 

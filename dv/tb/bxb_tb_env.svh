@@ -35,7 +35,8 @@ class bxb_tb_env;
   int unsigned                  errors;
   longint unsigned              cpl_done_cycles [$];
 
-  function new(virtual bxb_tb_axil_if vif, int unsigned seed, string test_name, string vector_dir);
+  function new(virtual bxb_tb_axil_if vif, int unsigned seed, string test_name, string vector_dir,
+               int unsigned lanes);
     string problem;
     this.vif       = vif;
     this.seed      = seed;
@@ -43,7 +44,7 @@ class bxb_tb_env;
     rng            = new(seed);
     mem            = new(seed);
     host           = new(vif, seed);
-    sb             = new(mem);
+    sb             = new(mem, lanes);
     vectors        = new();
     problem        = vectors.load(vector_dir);
     if (problem != "") fail(problem);

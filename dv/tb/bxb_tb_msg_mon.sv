@@ -22,8 +22,8 @@ module bxb_tb_msg_mon
   logic                    wr_ready;
   cnp_beat_t               wr_beat     [LANES];
 
-  bxb_tb_msg_t             vnu_message [   16];
-  bxb_tb_msg_t             wr_message  [   16];
+  bxb_tb_msg_t             vnu_message [   ];
+  bxb_tb_msg_t             wr_message  [   ];
   /* verilator lint_off UNUSEDSIGNAL */  // read inside take_beat through ref
   int unsigned             vnu_beats;
   int unsigned             wr_beats;
@@ -40,11 +40,16 @@ module bxb_tb_msg_mon
   // ==========================================================================
   // Message assembly
   // ==========================================================================
-  function automatic void take_beat(ref bxb_tb_msg_t message[16], ref int unsigned beats,
-                                    input logic first, input count_t count[16],
-                                    input beat_t entries[16], input sym_t decision[16]);
+  initial begin
+    vnu_message = new[LANES];
+    wr_message  = new[LANES];
+  end
+
+  function automatic void take_beat(ref bxb_tb_msg_t message[], ref int unsigned beats,
+                                    input logic first, input count_t count[LANES],
+                                    input beat_t entries[LANES], input sym_t decision[LANES]);
     if (first) beats = 0;
-    for (int lane = 0; lane < 16; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       if (first) begin
         foreach (message[lane].entry[i]) message[lane].entry[i] = '0;
       end
@@ -62,15 +67,15 @@ module bxb_tb_msg_mon
   // Sampled at the falling edge, where the design outputs are settled
   always @(negedge clk) begin
     if (rst_n && tb_env != null) begin
-      count_t count[16];
-      beat_t entries[16];
-      sym_t decision[16];
+      count_t count[LANES];
+      beat_t entries[LANES];
+      sym_t decision[LANES];
 
       tb_env.sb.wr_rotated = `BXB_TB_WR_MSG_ROTATED;
       if (frame_start === 1'b1) tb_env.frame_start(32'(frame_seq));
 
       if (vnu_valid === 1'b1) begin
-        for (int lane = 0; lane < 16; lane++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
           count[lane]    = vnu_beat[lane].count;
           entries[lane]  = vnu_beat[lane].entries;
           decision[lane] = '0;
@@ -83,7 +88,7 @@ module bxb_tb_msg_mon
       end
 
       if (wr_valid === 1'b1 && wr_ready === 1'b1) begin
-        for (int lane = 0; lane < 16; lane++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
           count[lane]    = wr_beat[lane].count;
           entries[lane]  = wr_beat[lane].entries;
           decision[lane] = wr_beat[lane].decision;

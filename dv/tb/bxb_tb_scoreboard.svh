@@ -14,6 +14,7 @@ class bxb_tb_scoreboard;
   string           mismatch_list        [$];
   bit              messages_on;
   bit              wr_rotated;
+  int unsigned     lanes;
 
   // current frame of the message monitors
   bxb_tb_job       frame;
@@ -31,8 +32,9 @@ class bxb_tb_scoreboard;
   int unsigned     extra_messages;
   longint unsigned record_cycles        [$];
 
-  function new(bxb_tb_memory mem);
+  function new(bxb_tb_memory mem, int unsigned lanes);
     this.mem        = mem;
+    this.lanes      = lanes;
     last_record_seq = -1;
     messages_on     = 1;
   endfunction
@@ -384,7 +386,7 @@ class bxb_tb_scoreboard;
     frame = by_seq[seq];
     if (frame.frame_seen) mismatch(frame, "frame started twice");
     frame.frame_seen = 1;
-    if (messages_on && !frame.vec.load_trace()) begin
+    if (messages_on && !frame.vec.load_trace(lanes)) begin
       mismatch(frame, {"message trace ", frame.vec.trace_path, " missing or short"});
       frame = null;
     end
@@ -435,18 +437,18 @@ class bxb_tb_scoreboard;
   endfunction
 
   // One port of one group: lane messages in lane order
-  function void vnu_message(bxb_tb_msg_t lanes[16]);
+  function void vnu_message(bxb_tb_msg_t msgs[]);
     bxb_tb_vec vec;
     u_messages++;
     if (frame == null || !messages_on) return;
     vec = frame.vec;
-    if (frame.u_next + 16 > vec.u.size()) begin
+    if (frame.u_next + lanes > vec.u.size()) begin
       extra(frame, "vnu_out");
       return;
     end
-    for (int unsigned lane = 0; lane < 16; lane++) begin
+    for (int unsigned lane = 0; lane < lanes; lane++) begin
       bxb_tb_msg_t want = vec.u[frame.u_next+lane];
-      if (!msg_equal(lanes[lane], want, vec.nm, 0)) begin
+      if (!msg_equal(msgs[lane], want, vec.nm, 0)) begin
         msg_mismatch(frame, $sformatf(
                      "vnu_out iteration %0d row %0d group %0d port %0d lane %0d",
                      want.iteration,
@@ -454,26 +456,26 @@ class bxb_tb_scoreboard;
                      want.group,
                      want.port,
                      lane
-                     ), lanes[lane], want);
+                     ), msgs[lane], want);
       end
     end
-    frame.u_next += 16;
+    frame.u_next += lanes;
   endfunction
 
   // Lane of the check order that sits in position `lane` of the monitored
   // beat. Where the monitor sees wr_msg after the write shifter, lane k of a
-  // port with shift s is in bank (k + s) mod 16.
+  // port with shift s is in bank (k + s) mod lanes.
   function int unsigned wr_lane(bxb_tb_vec vec, int unsigned start, int unsigned port,
                                 int unsigned lane);
     if (!wr_rotated) return lane;
-    return (lane + 16 - frame.code.port_shift(vec.v[start+16*port].row, port) % 16) % 16;
+    return (lane + lanes - frame.code.port_shift(vec.v[start+lanes*port].row, port) % lanes) % lanes;
   endfunction
 
-  function bit port_matches(bxb_tb_msg_t lanes[16], bxb_tb_vec vec, int unsigned start,
+  function bit port_matches(bxb_tb_msg_t msgs[], bxb_tb_vec vec, int unsigned start,
                             int unsigned port);
-    for (int unsigned lane = 0; lane < 16; lane++) begin
+    for (int unsigned lane = 0; lane < lanes; lane++) begin
       if (!msg_equal(
-              lanes[lane], vec.v[start+16*port+wr_lane(vec, start, port, lane)], vec.nm, 1
+              msgs[lane], vec.v[start+lanes*port+wr_lane(vec, start, port, lane)], vec.nm, 1
           )) begin
         return 0;
       end
@@ -483,34 +485,34 @@ class bxb_tb_scoreboard;
 
   // Ports of a check leave in any order, so a port is matched by content to
   // the ports of the group not yet seen
-  function void wr_message(bxb_tb_msg_t lanes[16]);
+  function void wr_message(bxb_tb_msg_t msgs[]);
     bxb_tb_vec   vec;
     int unsigned start;
     int unsigned ports;
     int          match = -1;
     v_messages++;
-    foreach (lanes[lane]) begin
-      if (lanes[lane].count < ((frame != null) ? frame.vec.nm : 32)) short_messages++;
+    foreach (msgs[lane]) begin
+      if (msgs[lane].count < ((frame != null) ? frame.vec.nm : 32)) short_messages++;
     end
     if (frame == null || !messages_on) return;
     vec = frame.vec;
-    foreach (lanes[lane]) if (lanes[lane].count < vec.nm) frame.short_seen++;
+    foreach (msgs[lane]) if (msgs[lane].count < vec.nm) frame.short_seen++;
     if (frame.v_group >= v_groups(vec)) begin
       extra(frame, "wr_msg");
       return;
     end
     start = group_start(vec, frame.v_group);
-    ports = group_size(vec, start) / 16;
+    ports = group_size(vec, start) / lanes;
     for (int unsigned port = 0; port < ports && match < 0; port++) begin
-      if (!frame.v_port_used[port] && port_matches(lanes, vec, start, port)) match = port;
+      if (!frame.v_port_used[port] && port_matches(msgs, vec, start, port)) match = port;
     end
     if (match < 0) begin
       for (int unsigned port = 0; port < ports && match < 0; port++) begin
         if (!frame.v_port_used[port]) match = port;
       end
-      for (int unsigned lane = 0; lane < 16; lane++) begin
-        bxb_tb_msg_t want = vec.v[start+16*match+wr_lane(vec, start, match, lane)];
-        if (!msg_equal(lanes[lane], want, vec.nm, 1)) begin
+      for (int unsigned lane = 0; lane < lanes; lane++) begin
+        bxb_tb_msg_t want = vec.v[start+lanes*match+wr_lane(vec, start, match, lane)];
+        if (!msg_equal(msgs[lane], want, vec.nm, 1)) begin
           msg_mismatch(frame, $sformatf(
                        "wr_msg iteration %0d row %0d group %0d, no port matches, beat lane %0d against port %0d lane %0d",
                        want.iteration,
@@ -519,7 +521,7 @@ class bxb_tb_scoreboard;
                        lane,
                        match,
                        want.lane
-                       ), lanes[lane], want);
+                       ), msgs[lane], want);
           break;
         end
       end
@@ -536,11 +538,11 @@ class bxb_tb_scoreboard;
   // ==========================================================================
   // Message invariants, with or without a trace
   // ==========================================================================
-  function void invariants(string interface_name, bxb_tb_msg_t lanes[16], bit full_count);
+  function void invariants(string interface_name, bxb_tb_msg_t msgs[], bit full_count);
     int unsigned nm = (frame != null) ? frame.vec.nm : 32;
     int unsigned q = (frame != null) ? frame.code.q : 256;
-    foreach (lanes[lane]) begin
-      bxb_tb_msg_t msg = lanes[lane];
+    foreach (msgs[lane]) begin
+      bxb_tb_msg_t msg = msgs[lane];
       string where = $sformatf(
           "%s lane %0d%s", interface_name, lane, (frame != null) ? {" in ", frame.name()} : ""
       );

@@ -51,17 +51,26 @@ class bxb_tb_vec;
     return flags[0];
   endfunction
 
-  // Message trace, read on the first frame start of the vector
-  function bit load_trace();
+  // Message trace, read on the first frame start of the vector. The model
+  // writes it in groups of 16 checks (lane k of group g is check 16g + k);
+  // it is regrouped here for a decoder of `lanes` lanes, which the
+  // algorithm allows because the results do not depend on the grouping.
+  function bit load_trace(int unsigned lanes);
     int    fd;
     string kind;
     bxb_tb_msg_t msg;
+    bxb_tb_msg_t u_by_key[bit [63:0]];
+    bxb_tb_msg_t v_by_key[bit [63:0]];
+    int unsigned u_read = 0;
+    int unsigned v_read = 0;
     if (trace_loaded) return 1;
     fd = $fopen(trace_path, "r");
     if (fd == 0) return 0;
     while ($fscanf(
         fd, "%s", kind
     ) == 1) begin
+      int unsigned check;
+      bit [63:0] key;
       void'($fscanf(
           fd,
           "%d %d %d %d %d %d %d",
@@ -77,12 +86,28 @@ class bxb_tb_vec;
       for (int unsigned i = 0; i < nm; i++) begin
         void'($fscanf(fd, "%h", msg.entry[i]));
       end
-      if (kind == "u") u.push_back(msg);
-      else v.push_back(msg);
+
+      // regroup by check
+      check     = 16 * msg.group + msg.lane;
+      msg.group = check / lanes;
+      msg.lane  = check % lanes;
+      key = {16'(msg.iteration), 16'(msg.row), 16'(msg.group), 8'(msg.port), 8'(msg.lane)};
+      if (kind == "u") begin
+        u_by_key[key] = msg;
+        u_read++;
+      end else begin
+        v_by_key[key] = msg;
+        v_read++;
+      end
     end
     $fclose(fd);
+
+    // (iteration, row, group, port, lane) order, the order of the decoder
+    foreach (u_by_key[key]) u.push_back(u_by_key[key]);
+    foreach (v_by_key[key]) v.push_back(v_by_key[key]);
     trace_loaded = 1;
-    return (u.size() == u_total) && (v.size() == v_total);
+    return (u_read == u_total) && (v_read == v_total) && (u.size() == u_total) &&
+        (v.size() == v_total);
   endfunction
 endclass
 

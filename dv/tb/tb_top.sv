@@ -5,6 +5,14 @@
 module tb_top;
   import bxb_tb_pkg::*;
 
+  // The reduced build keeps every limit but the lane count, so every job
+  // decodes with the same results and the same vectors apply.
+`ifdef BXB_TB_REDUCED
+  localparam bxb_pkg::cfg_t CFG = bxb_pkg::CFG_REDUCED;
+`else
+  localparam bxb_pkg::cfg_t CFG = bxb_pkg::CFG_DEFAULT;
+`endif
+
   localparam longint unsigned WATCHDOG_DEFAULT = 3_000_000;
 
   logic         clk;
@@ -51,7 +59,9 @@ module tb_top;
   // ==========================================================================
   // Design and models
   // ==========================================================================
-  bxb_top dut (
+  bxb_top #(
+      .CFG(CFG)
+  ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
       .s_axil_awaddr (axil.awaddr),
@@ -147,7 +157,9 @@ module tb_top;
       .rready (m_axi_rready)
   );
 
-  bxb_tb_msg_mon monitor (
+  bxb_tb_msg_mon #(
+      .LANES(CFG.lanes)
+  ) monitor (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -248,11 +260,11 @@ module tb_top;
     if (!$value$plusargs("vectors=%s", vector_dir)) vector_dir = {"build/tb/vectors/", test_name};
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = WATCHDOG_DEFAULT;
 
-    tb_env    = new(axil, seed, test_name, vector_dir);
+    tb_env    = new(axil, seed, test_name, vector_dir, CFG.lanes);
     tb_memory = tb_env.mem;
     tb_env.host.idle_outputs();
     test = make_test(test_name, tb_env);
-    $display("top_%s: seed %0d, vectors %s", test_name, seed, vector_dir);
+    $display("top_%s: seed %0d, %0d lanes, vectors %s", test_name, seed, CFG.lanes, vector_dir);
 
     if (test == null) begin
       $display("FAIL top_%s: no such test", test_name);

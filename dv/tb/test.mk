@@ -22,6 +22,8 @@ top_$(1)_F        := dv/tb/tb_top.f
 top_$(1)_SEEDS    := $(or $(TOP_SEEDS_$(1)),$(TOP_SEEDS_DEFAULT))
 top_$(1)_PLUSARGS := +test=$(1)
 top_$(1)_PRE      := tb-vectors
+top_$(1)_VDEFINES := +define+BXB_TB_REDUCED
+top_$(1)_VSHARE   := top_ref_ebn0
 endef
 
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(test))))

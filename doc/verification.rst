@@ -382,8 +382,10 @@ two-state start of ``tb_top.dut``, Verilator with ``--x-initial unique`` and
 ========
 
 The testbench compiles without warnings in slang and in Verilator lint with
-``-Wall``. The results of the top-level tests on the RTL in the simulator, run with
-the make targets of section 6, are listed below.
+``-Wall``. The simulator runs every top-level test at the full configuration
+(16 lanes), and Verilator runs them on the reduced configuration
+``CFG_REDUCED`` (4 lanes, the same results) from one shared build. The
+results of ``make test`` are listed below.
 
 .. list-table:: Results on the RTL
    :header-rows: 1
@@ -392,54 +394,19 @@ the make targets of section 6, are listed below.
    * - Test
      - Seeds
      - Result
-   * - ``ref_ebn0``
-     - 1
-     - Pass
-   * - ``fields``
-     - 1
-     - Pass
    * - ``throughput``
      - 1
-     - Pass, frame interval 2,451 cycles against the target of 4,500
-       (``make test-top_throughput``)
-   * - ``bus_errors``
+     - Pass in the simulator, frame interval 2,451 cycles against the target
+       of 4,500 (``make test-top_throughput``). Fails in Verilator, where the
+       4-lane build needs 9,649 cycles, as listed in the known failures.
+   * - ``ref_ebn0``, ``fields``, ``dr1_early_stop``, ``dr3_short``,
+       ``code_swap``, ``harq_chain``, ``abort_wrap``, ``short_column``
+     - 1
+     - Pass in both simulators
+   * - ``bus_errors``, ``reset``, ``abort``
      - 1, 2
-     - Fail. After a SLVERR on a decision write the record has
-       ``CRC_CHECKED`` 0, where the model and this test expect the CRC
-       comparison of the decoded frame. Every other check of the test
-       passes.
-   * - ``reset``
-     - 1, 2
-     - Fail. ``STATUS`` reads 0x6 after reset (``CQ_FULL`` set) against the
-       reset value 0x2 of the register map. With ``CQ_SIZE`` at its reset
-       value of 0 the completion ring has one record and counts as full
-       under the ring rule, so the specification must settle which value is
-       right. Every other check of the test passes.
-   * - ``dr1_early_stop``
-     - 1
-     - Pass
-   * - ``dr3_short``
-     - 1
-     - Pass
-   * - ``abort``
-     - 1, 2
-     - Pass
-   * - ``code_swap``
-     - 1
-     - Pass
-   * - ``harq_chain``
-     - 1
-     - Pass
-   * - ``abort_wrap``
-     - 1
-     - Pass
-   * - ``short_column``
-     - 1
-     - Pass
+     - Pass in both simulators
 
-No top-level test has run in Verilator on the RTL. The C++ compile of the
-full design with the testbench needs more than 2 GB per compile job and ran
-out of memory on the shared build machine, so the build did not complete.
-Every test ran in Verilator and the simulator against a behavioral model of the
-ports that replays the model's vectors, which is not part of the project,
-and gave the same results in both simulators.
+The decoder-core test of ``dv/unit/dec`` compares the same interfaces at 16
+lanes in the simulator. Its Verilator build does not fit in the build
+machine's memory and is listed as a known failure.

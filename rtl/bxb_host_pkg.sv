@@ -88,6 +88,10 @@ package bxb_host_pkg;
   typedef logic [RING_IDX_W-1:0] ring_idx_t;
   typedef logic [3:0] ring_log2_t;
 
+  function automatic ring_idx_t ring_mask(input ring_log2_t log2);
+    return ring_idx_t'((9'd1 << log2) - 9'd1);
+  endfunction
+
   // ==========================================================================
   // Code window
   // ==========================================================================

@@ -82,10 +82,6 @@ module bxb_regs
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
-  function automatic ring_idx_t ring_mask(input ring_log2_t log2);
-    return ring_idx_t'((9'd1 << log2) - 9'd1);
-  endfunction
-
   // ==========================================================================
   // Register state
   // ==========================================================================

@@ -1,5 +1,5 @@
 // ============================================================================
-// bxb_regs_jobs.sv : descriptor fetch, validation, dispatch and completion
+// bxb_regs_jobs.sv : job table, dispatch and aborts
 // ============================================================================
 
 module bxb_regs_jobs
@@ -90,14 +90,9 @@ module bxb_regs_jobs
   localparam int unsigned JOBS = CFG.jobs_max;
   localparam int unsigned IDX_W = $clog2(JOBS);
   localparam int unsigned SLOTS = 1 << RING_IDX_W;
-  localparam int unsigned SPAN_W = SYMIDX_W + 8;
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [SEQ_W-1:0] seq_t;
-
-  function automatic ring_idx_t ring_mask(input ring_log2_t log2);
-    return ring_idx_t'((9'd1 << log2) - 9'd1);
-  endfunction
 
   // ==========================================================================
   // Job table, one entry per sequence number modulo JOBS
@@ -122,13 +117,12 @@ module bxb_regs_jobs
   logic      [  JOBS-1:0] rob_soft_full;
 
   seq_t                   seq_alloc;
-  seq_t                   seq_recv;
   seq_t                   seq_retire;
 
   assign in_flight = 3'(seq_alloc - seq_retire);
 
   // ==========================================================================
-  // Fetch
+  // Fetch and descriptor assembly
   // ==========================================================================
   ring_idx_t             fetch_idx       [RINGS];
   logic      [SLOTS-1:0] abort_mask      [RINGS];
@@ -138,259 +132,100 @@ module bxb_regs_jobs
   ring_idx_t             alloc_slot;
   idx_t                  alloc_idx;
   logic                  alloc_abort_now;
+  logic                  room;
 
-  for (genvar ring = 0; ring < RINGS; ring++) begin : g_pending
-    assign ring_pending[ring] = ring_enable[ring] && (fetch_idx[ring] != ring_prod[ring]);
-    assign ring_active[ring]  = (fetch_idx[ring] != ring_cons[ring]);
+  logic                  v1_valid;
+  seq_t                  v1_seq;
+  desc_t                 v1_desc;
+  logic                  v1_err;
+
+  assign room = (32'(in_flight) < JOBS);
+
+  bxb_regs_fetch #(
+      .dma_cmd_t  (dma_cmd_t),
+      .dma_rdata_t(dma_rdata_t)
+  ) u_fetch (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ring_enable    (ring_enable),
+      .ring_base      (ring_base),
+      .ring_log2      (ring_log2),
+      .ring_prod      (ring_prod),
+      .ring_clear     (ring_clear),
+      .room           (room),
+      .fetch_idx      (fetch_idx),
+      .ring_pending   (ring_pending),
+      .alloc          (alloc),
+      .alloc_ring     (alloc_ring),
+      .alloc_slot     (alloc_slot),
+      .seq_alloc      (seq_alloc),
+      .desc_cmd_valid (desc_cmd_valid),
+      .desc_cmd_ready (desc_cmd_ready),
+      .desc_cmd       (desc_cmd),
+      .desc_data_valid(desc_data_valid),
+      .desc_data_ready(desc_data_ready),
+      .desc_data      (desc_data),
+      .out_valid      (v1_valid),
+      .out_seq        (v1_seq),
+      .out_desc       (v1_desc),
+      .out_err        (v1_err)
+  );
+
+  for (genvar ring = 0; ring < RINGS; ring++) begin : g_active
+    assign ring_active[ring] = (fetch_idx[ring] != ring_cons[ring]);
   end
 
-  assign alloc      = (ring_pending != '0) && (32'(in_flight) < JOBS)
-                   && (!desc_cmd_valid || desc_cmd_ready);
-  assign alloc_ring = !ring_pending[0];
-  assign alloc_slot = fetch_idx[alloc_ring];
   assign alloc_idx = idx_t'(seq_alloc);
   assign idle = (in_flight == '0) && (ring_pending == '0);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      desc_cmd_valid <= 1'b0;
-      desc_cmd       <= '0;
-      seq_alloc      <= '0;
-      for (int ring = 0; ring < RINGS; ring++) begin
-        fetch_idx[ring] <= '0;
-      end
-    end else begin
-      if (desc_cmd_ready) begin
-        desc_cmd_valid <= 1'b0;
-      end
-      if (alloc) begin
-        desc_cmd_valid        <= 1'b1;
-        desc_cmd.addr         <= ring_base[alloc_ring] + {50'd0, alloc_slot, 6'd0};
-        desc_cmd.beats        <= DMA_BEATS_W'(DESC_BEATS);
-        seq_alloc             <= seq_alloc + 1'b1;
-        fetch_idx[alloc_ring] <= (alloc_slot + 1'b1) & ring_mask(ring_log2[alloc_ring]);
-      end
-      for (int ring = 0; ring < RINGS; ring++) begin
-        if (ring_clear[ring]) begin
-          fetch_idx[ring] <= '0;
-        end
-      end
-    end
-  end
-
   // ==========================================================================
-  // Descriptor assembly
+  // Validation and code lookup
   // ==========================================================================
-  logic  [           1:0] beat_count;
-  logic  [AXI_DATA_W-1:0] beat_buffer[DESC_BEATS-1];
-  logic                   beat_error;
-  logic                   desc_last;
-
-  logic                   v1_valid;
-  seq_t                   v1_seq;
-  desc_t                  v1_desc;
-  logic                   v1_err;
-
-  assign desc_data_ready = 1'b1;
-  assign desc_last       = desc_data_valid && (beat_count == 2'(DESC_BEATS - 1));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_count <= '0;
-      beat_error <= 1'b0;
-      seq_recv   <= '0;
-      v1_valid   <= 1'b0;
-      v1_seq     <= '0;
-      v1_desc    <= '0;
-      v1_err     <= 1'b0;
-      for (int beat = 0; beat < DESC_BEATS - 1; beat++) begin
-        beat_buffer[beat] <= '0;
-      end
-    end else begin
-      v1_valid <= desc_last;
-      if (desc_data_valid) begin
-        beat_count <= beat_count + 1'b1;
-        beat_error <= beat_error || desc_data.err;
-        if (!desc_last) begin
-          beat_buffer[beat_count] <= desc_data.data;
-        end
-      end
-      if (desc_last) begin
-        beat_error <= 1'b0;
-        seq_recv   <= seq_recv + 1'b1;
-        v1_seq     <= seq_recv;
-        v1_desc    <= desc_t'({desc_data.data, beat_buffer[2], beat_buffer[1], beat_buffer[0]});
-        v1_err     <= beat_error || desc_data.err;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Validation step 1 and code lookup
-  // ==========================================================================
-  idx_t                 v1_idx;
-  logic                 v1_step1;
-  logic                 v1_hold;
-  logic    [SPAN_W-1:0] v1_punct_end;
-  logic    [SPAN_W-1:0] v1_short_end;
-  logic    [SPAN_W-1:0] v1_removed;
-  offset_t              v1_offset;
-
-  assign v1_idx = idx_t'(v1_seq);
-  assign lookup_code = CODE_W'(v1_desc.code);
-  assign v1_step1    = (v1_desc.job_type == DESC_TYPE_DECODE)
-                    && (v1_desc.code[7:CODE_W] == '0)
-                    && (v1_desc.nm >= 8'd4) && (v1_desc.nm <= 8'(CFG.nm_max))
-                    && (v1_desc.iter_max >= 8'd1) && (v1_desc.iter_max <= 8'(CFG.iter_max))
-                    && (v1_desc.llr_addr[3:0] == '0)
-                    && (v1_desc.dec_addr[3:0] == '0)
-                    && (!v1_desc.harq_in || (v1_desc.soft_in_addr[3:0] == '0))
-                    && (!v1_desc.harq_out || (v1_desc.soft_out_addr[3:0] == '0));
-  assign v1_hold = v1_valid && !v1_err && v1_step1 && lookup.valid && !rob_aborted[v1_idx];
-  assign v1_punct_end = SPAN_W'(v1_desc.punct_start) + SPAN_W'(v1_desc.punct_len);
-  assign v1_short_end = SPAN_W'(v1_desc.short_start) + SPAN_W'(v1_desc.short_len);
-  assign v1_removed = SPAN_W'(v1_desc.punct_len) + SPAN_W'(v1_desc.short_len);
-
-  always_comb begin
-    v1_offset = '0;
-    if ((v1_desc.nm <= 8'(OFFSET_NM_MAX)) && (lookup.info.field != 2'd3)) begin
-      v1_offset = offset_table[lookup.info.field][v1_desc.nm[5:0]];
-    end
-  end
-
-  assign hold_valid = v1_hold;
-  assign hold_code  = lookup_code;
-  assign hold_slot  = lookup.slot;
-
-  logic                    v2_valid;
-  seq_t                    v2_seq;
-  // Reserved bytes and the fields of step 1 are not looked at again
-  /* verilator lint_off UNUSEDSIGNAL */
-  desc_t                   v2_desc;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                    v2_err;
-  logic                    v2_step1;
-  logic                    v2_held;
-  ct_lookup_t              v2_lookup;
-  offset_t                 v2_offset;
-  logic       [SPAN_W-1:0] v2_punct_end;
-  logic       [SPAN_W-1:0] v2_short_end;
-  logic       [SPAN_W-1:0] v2_removed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      v2_valid     <= 1'b0;
-      v2_seq       <= '0;
-      v2_desc      <= '0;
-      v2_err       <= 1'b0;
-      v2_step1     <= 1'b0;
-      v2_held      <= 1'b0;
-      v2_lookup    <= '0;
-      v2_offset    <= '0;
-      v2_punct_end <= '0;
-      v2_short_end <= '0;
-      v2_removed   <= '0;
-    end else begin
-      v2_valid <= v1_valid;
-      if (v1_valid) begin
-        v2_seq       <= v1_seq;
-        v2_desc      <= v1_desc;
-        v2_err       <= v1_err;
-        v2_step1     <= v1_step1;
-        v2_held      <= v1_hold;
-        v2_lookup    <= lookup;
-        v2_offset    <= v1_offset;
-        v2_punct_end <= v1_punct_end;
-        v2_short_end <= v1_short_end;
-        v2_removed   <= v1_removed;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Validation step 3 and status
-  // ==========================================================================
-  idx_t                 v2_idx;
-  logic                 v2_nm_ok;
-  logic                 v2_punct_ok;
-  logic                 v2_short_ok;
-  logic                 v2_overlap;
-  logic    [  SPAN_W:0] v2_tx_syms;
-  logic    [SPAN_W+3:0] v2_tx_bits;
-  logic                 v2_llr_ok;
-  logic                 v2_step3;
+  logic                 v2_valid;
   logic                 v2_to_engine;
   status_e              v2_status;
+  job_t                 v2_job;
+  logic    [      31:0] v2_tag;
+  logic                 v2_held;
+  logic    [CODE_W-1:0] v2_code;
+  logic                 v2_slot;
+  logic                 v2_crc_en;
+  logic                 v2_harq_out;
+  idx_t                 v2_idx;
 
-  assign v2_idx = idx_t'(v2_seq);
-  assign v2_nm_ok = (v2_lookup.info.field != GF16) || (v2_desc.nm <= 8'd16);
-  assign v2_punct_ok = (v2_desc.punct_len == '0) || (v2_punct_end <= SPAN_W'(v2_lookup.n_sym));
-  assign v2_short_ok = (v2_desc.short_len == '0) || (v2_short_end <= SPAN_W'(v2_lookup.k_sym));
-  assign v2_overlap  = (v2_desc.punct_len != '0) && (v2_desc.short_len != '0)
-                    && (SPAN_W'(v2_desc.punct_start) < v2_short_end)
-                    && (SPAN_W'(v2_desc.short_start) < v2_punct_end);
-  assign v2_tx_syms = (SPAN_W + 1)'(v2_lookup.n_sym) - (SPAN_W + 1)'(v2_removed);
+  bxb_regs_check #(
+      .CFG  (CFG),
+      .job_t(job_t)
+  ) u_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (v1_valid),
+      .in_seq       (v1_seq),
+      .in_desc      (v1_desc),
+      .in_err       (v1_err),
+      .aborted      (rob_aborted),
+      .offset_table (offset_table),
+      .lookup_code  (lookup_code),
+      .lookup       (lookup),
+      .hold_valid   (hold_valid),
+      .hold_code    (hold_code),
+      .hold_slot    (hold_slot),
+      .release_valid(release_valid[1]),
+      .release_code (release_code[1]),
+      .release_slot (release_slot[1]),
+      .out_valid    (v2_valid),
+      .out_to_engine(v2_to_engine),
+      .out_status   (v2_status),
+      .out_job      (v2_job),
+      .out_tag      (v2_tag),
+      .out_held     (v2_held),
+      .out_code     (v2_code),
+      .out_slot     (v2_slot),
+      .out_crc_en   (v2_crc_en),
+      .out_harq_out (v2_harq_out)
+  );
 
-  always_comb begin
-    case (v2_lookup.info.field)
-      GF16:    v2_tx_bits = (SPAN_W + 4)'(v2_tx_syms) << 2;
-      GF64:    v2_tx_bits = ((SPAN_W + 4)'(v2_tx_syms) << 2) + ((SPAN_W + 4)'(v2_tx_syms) << 1);
-      default: v2_tx_bits = (SPAN_W + 4)'(v2_tx_syms) << 3;
-    endcase
-  end
-
-  assign v2_llr_ok = !v2_tx_syms[SPAN_W] && (32'(v2_tx_bits) == v2_desc.llr_len);
-  assign v2_step3  = v2_nm_ok && v2_punct_ok && v2_short_ok && !v2_overlap && v2_llr_ok;
-
-  always_comb begin
-    v2_to_engine = 1'b0;
-    if (v2_err) begin
-      v2_status = ST_DESC_ERR;
-    end else if (rob_aborted[v2_idx]) begin
-      v2_status = ST_ABORTED;
-    end else if (!v2_step1) begin
-      v2_status = ST_INVALID;
-    end else if (!v2_lookup.valid) begin
-      v2_status = ST_BAD_CODE;
-    end else if (!v2_step3) begin
-      v2_status = ST_INVALID;
-    end else begin
-      v2_status    = ST_OK;
-      v2_to_engine = 1'b1;
-    end
-  end
-
-  job_t v2_job;
-
-  always_comb begin
-    v2_job = '0;
-    v2_job.seq = v2_seq;
-    v2_job.code = CODE_W'(v2_desc.code);
-    v2_job.slot = v2_lookup.slot;
-    v2_job.info = v2_lookup.info;
-    v2_job.nm = NM_W'(v2_desc.nm);
-    v2_job.offset = v2_offset;
-    v2_job.iters = ITER_W'(v2_desc.iter_max);
-    v2_job.flags = '{
-        early_stop: v2_desc.early_stop,
-        crc_check: v2_desc.crc_en,
-        harq_in: v2_desc.harq_in,
-        harq_out: v2_desc.harq_out
-    };
-    v2_job.llr_addr = v2_desc.llr_addr;
-    v2_job.soft_in_addr = v2_desc.soft_in_addr;
-    v2_job.soft_out_addr = v2_desc.soft_out_addr;
-    v2_job.dec_addr = v2_desc.dec_addr;
-    v2_job.punct_start = SYMIDX_W'(v2_desc.punct_start);
-    v2_job.punct_len = SYMIDX_W'(v2_desc.punct_len);
-    v2_job.short_start = SYMIDX_W'(v2_desc.short_start);
-    v2_job.short_len = SYMIDX_W'(v2_desc.short_len);
-  end
-
-  // A job that fails step 3 gives back the hold it took at step 2
-  logic v2_release;
-
-  assign v2_release = v2_valid && v2_held && !v2_step3;
+  assign v2_idx = idx_t'(v2_job.seq);
 
   // ==========================================================================
   // Dispatch
@@ -542,131 +377,59 @@ module bxb_regs_jobs
   // ==========================================================================
   // Completion writer
   // ==========================================================================
-  typedef enum logic [1:0] {
-    CPL_IDLE,
-    CPL_SEND,
-    CPL_WAIT
-  } cpl_state_e;
+  idx_t retire_idx;
+  logic retire_ready;
+  logic cpl_ok;
 
-  cpl_state_e cpl_state;
-  idx_t       retire_idx;
-  logic       retire_go;
-  logic       cpl_ok;
-  logic       cq_phase;
-  ring_idx_t  cq_mask;
-  cpl_t       record;
+  assign retire_idx   = idx_t'(seq_retire);
+  assign retire_ready = rob_live[retire_idx] && rob_done[retire_idx];
 
-  assign retire_idx = idx_t'(seq_retire);
-  assign cq_mask = ring_mask(cq_log2);
-  assign cq_full = (((cq_prod + 1'b1) & cq_mask) == cq_cons);
-  assign retire_go     = (cpl_state == CPL_IDLE) && !global_err && !cq_full
-                      && rob_live[retire_idx] && rob_done[retire_idx];
-  assign cpl_rsp_ready = 1'b1;
-  assign cpl_ok = cpl_rsp_valid && (cpl_state == CPL_WAIT) && !cpl_rsp.err;
-
-  always_comb begin
-    record = '0;
-    record.tag = rob_tag[retire_idx];
-    record.status = 8'(rob_status[retire_idx]);
-    record.iterations = 8'(rob_iters[retire_idx]);
-    record.crc_checked   = rob_crc_en[retire_idx]
-                        && ((rob_status[retire_idx] == ST_OK)
-                         || (rob_status[retire_idx] == ST_DECODE_FAIL)
-                         || (rob_status[retire_idx] == ST_CRC_FAIL));
-    record.crc_ok = record.crc_checked && rob_crc_ok[retire_idx];
-    record.soft_out_full = rob_soft_full[retire_idx];
-    record.ring = 8'(rob_ring[retire_idx]);
-    record.slot = 16'(rob_slot[retire_idx]);
-    record.seq = 16'(rob_seq[retire_idx]);
-    record.phase = cq_phase;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpl_state       <= CPL_IDLE;
-      cpl_cmd_valid   <= 1'b0;
-      cpl_cmd         <= '0;
-      cpl_data_valid  <= 1'b0;
-      cpl_data        <= '0;
-      cq_prod         <= '0;
-      cq_phase        <= 1'b1;
-      global_err      <= 1'b0;
-      seq_retire      <= '0;
-      cpl_event       <= 1'b0;
-      cpl_status      <= ST_OK;
-      cpl_error_event <= 1'b0;
-      for (int ring = 0; ring < RINGS; ring++) begin
-        ring_cons[ring] <= '0;
-      end
-    end else begin
-      cpl_event       <= cpl_ok;
-      cpl_error_event <= 1'b0;
-      if (cpl_cmd_ready) begin
-        cpl_cmd_valid <= 1'b0;
-      end
-      if (cpl_data_ready) begin
-        cpl_data_valid <= 1'b0;
-      end
-
-      case (cpl_state)
-        CPL_IDLE: begin
-          if (retire_go) begin
-            cpl_cmd_valid  <= 1'b1;
-            cpl_cmd.addr   <= cq_base + {52'd0, cq_prod, 4'd0};
-            cpl_cmd.beats  <= DMA_BEATS_W'(1);
-            cpl_data_valid <= 1'b1;
-            cpl_data.data  <= record;
-            cpl_data.last  <= 1'b1;
-            cpl_status     <= rob_status[retire_idx];
-            cpl_state      <= CPL_SEND;
-          end
-        end
-
-        CPL_SEND: begin
-          if ((!cpl_cmd_valid || cpl_cmd_ready) && (!cpl_data_valid || cpl_data_ready)) begin
-            cpl_state <= CPL_WAIT;
-          end
-        end
-
-        default: begin
-          if (cpl_rsp_valid) begin
-            cpl_state <= CPL_IDLE;
-            if (cpl_rsp.err) begin
-              global_err      <= 1'b1;
-              cpl_error_event <= 1'b1;
-            end else begin
-              seq_retire <= seq_retire + 1'b1;
-              cq_prod    <= (cq_prod + 1'b1) & cq_mask;
-              if (((cq_prod + 1'b1) & cq_mask) == '0) begin
-                cq_phase <= !cq_phase;
-              end
-              ring_cons[rob_ring[retire_idx]] <=
-                  (ring_cons[rob_ring[retire_idx]] + 1'b1) & ring_mask(
-                  ring_log2[rob_ring[retire_idx]]
-              );
-            end
-          end
-        end
-      endcase
-
-      if (cq_clear) begin
-        cq_prod  <= '0;
-        cq_phase <= 1'b1;
-      end
-      for (int ring = 0; ring < RINGS; ring++) begin
-        if (ring_clear[ring]) begin
-          ring_cons[ring] <= '0;
-        end
-      end
-    end
-  end
+  bxb_regs_cpl #(
+      .dma_cmd_t  (dma_cmd_t),
+      .dma_wdata_t(dma_wdata_t),
+      .dma_wrsp_t (dma_wrsp_t)
+  ) u_cpl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ring_log2       (ring_log2),
+      .ring_clear      (ring_clear),
+      .cq_base         (cq_base),
+      .cq_log2         (cq_log2),
+      .cq_cons         (cq_cons),
+      .cq_clear        (cq_clear),
+      .seq_retire      (seq_retire),
+      .retire_ready    (retire_ready),
+      .retire_ring     (rob_ring[retire_idx]),
+      .retire_slot     (rob_slot[retire_idx]),
+      .retire_seq      (rob_seq[retire_idx]),
+      .retire_tag      (rob_tag[retire_idx]),
+      .retire_status   (rob_status[retire_idx]),
+      .retire_iters    (rob_iters[retire_idx]),
+      .retire_crc_en   (rob_crc_en[retire_idx]),
+      .retire_crc_ok   (rob_crc_ok[retire_idx]),
+      .retire_soft_full(rob_soft_full[retire_idx]),
+      .retired         (cpl_ok),
+      .ring_cons       (ring_cons),
+      .cq_prod         (cq_prod),
+      .cq_full         (cq_full),
+      .global_err      (global_err),
+      .cpl_event       (cpl_event),
+      .cpl_status      (cpl_status),
+      .cpl_error_event (cpl_error_event),
+      .cpl_cmd_valid   (cpl_cmd_valid),
+      .cpl_cmd_ready   (cpl_cmd_ready),
+      .cpl_cmd         (cpl_cmd),
+      .cpl_data_valid  (cpl_data_valid),
+      .cpl_data_ready  (cpl_data_ready),
+      .cpl_data        (cpl_data),
+      .cpl_rsp_valid   (cpl_rsp_valid),
+      .cpl_rsp_ready   (cpl_rsp_ready),
+      .cpl_rsp         (cpl_rsp)
+  );
 
   assign release_valid[0] = cpl_ok && rob_hold[retire_idx];
   assign release_code[0]  = rob_code[retire_idx];
   assign release_slot[0]  = rob_ct_slot[retire_idx];
-  assign release_valid[1] = v2_release;
-  assign release_code[1]  = CODE_W'(v2_desc.code);
-  assign release_slot[1]  = v2_lookup.slot;
 
   // ==========================================================================
   // Job table updates
@@ -718,12 +481,12 @@ module bxb_regs_jobs
 
       // Validation result
       if (v2_valid) begin
-        rob_tag[v2_idx]      <= v2_err ? '0 : v2_desc.tag;
-        rob_code[v2_idx]     <= CODE_W'(v2_desc.code);
-        rob_ct_slot[v2_idx]  <= v2_lookup.slot;
-        rob_hold[v2_idx]     <= v2_held && v2_step3;
-        rob_crc_en[v2_idx]   <= v2_desc.crc_en;
-        rob_harq_out[v2_idx] <= v2_desc.harq_out;
+        rob_tag[v2_idx]      <= v2_tag;
+        rob_code[v2_idx]     <= v2_code;
+        rob_ct_slot[v2_idx]  <= v2_slot;
+        rob_hold[v2_idx]     <= v2_held;
+        rob_crc_en[v2_idx]   <= v2_crc_en;
+        rob_harq_out[v2_idx] <= v2_harq_out;
         if (!v2_to_engine) begin
           rob_done[v2_idx]   <= 1'b1;
           rob_status[v2_idx] <= v2_status;
@@ -781,15 +544,6 @@ module bxb_regs_jobs
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !rob_live[alloc_idx])
   else $error("bxb_regs_jobs: allocation of a live entry");
 
-  a_desc_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   desc_data_valid |-> (desc_data.last == desc_last))
-  else $error("bxb_regs_jobs: descriptor burst length mismatch");
-
-  a_desc_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_data_valid |-> (seq_recv != seq_alloc))
-  else $error("bxb_regs_jobs: descriptor data without a read");
-
   a_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) (v2_valid && v2_to_engine) |-> fifo_in_ready)
   else $error("bxb_regs_jobs: job queue overflow");
@@ -801,24 +555,6 @@ module bxb_regs_jobs
   )))
   else $error("bxb_regs_jobs: job changed while waiting");
 
-  a_desc_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (desc_cmd_valid && !desc_cmd_ready) |=> (desc_cmd_valid && $stable(
-      desc_cmd
-  )))
-  else $error("bxb_regs_jobs: descriptor read changed while waiting");
-
-  a_cpl_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (cpl_cmd_valid && !cpl_cmd_ready) |=> (cpl_cmd_valid && $stable(
-      cpl_cmd
-  )))
-  else $error("bxb_regs_jobs: record write changed while waiting");
-
-  a_cpl_rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_rsp_valid |-> (cpl_state == CPL_WAIT))
-  else $error("bxb_regs_jobs: write response without a record");
-
   for (genvar port = 0; port < RESULT_PORTS; port++) begin : g_result_check
     a_result_expected :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -829,11 +565,6 @@ module bxb_regs_jobs
                           && (rob_seq[idx_t'(result[port].seq)] == result[port].seq)))
     else $error("bxb_regs_jobs: result for a job not in an engine");
   end
-
-  a_in_order_retire :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   cpl_ok |-> (rob_seq[retire_idx] == seq_retire))
-  else $error("bxb_regs_jobs: retirement out of order");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -13,6 +13,9 @@ rtl/bxb_dma_rd.sv
 rtl/bxb_dma_wr.sv
 rtl/bxb_dma.sv
 rtl/bxb_codetab.sv
+rtl/bxb_regs_fetch.sv
+rtl/bxb_regs_check.sv
+rtl/bxb_regs_cpl.sv
 rtl/bxb_regs_jobs.sv
 rtl/bxb_regs.sv
 rtl/bxb_ratemat_unpack.sv

@@ -4,6 +4,9 @@ rtl/bxb_host_pkg.sv
 rtl/bxb_ram_1r1w.sv
 rtl/bxb_fifo.sv
 rtl/bxb_codetab.sv
+rtl/bxb_regs_fetch.sv
+rtl/bxb_regs_check.sv
+rtl/bxb_regs_cpl.sv
 rtl/bxb_regs_jobs.sv
 rtl/bxb_regs.sv
 dv/unit/regs/tb_regs.sv

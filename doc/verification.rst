@@ -128,9 +128,9 @@ reached fails the test instead of passing it silently.
      - Every lane message in issue order against the model trace (count and
        every valid entry)
    * - ``wr_msg`` messages
-     - Every lane message and decision of a group against the model trace;
-       the ports of one check are matched by content because the check node
-       returns them in any order
+     - Every lane message and decision of a group against the model trace
+       of the port that the tag names at the divide output; each port of a
+       group is written once, in any order
    * - Extra messages
      - Allowed only after an early stop or an abort, at most one iteration
    * - Message invariants

@@ -233,6 +233,15 @@ module bxb_dec
   logic      cnp_in_valid;
   tag_t      cnp_in_tag;
   msg_beat_t cnp_in_msg    [LANES];
+  tag_t      div_in_tag;
+
+  // The CNP returns one tag per check, so the port of the accepted beat and
+  // its coefficient are put into the tag here to name the message written.
+  always_comb begin
+    div_in_tag      = cnp_out_tag;
+    div_in_tag.port = cnp_out_port;
+    div_in_tag.h    = div_h;
+  end
 
   bxb_perm #(
       .CFG       (CFG),
@@ -263,7 +272,7 @@ module bxb_dec
       .div_in_valid (div_valid),
       .div_in_h     (div_h),
       .div_in_rot   (div_rot),
-      .div_in_tag   (cnp_out_tag),
+      .div_in_tag   (div_in_tag),
       .div_in_msg   (cnp_out_msg),
       .div_out_valid(div_out_valid),
       .div_out_tag  (div_out_tag),
@@ -335,6 +344,10 @@ module bxb_dec
   ) && div_out_tag.dc != '0))
   else $error("bxb_dec: divided beat without a group tag");
 
+  a_write_port_in_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   div_out_valid |-> ({1'b0, div_out_tag.port} < div_out_tag.dc))
+  else $error("bxb_dec: divided beat names a port outside its check");
 
   a_read_meets_vnu :
   assert property (@(posedge clk) disable iff (!rst_n) vnu_in_valid |-> (vnu_in_tag.h != '0))

@@ -14,20 +14,23 @@ module bxb_tb_msg_mon
     input logic rst_n
 );
 
-  logic                    frame_start;
-  logic        [SEQ_W-1:0] frame_seq;
-  logic                    vnu_valid;
-  msg_beat_t               vnu_beat    [LANES];
-  logic                    wr_valid;
-  logic                    wr_ready;
-  cnp_beat_t               wr_beat     [LANES];
+  logic                     frame_start;
+  logic        [ SEQ_W-1:0] frame_seq;
+  logic                     vnu_valid;
+  msg_beat_t                vnu_beat      [LANES];
+  logic                     wr_valid;
+  logic                     wr_ready;
+  cnp_beat_t                wr_beat       [LANES];
 
-  bxb_tb_msg_t             vnu_message [   ];
-  bxb_tb_msg_t             wr_message  [   ];
+  bxb_tb_msg_t              vnu_message   [   ];
+  bxb_tb_msg_t              wr_message    [   ];
   /* verilator lint_off UNUSEDSIGNAL */  // read inside take_beat through ref
-  int unsigned             vnu_beats;
-  int unsigned             wr_beats;
+  int unsigned              vnu_beats;
+  int unsigned              wr_beats;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  logic        [PORT_W-1:0] wr_port;
+  logic        [PORT_W-1:0] wr_first_port;
 
   assign frame_start = `BXB_TB_FRAME_START;
   assign frame_seq   = `BXB_TB_FRAME_SEQ;
@@ -36,6 +39,7 @@ module bxb_tb_msg_mon
   assign wr_valid    = `BXB_TB_WR_MSG_VALID;
   assign wr_ready    = `BXB_TB_WR_MSG_READY;
   assign wr_beat     = `BXB_TB_WR_MSG_BEAT;
+  assign wr_port     = `BXB_TB_WR_MSG_PORT;
 
   // ==========================================================================
   // Message assembly
@@ -94,9 +98,14 @@ module bxb_tb_msg_mon
           decision[lane] = wr_beat[lane].decision;
         end
         take_beat(wr_message, wr_beats, wr_beat[0].first, count, entries, decision);
+        if (wr_beat[0].first) wr_first_port = wr_port;
+        else if (wr_port !== wr_first_port) begin
+          tb_env.sb.fail(
+              $sformatf("wr_msg port %0d changed to %0d inside a message", wr_first_port, wr_port));
+        end
         if (wr_beat[0].last) begin
           tb_env.sb.invariants("wr_msg", wr_message, 0);
-          tb_env.sb.wr_message(wr_message);
+          tb_env.sb.wr_message(wr_message, 32'(wr_port));
         end
       end
     end

@@ -16,12 +16,14 @@
 `define BXB_TB_VNU_OUT_VALID `BXB_TB_DEC.u_vnu.out_valid
 `define BXB_TB_VNU_OUT_BEAT `BXB_TB_DEC.u_vnu.out_msg
 
-// wr_msg: one cnp_beat_t per lane after the divide by h, no backpressure.
-// The divide output of the permutation unit is already rotated into bank
-// order, so the scoreboard turns it back with the shift of each port.
+// wr_msg: one cnp_beat_t per lane after the divide by h, no backpressure,
+// and the port of the message from the tag. The divide output of the
+// permutation unit is already rotated into bank order, so the scoreboard
+// turns it back with the shift of each port.
 `define BXB_TB_WR_MSG_VALID `BXB_TB_DEC.u_perm.div_out_valid
 `define BXB_TB_WR_MSG_READY 1'b1
 `define BXB_TB_WR_MSG_BEAT `BXB_TB_DEC.u_perm.div_out_msg
+`define BXB_TB_WR_MSG_PORT `BXB_TB_DEC.u_perm.div_out_tag.port
 `define BXB_TB_WR_MSG_ROTATED 1'b1
 
 `endif

@@ -471,21 +471,9 @@ class bxb_tb_scoreboard;
     return (lane + lanes - frame.code.port_shift(vec.v[start+lanes*port].row, port) % lanes) % lanes;
   endfunction
 
-  function bit port_matches(bxb_tb_msg_t msgs[], bxb_tb_vec vec, int unsigned start,
-                            int unsigned port);
-    for (int unsigned lane = 0; lane < lanes; lane++) begin
-      if (!msg_equal(
-              msgs[lane], vec.v[start+lanes*port+wr_lane(vec, start, port, lane)], vec.nm, 1
-          )) begin
-        return 0;
-      end
-    end
-    return 1;
-  endfunction
-
-  // Ports of a check leave in any order, so a port is matched by content to
-  // the ports of the group not yet seen
-  function void wr_message(bxb_tb_msg_t msgs[]);
+  // The tag at the divide output names the port of each message, and every
+  // port of a group must be written once
+  function void wr_message(bxb_tb_msg_t msgs[], int unsigned port);
     bxb_tb_vec   vec;
     int unsigned start;
     int unsigned ports;
@@ -503,27 +491,32 @@ class bxb_tb_scoreboard;
     end
     start = group_start(vec, frame.v_group);
     ports = group_size(vec, start) / lanes;
-    for (int unsigned port = 0; port < ports && match < 0; port++) begin
-      if (!frame.v_port_used[port] && port_matches(msgs, vec, start, port)) match = port;
+    for (int unsigned index = 0; index < ports; index++) begin
+      if (vec.v[start+lanes*index].port == port) match = index;
     end
-    if (match < 0) begin
-      for (int unsigned port = 0; port < ports && match < 0; port++) begin
-        if (!frame.v_port_used[port]) match = port;
-      end
-      for (int unsigned lane = 0; lane < lanes; lane++) begin
-        bxb_tb_msg_t want = vec.v[start+lanes*match+wr_lane(vec, start, match, lane)];
-        if (!msg_equal(msgs[lane], want, vec.nm, 1)) begin
-          msg_mismatch(frame, $sformatf(
-                       "wr_msg iteration %0d row %0d group %0d, no port matches, beat lane %0d against port %0d lane %0d",
-                       want.iteration,
-                       want.row,
-                       want.group,
-                       lane,
-                       match,
-                       want.lane
-                       ), msgs[lane], want);
-          break;
-        end
+    if (match < 0 || frame.v_port_used[match]) begin
+      mismatch(frame, $sformatf(
+               "wr_msg iteration %0d row %0d group %0d: tag port %0d %s",
+               vec.v[start].iteration,
+               vec.v[start].row,
+               vec.v[start].group,
+               port,
+               (match < 0) ? "is not in the group" : "written twice"
+               ));
+      return;
+    end
+    for (int unsigned lane = 0; lane < lanes; lane++) begin
+      bxb_tb_msg_t want = vec.v[start+lanes*match+wr_lane(vec, start, match, lane)];
+      if (!msg_equal(msgs[lane], want, vec.nm, 1)) begin
+        msg_mismatch(frame, $sformatf(
+                     "wr_msg iteration %0d row %0d group %0d port %0d, beat lane %0d against lane %0d",
+                     want.iteration,
+                     want.row,
+                     want.group,
+                     port,
+                     lane,
+                     want.lane
+                     ), msgs[lane], want);
       end
     end
     frame.v_port_used[match] = 1;

@@ -310,7 +310,6 @@ module tb_dec;
   int unsigned vnu_port;
   int unsigned wr_group;
   longint unsigned messages_checked;
-  int unsigned wr_tag_port_differs;
   int unsigned after_stop;  // lane messages of the iteration after an early stop
 
   assign vnu_beat = `DEC_VNU_OUT_MSG;
@@ -459,43 +458,20 @@ module tb_dec;
     end
   endfunction
 
-  // Lanes of the gathered wr_msg that equal port p of group g
-  function automatic int unsigned wr_lanes_equal(input dec_group g, input int unsigned port,
-                                                 input int unsigned rotate);
-    int unsigned equal;
-    equal = 0;
-    if (port >= PORT_COUNT) return 0;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      logic [$clog2(LANES)-1:0] bank;
-      bit                       same;
-      bank = $clog2(LANES)'(lane + rotate);
-      same = wr_count[bank] == g.wr_count[port][lane] &&
-          wr_decision[bank] === g.decision[port][lane];
-      for (int unsigned i = 0; i < g.wr_count[port][lane] && same; i++) begin
-        same = wr_sym[bank][i] === g.wr_sym[port][lane][i] &&
-            wr_ldr[bank][i] === g.wr_ldr[port][lane][i];
-      end
-      if (same) equal++;
-    end
-    return equal;
-  endfunction
-
   function automatic int unsigned wr_rotation(input dec_code code, input dec_group g,
                                               input int unsigned port);
     if (`DEC_WR_MSG_BANK_ORDER) return code.shift[code.block_of(g.layer, port)] % LANES;
     return 0;
   endfunction
 
-  // The ports of a check leave the CNP in any order, and the tag at the divide
-  // output does not name the port, so the port is the unseen one whose
-  // expected message equals the one observed, or else the closest one.
+  // The ports of a check leave the CNP in any order. The tag at the divide
+  // output names the port, and each port of a group must be written once.
   function automatic void wr_message(input dec_tag_t tag);
     dec_frame    frame;
     dec_code     code;
     dec_group    g;
     string       fault;
     int unsigned port;
-    int unsigned best;
     int unsigned rotate;
     bit          last;
     frame = frames[started-1];
@@ -523,31 +499,31 @@ module tb_dec;
                ));
     end
 
-    port = g.dc;
-    best = 0;
-    for (int unsigned p = 0; p < g.dc; p++) begin
-      int unsigned equal;
-      if (g.wr_seen[p]) continue;
-      equal = wr_lanes_equal(g, p, wr_rotation(code, g, p));
-      if (port == g.dc || equal > best) begin
-        port = p;
-        best = equal;
-      end
-    end
-    if (port == g.dc) begin
+    port = int'(tag.port);
+    if (port >= g.dc || g.wr_seen[port]) begin
       mismatch(started - 1, $sformatf(
-               "wr_msg beyond the %0d ports of iteration %0d layer %0d group %0d",
-               g.dc,
+               "wr_msg tag port %0d %s in iteration %0d layer %0d group %0d of %0d ports",
+               port,
+               (port >= g.dc) ? "out of range" : "written twice",
                g.iter,
                g.layer,
-               g.group
+               g.group,
+               g.dc
                ));
       return;
     end
-    if (int'(tag.port) != int'(port) || int'(tag.h) != int'(code.h[code.block_of(
-            g.layer, port
-        )])) begin
-      wr_tag_port_differs++;
+    if (int'(tag.h) != int'(code.h[code.block_of(g.layer, port)])) begin
+      mismatch(started - 1, $sformatf(
+               "wr_msg tag h %0d for port %0d of iteration %0d layer %0d group %0d, expected %0d",
+               tag.h,
+               port,
+               g.iter,
+               g.layer,
+               g.group,
+               code.h[code.block_of(
+                   g.layer, port
+               )]
+               ));
     end
 
     rotate = wr_rotation(code, g, port);
@@ -830,10 +806,9 @@ module tb_dec;
   // ==========================================================================
   initial begin
     string failing;
-    errors              = 0;
-    messages_checked    = 0;
-    wr_tag_port_differs = 0;
-    after_stop          = 0;
+    errors           = 0;
+    messages_checked = 0;
+    after_stop       = 0;
     wait (rst_n === 1'b1);
     wait (results_seen == frames.size() && frames.size() != 0);
     repeat (200) @(posedge clk);
@@ -858,8 +833,6 @@ module tb_dec;
     end
     $display("tb_dec: %0d lane messages compared in %0d cycles, %0d of them after a stop",
              messages_checked, cycles, after_stop);
-    $display("tb_dec: %0d wr_msg messages carry a tag port or h other than their own",
-             wr_tag_port_differs);
     if (errors == 0) begin
       $display("PASS tb_dec");
     end else begin

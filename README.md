@@ -107,9 +107,6 @@ reports them apart from new failures.
 - The full-size block has not been synthesized, laid out or checked for
   equivalence. The VNU lane and the intrinsic unit met 2.5 ns only in the
   synthesis tool's layout estimate, with 49 ps and 0 ps to spare.
-- The tag at the divide output does not carry the message's port, so the
-  decoder-core test matches written messages to ports by content, which can
-  hide a port mix-up inside one group.
 - The offset table comes from a sweep of 200 frames per point over nm 4, 6,
   8, 12, 16, 20, 24, 28 and 32; other nm take the value of the nearest swept
   nm below.

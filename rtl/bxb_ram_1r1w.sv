@@ -2,7 +2,9 @@
 // bxb_ram_1r1w.sv : one-read one-write RAM wrapper
 // ============================================================================
 
-module bxb_ram_1r1w #(
+module bxb_ram_1r1w
+  import bxb_ram_pkg::*;
+#(
     parameter  int unsigned WIDTH  = 8,
     parameter  int unsigned DEPTH  = 16,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -16,56 +18,7 @@ module bxb_ram_1r1w #(
     output logic [ WIDTH-1:0] rd_data
 );
 
-  // ==========================================================================
-  // Macro choice
-  // ==========================================================================
-  // Areas are the LEF outlines in units of 0.01 um^2.
-  localparam int unsigned KINDS = 3;
-
-  function automatic longint unsigned macro_depth(input int unsigned kind);
-    case (kind)
-      0:       return 32;
-      1:       return 64;
-      default: return 128;
-    endcase
-  endfunction
-
-  function automatic longint unsigned macro_width(input int unsigned kind);
-    case (kind)
-      0:       return 46;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic longint unsigned macro_area(input int unsigned kind);
-    case (kind)
-      0:       return 10214;
-      1:       return 23408;
-      default: return 28090;
-    endcase
-  endfunction
-
-  function automatic longint unsigned tiling_area(input int unsigned kind);
-    longint unsigned rows;
-    longint unsigned cols;
-    rows = (longint'(DEPTH) + macro_depth(kind) - 1) / macro_depth(kind);
-    cols = (longint'(WIDTH) + macro_width(kind) - 1) / macro_width(kind);
-    return rows * cols * macro_area(kind);
-  endfunction
-
-  function automatic int unsigned best_kind();
-    int unsigned best;
-    best = 0;
-    for (int unsigned kind = 1; kind < KINDS; kind++) begin
-      if (tiling_area(kind) < tiling_area(best)) begin
-        best = kind;
-      end
-    end
-    return best;
-  endfunction
-
 `ifdef BXB_ASAP7_MACROS
-  localparam longint unsigned FLOP_BITS_MAX = 4096;
   localparam bit USE_MACROS = (longint'(WIDTH) * DEPTH) > FLOP_BITS_MAX;
 `else
   localparam bit USE_MACROS = 1'b0;
@@ -104,9 +57,9 @@ module bxb_ram_1r1w #(
     // ========================================================================
     // Macro tiles
     // ========================================================================
-    localparam int unsigned KIND = best_kind();
-    localparam int unsigned TILE_DEPTH = 32'(macro_depth(KIND));
-    localparam int unsigned TILE_WIDTH = 32'(macro_width(KIND));
+    localparam int unsigned KIND = best_kind(RAM_REGFILE, WIDTH, DEPTH);
+    localparam int unsigned TILE_DEPTH = 32'(macro_depth(RAM_REGFILE, KIND));
+    localparam int unsigned TILE_WIDTH = 32'(macro_width(RAM_REGFILE, KIND));
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;

@@ -2,7 +2,9 @@
 // bxb_ram_sp.sv : single-port RAM wrapper
 // ============================================================================
 
-module bxb_ram_sp #(
+module bxb_ram_sp
+  import bxb_ram_pkg::*;
+#(
     parameter  int unsigned WIDTH  = 8,
     parameter  int unsigned DEPTH  = 16,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -15,75 +17,7 @@ module bxb_ram_sp #(
     output logic [ WIDTH-1:0] rd_data
 );
 
-  // ==========================================================================
-  // Macro choice
-  // ==========================================================================
-  // Areas are the LEF outlines in units of 0.01 um^2.
-  localparam int unsigned KINDS = 9;
-
-  function automatic longint unsigned macro_depth(input int unsigned kind);
-    case (kind)
-      0: return 64;
-      1: return 64;
-      2: return 64;
-      3: return 64;
-      4: return 128;
-      5: return 256;
-      6: return 256;
-      7: return 256;
-      default: return 2048;
-    endcase
-  endfunction
-
-  function automatic longint unsigned macro_width(input int unsigned kind);
-    case (kind)
-      0: return 21;
-      1: return 25;
-      2: return 28;
-      3: return 256;
-      4: return 64;
-      5: return 32;
-      6: return 34;
-      7: return 256;
-      default: return 39;
-    endcase
-  endfunction
-
-  function automatic longint unsigned macro_area(input int unsigned kind);
-    case (kind)
-      0: return 6171;
-      1: return 7866;
-      2: return 8778;
-      3: return 155610;
-      4: return 36115;
-      5: return 35112;
-      6: return 37506;
-      7: return 279300;
-      default: return 338698;
-    endcase
-  endfunction
-
-  function automatic longint unsigned tiling_area(input int unsigned kind);
-    longint unsigned rows;
-    longint unsigned cols;
-    rows = (longint'(DEPTH) + macro_depth(kind) - 1) / macro_depth(kind);
-    cols = (longint'(WIDTH) + macro_width(kind) - 1) / macro_width(kind);
-    return rows * cols * macro_area(kind);
-  endfunction
-
-  function automatic int unsigned best_kind();
-    int unsigned best;
-    best = 0;
-    for (int unsigned kind = 1; kind < KINDS; kind++) begin
-      if (tiling_area(kind) < tiling_area(best)) begin
-        best = kind;
-      end
-    end
-    return best;
-  endfunction
-
 `ifdef BXB_ASAP7_MACROS
-  localparam longint unsigned FLOP_BITS_MAX = 4096;
   localparam bit USE_MACROS = (longint'(WIDTH) * DEPTH) > FLOP_BITS_MAX;
 `else
   localparam bit USE_MACROS = 1'b0;
@@ -122,9 +56,9 @@ module bxb_ram_sp #(
     // ========================================================================
     // Macro tiles
     // ========================================================================
-    localparam int unsigned KIND = best_kind();
-    localparam int unsigned TILE_DEPTH = 32'(macro_depth(KIND));
-    localparam int unsigned TILE_WIDTH = 32'(macro_width(KIND));
+    localparam int unsigned KIND = best_kind(RAM_SINGLE, WIDTH, DEPTH);
+    localparam int unsigned TILE_DEPTH = 32'(macro_depth(RAM_SINGLE, KIND));
+    localparam int unsigned TILE_WIDTH = 32'(macro_width(RAM_SINGLE, KIND));
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;

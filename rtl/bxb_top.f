@@ -4,6 +4,7 @@ rtl/bxb_offset_table_pkg.sv
 rtl/bxb_host_pkg.sv
 rtl/bxb_sched_pkg.sv
 rtl/bxb_rst_sync.sv
+rtl/bxb_ram_pkg.sv
 rtl/bxb_ram_1r1w.sv
 rtl/bxb_fifo.sv
 rtl/bxb_skid.sv

@@ -5,5 +5,6 @@
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/macros/fakeregfile_64x64.sv
+rtl/bxb_ram_pkg.sv
 rtl/bxb_ram_1r1w.sv
 dv/unit/prim_ram_1r1w/tb_prim_ram_1r1w.sv

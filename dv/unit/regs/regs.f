@@ -1,6 +1,7 @@
 rtl/bxb_pkg.sv
 rtl/bxb_offset_table_pkg.sv
 rtl/bxb_host_pkg.sv
+rtl/bxb_ram_pkg.sv
 rtl/bxb_ram_1r1w.sv
 rtl/bxb_fifo.sv
 rtl/bxb_codetab.sv

@@ -56,6 +56,8 @@ module bxb_perm
       .elem_t  (vnu_req_t),
       .TO_BANKS(1'b0)
   ) u_rd_shift (
+      .clk     (clk),
+      .rst_n   (rst_n),
       .rot     (rd_in_rot),
       .in_data (rd_in_req),
       .out_data(rd_lane)
@@ -86,6 +88,8 @@ module bxb_perm
   msg_beat_t  mul_msg_q    [LANES];
 
   bxb_perm_matrix u_mul_matrix (
+      .clk   (clk),
+      .rst_n (rst_n),
       .field (field),
       .h     (mul_in_h),
       .invert(1'b0),
@@ -139,6 +143,8 @@ module bxb_perm
   cnp_beat_t               div_bank     [LANES];
 
   bxb_perm_matrix u_div_matrix (
+      .clk   (clk),
+      .rst_n (rst_n),
       .field (field),
       .h     (div_in_h),
       .invert(1'b1),
@@ -185,6 +191,8 @@ module bxb_perm
       .elem_t  (cnp_beat_t),
       .TO_BANKS(1'b1)
   ) u_wr_shift (
+      .clk     (clk),
+      .rst_n   (rst_n),
       .rot     (div_rot_qq),
       .in_data (div_msg_qq),
       .out_data(div_bank)

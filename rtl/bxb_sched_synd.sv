@@ -130,6 +130,8 @@ module bxb_sched_synd
         .elem_t  (synd_upd_t),
         .TO_BANKS(1'b0)
     ) u_rotate (
+        .clk     (clk),
+        .rst_n   (rst_n),
         .rot     (rot),
         .in_data (node_upd),
         .out_data(check_upd)

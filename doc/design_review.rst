@@ -56,7 +56,10 @@ The findings and their coverage are listed below.
      - At nm = q an elementary step can give fewer than q distinct symbols,
        so gamma is needed, but its formula took log(q - nm) = log 0.
      - medium
-     - Gamma uses the message's own count, Lq(q - c), plus offset(q, nm).
+     - Gamma uses the message's own count c, as
+       min(31, last + max(0, Lq(q - c) - offset(q, nm))) where last is the
+       LDR of entry c - 1. The offset is subtracted, and gamma never falls
+       below the last kept entry.
      - ECN, CNP and VNU unit tests at GF(16) with nm = 16; top-level test ``fields``.
    * - DR-6
      - The extraction loop of the elementary step was estimated at 3.9 ns

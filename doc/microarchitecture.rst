@@ -61,9 +61,9 @@ instance ``u_dec`` of ``bxb_top``.
    ==============  ===============================================================================
    Interface       Signals
    ==============  ===============================================================================
-   frame start     ``u_sched.u_frame.job_valid``, ``job_ready``, ``job``
+   frame start     ``u_path.u_sched.u_frame.job_valid``, ``job_ready``, ``job``
    vnu_out         ``u_vnu.out_valid``, ``u_vnu.out_msg``
-   wr_msg          ``u_perm.div_out_valid``, ``u_perm.div_out_msg``, ``u_perm.div_out_tag.port``
+   wr_msg          ``u_path.u_perm.div_out_valid``, ``div_out_msg``, ``div_out_tag.port``
    ==============  ===============================================================================
 
 2.1 VNU
@@ -221,7 +221,7 @@ slot writes the message beat, its count and, on beat 0, the decision. The
 write slot also clears the pending bits of the port's nodes on its last beat.
 The scheduler counts the ports of each group, because the CNP may return the
 ports of a check in any order. The CNP returns one tag per check, so
-``bxb_dec`` sets the port field of the tag to ``cnp_out_port`` and its h to
+``bxb_dec_path`` sets the port field of the tag to ``cnp_out_port`` and its h to
 the coefficient of that port before the divide. The tag at the divide output
 therefore names the port of the message it comes with.
 

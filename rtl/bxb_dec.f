@@ -24,4 +24,5 @@ rtl/bxb_cnp_ring.sv
 rtl/bxb_cnp_dec.sv
 rtl/bxb_cnp_lane.sv
 rtl/bxb_cnp.sv
+rtl/bxb_dec_path.sv
 rtl/bxb_dec.sv

@@ -50,55 +50,40 @@ module bxb_dec
     input  dma_wrsp_t              dma_wrsp
 );
 
-  localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
-  localparam int unsigned OUT_SYMS = BEAT_ENTRIES;
-  localparam int unsigned OUT_WORD_W = $clog2(CFG.n_max / OUT_SYMS);
-
   typedef dec_tag_t tag_t;
 
   // ==========================================================================
-  // Scheduler
+  // Schedule, memories and permutation
   // ==========================================================================
-  mode_t                        mode;
-  logic                         half;
-  logic                         out_half;
-  logic                         dec_clear;
-  logic                         mem_rd_valid;
-  mem_rd_req_t                  mem_rd_req    [   LANES];
-  logic                         rd_valid;
-  logic        [    LANE_W-1:0] rd_rot;
-  rd_ctl_t                      rd_ctl;
-  tag_t                         rd_tag;
-  logic                         cnp_credit;
-  logic                         cnp_out_valid;
-  logic                         cnp_out_ready;
-  logic        [    PORT_W-1:0] cnp_out_port;
-  tag_t                         cnp_out_tag;
-  cnp_beat_t                    cnp_out_msg   [   LANES];
-  logic                         div_valid;
-  sym_t                         div_h;
-  logic        [    LANE_W-1:0] div_rot;
-  logic                         mem_wr_valid;
-  mem_wr_req_t                  mem_wr_req    [   LANES];
-  logic                         delta_valid;
-  sym_t                         delta         [   LANES];
-  logic                         out_rd_valid;
-  logic        [OUT_WORD_W-1:0] out_rd_word;
-  sym_t                         out_rd_sym    [OUT_SYMS];
+  mode_t                   mode;
+  logic                    vnu_in_valid;
+  tag_t                    vnu_in_tag;
+  vnu_req_t                vnu_in_req    [LANES];
+  logic                    vnu_out_valid;
+  tag_t                    vnu_out_tag;
+  msg_beat_t               vnu_out_msg   [LANES];
+  logic                    cnp_in_valid;
+  check_ctl_t              cnp_in_ctl;
+  tag_t                    cnp_in_tag;
+  msg_beat_t               cnp_in_msg    [LANES];
+  logic                    cnp_credit;
+  logic                    cnp_out_valid;
+  logic                    cnp_out_ready;
+  logic       [PORT_W-1:0] cnp_out_port;
+  tag_t                    cnp_out_tag;
+  cnp_beat_t               cnp_out_msg   [LANES];
 
-  bxb_sched #(
+  bxb_dec_path #(
       .CFG        (CFG),
       .job_t      (job_t),
       .result_t   (result_t),
       .ct_req_t   (ct_req_t),
       .ct_rsp_t   (ct_rsp_t),
+      .load_beat_t(load_beat_t),
       .dma_cmd_t  (dma_cmd_t),
       .dma_wdata_t(dma_wdata_t),
-      .dma_wrsp_t (dma_wrsp_t),
-      .rd_req_t   (mem_rd_req_t),
-      .wr_req_t   (mem_wr_req_t),
-      .tag_t      (tag_t)
-  ) u_sched (
+      .dma_wrsp_t (dma_wrsp_t)
+  ) u_path (
       .clk            (clk),
       .rst_n          (rst_n),
       .job_valid      (job_valid),
@@ -109,39 +94,14 @@ module bxb_dec
       .result         (result),
       .abort_valid    (abort_valid),
       .abort_seq      (abort_seq),
+      .load_valid     (load_valid),
+      .load_beat      (load_beat),
       .load_done      (load_done),
       .load_free      (load_free),
       .ct_req_valid   (ct_req_valid),
       .ct_req         (ct_req),
       .ct_rsp_valid   (ct_rsp_valid),
       .ct_rsp         (ct_rsp),
-      .mode           (mode),
-      .half           (half),
-      .out_half       (out_half),
-      .dec_clear      (dec_clear),
-      .mem_rd_valid   (mem_rd_valid),
-      .mem_rd_req     (mem_rd_req),
-      .rd_valid       (rd_valid),
-      .rd_rot         (rd_rot),
-      .rd_ctl         (rd_ctl),
-      .rd_tag         (rd_tag),
-      .cnp_credit     (cnp_credit),
-      .cnp_out_valid  (cnp_out_valid),
-      .cnp_out_ready  (cnp_out_ready),
-      .cnp_out_port   (cnp_out_port),
-      .cnp_out_tag    (cnp_out_tag),
-      .cnp_out_first  (cnp_out_msg[0].first),
-      .cnp_out_last   (cnp_out_msg[0].last),
-      .div_valid      (div_valid),
-      .div_h          (div_h),
-      .div_rot        (div_rot),
-      .mem_wr_valid   (mem_wr_valid),
-      .mem_wr_req     (mem_wr_req),
-      .delta_valid    (delta_valid),
-      .delta          (delta),
-      .out_rd_valid   (out_rd_valid),
-      .out_rd_word    (out_rd_word),
-      .out_rd_sym     (out_rd_sym),
       .dma_cmd_valid  (dma_cmd_valid),
       .dma_cmd_ready  (dma_cmd_ready),
       .dma_cmd        (dma_cmd),
@@ -150,133 +110,24 @@ module bxb_dec
       .dma_wdata      (dma_wdata),
       .dma_wrsp_valid (dma_wrsp_valid),
       .dma_wrsp_ready (dma_wrsp_ready),
-      .dma_wrsp       (dma_wrsp)
-  );
-
-  // ==========================================================================
-  // Message memory
-  // ==========================================================================
-  beat_t     rd_v1         [LANES];
-  beat_t     rd_v2         [LANES];
-  count_t    rd_count1     [LANES];
-  count_t    rd_count2     [LANES];
-  beat_t     rd_intr       [LANES];
-  chan_t     rd_chan       [LANES];
-  logic      div_out_valid;
-  tag_t      div_out_tag;
-  cnp_beat_t div_out_msg   [LANES];
-
-  bxb_msgmem #(
-      .CFG        (CFG),
-      .rd_req_t   (mem_rd_req_t),
-      .wr_req_t   (mem_wr_req_t),
-      .cnp_beat_t (cnp_beat_t),
-      .load_beat_t(load_beat_t)
-  ) u_msgmem (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .half        (half),
-      .out_half    (out_half),
-      .dec_clear   (dec_clear),
-      .rd_valid    (mem_rd_valid),
-      .rd_req      (mem_rd_req),
-      .rd_v1       (rd_v1),
-      .rd_v2       (rd_v2),
-      .rd_count1   (rd_count1),
-      .rd_count2   (rd_count2),
-      .rd_intr     (rd_intr),
-      .rd_chan     (rd_chan),
-      .wr_valid    (mem_wr_valid),
-      .wr_req      (mem_wr_req),
-      .wr_msg      (div_out_msg),
-      .delta_valid (delta_valid),
-      .delta       (delta),
-      .load_valid  (load_valid),
-      .load_beat   (load_beat),
-      .out_rd_valid(out_rd_valid),
-      .out_rd_word (out_rd_word),
-      .out_rd_sym  (out_rd_sym)
-  );
-
-  // ==========================================================================
-  // VNU requests, bank order
-  // ==========================================================================
-  // Absent and unused slots are driven as empty messages, so stale RAM words
-  // never reach the VNU.
-  vnu_req_t bank_req[LANES];
-
-  always_comb begin
-    for (int unsigned b = 0; b < LANES; b++) begin
-      bank_req[b].first   = rd_ctl.first;
-      bank_req[b].last    = rd_ctl.last;
-      bank_req[b].dv      = rd_ctl.dv;
-      bank_req[b].absent1 = rd_ctl.absent1;
-      bank_req[b].absent2 = rd_ctl.absent2;
-      bank_req[b].count1  = rd_ctl.absent1 ? '0 : rd_count1[b];
-      bank_req[b].count2  = (rd_ctl.absent2 || rd_ctl.dv != 2'd3) ? '0 : rd_count2[b];
-      bank_req[b].v1      = rd_ctl.absent1 ? '0 : rd_v1[b];
-      bank_req[b].v2      = (rd_ctl.absent2 || rd_ctl.dv != 2'd3) ? '0 : rd_v2[b];
-      bank_req[b].intr    = rd_intr[b];
-      bank_req[b].chan    = rd_chan[b];
-    end
-  end
-
-  // ==========================================================================
-  // Permutation
-  // ==========================================================================
-  logic      vnu_in_valid;
-  tag_t      vnu_in_tag;
-  vnu_req_t  vnu_in_req    [LANES];
-  logic      vnu_out_valid;
-  tag_t      vnu_out_tag;
-  msg_beat_t vnu_out_msg   [LANES];
-  logic      cnp_in_valid;
-  tag_t      cnp_in_tag;
-  msg_beat_t cnp_in_msg    [LANES];
-  tag_t      div_in_tag;
-
-  // The CNP returns one tag per check, so the port of the accepted beat and
-  // its coefficient are put into the tag here to name the message written.
-  always_comb begin
-    div_in_tag      = cnp_out_tag;
-    div_in_tag.port = cnp_out_port;
-    div_in_tag.h    = div_h;
-  end
-
-  bxb_perm #(
-      .CFG       (CFG),
-      .vnu_req_t (vnu_req_t),
-      .msg_beat_t(msg_beat_t),
-      .cnp_beat_t(cnp_beat_t),
-      .rd_tag_t  (tag_t),
-      .mul_tag_t (tag_t),
-      .div_tag_t (tag_t)
-  ) u_perm (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .field        (mode.field),
-      .rd_in_valid  (rd_valid),
-      .rd_in_rot    (rd_rot),
-      .rd_in_tag    (rd_tag),
-      .rd_in_req    (bank_req),
-      .rd_out_valid (vnu_in_valid),
-      .rd_out_tag   (vnu_in_tag),
-      .rd_out_req   (vnu_in_req),
-      .mul_in_valid (vnu_out_valid),
-      .mul_in_h     (vnu_out_tag.h),
-      .mul_in_tag   (vnu_out_tag),
-      .mul_in_msg   (vnu_out_msg),
-      .mul_out_valid(cnp_in_valid),
-      .mul_out_tag  (cnp_in_tag),
-      .mul_out_msg  (cnp_in_msg),
-      .div_in_valid (div_valid),
-      .div_in_h     (div_h),
-      .div_in_rot   (div_rot),
-      .div_in_tag   (div_in_tag),
-      .div_in_msg   (cnp_out_msg),
-      .div_out_valid(div_out_valid),
-      .div_out_tag  (div_out_tag),
-      .div_out_msg  (div_out_msg)
+      .dma_wrsp       (dma_wrsp),
+      .mode           (mode),
+      .vnu_in_valid   (vnu_in_valid),
+      .vnu_in_tag     (vnu_in_tag),
+      .vnu_in_req     (vnu_in_req),
+      .vnu_out_valid  (vnu_out_valid),
+      .vnu_out_tag    (vnu_out_tag),
+      .vnu_out_msg    (vnu_out_msg),
+      .cnp_in_valid   (cnp_in_valid),
+      .cnp_in_ctl     (cnp_in_ctl),
+      .cnp_in_tag     (cnp_in_tag),
+      .cnp_in_msg     (cnp_in_msg),
+      .cnp_credit     (cnp_credit),
+      .cnp_out_valid  (cnp_out_valid),
+      .cnp_out_ready  (cnp_out_ready),
+      .cnp_out_port   (cnp_out_port),
+      .cnp_out_tag    (cnp_out_tag),
+      .cnp_out_msg    (cnp_out_msg)
   );
 
   // ==========================================================================
@@ -300,15 +151,6 @@ module bxb_dec
   // ==========================================================================
   // Check-node processors
   // ==========================================================================
-  check_ctl_t cnp_in_ctl;
-
-  always_comb begin
-    cnp_in_ctl.port      = cnp_in_tag.port;
-    cnp_in_ctl.last_port = ({1'b0, cnp_in_tag.port} == cnp_in_tag.dc - 1'b1);
-    cnp_in_ctl.dc        = cnp_in_tag.dc;
-    cnp_in_ctl.mode      = mode;
-  end
-
   bxb_cnp #(
       .CFG  (CFG),
       .tag_t(tag_t)
@@ -333,25 +175,15 @@ module bxb_dec
 `ifndef SYNTHESIS
   // Sampling the reset in disable iff is not a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
-  a_write_meets_data :
+  a_cnp_port_in_check :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mem_wr_valid |-> (div_out_valid && div_out_msg[0].first == !mem_wr_req[0].beat))
-  else $error("bxb_dec: write slot without its divided beat");
+                   cnp_out_valid |-> ({1'b0, cnp_out_port} < cnp_out_tag.dc))
+  else $error("bxb_dec: CNP output port outside its check");
 
-  a_write_tag_known :
-  assert property (@(posedge clk) disable iff (!rst_n) div_out_valid |-> (!$isunknown(
-      div_out_tag
-  ) && div_out_tag.dc != '0))
-  else $error("bxb_dec: divided beat without a group tag");
-
-  a_write_port_in_check :
+  a_cnp_input_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   div_out_valid |-> ({1'b0, div_out_tag.port} < div_out_tag.dc))
-  else $error("bxb_dec: divided beat names a port outside its check");
-
-  a_read_meets_vnu :
-  assert property (@(posedge clk) disable iff (!rst_n) vnu_in_valid |-> (vnu_in_tag.h != '0))
-  else $error("bxb_dec: VNU beat without a coefficient");
+                   cnp_in_valid |-> ({1'b0, cnp_in_ctl.port} < cnp_in_ctl.dc))
+  else $error("bxb_dec: CNP input port outside its check");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

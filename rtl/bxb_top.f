@@ -44,6 +44,7 @@ rtl/bxb_sched_synd.sv
 rtl/bxb_sched_frame.sv
 rtl/bxb_sched_out.sv
 rtl/bxb_sched.sv
+rtl/bxb_dec_path.sv
 rtl/bxb_dec.sv
 rtl/bxb_load.sv
 rtl/bxb_top.sv

@@ -13,9 +13,9 @@
 `define DEC_VNU_OUT_TAG `DEC_CORE.vnu_out_tag
 
 // wr_msg, the output of the divide by h, no backpressure
-`define DEC_WR_MSG_VALID `DEC_CORE.div_out_valid
-`define DEC_WR_MSG_MSG `DEC_CORE.div_out_msg
-`define DEC_WR_MSG_TAG `DEC_CORE.div_out_tag
+`define DEC_WR_MSG_VALID `DEC_CORE.u_path.div_out_valid
+`define DEC_WR_MSG_MSG `DEC_CORE.u_path.div_out_msg
+`define DEC_WR_MSG_TAG `DEC_CORE.u_path.div_out_tag
 
 // Set to 1 when the wr_msg signals above are taken after the write shifter,
 // so lane k of a port with shift s shows on bank (k + s) mod 16.

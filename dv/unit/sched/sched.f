@@ -16,5 +16,5 @@ rtl/bxb_sched_synd.sv
 rtl/bxb_sched_out.sv
 rtl/bxb_sched_frame.sv
 rtl/bxb_sched.sv
-dv/unit/sched/tb_sched_harness.sv
+rtl/bxb_dec_path.sv
 dv/unit/sched/tb_sched.sv

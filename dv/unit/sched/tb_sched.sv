@@ -356,7 +356,7 @@ module tb_sched;
   dec_tag_t                cnp_out_tag;
   cnp_beat_t               cnp_out_msg     [LANES];
 
-  tb_sched_harness #(
+  bxb_dec_path #(
       .CFG(CFG)
   ) dut (
       .clk            (clk),

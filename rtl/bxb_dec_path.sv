@@ -1,8 +1,8 @@
 // ============================================================================
-// tb_sched_harness.sv : decoder core with the processors outside
+// bxb_dec_path.sv : decoder schedule, memories and permutation
 // ============================================================================
 
-module tb_sched_harness
+module bxb_dec_path
   import bxb_pkg::*;
   import bxb_sched_pkg::*;
 #(
@@ -48,7 +48,7 @@ module tb_sched_harness
     input  logic                    dma_wrsp_valid,
     output logic                    dma_wrsp_ready,
     input  dma_wrsp_t               dma_wrsp,
-    // Processors, modelled by the testbench
+    // Processors
     output mode_t                   mode,
     output logic                    vnu_in_valid,
     output dec_tag_t                vnu_in_tag,
@@ -235,6 +235,15 @@ module tb_sched_harness
   // ==========================================================================
   // Permutation
   // ==========================================================================
+  tag_t div_in_tag;
+
+  // The CNP returns one tag per check, so the port of the accepted beat and
+  // its coefficient are put into the tag here to name the message written.
+  always_comb begin
+    div_in_tag      = cnp_out_tag;
+    div_in_tag.port = cnp_out_port;
+    div_in_tag.h    = div_h;
+  end
 
   bxb_perm #(
       .CFG       (CFG),
@@ -265,7 +274,7 @@ module tb_sched_harness
       .div_in_valid (div_valid),
       .div_in_h     (div_h),
       .div_in_rot   (div_rot),
-      .div_in_tag   (cnp_out_tag),
+      .div_in_tag   (div_in_tag),
       .div_in_msg   (cnp_out_msg),
       .div_out_valid(div_out_valid),
       .div_out_tag  (div_out_tag),
@@ -288,18 +297,22 @@ module tb_sched_harness
   a_write_meets_data :
   assert property (@(posedge clk) disable iff (!rst_n)
       mem_wr_valid |-> (div_out_valid && div_out_msg[0].first == !mem_wr_req[0].beat))
-  else $error("bxb_dec: write slot without its divided beat");
+  else $error("bxb_dec_path: write slot without its divided beat");
 
   a_write_tag_known :
   assert property (@(posedge clk) disable iff (!rst_n) div_out_valid |-> (!$isunknown(
       div_out_tag
   ) && div_out_tag.dc != '0))
-  else $error("bxb_dec: divided beat without a group tag");
+  else $error("bxb_dec_path: divided beat without a group tag");
 
+  a_write_port_in_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   div_out_valid |-> ({1'b0, div_out_tag.port} < div_out_tag.dc))
+  else $error("bxb_dec_path: divided beat names a port outside its check");
 
   a_read_meets_vnu :
   assert property (@(posedge clk) disable iff (!rst_n) vnu_in_valid |-> (vnu_in_tag.h != '0))
-  else $error("bxb_dec: VNU beat without a coefficient");
+  else $error("bxb_dec_path: VNU beat without a coefficient");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

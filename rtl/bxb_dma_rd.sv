@@ -54,30 +54,17 @@ module bxb_dma_rd #(
   localparam int unsigned RAM_W = DATA_W + 1;
   localparam int unsigned RAM_DEPTH = SLOTS * BURST_BEATS;
 
-  typedef struct packed {
-    logic [ID_W-1:0]   id;
-    logic [ADDR_W-1:0] addr;
-    logic [BEAT_W-1:0] len;
-  } ar_t;
-
   typedef logic [RING_W-1:0] ring_ptr_t;
   typedef logic [SLOT_W-1:0] slot_t;
 
-  // Per-client burst issue
-  logic                        burst_valid   [CLIENTS];
-  logic                        burst_take    [CLIENTS];
-  logic      [     ADDR_W-1:0] burst_addr    [CLIENTS];
-  logic      [     BEAT_W-1:0] burst_len     [CLIENTS];
-  logic                        burst_last    [CLIENTS];
+  // Burst issue
   logic                        split_busy    [CLIENTS];
-  logic      [    CLIENTS-1:0] issue_request;
+  logic                        issue_room    [CLIENTS];
   logic      [    CLIENTS-1:0] issue_grant;
   logic      [   CLIENT_W-1:0] issue_client;
-  logic                        issue_any;
   logic                        issue;
-  logic                        ar_in_ready;
-  ar_t                         ar_in;
-  ar_t                         ar_out;
+  logic      [     BEAT_W-1:0] issue_len;
+  logic                        issue_last;
 
   // Slot state, one slot per outstanding burst
   logic      [      SLOTS-1:0] slot_free;
@@ -131,44 +118,35 @@ module bxb_dma_rd #(
   // ==========================================================================
   // Burst issue
   // ==========================================================================
-  for (genvar client = 0; client < CLIENTS; client++) begin : g_split
-    bxb_dma_split #(
-        .CMD_T(CMD_T)
-    ) u_split (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .live       (live),
-        .cmd_valid  (cmd_valid[client]),
-        .cmd_ready  (cmd_ready[client]),
-        .cmd        (cmd[client]),
-        .hold       (hold[client]),
-        .cancel     (abort[client]),
-        .busy       (split_busy[client]),
-        .burst_valid(burst_valid[client]),
-        .burst_take (burst_take[client]),
-        .burst_addr (burst_addr[client]),
-        .burst_len  (burst_len[client]),
-        .burst_last (burst_last[client])
-    );
-
-    assign issue_request[client] = burst_valid[client] &&
-        (issued[client] != ISSUED_W'(CLIENT_BURSTS)) && (slot_free != '0) && ar_in_ready;
-    assign burst_take[client] = issue_grant[client];
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_room
+    assign issue_room[client] = (issued[client] != ISSUED_W'(CLIENT_BURSTS)) && (slot_free != '0);
   end
 
-  bxb_dma_arb #(
-      .REQUESTERS(CLIENTS)
-  ) u_issue_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (issue_request),
-      .advance    (1'b1),
-      .grant      (issue_grant),
-      .grant_index(issue_client),
-      .granted    (issue_any)
+  bxb_dma_issue #(
+      .CLIENTS(CLIENTS),
+      .CMD_T  (CMD_T)
+  ) u_issue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .live        (live),
+      .cmd_valid   (cmd_valid),
+      .cmd_ready   (cmd_ready),
+      .cmd         (cmd),
+      .hold        (hold),
+      .abort       (abort),
+      .busy        (split_busy),
+      .room        (issue_room),
+      .issue       (issue),
+      .issue_grant (issue_grant),
+      .issue_client(issue_client),
+      .issue_len   (issue_len),
+      .issue_last  (issue_last),
+      .m_axi_aid   (m_axi_arid),
+      .m_axi_aaddr (m_axi_araddr),
+      .m_axi_alen  (m_axi_arlen),
+      .m_axi_avalid(m_axi_arvalid),
+      .m_axi_aready(m_axi_arready)
   );
-
-  assign issue = issue_any;
 
   // Lowest free slot
   always_comb begin
@@ -179,29 +157,6 @@ module bxb_dma_rd #(
       end
     end
   end
-
-  always_comb begin
-    ar_in.id   = ID_W'(issue_client);
-    ar_in.addr = burst_addr[issue_client];
-    ar_in.len  = burst_len[issue_client];
-  end
-
-  bxb_skid #(
-      .T(ar_t)
-  ) u_ar_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (issue),
-      .in_ready (ar_in_ready),
-      .in_data  (ar_in),
-      .out_valid(m_axi_arvalid),
-      .out_ready(m_axi_arready),
-      .out_data (ar_out)
-  );
-
-  assign m_axi_arid   = ar_out.id;
-  assign m_axi_araddr = ar_out.addr;
-  assign m_axi_arlen  = 8'(ar_out.len);
 
   // ==========================================================================
   // R input stage
@@ -313,8 +268,8 @@ module bxb_dma_rd #(
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      slot_len[free_slot]                         <= burst_len[issue_client];
-      slot_last[free_slot]                        <= burst_last[issue_client];
+      slot_len[free_slot]                         <= issue_len;
+      slot_last[free_slot]                        <= issue_last;
       ring[issue_client][issue_ptr[issue_client]] <= free_slot;
     end
   end

@@ -56,12 +56,6 @@ module bxb_dma_wr #(
   localparam int unsigned ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
 
   typedef struct packed {
-    logic [ID_W-1:0]   id;
-    logic [ADDR_W-1:0] addr;
-    logic [BEAT_W-1:0] len;
-  } aw_t;
-
-  typedef struct packed {
     logic [CLIENT_W-1:0] client;
     logic [BEAT_W-1:0]   len;
     logic                cmd_last;
@@ -74,19 +68,14 @@ module bxb_dma_wr #(
   } w_t;
 
   // Burst issue
-  logic                       burst_valid    [CLIENTS];
-  logic                       burst_take     [CLIENTS];
-  logic   [       ADDR_W-1:0] burst_addr     [CLIENTS];
-  logic   [       BEAT_W-1:0] burst_len      [CLIENTS];
-  logic                       burst_last     [CLIENTS];
+  logic                       no_hold        [CLIENTS];
   logic                       split_busy     [CLIENTS];
-  logic   [      CLIENTS-1:0] issue_request;
+  logic                       issue_room     [CLIENTS];
   logic   [      CLIENTS-1:0] issue_grant;
   logic   [     CLIENT_W-1:0] issue_client;
   logic                       issue;
-  logic                       aw_in_ready;
-  aw_t                        aw_in;
-  aw_t                        aw_out;
+  logic   [       BEAT_W-1:0] issue_len;
+  logic                       issue_last;
 
   // W ordering
   logic                       order_in_ready;
@@ -129,69 +118,43 @@ module bxb_dma_wr #(
   // ==========================================================================
   // A burst is issued only when its client offers data, so W is rarely left
   // waiting on a slow client.
-  for (genvar client = 0; client < CLIENTS; client++) begin : g_split
-    bxb_dma_split #(
-        .CMD_T(CMD_T)
-    ) u_split (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .live       (live),
-        .cmd_valid  (cmd_valid[client]),
-        .cmd_ready  (cmd_ready[client]),
-        .cmd        (cmd[client]),
-        .hold       (1'b0),
-        .cancel     (abort[client]),
-        .busy       (split_busy[client]),
-        .burst_valid(burst_valid[client]),
-        .burst_take (burst_take[client]),
-        .burst_addr (burst_addr[client]),
-        .burst_len  (burst_len[client]),
-        .burst_last (burst_last[client])
-    );
-
-    assign issue_request[client] = burst_valid[client] && data_valid[client] &&
-        ((32'(track_count[client]) + 32'(rsp_count[client])) < CLIENT_BURSTS) &&
-        aw_in_ready && order_in_ready;
-    assign burst_take[client] = issue_grant[client];
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_room
+    assign no_hold[client] = 1'b0;
+    assign issue_room[client] = data_valid[client] &&
+        ((32'(track_count[client]) + 32'(rsp_count[client])) < CLIENT_BURSTS) && order_in_ready;
   end
 
-  bxb_dma_arb #(
-      .REQUESTERS(CLIENTS)
-  ) u_issue_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (issue_request),
-      .advance    (1'b1),
-      .grant      (issue_grant),
-      .grant_index(issue_client),
-      .granted    (issue)
+  bxb_dma_issue #(
+      .CLIENTS(CLIENTS),
+      .CMD_T  (CMD_T)
+  ) u_issue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .live        (live),
+      .cmd_valid   (cmd_valid),
+      .cmd_ready   (cmd_ready),
+      .cmd         (cmd),
+      .hold        (no_hold),
+      .abort       (abort),
+      .busy        (split_busy),
+      .room        (issue_room),
+      .issue       (issue),
+      .issue_grant (issue_grant),
+      .issue_client(issue_client),
+      .issue_len   (issue_len),
+      .issue_last  (issue_last),
+      .m_axi_aid   (m_axi_awid),
+      .m_axi_aaddr (m_axi_awaddr),
+      .m_axi_alen  (m_axi_awlen),
+      .m_axi_avalid(m_axi_awvalid),
+      .m_axi_aready(m_axi_awready)
   );
 
   always_comb begin
-    aw_in.id          = ID_W'(issue_client);
-    aw_in.addr        = burst_addr[issue_client];
-    aw_in.len         = burst_len[issue_client];
     order_in.client   = issue_client;
-    order_in.len      = burst_len[issue_client];
-    order_in.cmd_last = burst_last[issue_client];
+    order_in.len      = issue_len;
+    order_in.cmd_last = issue_last;
   end
-
-  bxb_skid #(
-      .T(aw_t)
-  ) u_aw_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (issue),
-      .in_ready (aw_in_ready),
-      .in_data  (aw_in),
-      .out_valid(m_axi_awvalid),
-      .out_ready(m_axi_awready),
-      .out_data (aw_out)
-  );
-
-  assign m_axi_awid   = aw_out.id;
-  assign m_axi_awaddr = aw_out.addr;
-  assign m_axi_awlen  = 8'(aw_out.len);
 
   // ==========================================================================
   // W data in AW order
@@ -298,7 +261,7 @@ module bxb_dma_wr #(
     logic track_in;
     logic err_next;
 
-    assign track_in = burst_last[client];
+    assign track_in = issue_last;
     assign track_push[client] = issue_grant[client];
     assign track_pop[client] = b_valid_q && b_known && (b_client == CLIENT_W'(client));
     assign err_next = err_sum[client] || b_err_q;

@@ -5,6 +5,7 @@ rtl/bxb_fifo.sv
 rtl/bxb_skid.sv
 rtl/bxb_dma_arb.sv
 rtl/bxb_dma_split.sv
+rtl/bxb_dma_issue.sv
 rtl/bxb_dma_rd.sv
 rtl/bxb_dma_wr.sv
 rtl/bxb_dma.sv

@@ -114,6 +114,5 @@ reports them apart from new failures.
   the reference code (throughput test). For other codes and nm it is not
   measured, and by count it cannot hold at an iteration limit of one or two
   for a 576-symbol code at nm 32, whose load takes about 1,150 cycles.
-- The DMA read and write engines repeat their burst bookkeeping.
 - The register block writes one completion record at a time.
 

@@ -17,6 +17,15 @@ POPPY_FLAGS ?= --timescale 1ns/1ps
 sim_run = $(POPPY) sim $(POPPY_FLAGS) -f $(1) --top $(2) --seed $(3) \
           $(if $(strip $(4)),--two-state=random:$(3) --two-state-scope $(4)) $(5)
 
+# $(call sim_status,FILE): option that makes a run write how it ended to FILE
+sim_status  = --status $(1)
+
+# $(call sim_refused,FILE): true when the run was refused at the build
+sim_refused = grep -qx refused $(1)
+
+# $(call sim_ran,FILE): true when the run was built and started
+sim_ran     = grep -q '^ran ' $(1)
+
 # ----------------------------------------------------------------------------
 # Synthesis and elaboration check (gatesyn)
 # ----------------------------------------------------------------------------

@@ -136,6 +136,11 @@ test: $(ALL_RUNS) pytest
 	[[ $$fail -eq 0 ]]
 
 # ============================================================================
+# Mutants
+# ============================================================================
+include dv/mutants/mutants.mk
+
+# ============================================================================
 # Lint
 # ============================================================================
 # Every rtl/NAME.f is one build. Its tops are listed here as NAME:TOP; a build
@@ -263,6 +268,7 @@ help:
 	@echo "make lint | test | elab | synth SYN_TOP=T SYN_F=F | synth-ecn | equiv SYN_TOP=T SYN_F=F"
 	@echo "make pnr PNR_TOP=T PNR_F=F"
 	@echo "make format | format-check | clean"
+	@echo "make mutants | mutant-ID | mutants-all | mutants-record"
 	@echo "make test-NAME (simulator) | vtest-NAME (Verilator), NAME in: $(UNIT_TESTS)"
 
 clean:

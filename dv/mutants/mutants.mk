@@ -1,0 +1,52 @@
+# ============================================================================
+# mutants.mk : runs of the mutant table against the named tests
+# ============================================================================
+
+MUTANT_TABLE   := dv/mutants/mutants.tsv
+MUTANT_DIR     := $(BUILD)/mutants
+MUTANT_TIMEOUT ?= 900
+
+# Units whose own tests pass; only their rows run in make mutants
+MUTANT_UNITS ?= cnp codetab dec dma intrinsic msgmem perm prims ratemat regs sched top vnu
+
+# One word per row, ID:UNIT:TEST
+MUTANT_ROWS   := $(shell awk -F'\t' 'NR > 1 { print $$1 ":" $$2 ":" $$8 }' $(MUTANT_TABLE))
+mutant_field   = $(word $(2),$(subst :, ,$(1)))
+MUTANT_IDS    := $(foreach row,$(MUTANT_ROWS),$(call mutant_field,$(row),1))
+MUTANT_CI_IDS := $(foreach row,$(MUTANT_ROWS), \
+                   $(if $(filter $(call mutant_field,$(row),2),$(MUTANT_UNITS)),$(call mutant_field,$(row),1)))
+
+# A row is killed by the first seed whose run fails, the testbench's cycle
+# watchdog included. A refused build, a wall-clock time-out or a run that
+# did not start is never a kill.
+# $(call mutant_rules,ID,TEST)
+define mutant_rules
+.PHONY: mutant-$(1)
+mutant-$(1): $($(2)_PRE)
+	@$(PYTHON) dv/mutants/run.py prepare $(1) $(call unit_list,$(2)) $(MUTANT_DIR)/$(1) > /dev/null
+	@outcome=survived; \
+	for seed in $($(2)_SEEDS); do \
+	  log=$(MUTANT_DIR)/$(1)/sim-$$$$seed.log; status=$(MUTANT_DIR)/$(1)/sim-$$$$seed.status; rc=0; \
+	  timeout $(MUTANT_TIMEOUT) $(call sim_run,$(MUTANT_DIR)/$(1)/files.f,$($(2)_TOP),$$$$seed,$(call unit_scope,$(2)),$($(2)_PLUSARGS) $(call sim_status,$$$$status)) \
+	    > $$$$log 2>&1 || rc=$$$$?; \
+	  if [[ $$$$rc -eq 124 ]]; then outcome="timed out"; break; \
+	  elif $(call sim_refused,$$$$status); then outcome="not built"; break; \
+	  elif ! $(call sim_ran,$$$$status); then outcome="no run"; break; \
+	  elif [[ $$$$rc -ne 0 ]] || ! grep -q '^PASS' $$$$log; then outcome=killed; break; fi; \
+	done; \
+	echo "$$$$outcome" > $(MUTANT_DIR)/$(1)/outcome; \
+	echo "mutant $(1) $(2) seed $$$$seed: $$$$outcome"
+endef
+
+$(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_rules,$(call mutant_field,$(row),1),$(call mutant_field,$(row),3))))
+
+.PHONY: mutants mutants-all mutants-record
+mutants: $(addprefix mutant-,$(MUTANT_CI_IDS))
+	@$(PYTHON) dv/mutants/run.py summary $(MUTANT_DIR) $(MUTANT_UNITS)
+
+mutants-all: $(addprefix mutant-,$(MUTANT_IDS))
+	@$(PYTHON) dv/mutants/run.py summary $(MUTANT_DIR) $(sort $(foreach row,$(MUTANT_ROWS),$(call mutant_field,$(row),2)))
+
+# Writes the outcomes of the last run into the table's outcome column
+mutants-record:
+	@$(PYTHON) dv/mutants/run.py record $(MUTANT_DIR)

@@ -475,6 +475,36 @@ module tb_regs;
 
   expect_t expected[$];
 
+  // Status counters expected from the checked records, in register order
+  localparam int COUNTERS = 6;
+  localparam logic [11:0] COUNTER_REGS[COUNTERS] = '{
+      REG_CNT_DONE,
+      REG_CNT_DEC_FAIL,
+      REG_CNT_CRC_FAIL,
+      REG_CNT_BUS_ERR,
+      REG_CNT_ABORTED,
+      REG_CNT_INVALID
+  };
+  int unsigned counts_expected[COUNTERS];
+
+  function automatic void count_status(input status_e status);
+    counts_expected[0]++;
+    case (status)
+      ST_DECODE_FAIL:          counts_expected[1]++;
+      ST_CRC_FAIL:             counts_expected[2]++;
+      ST_DESC_ERR, ST_BUS_ERR: counts_expected[3]++;
+      ST_ABORTED:              counts_expected[4]++;
+      ST_INVALID, ST_BAD_CODE: counts_expected[5]++;
+      default:                 ;
+    endcase
+  endfunction
+
+  task automatic check_counters(input string what);
+    for (int c = 0; c < COUNTERS; c++) begin
+      expect_reg(COUNTER_REGS[c], 32'(counts_expected[c]), what);
+    end
+  endtask
+
   task automatic submit(input int ring, input int slot, input desc_t desc, input int kind,
                         input status_e status);
     expect_t e;
@@ -512,6 +542,7 @@ module tb_regs;
       want = (e.kind == 0) ? engine_status[r.seq[SEQ_W-1:0]] : e.status;
       check(status_e'(r.status[3:0]) == want, $sformatf(
             "record seq %0d status %0d want %0d", r.seq, r.status, want));
+      count_status(want);
       check(r.tag == ((e.status == ST_DESC_ERR && e.kind == 1) ? 32'd0 : 32'(e.tag)), "record tag");
       if (e.kind == 0) begin
         check(int'(r.iterations) == engine_iters[r.seq[SEQ_W-1:0]], "record iterations");
@@ -540,6 +571,7 @@ module tb_regs;
     backpressure     = 30;
     fail_next_record = 0;
     engine_hold      = 0;
+    counts_expected  = '{default: 0};
     awvalid      <= 1'b0;
     wvalid       <= 1'b0;
     arvalid      <= 1'b0;
@@ -786,6 +818,7 @@ module tb_regs;
       expect_reg(REG_R0_CONS, 32'(slot_of[0]), "ring 0 consumer after completions");
       expect_reg(REG_R1_CONS, 32'(slot_of[1]), "ring 1 consumer after completions");
       check_records(jobs_total);
+      check_counters("status counter after a batch");
       rd(REG_CQ_PROD, data);
       wr(REG_CQ_CONS, data);
       wr(REG_CTRL, 0);
@@ -808,7 +841,8 @@ module tb_regs;
     rd(REG_CNT_DONE, data);
     check(data > 0, "done counter");
     wr(REG_CTRL, 32'(1) << CTRL_CNT_CLEAR);
-    expect_reg(REG_CNT_DONE, 0, "counters cleared");
+    counts_expected = '{default: 0};
+    check_counters("counters cleared");
 
     // A busy slot refuses window writes and commits
     engine_hold = 1;

@@ -19,7 +19,7 @@ module tb_sched;
 
   localparam cfg_t CFG = CFG_DEFAULT;
   localparam int unsigned LANES = CFG.lanes;
-  localparam int unsigned FRAMES = 7;
+  localparam int unsigned FRAMES = 8;
   localparam int unsigned CYCLES_MAX = 400000;
 
   // ==========================================================================
@@ -214,6 +214,9 @@ module tb_sched;
     int           stop_iter;
     bit           aborted;
     bit           zero_at_end;
+    // Without early stop a test can answer after the next iteration's first
+    // writes, so its expected answer is taken at the iteration's last check
+    bit           zero_marks  [  $];
 
     function int beats();
       return (nm > 16) ? 2 : 1;
@@ -260,7 +263,7 @@ module tb_sched;
     f.index = index;
     field   = (kind == 5) ? $urandom_range(1, 2) : $urandom_range(0, 2);
     case (kind)
-      0: f.code = split_code(field);
+      0, 7: f.code = split_code(field);
       6: f.code = dense_code(field);
       3, 4:
       f.code = (previous != null && kind == 4) ? previous :
@@ -269,10 +272,10 @@ module tb_sched;
     endcase
     field = f.code.field;
     q = 1 << field_m(field);
-    f.nm = (kind == 0 || kind == 6) ? 4 : (kind == 5) ? $urandom_range(17, (q < 32) ? q : 32) :
-        $urandom_range(4, (q < 32) ? q : 32);
+    f.nm = (kind == 0 || kind == 6 || kind == 7) ? 4 : (kind == 5) ?
+        $urandom_range(17, (q < 32) ? q : 32) : $urandom_range(4, (q < 32) ? q : 32);
     f.iters = (kind == 0) ? 5 : (kind == 2) ? 2 : $urandom_range(3, 5);
-    f.early_stop = (kind != 2);
+    f.early_stop = (kind != 2 && kind != 7);
     f.crc_check = (kind == 2) ? 1'b1 : 1'($urandom());
     f.write_err = (kind == 5);
     f.abort = (kind == 3);
@@ -424,6 +427,7 @@ module tb_sched;
   int unsigned checks;
   int unsigned hazard_stalls;
   int unsigned held_cycles;
+  int unsigned free_cycles;
 
   initial begin
     clk = 1'b0;
@@ -970,6 +974,7 @@ module tb_sched;
         bit zero;
         zero = ref_synd_zero(f, synd);
         f.zero_at_end = zero;
+        if (!f.early_stop) f.zero_marks.push_back(zero);
         if (f.stop_iter == 0 && ((zero && f.early_stop) || iter == f.iters)) f.stop_iter = iter;
       end
     end
@@ -986,6 +991,11 @@ module tb_sched;
       f    = dec_frame;
       zero = ref_synd_zero(f, synd);
       zero_answers++;
+      if (!f.early_stop) begin
+        if (f.zero_marks.size() == 0)
+          fail($sformatf("frame %0d zero test before an iteration end", f.index));
+        else zero = f.zero_marks.pop_front();
+      end
       if (f.early_stop && !(f.abort && abort_sent)) begin
         for (int r = 0; r < f.code.mb; r++) begin
           for (int t = 0; t < f.code.z; t++) begin
@@ -1014,6 +1024,12 @@ module tb_sched;
       hazard_stalls++;
     end
     if (rst_n && cnp_out_valid && !cnp_out_ready) held_cycles++;
+    // Without early stop the zero test holds no write
+    if (rst_n && cnp_out_valid && out_busy && !frames[out_check.frame].early_stop) begin
+      free_cycles++;
+      if (!cnp_out_ready)
+        fail($sformatf("frame %0d without early stop: write held", out_check.frame));
+    end
   end
 
   // ==========================================================================
@@ -1153,6 +1169,7 @@ module tb_sched;
     started       = 0;
     hazard_stalls = 0;
     held_cycles   = 0;
+    free_cycles   = 0;
     in_port       = 0;
     in_beat       = 0;
     checks_held   = 0;
@@ -1163,7 +1180,8 @@ module tb_sched;
 
     // Frame kinds: 0 early stop with the next iteration in flight, 1 random,
     // 2 CRC at the limit, 3 abort, 4 same code after the abort, 5 two beats
-    // with a write error, 6 every node in consecutive layers
+    // with a write error, 6 every node in consecutive layers, 7 no early stop
+    // with the next iteration in flight
     for (int i = 0; i < FRAMES; i++) begin
       frames[i] = make_frame(i, i, (i > 0) ? frames[i-1].code : null);
     end
@@ -1180,6 +1198,7 @@ module tb_sched;
     if (dut.u_sched.u_hazard.empty !== 1'b1) fail("pending bits left after the last frame");
     if (hazard_stalls == 0) fail("no hazard stall was exercised");
     if (held_cycles == 0) fail("no write was held for a zero test");
+    if (free_cycles == 0) fail("no write of a frame without early stop");
     if (checks < 300) fail($sformatf("only %0d checks made", checks));
     if (errors == 0) begin
       $display("PASS sched (%0d checks, %0d hazard stall cycles, %0d held cycles, %0d cycles)",

@@ -10,7 +10,11 @@ module tb_msgmem;
   import bxb_pkg::*;
   import bxb_sched_pkg::*;
 
+`ifdef BXB_TB_REDUCED
+  localparam cfg_t CFG = CFG_REDUCED;
+`else
   localparam cfg_t CFG = CFG_DEFAULT;
+`endif
   localparam int unsigned LANES = CFG.lanes;
   localparam int unsigned NODES = CFG.n_max / LANES;
   localparam int unsigned EDGES = CFG.edge_max / LANES;

@@ -1,0 +1,2 @@
++define+BXB_TB_REDUCED
+-f dv/unit/msgmem/msgmem.f

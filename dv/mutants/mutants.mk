@@ -5,15 +5,19 @@
 MUTANT_TABLE   := dv/mutants/mutants.tsv
 MUTANT_DIR     := $(BUILD)/mutants
 MUTANT_TIMEOUT ?= 900
+EQY            ?= eqy
+EQY_JOBS       ?= 2
 
 # Units whose own tests pass; only their rows run in make mutants
 MUTANT_UNITS ?= cnp codetab dec dma intrinsic msgmem perm prims ratemat regs sched top vnu
 
-# One word per row, ID:UNIT:TEST
-MUTANT_ROWS   := $(shell awk -F'\t' 'NR > 1 { print $$1 ":" $$2 ":" $$8 }' $(MUTANT_TABLE))
+# One word per row, ID:UNIT:TEST. Rows proved equivalent or waived are not
+# simulated, because they survive by definition; the summary lists them.
+MUTANT_ROWS   := $(shell awk -F'\t' 'NR > 1 { print $$1 ":" $$2 ":" $$8 ":" ($$9 == "equivalent" || $$9 == "waived" ? "aside" : "run") }' $(MUTANT_TABLE))
 mutant_field   = $(word $(2),$(subst :, ,$(1)))
-MUTANT_IDS    := $(foreach row,$(MUTANT_ROWS),$(call mutant_field,$(row),1))
-MUTANT_CI_IDS := $(foreach row,$(MUTANT_ROWS), \
+MUTANT_RUN    := $(foreach row,$(MUTANT_ROWS),$(if $(filter run,$(call mutant_field,$(row),4)),$(row)))
+MUTANT_IDS    := $(foreach row,$(MUTANT_RUN),$(call mutant_field,$(row),1))
+MUTANT_CI_IDS := $(foreach row,$(MUTANT_RUN), \
                    $(if $(filter $(call mutant_field,$(row),2),$(MUTANT_UNITS)),$(call mutant_field,$(row),1)))
 
 # A row is killed by the first seed whose run fails, the testbench's cycle
@@ -40,12 +44,30 @@ endef
 
 $(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_rules,$(call mutant_field,$(row),1),$(call mutant_field,$(row),3))))
 
-.PHONY: mutants mutants-all mutants-record
+# Equivalence proofs, outside CI because some take minutes
+MUTANT_PROOFS := $(basename $(notdir $(wildcard dv/mutants/proofs/*.eqy)))
+
+# $(call proof_rules,ID,TEST)
+define proof_rules
+.PHONY: mutant-proof-$(1)
+mutant-proof-$(1):
+	@$(PYTHON) dv/mutants/run.py prepare $(1) $(call unit_list,$(2)) $(MUTANT_DIR)/$(1) > /dev/null
+	@$(EQY) -f -j $(EQY_JOBS) -d $(MUTANT_DIR)/$(1)/eqy dv/mutants/proofs/$(1).eqy > $(MUTANT_DIR)/$(1)/eqy.log 2>&1 \
+	  && echo "mutant $(1): proved equivalent" \
+	  || { tail -5 $(MUTANT_DIR)/$(1)/eqy.log; echo "mutant $(1): not proved ($(MUTANT_DIR)/$(1)/eqy.log)"; exit 1; }
+endef
+
+$(foreach row,$(MUTANT_ROWS),$(if $(filter $(call mutant_field,$(row),1),$(MUTANT_PROOFS)), \
+  $(eval $(call proof_rules,$(call mutant_field,$(row),1),$(call mutant_field,$(row),3)))))
+
+.PHONY: mutants mutants-all mutants-record mutant-proofs
 mutants: $(addprefix mutant-,$(MUTANT_CI_IDS))
 	@$(PYTHON) dv/mutants/run.py summary $(MUTANT_DIR) $(MUTANT_UNITS)
 
 mutants-all: $(addprefix mutant-,$(MUTANT_IDS))
 	@$(PYTHON) dv/mutants/run.py summary $(MUTANT_DIR) $(sort $(foreach row,$(MUTANT_ROWS),$(call mutant_field,$(row),2)))
+
+mutant-proofs: $(addprefix mutant-proof-,$(MUTANT_PROOFS))
 
 # Writes the outcomes of the last run into the table's outcome column
 mutants-record:

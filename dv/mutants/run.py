@@ -8,8 +8,8 @@
                                write OUT/files.f from LIST with rtl/ paths
                                turned to the copy
   run.py summary DIR UNITS...  print every row of UNITS with its outcome
-                               under DIR; exit 1 unless each is killed or
-                               listed in the table as waived
+                               under DIR; exit 1 unless each is killed,
+                               or proved equivalent or waived in the table
   run.py record DIR            write the outcomes under DIR into the table
 """
 import csv
@@ -83,12 +83,13 @@ def summary(directory, units):
     counts = {}
     bad = 0
     for row in rows:
-        outcome = found[row["id"]]
+        aside = row["outcome"] in ("equivalent", "waived")
+        outcome = row["outcome"] if aside else found[row["id"]]
         counts[outcome] = counts.get(outcome, 0) + 1
-        accepted = outcome == "killed" or (outcome == "survived" and row["outcome"] == "waived")
-        mark = "ok  " if accepted else "FAIL"
+        accepted = aside or outcome == "killed"
         bad += not accepted
-        print(f"{mark} {row['id']} {row['unit']:9} {row['test']:20} {outcome}")
+        shown = f"{outcome}, not simulated" if aside else outcome
+        print(f"{'ok  ' if accepted else 'FAIL'} {row['id']} {row['unit']:9} {row['test']:24} {shown}")
     print(", ".join(f"{count} {name}" for name, count in sorted(counts.items())) + f" of {len(rows)} rows")
     if bad:
         print(f"mutants: {bad} rows neither killed nor waived")

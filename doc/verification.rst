@@ -410,3 +410,255 @@ results of ``make test`` are listed below.
 The decoder-core test of ``dv/unit/dec`` compares the same interfaces at 16
 lanes in the simulator. Its Verilator build does not fit in the build
 machine's memory and is listed as a known failure.
+
+8 Mutants
+=========
+
+A mutant is a deliberate one-line fault in a copy of the RTL. Each one names
+the test that must fail on it, which shows that the test can see the fault.
+Mutants are never applied to ``rtl/`` itself. The table is
+``dv/mutants/mutants.tsv``, its columns are given in the Mutant table
+document beside it, and it is only ever extended, as section 8.4 describes.
+
+8.1 Drawing the lines
+---------------------
+
+``dv/mutants/draw.py`` groups the files of ``rtl/`` into the units below. The
+shared packages of types and constants (``bxb_pkg``, ``bxb_host_pkg``) and
+the generated tables take no rows. Every unit gets a share of the 30 rows in
+proportion to its lines of logic, which are its lines outside comments,
+blank lines and assertion sections, with at least two rows per unit. Half of
+the rows overall are control logic and half datapath.
+
+A line can be drawn when it holds at least one place where an operator of
+section 8.2 applies and its text occurs exactly once in its file. Lines in
+assertion sections, declarations, module and loop headers, register reset
+branches and lines that name ``rst_n`` are left out. A changed reset value of
+a data register is usually invisible, so such a mutant would only add a
+sequential proof. Ranges, part selects, cast widths and replication counts
+receive no fault. A line is control when it holds an ``if`` or ``case``, or
+when it writes a state, handshake, count, pointer, enable or similar name
+(the list is ``CONTROL_PARTS`` in the script). Every other line is datapath.
+
+The lines of each unit and class are drawn by ``shuf -n K`` with a fixed
+random source, a SHA-256 counter stream of the seed ``bixbyite-mutants-1``
+and a label per draw, so ``draw.py draw`` on the same RTL gives the same
+table (GNU coreutils 9.7). The operator of a line is drawn the same way from
+those that apply to it, and then its place on the line.
+
+The units of the first draw are listed below.
+
+.. list-table:: Units and their rows
+   :header-rows: 1
+   :widths: 14 40 12 10 24
+
+   * - Unit
+     - Files
+     - Lines of logic
+     - Rows
+     - Own test
+   * - regs
+     - ``bxb_regs``, ``bxb_regs_*``
+     - 1,225
+     - 3
+     - ``regs``
+   * - codetab
+     - ``bxb_codetab``
+     - 473
+     - 2
+     - ``codetab``
+   * - dma
+     - ``bxb_dma*``
+     - 929
+     - 2
+     - ``dma``
+   * - ratemat
+     - ``bxb_ratemat*``
+     - 641
+     - 2
+     - ``ratemat``
+   * - intrinsic
+     - ``bxb_intrinsic*``
+     - 390
+     - 2
+     - ``intrinsic``
+   * - perm
+     - ``bxb_perm*``
+     - 232
+     - 2
+     - ``perm``
+   * - cnp
+     - ``bxb_cnp*``, ``bxb_ecn``
+     - 1,211
+     - 3
+     - ``cnp``, ``ecn`` for ``bxb_ecn``
+   * - vnu
+     - ``bxb_vnu*``
+     - 574
+     - 2
+     - ``vnu``
+   * - msgmem
+     - ``bxb_msgmem``
+     - 168
+     - 2
+     - ``msgmem``
+   * - sched
+     - ``bxb_sched*``
+     - 1,618
+     - 4
+     - ``sched``
+   * - dec
+     - ``bxb_dec``
+     - 278
+     - 2
+     - ``dec``
+   * - top
+     - ``bxb_top``, ``bxb_load``
+     - 659
+     - 2
+     - ``top_ref_ebn0``
+   * - prims
+     - ``bxb_fifo``, ``bxb_skid``, ``bxb_ram_*``, ``bxb_rst_sync``
+     - 505
+     - 2
+     - ``prim_*`` of the file, the macro test for the macro tiling
+   * - enc
+     - ``bxb_enc*``
+     - none yet
+     - none yet
+     - to be named with the encoder
+
+``bxb_dec`` has no datapath line that can be drawn, so both of its rows are
+control, and the three-row units cnp and regs take two datapath rows each to
+keep the halves equal.
+
+8.2 Operators
+-------------
+
+The operators are listed below in the order in which the script offers them.
+
+.. list-table:: Fault operators
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Operator
+     - Change
+   * - ``invert-condition``
+     - ``if (c)`` becomes ``if (!(c))``
+   * - ``eq-ne``
+     - ``==`` and ``!=`` are swapped
+   * - ``lt-le``
+     - ``<`` and ``<=``, ``>`` and ``>=`` are swapped (never the nonblocking
+       assignment)
+   * - ``add-sub``
+     - Binary ``+`` and ``-`` are swapped
+   * - ``and-or``
+     - ``&&`` and ``||``, binary ``&`` and ``|`` are swapped
+   * - ``drop-term``
+     - One operand of ``&&`` or ``||`` is removed with its operator
+   * - ``const-plus-one``
+     - An integer constant is raised by one
+   * - ``flip-bit``
+     - ``1'b1`` and ``1'b0``, ``'1`` and ``'0`` are swapped
+   * - ``swap-operands``
+     - The two results of ``c ? a : b`` are swapped
+
+8.3 Running
+-----------
+
+``make mutant-ID`` copies ``rtl/`` to ``build/mutants/ID/rtl``, replaces the
+row's old text there (it stops when the text is not found exactly once),
+writes the test's file list with every ``rtl/`` path turned to the copy, and
+runs the test's seeds in the simulator against the copy. The outcome is
+decided as follows:
+
+- killed: the run was built and started, and it failed or printed no
+  ``PASS`` (the testbench's cycle watchdog counts);
+- survived: every seed passed;
+- not built: the simulator refused the copy, which is never a kill;
+- timed out: the wall clock limit ``MUTANT_TIMEOUT`` (900 s) ran out, which
+  is never a kill.
+
+``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS`` and
+fails unless each is killed. Rows proved equivalent or waived in the table are
+listed and not simulated. ``make mutants-all`` runs every row,
+``make mutant-proof-ID`` reruns the equivalence proof of a row and
+``make mutants-record`` writes the outcomes of the last run into the table.
+
+8.4 Changing the table
+----------------------
+
+A row leaves the table only when its copy does not build or its line is gone
+from the RTL, and it then moves to ``dv/mutants/removed.tsv`` with the reason.
+``draw.py refresh`` does this in one step. It also follows a line that moved
+to another file of the same unit, and it draws one added row of the same unit
+and class for every row that left. ``draw.py add UNIT`` adds the share of a
+new unit, which is how the encoder rows will be drawn. Existing rows are never
+drawn again, and row names are never reused.
+
+8.5 Results
+-----------
+
+All 30 rows of the first draw were run in the simulator. In the first run 21
+were killed and 9 survived, and none failed to build. Every survivor was then
+dealt with as listed below. Each changed or added test passes its three
+seeds on the RTL in the simulator and seed 1 in Verilator.
+
+.. list-table:: Survivors of the first run
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Row
+     - Outcome
+     - Action
+   * - M05
+     - Equivalent
+     - The changed default of ``next_code`` is read only with ``next_found``.
+       Proved by ``make mutant-proof-M05``
+   * - M06
+     - Waived
+     - Every CNP lane loads its last flag from the same signal in the same
+       cycle, and the scheduler reads it only with an accepted output. Only
+       the value before the first output differs, which no test can see. A
+       proof would need the whole decoder core and a sequential check, which
+       was not run
+   * - M13
+     - Killed by ``msgmem_reduced``
+     - At 16 lanes every output symbol has offset 0. The new test runs the
+       message memory testbench at 4 lanes
+   * - M16
+     - Killed by ``prim_ram_sp_macro_512x64``
+     - The 300 by 70 array of the macro test selects its macro ahead of the
+       changed line. The new test is tiled from the 256 by 32 macro
+   * - M19
+     - Equivalent
+     - Both fields of the command are assigned after the default. Proved by
+       ``make mutant-proof-M19``
+   * - M20
+     - Killed by ``regs``
+     - The register test now checks all six status counters after every
+       batch and after a clear
+   * - M24
+     - Killed by ``sched``
+     - The scheduler test now has a frame without early stop whose
+       iterations overlap, fails when a write of such a frame is held, and
+       takes each zero answer of such a frame at its iteration's mark
+   * - M27
+     - Killed by ``top_abort``
+     - ``top_ref_ebn0`` aborts no job. The existing abort test kills it
+   * - M28
+     - Equivalent
+     - Every field of ``intr_mode`` is assigned after the default. Proved by
+       ``make mutant-proof-M28``
+
+The table now holds 26 killed rows, 3 proved equivalent and 1 waived, so one
+of the two allowed waivers is used. To show that the proof setup can fail,
+the proof of M05 was also run against the killed row M04 of the same module,
+and it ended with a failed partition (exit code 2).
+
+``make mutants`` covers all 13 units, because each unit's own tests pass in
+the simulator. It took 5 min 41 s of wall time at ``-j2`` on a shared machine
+under a load of about 28, and 5 min 39 s of processor time, with the
+top-level vectors already built. The proofs run outside CI. On the same
+machine they took 17 min (M05), 7 min (M19 at two jobs) and under 1 min
+(M28) of wall time.

@@ -2,14 +2,6 @@
 # ============================================================================
 # draw.py : draws the mutant lines and their faults
 # ============================================================================
-"""Draw RTL lines with shuf and pick one fault for each from a fixed list.
-
-  draw.py draw            first draw of the whole table (refused if it has rows)
-  draw.py add UNIT [N]    add rows for one unit, its share by default
-  draw.py refresh         move rows whose line is gone or did not build to
-                          removed.tsv, then draw as many added rows per unit
-  draw.py check           report rows whose old text is not found exactly once
-"""
 import argparse
 import csv
 import fnmatch
@@ -677,14 +669,14 @@ def command_check(_args):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser = argparse.ArgumentParser(description="Draw mutant rows of the RTL units.")
     commands = parser.add_subparsers(dest="command", required=True)
-    commands.add_parser("draw")
-    add = commands.add_parser("add")
+    commands.add_parser("draw", help="first draw of the whole table")
+    add = commands.add_parser("add", help="add rows for one unit, its share by default")
     add.add_argument("unit")
     add.add_argument("count", nargs="?", type=int)
-    commands.add_parser("refresh")
-    commands.add_parser("check")
+    commands.add_parser("refresh", help="move rows that are gone or did not build, draw their replacements")
+    commands.add_parser("check", help="list rows whose old text is not found exactly once")
     args = parser.parse_args()
     {"draw": command_draw, "add": command_add, "refresh": command_refresh, "check": command_check}[
         args.command](args)

@@ -2,16 +2,6 @@
 # ============================================================================
 # run.py : applies one mutant to a copy and sums the outcomes
 # ============================================================================
-"""Prepare a mutant's copy of the RTL, or sum the outcomes of a run.
-
-  run.py prepare ID LIST OUT   copy rtl/ to OUT/rtl, apply row ID there and
-                               write OUT/files.f from LIST with rtl/ paths
-                               turned to the copy
-  run.py summary DIR UNITS...  print every row of UNITS with its outcome
-                               under DIR; exit 1 unless each is killed,
-                               or proved equivalent or waived in the table
-  run.py record DIR            write the outcomes under DIR into the table
-"""
 import csv
 import shutil
 import sys
@@ -109,6 +99,13 @@ def record(directory):
         writer.writerows(rows)
 
 
+USAGE = """usage:
+  run.py prepare ID LIST OUT   copy rtl/ to OUT/rtl, apply row ID there and
+                               write OUT/files.f from LIST
+  run.py summary DIR UNITS...  outcomes of the rows of UNITS under DIR
+  run.py record DIR            write the outcomes under DIR into the table"""
+
+
 def main():
     if len(sys.argv) >= 5 and sys.argv[1] == "prepare":
         prepare(*sys.argv[2:5])
@@ -117,7 +114,7 @@ def main():
     elif len(sys.argv) == 3 and sys.argv[1] == "record":
         record(sys.argv[2])
     else:
-        sys.exit(__doc__)
+        sys.exit(USAGE)
 
 
 if __name__ == "__main__":

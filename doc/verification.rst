@@ -657,8 +657,8 @@ the proof of M05 was also run against the killed row M04 of the same module,
 and it ended with a failed partition (exit code 2).
 
 ``make mutants`` covers all 13 units, because each unit's own tests pass in
-the simulator. It took 5 min 41 s of wall time at ``-j2`` on a shared machine
-under a load of about 28, and 5 min 39 s of processor time, with the
-top-level vectors already built. The proofs run outside CI. On the same
+the simulator. It took 3 min 54 s of wall time at ``-j3`` on a shared
+8-core machine under a load of about 30, and 5 min of processor time, with
+the top-level and decoder-core vectors already built. The proofs run outside CI. On the same
 machine they took 17 min (M05), 7 min (M19 at two jobs) and under 1 min
 (M28) of wall time.

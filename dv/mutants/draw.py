@@ -38,7 +38,7 @@ UNITS = {
     "vnu": (["bxb_vnu*.sv"], "vnu"),
     "msgmem": (["bxb_msgmem*.sv"], "msgmem"),
     "sched": (["bxb_sched*.sv"], "sched"),
-    "dec": (["bxb_dec.sv"], "dec"),
+    "dec": (["bxb_dec.sv", "bxb_dec_*.sv"], "dec"),
     "top": (["bxb_top.sv", "bxb_load*.sv"], "top_ref_ebn0"),
     "prims": (["bxb_fifo.sv", "bxb_skid.sv", "bxb_ram_*.sv", "bxb_rst_sync.sv"], None),
     "enc": (["bxb_enc*.sv"], "enc"),

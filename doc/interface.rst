@@ -324,7 +324,7 @@ read 0 and ignore writes. Every register resets to the value given.
      - ``CT_ENCODABLE``
      - RO
      - 0
-     - [15:0] active slot of the code is encodable (reads 0, see 5.4)
+     - [15:0] active slot of the code is encodable, see 5.5
    * - 0x0B8
      - ``CT_BUSY``
      - RO
@@ -359,7 +359,8 @@ read 0 and ignore writes. Every register resets to the value given.
      - ``CNT_INVALID``
      - RO
      - 0
-     - Records with status ``INVALID_DESC`` or ``INVALID_CODE``
+     - Records with status ``INVALID_DESC``, ``INVALID_CODE`` or
+       ``NOT_ENCODABLE``
    * - 0x100 to 0x150
      - ``OFFSET``
      - RW
@@ -452,8 +453,8 @@ Reserved bytes are ignored and should be written as 0.
    * - 0x00
      - 1
      - ``type``
-     - 0 decode. 1 encode, reserved for the encoder and refused until it is
-       built. Other values are invalid
+     - 0 decode, 1 encode (see the encode fields below). Other values are
+       invalid
    * - 0x01
      - 1
      - ``code``
@@ -550,6 +551,70 @@ that is active in the cycle of step 2, and m = log2 q.
 
 The first step that fails decides the status.
 
+An encode descriptor (``type`` = 1) uses the fields below and ignores every
+other byte, including ``nm``, ``iter_max``, ``flags``, the soft buffer
+addresses and the two symbol ranges.
+
+.. list-table:: Encode descriptor fields
+   :header-rows: 1
+   :widths: 10 8 20 62
+
+   * - Byte
+     - Size
+     - Field
+     - Meaning
+   * - 0x00
+     - 1
+     - ``type``
+     - 1
+   * - 0x01
+     - 1
+     - ``code``
+     - Code table entry 0 to 15, bits [7:4] must be 0
+   * - 0x08
+     - 4
+     - ``tag``
+     - Echoed in the completion record
+   * - 0x0C
+     - 4
+     - ``info_len``
+     - Information buffer length in bytes, must be K
+   * - 0x10
+     - 8
+     - ``info_addr``
+     - Information buffer address, 16-byte aligned
+   * - 0x28
+     - 8
+     - ``cw_addr``
+     - Codeword buffer address, 16-byte aligned
+
+An encode descriptor is valid when every rule below holds, with K the value
+of the active slot in the cycle of step 2.
+
+.. list-table:: Encode descriptor validation
+   :header-rows: 1
+   :widths: 8 62 30
+
+   * - Step
+     - Rule
+     - Status when broken
+   * - 1
+     - ``type`` = 1, ``code`` < 16, ``info_addr`` and ``cw_addr`` 16-byte
+       aligned
+     - ``INVALID_DESC``
+   * - 2
+     - the active slot of ``code`` is valid
+     - ``INVALID_CODE``
+   * - 2
+     - the active slot of ``code`` is encodable (section 5.5)
+     - ``NOT_ENCODABLE``
+   * - 3
+     - ``info_len`` = K
+     - ``INVALID_DESC``
+
+The rules are checked in table order, and the first that fails decides the
+status. A job that fails either rule of step 2 takes no hold on the slot.
+
 3.2 Completion record
 ---------------------
 
@@ -638,13 +703,21 @@ The status codes are listed below.
      - A data read or write of the job got SLVERR or DECERR
    * - 7
      - ``ABORTED``
-     - Job aborted before its decode finished
+     - Job aborted before its decode finished, or an encode job aborted
+       before its codeword write started
+   * - 8
+     - ``NOT_ENCODABLE``
+     - Encode job on a code whose active slot is valid but not encodable
 
 When several apply to one decode job the precedence is ``ABORTED``,
 ``DATA_BUS_ERR``, ``DECODE_FAIL``, ``CRC_FAIL``, ``OK``. ``CRC_CHECKED`` and
 ``CRC_OK`` report the CRC comparison with the statuses ``OK``,
 ``DECODE_FAIL`` and ``CRC_FAIL``, and read 0 with every other status, also
 when the decoder ran before a decision write failed.
+
+An encode job that passes validation completes with ``ABORTED``,
+``DATA_BUS_ERR`` or ``OK``, with that precedence when several apply. Its
+record has ``iterations`` 0 and ``flags`` 0.
 
 4 Memory formats
 ================
@@ -678,12 +751,28 @@ input buffer is never written, and the two buffers must not overlap. How the
 decoder uses S is defined in the Bixbyite-NBLDPC Fixed-Point Algorithm,
 section 2.3.
 
-4.3 Decisions and codewords
----------------------------
+4.3 Decisions
+-------------
 
 The decision buffer holds one byte per symbol for all N symbols, with the
 symbol in bits [m-1:0] and the bits above it 0. Shortened symbols are written
-as 0. Codewords of the encoder use the same format.
+as 0.
+
+4.4 Information and codewords
+-----------------------------
+
+The information buffer of an encode job holds one byte per symbol for the K
+information symbols, symbol n at byte n, with the symbol in bits [m-1:0].
+The bits above m are ignored. It is read as exactly K/16 beats.
+
+The codeword buffer receives the N symbols of the codeword in the format of
+the decision buffer, symbol n at byte n with the bits above m written as 0,
+as N/16 beats with every strobe set. Symbols 0 to K - 1 are the information
+symbols, masked to m bits, and symbols K to N - 1 are the parity symbols, the
+only ones for which every check of the code is met (the parity part of an
+encodable code is invertible). The codeword is written only after every
+information beat has arrived, so the two buffers may overlap, and
+``cw_addr`` = ``info_addr`` encodes in place.
 
 5 Code table
 ============
@@ -774,7 +863,8 @@ and that the other slot can be written.
 --------------
 
 A slot is valid when every rule below holds. Validation of one code takes at
-most 2 * ``blocks`` + ``nb`` + 16 cycles.
+most 2 * ``blocks`` + ``nb`` + ``mb`` + Z + 24 cycles, including the
+encodability test of 5.5.
 
 * ``field`` is not 3.
 * 1 <= ``mb`` <= 12 and ``mb`` < ``nb`` <= 36.
@@ -799,9 +889,55 @@ block among the blocks of its column (its edge slot), the column's node base
 j*Z/16 and its edge base, which is the sum of (Z/16)*dv over the columns
 before j. K = N - ``mb`` * Z is the number of information symbols.
 
-The encodable flag (a block dual-diagonal parity part with an invertible
-first-parity circulant) is not built in this version, and ``CT_ENCODABLE``
-reads 0.
+5.5 Encodable codes
+-------------------
+
+Validation also decides whether a slot is encodable. With kb = ``nb`` -
+``mb``, column kb is the first parity column and columns kb + 1 to ``nb`` - 1
+are the dual diagonal. A valid slot is encodable when both rules below hold.
+An invalid slot is never encodable.
+
+* For t = 1 to ``mb`` - 1, column kb + t holds exactly two blocks, in rows
+  t - 1 and t, both with shift 0. Their coefficients are u_t (row t - 1)
+  and l_t (row t).
+* The first-parity circulant C, defined below, has one term, or two terms
+  that pass the test below.
+
+The row weights are w_0 = 1 and w_t = w_(t-1)·u_t / l_t, computed in the
+code's field. Adding every block row of H·c = 0 times its weight cancels the
+dual diagonal and leaves C·p0 = S, where p0 is the first parity block, S
+depends on the information only, and C is the sum over the blocks of column
+kb of (w_r·h)·P^s. Here r, s and h are the row, shift and coefficient of the
+block, and P^s is the cyclic shift (P^s x)[i] = x[(i + s) mod Z]. Terms of
+equal shift are merged by adding their coefficients, and a term whose
+coefficient becomes 0 is dropped. The number T of remaining terms decides as
+below.
+
+.. list-table:: First-parity circulant
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - T
+     - Encodable
+     - Case
+   * - 0
+     - no
+     - C = 0
+   * - 1
+     - yes
+     - C = a·P^s
+   * - 2
+     - when (a/b)^L is not 1
+     - C = b·P^sb + a·P^sa with sb < sa, L = Z / gcd(sa - sb, Z)
+   * - 3
+     - no
+     - three distinct shifts, even when C is invertible
+
+For T = 2, C is singular exactly when (a/b)^L = 1, so every two-term C that
+is invertible is encodable. A first parity column of weight 2 always gives
+T of 2 or less, and a weight-3 column is encodable only when two of its
+blocks share a shift. The reference code is encodable. ``CT_ENCODABLE`` shows
+the flag of the active slot of each code, and it changes with the active bit.
 
 6 Offset table
 ==============
@@ -856,6 +992,15 @@ one record, in dispatch order, and its ring's consumer index advances.
    * - Active slot of the code invalid
      - ``INVALID_CODE``
      - No data traffic, no slot held
+   * - Active slot of an encode job not encodable
+     - ``NOT_ENCODABLE``
+     - No data traffic, no slot held
+   * - Read error on the information buffer of an encode job
+     - ``DATA_BUS_ERR``
+     - Every information beat still read, codeword not written
+   * - Write error on a codeword
+     - ``DATA_BUS_ERR``
+     - Every codeword beat still written
    * - Read error on the LLR or soft input buffer
      - ``DATA_BUS_ERR``
      - Decode skipped, ``iterations`` 0, decisions not written, soft input
@@ -933,7 +1078,10 @@ chosen if it is enabled and has a descriptor not yet fetched, and ring 1
 otherwise. A job in flight is never preempted. Every fetched job gets the
 next 8-bit sequence number, counting from 0 after reset and wrapping. Up to
 four jobs are in flight, from the descriptor read to the write response of
-their completion record. Jobs go to the decoder in sequence order.
+their completion record. Decode and encode jobs leave one dispatch queue in
+sequence order, decode jobs to the decoder and encode jobs to the encoder, so
+a job at the head of the queue waits for its own engine even when the other
+is free. The two engines run at the same time.
 
 A job with ``HARQ_IN`` is handed to the decoder only after every earlier job
 with ``HARQ_OUT`` has reported its result, and a result is reported only after
@@ -948,7 +1096,13 @@ each after the previous record's write response. If two results become ready
 in the same cycle, the record of the job dispatched first is written first.
 A job's record is written only after every data write of the job has
 received its write response. The interrupt logic counts a completion only
-after the record's own write response.
+after the record's own write response. An encode job and a decode job
+therefore complete in sequence order, whichever engine finishes first.
+
+The information reads of an encode job are not ordered after the data writes
+of earlier jobs. A host that encodes data written by an earlier job (for
+example its decisions) must wait for that job's completion record before it
+submits the encode descriptor.
 
 9.5 Abort
 ---------
@@ -970,6 +1124,7 @@ depends on where the job is in the cycle the write is performed.
      - Descriptor is read, then the job completes ``ABORTED`` with no data
        traffic (``DESC_BUS_ERR`` if the read fails)
    * - Descriptor read or being validated, not yet handed to the decoder
+       or the encoder
      - Completes ``ABORTED`` with no data traffic
    * - Loading (LLR and soft buffer reads)
      - Outstanding bursts finish and are discarded, completes ``ABORTED``,
@@ -978,6 +1133,12 @@ depends on where the job is in the cycle the write is performed.
    * - Decoding
      - Decode stops, completes ``ABORTED``, decisions not written
    * - Decode finished (result pending or decisions being written)
+     - Ignored, the job completes with its own status
+   * - Encode job reading its information or encoding, codeword write not
+       started
+     - The information read runs to its end and is discarded, completes
+       ``ABORTED``, codeword not written
+   * - Encode job writing its codeword or waiting for its write response
      - Ignored, the job completes with its own status
    * - Result already reported, or record written
      - Ignored

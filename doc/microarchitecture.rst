@@ -30,6 +30,7 @@ The units and their files are listed below.
    bxb_cnp             16 check-node processors with decision units
    bxb_ecn             elementary step
    bxb_sched           layered schedule, hazards, syndrome, frame control
+   bxb_enc             systematic encoder, first-parity solve
    ==================  ==========================================================
 
 2 Decoder interfaces
@@ -335,8 +336,7 @@ valid outputs low for one further cycle.
 ---------------
 
 The DMA clients are listed below. The client index is the AXI ID of its
-bursts. The encoder is not built in this version, so its clients are tied to
-idle and never issue a command.
+bursts.
 
 .. table:: DMA clients
 
@@ -346,10 +346,10 @@ idle and never issue a command.
    read        0       descriptors            bxb_regs
    read        1       LLR buffer             bxb_ratemat
    read        2       soft input buffer      bxb_ratemat
-   read        3       codeword input         encoder, tied off
+   read        3       information            bxb_enc
    write       0       soft output buffer     bxb_ratemat
    write       1       decisions              bxb_dec
-   write       2       codewords              encoder, tied off
+   write       2       codewords              bxb_enc
    write       3       completion records     bxb_regs
    ==========  ======  =====================  ===============================
 
@@ -454,11 +454,385 @@ of the next frame.
 8 Encoder
 =========
 
-The encoder is not built, and the code table reports every code as not
-encodable. The plan keeps two passes of one circulant row per cycle with
-double-buffered information and check memories. Between them a solve stage
-recovers the first parity block p0 from the weighted row sum S = C·p0, where
-C is the circulant left on the first parity block. Commit derives the first
-row of the inverse circulant, and the solve stage forms each symbol of p0 as
-the sum of Z products of that row with S, pipelined and double-buffered so
-that it finishes within the row count of one codeword.
+``bxb_enc`` turns the K information symbols of an encode job into a codeword
+of N symbols: the information followed by the parity blocks p0 to
+p(mb - 1), where block pt is column kb + t of the code and kb = nb - mb. It
+encodes the codes that the interface specification calls encodable
+(section 5.5), whose parity part is block dual-diagonal and whose first
+parity block is found from a circulant C of one or two terms. The datapath is
+16 symbols wide, one AXI beat, so each pass handles 16 rows of one circulant
+per cycle. Symbols are held in the polynomial basis in 8 bits, with the bits
+above m always 0.
+
+8.1 Equations
+-------------
+
+The names u_t, l_t, w_r, C, T, a and b are those of the interface
+specification, section 5.5. For information x, the information part of
+check i (0 to Z - 1) of block row r is
+
+   Q_r[i] = sum of h·x[j·Z + ((i + s) mod Z)]
+
+over the blocks of row r with column j < kb, shift s and coefficient h. The
+weighted sum S = w_0·Q_0 + ... + w_(mb-1)·Q_(mb-1) satisfies C·p0 = S. Commit
+reduces C to the solve constants below, with (P^s x)[i] = x[(i + s) mod Z].
+
+.. table:: Solve constants
+
+   ==========  ==========================  ======================================
+   Constant    T = 1, C = a·P^s            T = 2, C = b·P^sb + a·P^sa, sb < sa
+   ==========  ==========================  ======================================
+   c           0                           a / b
+   beta        1 / a                       1 / b
+   tau         s                           sb
+   delta       0                           sa - sb
+   L           1                           Z / gcd(delta, Z)
+   kappa       1                           1 / (1 + c^L)
+   ==========  ==========================  ======================================
+
+With e[j] = beta·S[(j - tau) mod Z], every symbol of the first parity block
+obeys p0[j] = c·p0[(j + delta) mod Z] + e[j]. The indices fall into g = Z / L
+cosets, and coset k (0 to g - 1) is the cycle j_i = (k - i·delta) mod Z,
+i = 0 to L - 1, of length L. Around coset k the first parity block is
+
+   H_k = c·(... c·(c·e[j_1] + e[j_2]) ...) + e[j_L]       (j_L = k)
+
+   p0[k] = kappa·H_k
+
+   p0[j_i] = c·p0[j_(i-1)] + e[j_i]                       for i = 1 to L - 1
+
+H_k is a Horner sum from H = 0, and kappa exists because (a/b)^L is not 1.
+For T = 1 every coset has one element and p0[k] = e[k].
+
+The other parity blocks follow down the dual diagonal. Row r (0 to mb - 2)
+has the block u_(r+1) of column kb + r + 1, the block l_r of column kb + r
+when r >= 1, and possibly a block of column kb with shift s_f and coefficient
+h_f. With mu_r = 1 / u_(r+1), lambda_r = l_r / u_(r+1) (0 for r = 0) and
+phi_r = h_f / u_(r+1) (0 when row r has no block in column kb),
+
+   p(r+1)[i] = mu_r·Q_r[i] + phi_r·p0[(i + s_f) mod Z] + lambda_r·p(r)[i]
+
+Row mb - 1 is then met as well, because the weighted sum of all rows is.
+
+8.2 Choice of the solve
+-----------------------
+
+Two ways of solving C·p0 = S were weighed. The first keeps the first row of
+the inverse circulant for every code slot and forms each symbol of p0 from Z
+products. It covers every invertible C, but needs 512 bits per slot (16,384
+bits for 32 slots), a circulant inversion over GF(q) in the code table at
+commit, and 64 general multipliers with a 64-input adder tree in the encoder.
+The second, used here, needs 44 bits per slot, a walk of at most Z cycles at
+commit and three constant multipliers per solve stage, and covers every C of
+one or two terms after equal shifts are merged. A first parity column of
+weight 2 always gives such a C, so does a weight-3 column with two equal
+shifts, and a weight-3 column with three distinct shifts is not encodable.
+
+8.3 Stages and sets
+-------------------
+
+The work on one codeword is split into the five stages below. Each stage
+takes one codeword at a time, in job order, and starts the next as soon as
+the previous stage has finished it. The memories of a codeword form a set,
+which it holds from the input stage to the end of the output stage. The unit
+has ``ENC_SETS`` = 3 sets, so up to three codewords are in flight and the
+solve of one codeword runs while its neighbours are in their passes. Three
+sets are used rather than two because a codeword holds its set through both
+solve stages, which take up to 2·Z cycles together, and with two sets the
+interval of some codes with mb = 2 would exceed mb·Z.
+
+The stages and their cycle counts without stalls are listed below. G = Z / 16
+is the number of beats per block, and a block of pass 1 costs G cycles, plus
+one when its shift is not a multiple of 16 and G > 1.
+
+.. table:: Encoder stages
+
+   ======  ==================================================  ==================
+   Stage   Work                                                Cycles
+   ======  ==================================================  ==================
+   input   DMA read of K/16 beats into the information memory  K/16, as delivered
+   pass 1  Q_r into the sum memory, S, row coefficients        block costs + 8
+   seed    H_k of every coset into the seed FIFO               Z + 3
+   walk    p0 from the seeds                                   Z + 3
+   output  DMA write of N/16 beats: information, p0, pass 2    N/16 + 2
+   ======  ==================================================  ==================
+
+Because the row weight is at most 8 and every column has weight 2 or 3, an
+encodable code has nb <= 4·mb, K <= 3·mb·Z and at most 6·mb information
+blocks. Every stage therefore takes at most mb·Z cycles when the DMA delivers
+the information without gaps within 13·mb·Z/16 cycles of the read command and
+the output is not held back, and back-to-back codewords leave at least one
+every mb·Z cycles, which is one circulant row per cycle. For the reference
+code (Z = 64, mb = 3, six information blocks) the stages take 12, at most 38,
+67, 67 and 26 cycles, so codewords leave about every 70 cycles against a
+bound of 192.
+
+The input stage issues the read command of the next codeword as soon as a
+set is free, so the read latency of one codeword overlaps the input of the
+one before. The seed stage may begin the next codeword while the walk stage
+finishes the current one.
+
+8.4 Pass 1
+----------
+
+Pass 1 reads the rows of the code, one request per block row, through the
+code-table port (section 8.8), keeping up to ``ENC_CT_PENDING`` = 2 requests
+outstanding and two rows buffered. A row preparation stage finds, among the
+row's ports, the information blocks (the ports with column below kb, which
+come first because ports are in column order), the blocks of columns kb,
+kb + r and kb + r + 1, and forms w_r, mu_r, lambda_r and phi_r through the
+log and antilog tables of ``bxb_gf_tables_pkg``. log w_r is kept as a running
+sum modulo q - 1 of log u_r - log l_r. mu_r, lambda_r, phi_r and s_f go into
+the set's row coefficient table for the output stage.
+
+For each information block (column j, shift s = 16·sh + sl) pass 1 reads the
+information words of the column in the order W(sh), W(sh + 1), and so on,
+where W(v) is word j·G + (v mod G). Group g (checks 16·g to 16·g + 15) needs
+lane k = symbol k + sl of the 32 symbols of W(sh + g) followed by
+W(sh + g + 1), so consecutive groups share a word and a block takes G reads,
+or G + 1 reads when sl is not 0 and G > 1. With G = 1 both words are the same.
+The 16 symbols of a group are multiplied by h through the constant-multiply
+matrix of ``bxb_perm`` (columns h·alpha^k, applied as an XOR network) and
+added into one of G accumulators. At the last block of the row the result
+Q_r[g] is written to the sum memory and w_r·Q_r[g] is added into S[g]
+(written for r = 0). The pipeline has a read stage, a data stage that rotates
+and multiplies, an accumulate stage that writes the sum memory and an S
+stage, so pass 1 ends 4 cycles after its last read. The first row takes at
+most 4 cycles to arrive and be prepared, and later rows are fetched while the
+row before is read.
+
+The information memory has one read port. The output stage has priority on
+it, and a pass 1 read that loses the port is retried in the next cycle.
+
+8.5 Solve
+---------
+
+The seed stage walks the cosets k = 0, 1, ... until Z symbols have been
+visited. Each cycle it forms the next index j_i (one subtraction modulo Z),
+reads S at (j_i - tau) mod Z, multiplies by beta and updates
+H = c·H + e. At the end of a coset it pushes H_k into a 4-entry seed FIFO,
+and it stalls rather than overflow the FIFO. The walk stage takes the seeds
+in order. For each coset it writes p0[k] = kappa·H_k and then p0[j_i] for
+i = 1 to L - 1 from the same sequence of e, one symbol per cycle. Each stage
+has its own read port on S and its own constant matrices for c, beta and
+kappa, built at the start of a codeword. The loop path of both stages is one
+constant multiply and one XOR.
+
+A codeword whose pass 1 was skipped (section 8.9) is skipped by both stages,
+and no seed is pushed for it.
+
+8.6 Output and pass 2
+---------------------
+
+The output stage starts a codeword once its walk has finished. It issues one
+write command of N/16 beats at the codeword address and streams the beats
+below, one per cycle, into a 4-entry FIFO in front of the DMA. A beat is
+issued only with room for it in the FIFO, so the stream has no gap while the
+DMA takes beats.
+
+#. K/16 words of the information memory.
+#. G words of p0.
+#. For r = 0 to mb - 2 and g = 0 to G - 1, beat g of p(r+1).
+
+Beat g of p(r+1) is computed from word r·G + g of the sum memory, the
+window of p0 rotated by s_f (built from two words of p0 like the pass 1
+groups) and beat g of p(r) from the previous row, which is kept in a G-entry
+history. The row coefficients give the matrices of mu_r, phi_r and lambda_r.
+Beat g of row r + 1 uses the history entry written G cycles before, so the
+recursion is one constant multiply and one XOR per cycle even at G = 1. After
+the last beat the set is free for the input stage, and the job waits in a
+4-entry result FIFO for the write response.
+
+8.7 Memories
+------------
+
+The memories of the encoder are listed below for the default build, with all
+three sets. K is at most 432 and mb·Z at most 560.
+
+.. table:: Encoder memories
+
+   =====================  ===================  ===========  ==============================
+   Memory                 Organization         Bits         Storage, ports
+   =====================  ===================  ===========  ==============================
+   Information            3 x 27 words x 128   10,368       RAM (bxb_ram_1r1w), 1R1W
+   Sums Q_r               3 x 35 words x 128   13,440       RAM (bxb_ram_1r1w), 1R1W
+   Weighted sum S         3 x 64 x 8           1,536        flops, 1 word RMW, 2 symbol R
+   First parity p0        3 x 64 x 8           1,536        flops, 1 symbol W, 2 word R
+   Row coefficients       3 x 11 x 31          1,023        flops
+   Seed FIFO              4 x 8                32           flops
+   Output FIFO            4 x 129              516          flops
+   =====================  ===================  ===========  ==============================
+
+8.8 Code-table data
+-------------------
+
+The encoder reads the code table through its own request port, one block row
+per request (``enc_ct_req_t``: code, slot, row). The response
+(``enc_ct_rsp_t``) carries the slot's ``code_info_t``, the same
+``row_info_t`` that the scheduler reads, and the slot's solve constants
+(``enc_solve_t``). Requests use valid/ready. Responses come back in request
+order with ``ct_rsp_valid`` and no ready, one or more cycles after their
+request. The encoder never has more than ``ENC_CT_PENDING`` = 2 requests
+without a response and always accepts a response. The code table may serve
+the scheduler first.
+
+``bxb_codetab`` derives the encodable flag and the solve constants of a slot
+during its validation, in hardware, after the checks of the interface
+specification, section 5.3, have passed. The steps below use the log and
+antilog tables of ``bxb_gf_tables_pkg``. Logs are kept modulo q - 1, and the
+antilog table of 512 entries takes a sum of two logs without a modulo.
+
+#. While the block pass writes the row table (one block per cycle), each
+   block of column kb is recorded as a first-column entry (row, shift,
+   log h), at most three. A block of column kb + t (t >= 1) must have shift 0
+   and row t - 1 or t, and its log h is recorded as log u_t or log l_t.
+   Column kb + t must have weight 2, which the column pass already knows.
+   Any other case clears the flag.
+#. log w_0 = 0 and log w_t = log w_(t-1) + log u_t - log l_t, one row per
+   cycle (mb - 1 cycles).
+#. For each first-column entry, the product w_r·h is antilog(log w_r + log h),
+   one entry per cycle. Entries of equal shift are added and zero sums are
+   dropped, which gives T, a, b and their shifts (4 cycles). T = 0 or 3 clears
+   the flag. T = 1 sets the constants of the T = 1 column of the table in
+   section 8.1.
+#. For T = 2, log c = log a - log b, log beta = -log b, tau = sb and
+   delta = sa - sb are set, and a walk finds L and log c^L: from v = delta, L = 1, e = log c, each
+   cycle sets v = (v + delta) mod Z, L = L + 1 and e = (e + log c) mod (q - 1),
+   until v = 0 (at most Z - 1 cycles).
+#. e = 0 means c^L = 1 and clears the flag. Otherwise kappa is
+   antilog(-log(1 + antilog(e))) (2 cycles).
+
+These steps add at most mb + Z + 8 cycles, so the validation of a code takes
+at most 2·blocks + nb + mb + Z + 24 cycles. The constants and the flag are
+written to the slot under validation, which is the inactive one, and take
+effect with the active bit in the cycle the validation ends, with the same
+busy rules as the row table. A slot that fails validation is not encodable.
+The lookup of descriptor validation reports the flag of the active slot in
+``code_info_t.encodable``, and ``CT_ENCODABLE`` shows it for every code.
+
+8.9 Jobs, aborts and errors
+---------------------------
+
+``bxb_regs`` hands validated encode jobs (``enc_job_t``) to the encoder from
+the same dispatch queue as decode jobs, in sequence order. The encoder
+accepts a job whenever a set is free. Between acceptance and its result a job
+is in one of the places below.
+
+.. table:: Encode job places
+
+   ==============  ===========================================================
+   Place           Work
+   ==============  ===========================================================
+   reading         information read command issued or its beats arriving
+   encoding        pass 1, seed or walk, or waiting for the next stage
+   writing         codeword beats streamed, waiting for the write response
+   ==============  ===========================================================
+
+An abort (``abort_valid`` with the job's sequence number) marks a job that is
+reading or encoding. The information read still runs to its end, pass 1 and
+the solve skip the job if the mark is set when pass 1 would start, and the
+output stage writes nothing for a marked job and reports ``ST_ABORTED``. An
+abort that arrives in or after the cycle in which the output stage takes the
+job is ignored. A read error on any information beat is handled in the same
+way and reports ``ST_BUS_ERR``, and the abort takes precedence. A write
+response with an error reports ``ST_BUS_ERR`` after every beat has been
+written. Results leave in job order with valid/ready, each after the write
+response of its codeword when one was written.
+
+8.10 Ports
+----------
+
+The ports of ``bxb_enc`` are listed below. Its type parameters are the job,
+result, code-table request and response and DMA structs of ``bxb_pkg``, and
+its sizes come from ``cfg_t``. Every valid/ready pair follows the usual rule
+that valid, once high, stays high with its payload unchanged until ready.
+
+.. list-table:: bxb_enc ports
+   :header-rows: 1
+   :widths: 34 8 14 44
+
+   * - Port
+     - Dir
+     - Type
+     - Timing
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - ``rst_n`` asynchronous, active low
+   * - ``job_valid``, ``job_ready``
+     - in, out
+     - logic
+     - ready while a set is free
+   * - ``job``
+     - in
+     - enc_job_t
+     - with ``job_valid``
+   * - ``abort_valid``, ``abort_seq``
+     - in
+     - logic, 8 bits
+     - one-cycle pulse naming a sequence number
+   * - ``ct_req_valid``, ``ct_req_ready``
+     - out, in
+     - logic
+     - code-table row request
+   * - ``ct_req``
+     - out
+     - enc_ct_req_t
+     - with ``ct_req_valid``
+   * - ``ct_rsp_valid``, ``ct_rsp``
+     - in
+     - enc_ct_rsp_t
+     - in request order, one or more cycles after the request
+   * - ``rd_cmd_valid``, ``rd_cmd_ready``
+     - out, in
+     - logic
+     - one command of K/16 beats per job
+   * - ``rd_cmd``
+     - out
+     - dma_cmd_t
+     - information address and beats
+   * - ``rd_data_valid``, ``rd_data_ready``
+     - in, out
+     - logic
+     - ready high except in reset
+   * - ``rd_data``
+     - in
+     - dma_rdata_t
+     - beats in order, ``err`` per beat
+   * - ``wr_cmd_valid``, ``wr_cmd_ready``
+     - out, in
+     - logic
+     - one command of N/16 beats per codeword written
+   * - ``wr_cmd``
+     - out
+     - dma_cmd_t
+     - codeword address and beats
+   * - ``wr_data_valid``, ``wr_data_ready``
+     - out, in
+     - logic
+     - beats in order, ``last`` on beat N/16 - 1
+   * - ``wr_data``
+     - out
+     - dma_wdata_t
+     - 16 symbols per beat, symbol n in byte n mod 16
+   * - ``wr_rsp_valid``, ``wr_rsp_ready``
+     - in, out
+     - logic
+     - one response per write command
+   * - ``wr_rsp``
+     - in
+     - dma_wrsp_t
+     - ``err`` when any burst of the command had an error
+   * - ``result_valid``, ``result_ready``
+     - out, in
+     - logic
+     - results in job order
+   * - ``result``
+     - out
+     - enc_result_t
+     - sequence number and status
+
+No port accepts a transfer during reset or in the cycle reset is released:
+``job_ready``, ``rd_data_ready`` and ``wr_rsp_ready`` are low, and no valid
+output is high. Reset empties every set, stage and FIFO. The memories keep
+their contents, which are never read before they are written for a codeword.

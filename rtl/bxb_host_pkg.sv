@@ -148,6 +148,24 @@ package bxb_host_pkg;
     logic [7:0]  job_type;
   } desc_t;
 
+  // Encode descriptor, same bytes as desc_t, unused fields ignored
+  typedef struct packed {
+    logic [63:0] reserved_38;
+    logic [63:0] reserved_30;
+    logic [63:0] cw_addr;
+    logic [63:0] reserved_20;
+    logic [63:0] reserved_18;
+    logic [63:0] info_addr;
+    logic [31:0] info_len;
+    logic [31:0] tag;
+    logic [23:0] reserved_05;
+    logic [7:0]  reserved_04;
+    logic [7:0]  reserved_03;
+    logic [7:0]  reserved_02;
+    logic [7:0]  code;
+    logic [7:0]  job_type;
+  } enc_desc_t;
+
   // ==========================================================================
   // Completion record, byte 0 in bits [7:0]
   // ==========================================================================

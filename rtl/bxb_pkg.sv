@@ -189,7 +189,8 @@ package bxb_pkg;
     ST_BAD_CODE    = 4'd4,
     ST_DESC_ERR    = 4'd5,
     ST_BUS_ERR     = 4'd6,
-    ST_ABORTED     = 4'd7
+    ST_ABORTED     = 4'd7,
+    ST_NOT_ENCODABLE = 4'd8
   } status_e;
 
   typedef struct packed {
@@ -226,6 +227,54 @@ package bxb_pkg;
     logic                  crc_ok;
     logic                  soft_written;
   } result_t;
+
+  // ==========================================================================
+  // Encoder
+  // ==========================================================================
+
+  localparam int unsigned ENC_SETS       = 3;   // codewords held by bxb_enc
+  localparam int unsigned ENC_LEN_W      = 7;   // coset length L, 1..64
+  localparam int unsigned ENC_CT_PENDING = 2;   // code-table reads outstanding
+  localparam int unsigned ENC_LANES      = AXI_DATA_W / SYM_W;
+
+  // First-parity solve constants of a code slot, derived at commit
+  typedef struct packed {
+    sym_t                 c;        // a / b, 0 for a one-term circulant
+    sym_t                 kappa;    // 1 / (1 + c^L)
+    sym_t                 beta;     // 1 / b
+    logic [SHIFT_W-1:0]   tau;      // shift of term b
+    logic [SHIFT_W-1:0]   delta;    // shift of a minus shift of b, or 0
+    logic [ENC_LEN_W-1:0] len;      // coset length L
+  } enc_solve_t;
+
+  // Encoder read of one row of a code slot
+  typedef struct packed {
+    logic [CODE_W-1:0]   code;
+    logic                slot;
+    logic [ROW_W-1:0]    row;
+  } enc_ct_req_t;
+
+  typedef struct packed {
+    code_info_t          code;
+    row_info_t           row;
+    enc_solve_t          parity;    // first-parity solve constants
+  } enc_ct_rsp_t;
+
+  // Validated encode job as handed from bxb_regs to bxb_enc
+  typedef struct packed {
+    logic [SEQ_W-1:0]      seq;
+    logic [CODE_W-1:0]     code;
+    logic                  slot;
+    code_info_t            info;
+    logic [AXI_ADDR_W-1:0] info_addr;
+    logic [AXI_ADDR_W-1:0] cw_addr;
+  } enc_job_t;
+
+  // ST_OK, ST_BUS_ERR or ST_ABORTED
+  typedef struct packed {
+    logic [SEQ_W-1:0]      seq;
+    status_e               status;
+  } enc_result_t;
 
   // ==========================================================================
   // DMA client interface (16-byte aligned, whole beats)

@@ -73,6 +73,7 @@
 
 /* Submission descriptor, 64 bytes, 64-byte aligned */
 #define BXB_JOB_DECODE          0u
+#define BXB_JOB_ENCODE          1u
 #define BXB_FLAG_EARLY_STOP     (1u << 0)
 #define BXB_FLAG_CRC_EN         (1u << 1)
 #define BXB_FLAG_HARQ_IN        (1u << 2)
@@ -96,6 +97,19 @@ struct bxb_desc {
   uint16_t short_start;
   uint16_t short_len;
   uint64_t reserved_38;
+};
+
+/* Encode descriptor, the same 64 bytes with the encode fields named */
+struct bxb_enc_desc {
+  uint8_t  type;
+  uint8_t  code;
+  uint8_t  reserved_02[6];
+  uint32_t tag;
+  uint32_t info_len;
+  uint64_t info_addr;
+  uint64_t reserved_18[2];
+  uint64_t cw_addr;
+  uint64_t reserved_30[2];
 };
 
 /* Completion record, 16 bytes */
@@ -123,10 +137,12 @@ enum bxb_status {
   BXB_ST_INVALID_CODE = 4,
   BXB_ST_DESC_BUS_ERR = 5,
   BXB_ST_DATA_BUS_ERR = 6,
-  BXB_ST_ABORTED      = 7
+  BXB_ST_ABORTED      = 7,
+  BXB_ST_NOT_ENCODABLE = 8
 };
 
 _Static_assert(sizeof(struct bxb_desc) == 64, "descriptor is 64 bytes");
+_Static_assert(sizeof(struct bxb_enc_desc) == 64, "encode descriptor is 64 bytes");
 _Static_assert(sizeof(struct bxb_cpl) == 16, "completion record is 16 bytes");
 
 #endif

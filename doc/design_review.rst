@@ -4,7 +4,9 @@ Bixbyite-NBLDPC Design Review
 
 The architecture was reviewed before design work by reviewers who took no part
 in it and worked concrete cases through it. A second review of the plan added
-the cases DR-12 to DR-17. Each row below gives the failing case, its severity,
+the cases DR-12 to DR-17, and a review of the encoder design, which worked a
+dv = 2 code, a weight-3 code and a singular first-parity circulant through it,
+added DR-18 and DR-19. Each row below gives the failing case, its severity,
 the fix now in the design, and the test or run that covers it. A row whose
 test does not exist yet says so.
 
@@ -69,9 +71,12 @@ The findings and their coverage are listed below.
      - A weight-3 first parity column was required, which excluded the
        dv = 2 reference code from encoding.
      - medium
-     - The first parity column may have weight 2 or 3 with an invertible
-       circulant, checked at commit.
-     - The model's encoder encodes the reference code and galois checks H·c = 0 (model tests). The RTL encoder is not built, so its test does not exist.
+     - The first parity column may have weight 2 or 3. Commit merges its
+       weighted blocks of equal shift into the circulant C and marks the
+       code encodable when C has one term, or two terms a, b with
+       (a/b)^L not 1 (interface, section 5.5). A weight-3 column with three
+       distinct shifts is not encodable.
+     - The model's encoder encodes the reference code and galois checks H·c = 0 (model tests). ``make test-enc_smoke`` encodes the reference code in bxb_enc and checks H·c = 0 in the testbench. The unit test of bxb_enc and the top-level encode tests with a weight-3 code do not exist yet.
    * - DR-8
      - HARQ write-back to the input buffer left it half combined after a read
        error or abort, and a retry counted the first part twice.
@@ -89,9 +94,12 @@ The findings and their coverage are listed below.
    * - DR-10
      - The two serial encoder passes gave about 0.45 circulant rows per cycle.
      - low
-     - Double-buffered information and check memories overlap the passes of
-       consecutive codewords.
-     - Not built. The encoder throughput test does not exist.
+     - Five stages of one codeword each (input, pass 1, seed, walk, output),
+       16 symbols wide, with three sets of information, sum, S and p0
+       memories, so the solve of one codeword overlaps the passes of its
+       neighbours and every stage stays within mb·Z cycles
+       (microarchitecture, section 8.3).
+     - The top-level measurement of back-to-back encode jobs of the reference code does not exist yet. ``make test-enc_smoke`` prints the cycles between the first and last of 12 back-to-back codewords but checks no bound.
    * - DR-11
      - The budget assumed three layer boundaries, which does not hold at
        Z = 48.
@@ -134,9 +142,11 @@ The findings and their coverage are listed below.
      - The encoder has no step that solves for the first parity block, whose
        inverse circulant is dense.
      - high
-     - A solve stage with inverse coefficients derived at commit sits between
-       the two encoder passes.
-     - Not built. The rule is in the microarchitecture (encoder) and the case in the test plan; no test exists.
+     - Seed and walk stages between the two passes solve C·p0 = S as a
+       cyclic recurrence of one constant multiply and one XOR per symbol,
+       from a Horner seed per coset, with constants derived at commit
+       (microarchitecture, sections 8.1, 8.5 and 8.8).
+     - The bxb_enc unit test with a dense inverse circulant does not exist yet. The reference code's inverse circulant is dense, and ``make test-enc_smoke`` checks its codewords against H.
    * - DR-17
      - Duplicates in upstream elementary steps stall downstream steps and
        stretch the lifetime of the input rings beyond three messages, so the
@@ -146,3 +156,23 @@ The findings and their coverage are listed below.
        check per credit, so a stalled check delays the next one instead of
        corrupting it. The interval of nm+4 still slips under stalls.
      - CNP unit test with duplicate-heavy inputs that stall steps, every entry compared. With stalls the CNP accepts a check later than nm+4 cycles (known issues).
+   * - DR-18
+     - At the top level the DMA also serves the LLR and soft-buffer reads of
+       decode jobs, so with a decode load running and a slow memory the
+       information of the next codeword arrives late and the encode interval
+       can exceed mb·Z, although the encoder itself keeps one circulant row
+       per cycle.
+     - low
+     - None in the design. The condition on the read latency is stated with
+       the rate (microarchitecture, section 8.3), and the throughput target
+       is measured on back-to-back encode jobs with no decode traffic, with
+       the traffic named in the result.
+     - The top-level encode throughput measurement does not exist yet.
+   * - DR-19
+     - Encode and decode jobs leave one dispatch queue in sequence order, so
+       an encode job at the head waits for a free encoder set while the
+       decoder is idle, and the reverse.
+     - low
+     - None, because completions must stay in order. The head-of-line wait is
+       stated in the interface, section 9.3.
+     - The mixed top-level test of encode and decode jobs on both rings does not exist yet.

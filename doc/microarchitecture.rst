@@ -557,12 +557,17 @@ one when its shift is not a multiple of 16 and G > 1.
    output  DMA write of N/16 beats: information, p0, pass 2    N/16 + 2
    ======  ==================================================  ==================
 
-Because the row weight is at most 8 and every column has weight 2 or 3, an
-encodable code has nb <= 4·mb, K <= 3·mb·Z and at most 6·mb information
-blocks. Every stage therefore takes at most mb·Z cycles when the DMA delivers
-the information without gaps within 13·mb·Z/16 cycles of the read command and
-the output is not held back, and back-to-back codewords leave at least one
-every mb·Z cycles, which is one circulant row per cycle. For the reference
+Back-to-back codewords leave at the pace of the slowest stage, and because a
+codeword holds its set from its read command to its last output beat, also
+no faster than one every third of that time. Because the row weight is at
+most 8 and every column has weight 2 or 3, an encodable code has
+nb <= 4·mb, K <= 3·mb·Z and at most 6·mb information blocks. When the DMA
+returns the information without gaps within 16 cycles of the read command
+and the output is not held back, both limits stay within mb·Z cycles for
+every encodable code, which is one circulant row per cycle. The smallest
+codes (Z = 16, mb = 2) are the tightest, at 30 of 32 cycles. At the top level
+the read latency depends on the other DMA traffic, so the interval is
+measured on back-to-back encode jobs with no decode traffic. For the reference
 code (Z = 64, mb = 3, six information blocks) the stages take 12, at most 38,
 67, 67 and 26 cycles, so codewords leave about every 70 cycles against a
 bound of 192.

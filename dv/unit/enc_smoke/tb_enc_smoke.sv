@@ -1,0 +1,506 @@
+// ============================================================================
+// tb_enc_smoke.sv : encoder smoke run, codewords checked against H
+// ============================================================================
+
+module tb_enc_smoke;
+
+  import bxb_pkg::*;
+
+  localparam cfg_t CFG = CFG_DEFAULT;
+  localparam int unsigned CYCLES_MAX = 200000;
+  localparam longint unsigned INFO_BASE = 64'h0001_0000;
+  localparam longint unsigned CW_BASE = 64'h0100_0000;
+  localparam longint unsigned JOB_STRIDE = 64'h1000;
+
+  // ==========================================================================
+  // Clock, reset and run settings
+  // ==========================================================================
+  logic clk;
+  logic rst_n;
+  int   jobs;
+  int   stall_pct;
+  int   cycle;
+  int   errors;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ==========================================================================
+  // Code, read from a code file of the project
+  // ==========================================================================
+  int q;
+  int z;
+  int mb;
+  int nb;
+  int kb;
+  int field;
+  int brow  [$];
+  int bcol  [$];
+  int bshift[$];
+  int bh    [$];
+
+  function automatic int q1();
+    return q - 1;
+  endfunction
+
+  function automatic int gf_log(input int value);
+    case (field)
+      0:       return int'(bxb_gf_tables_pkg::LOG_GF16[value]);
+      1:       return int'(bxb_gf_tables_pkg::LOG_GF64[value]);
+      default: return int'(bxb_gf_tables_pkg::LOG_GF256[value]);
+    endcase
+  endfunction
+
+  function automatic int gf_alog(input int exponent);
+    int e;
+    e = exponent % q1();
+    case (field)
+      0:       return int'(bxb_gf_tables_pkg::ALOG_GF16[e]);
+      1:       return int'(bxb_gf_tables_pkg::ALOG_GF64[e]);
+      default: return int'(bxb_gf_tables_pkg::ALOG_GF256[e]);
+    endcase
+  endfunction
+
+  function automatic int gf_mul(input int a, input int b);
+    if (a == 0 || b == 0) return 0;
+    return gf_alog(gf_log(a) + gf_log(b));
+  endfunction
+
+  function automatic int gf_div(input int a, input int b);
+    if (a == 0) return 0;
+    return gf_alog(gf_log(a) + q1() - gf_log(b));
+  endfunction
+
+  task automatic read_code(input string path);
+    int fd;
+    int count;
+    int r;
+    int c;
+    int s;
+    int h;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "tb_enc_smoke: cannot open %s", path);
+    void'($fscanf(fd, "%d %d %d %d %d", q, z, mb, nb, count));
+    for (int b = 0; b < count; b++) begin
+      void'($fscanf(fd, "%d %d %d %d", r, c, s, h));
+      brow.push_back(r);
+      bcol.push_back(c);
+      bshift.push_back(s);
+      bh.push_back(h);
+    end
+    $fclose(fd);
+    field = (q == 16) ? 0 : (q == 64) ? 1 : 2;
+    kb = nb - mb;
+  endtask
+
+  // ==========================================================================
+  // Encodability and solve constants, from the interface specification
+  // ==========================================================================
+  enc_solve_t parity;
+  bit         encodable;
+
+  task automatic derive();
+    int upper[16];
+    int lower[16];
+    int weight[16];
+    int term_shift[$];
+    int term_coef[$];
+    int b_index;
+    int a_index;
+    int step;
+    int len;
+    int power;
+    encodable = 1'b1;
+    parity = '0;
+    for (int i = 0; i < brow.size(); i++) begin
+      if (bcol[i] > kb) begin
+        if (bshift[i] != 0) encodable = 1'b0;
+        if (brow[i] == bcol[i] - kb - 1) upper[bcol[i]-kb] = bh[i];
+        else if (brow[i] == bcol[i] - kb) lower[bcol[i]-kb] = bh[i];
+        else encodable = 1'b0;
+      end
+    end
+    weight[0] = 1;
+    for (int t = 1; t < mb; t++) begin
+      weight[t] = gf_div(gf_mul(weight[t-1], upper[t]), lower[t]);
+    end
+    for (int i = 0; i < brow.size(); i++) begin
+      if (bcol[i] == kb) begin
+        int found;
+        found = -1;
+        foreach (term_shift[k]) if (term_shift[k] == bshift[i]) found = k;
+        if (found < 0) begin
+          term_shift.push_back(bshift[i]);
+          term_coef.push_back(gf_mul(weight[brow[i]], bh[i]));
+        end else begin
+          term_coef[found] ^= gf_mul(weight[brow[i]], bh[i]);
+        end
+      end
+    end
+    for (int k = term_shift.size() - 1; k >= 0; k--) begin
+      if (term_coef[k] == 0) begin
+        term_shift.delete(k);
+        term_coef.delete(k);
+      end
+    end
+    if (term_shift.size() == 1) begin
+      parity.beta  = sym_t'(gf_div(1, term_coef[0]));
+      parity.tau   = SHIFT_W'(term_shift[0]);
+      parity.len   = ENC_LEN_W'(1);
+      parity.kappa = sym_t'(1);
+    end else if (term_shift.size() == 2) begin
+      b_index = (term_shift[0] < term_shift[1]) ? 0 : 1;
+      a_index = 1 - b_index;
+      parity.c = sym_t'(gf_div(term_coef[a_index], term_coef[b_index]));
+      parity.beta = sym_t'(gf_div(1, term_coef[b_index]));
+      parity.tau = SHIFT_W'(term_shift[b_index]);
+      step = term_shift[a_index] - term_shift[b_index];
+      parity.delta = SHIFT_W'(step);
+      len = 1;
+      while ((len * step) % z != 0) len++;
+      parity.len = ENC_LEN_W'(len);
+      power = 1;
+      for (int i = 0; i < len; i++) power = gf_mul(power, int'(parity.c));
+      if (power == 1) encodable = 1'b0;
+      else parity.kappa = sym_t'(gf_div(1, 1 ^ power));
+    end else begin
+      encodable = 1'b0;
+    end
+  endtask
+
+  function automatic row_info_t row_of(input int r);
+    row_info_t info;
+    info = '0;
+    for (int i = 0; i < brow.size(); i++) begin
+      if (brow[i] == r) begin
+        info.port[info.dc].col = COL_W'(bcol[i]);
+        info.port[info.dc].shift = SHIFT_W'(bshift[i]);
+        info.port[info.dc].h = sym_t'(bh[i]);
+        info.dc = info.dc + 1'b1;
+      end
+    end
+    return info;
+  endfunction
+
+  function automatic code_info_t code_of();
+    code_info_t info;
+    info = '0;
+    info.valid = 1'b1;
+    info.encodable = encodable;
+    info.field = field_e'(field);
+    info.zsel = zsel_e'(z / 16 - 1);
+    info.mb = (ROW_W + 1)'(mb);
+    info.nb = (COL_W + 1)'(nb);
+    return info;
+  endfunction
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic                    job_valid;
+  logic                    job_ready;
+  enc_job_t                job;
+  logic                    abort_valid;
+  logic        [SEQ_W-1:0] abort_seq;
+  logic                    ct_req_valid;
+  logic                    ct_req_ready;
+  enc_ct_req_t             ct_req;
+  logic                    ct_rsp_valid;
+  enc_ct_rsp_t             ct_rsp;
+  logic                    rd_cmd_valid;
+  logic                    rd_cmd_ready;
+  dma_cmd_t                rd_cmd;
+  logic                    rd_data_valid;
+  logic                    rd_data_ready;
+  dma_rdata_t              rd_data;
+  logic                    wr_cmd_valid;
+  logic                    wr_cmd_ready;
+  dma_cmd_t                wr_cmd;
+  logic                    wr_data_valid;
+  logic                    wr_data_ready;
+  dma_wdata_t              wr_data;
+  logic                    wr_rsp_valid;
+  logic                    wr_rsp_ready;
+  dma_wrsp_t               wr_rsp;
+  logic                    result_valid;
+  logic                    result_ready;
+  enc_result_t             result;
+
+  bxb_enc #(
+      .CFG(CFG)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job_valid    (job_valid),
+      .job_ready    (job_ready),
+      .job          (job),
+      .abort_valid  (abort_valid),
+      .abort_seq    (abort_seq),
+      .ct_req_valid (ct_req_valid),
+      .ct_req_ready (ct_req_ready),
+      .ct_req       (ct_req),
+      .ct_rsp_valid (ct_rsp_valid),
+      .ct_rsp       (ct_rsp),
+      .rd_cmd_valid (rd_cmd_valid),
+      .rd_cmd_ready (rd_cmd_ready),
+      .rd_cmd       (rd_cmd),
+      .rd_data_valid(rd_data_valid),
+      .rd_data_ready(rd_data_ready),
+      .rd_data      (rd_data),
+      .wr_cmd_valid (wr_cmd_valid),
+      .wr_cmd_ready (wr_cmd_ready),
+      .wr_cmd       (wr_cmd),
+      .wr_data_valid(wr_data_valid),
+      .wr_data_ready(wr_data_ready),
+      .wr_data      (wr_data),
+      .wr_rsp_valid (wr_rsp_valid),
+      .wr_rsp_ready (wr_rsp_ready),
+      .wr_rsp       (wr_rsp),
+      .result_valid (result_valid),
+      .result_ready (result_ready),
+      .result       (result)
+  );
+
+  // ==========================================================================
+  // Memory, code table and DMA models
+  // ==========================================================================
+  logic [7:0] mem[longint unsigned];
+
+  function automatic bit stall();
+    return ($urandom_range(0, 99) < stall_pct);
+  endfunction
+
+  // Code table, responses one to three cycles after the request, in order
+  enc_ct_rsp_t ct_queue[$];
+  int          ct_due  [$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ct_queue.delete();
+      ct_due.delete();
+      ct_rsp_valid <= 1'b0;
+    end else begin
+      ct_rsp_valid <= 1'b0;
+      if (ct_queue.size() != 0 && ct_due[0] <= cycle) begin
+        ct_rsp_valid <= 1'b1;
+        ct_rsp <= ct_queue.pop_front();
+        void'(ct_due.pop_front());
+      end
+      if (ct_req_valid && ct_req_ready) begin
+        enc_ct_rsp_t rsp;
+        rsp.code = code_of();
+        rsp.row = row_of(int'(ct_req.row));
+        rsp.parity = parity;
+        ct_queue.push_back(rsp);
+        ct_due.push_back(cycle + $urandom_range(0, 2));
+      end
+      ct_req_ready <= !stall();
+    end
+  end
+
+  // Read client, beats in command order with random gaps
+  dma_cmd_t rd_cmds [$];
+  int       rd_beat;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_cmds.delete();
+      rd_beat <= 0;
+      rd_data_valid <= 1'b0;
+      rd_cmd_ready <= 1'b0;
+    end else begin
+      if (rd_cmd_valid && rd_cmd_ready) rd_cmds.push_back(rd_cmd);
+      rd_cmd_ready <= !stall();
+      if (rd_data_valid && rd_data_ready) begin
+        rd_data_valid <= 1'b0;
+      end
+      if ((!rd_data_valid || rd_data_ready) && rd_cmds.size() != 0 && !stall()) begin
+        int beat;
+        beat = rd_beat;
+        rd_data_valid <= 1'b1;
+        rd_data.err   <= 1'b0;
+        rd_data.last  <= (beat == int'(rd_cmds[0].beats) - 1);
+        for (int i = 0; i < 16; i++) begin
+          longint unsigned addr;
+          addr = rd_cmds[0].addr + 64'(16 * beat + i);
+          rd_data.data[8*i+:8] <= mem.exists(addr) ? mem[addr] : 8'hA5;
+        end
+        if (beat == int'(rd_cmds[0].beats) - 1) begin
+          void'(rd_cmds.pop_front());
+          rd_beat <= 0;
+        end else begin
+          rd_beat <= beat + 1;
+        end
+      end
+    end
+  end
+
+  // Write client, every command answered after its last beat
+  dma_cmd_t wr_cmds   [$];
+  int       wr_beat;
+  int       wr_rsp_due[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_cmds.delete();
+      wr_rsp_due.delete();
+      wr_beat <= 0;
+      wr_cmd_ready <= 1'b0;
+      wr_data_ready <= 1'b0;
+      wr_rsp_valid <= 1'b0;
+      wr_rsp <= '0;
+    end else begin
+      if (wr_cmd_valid && wr_cmd_ready) wr_cmds.push_back(wr_cmd);
+      wr_cmd_ready <= !stall();
+      if (wr_data_valid && wr_data_ready) begin
+        if (wr_cmds.size() == 0) begin
+          $error("tb_enc_smoke: write beat without a command");
+          errors++;
+        end else begin
+          for (int i = 0; i < 16; i++) begin
+            mem[wr_cmds[0].addr+64'(16*wr_beat+i)] = wr_data.data[8*i+:8];
+          end
+          if (wr_data.last != (wr_beat == int'(wr_cmds[0].beats) - 1)) begin
+            $error("tb_enc_smoke: last flag on beat %0d", wr_beat);
+            errors++;
+          end
+          if (wr_beat == int'(wr_cmds[0].beats) - 1) begin
+            void'(wr_cmds.pop_front());
+            wr_beat <= 0;
+            wr_rsp_due.push_back(cycle + $urandom_range(2, 20));
+          end else begin
+            wr_beat <= wr_beat + 1;
+          end
+        end
+      end
+      // Data is taken only for a command already accepted, as the DMA does
+      wr_data_ready <= !stall() && (wr_cmds.size() != 0);
+      if (wr_rsp_valid && wr_rsp_ready) begin
+        wr_rsp_valid <= 1'b0;
+        void'(wr_rsp_due.pop_front());
+      end else if (!wr_rsp_valid && wr_rsp_due.size() != 0 && wr_rsp_due[0] <= cycle) begin
+        wr_rsp_valid <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Jobs and checks
+  // ==========================================================================
+  int sent;
+  int done;
+  int first_done_cycle;
+  int last_done_cycle;
+
+  function automatic int cw_symbol(input int job_index, input int n);
+    return int'(mem[CW_BASE+JOB_STRIDE*longint'(job_index)+longint'(n)]);
+  endfunction
+
+  task automatic check_codeword(input int job_index);
+    int syndrome;
+    int mask;
+    mask = q - 1;
+    for (int n = 0; n < nb * z; n++) begin
+      if (cw_symbol(job_index, n) > mask) begin
+        $error("tb_enc_smoke: job %0d symbol %0d has bits above m", job_index, n);
+        errors++;
+        return;
+      end
+    end
+    for (int n = 0; n < kb * z; n++) begin
+      if (cw_symbol(
+              job_index, n
+          ) != (int'(mem[INFO_BASE+JOB_STRIDE*longint'(job_index)+longint'(n)]) & mask)) begin
+        $error("tb_enc_smoke: job %0d information symbol %0d changed", job_index, n);
+        errors++;
+        return;
+      end
+    end
+    for (int r = 0; r < mb; r++) begin
+      for (int t = 0; t < z; t++) begin
+        syndrome = 0;
+        for (int i = 0; i < brow.size(); i++) begin
+          if (brow[i] == r) begin
+            syndrome ^= gf_mul(bh[i], cw_symbol(job_index, bcol[i] * z + (t + bshift[i]) % z));
+          end
+        end
+        if (syndrome != 0) begin
+          $error("tb_enc_smoke: job %0d check %0d fails", job_index, r * z + t);
+          errors++;
+          return;
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      result_ready <= !stall();
+      if (result_valid && result_ready) begin
+        if (int'(result.seq) != done % 256 || result.status != ST_OK) begin
+          $error("tb_enc_smoke: result seq %0d status %0d, expected seq %0d OK", result.seq,
+                 result.status, done);
+          errors++;
+        end
+        check_codeword(done);
+        if (done == 0) first_done_cycle = cycle;
+        last_done_cycle = cycle;
+        done++;
+      end
+    end else begin
+      result_ready <= 1'b0;
+    end
+  end
+
+  initial begin
+    string path;
+    if (!$value$plusargs("code=%s", path)) path = "dv/tests/cases/ref_gf64_n384.code";
+    if (!$value$plusargs("jobs=%d", jobs)) jobs = 12;
+    if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 0;
+    read_code(path);
+    derive();
+    if (!encodable) $fatal(1, "tb_enc_smoke: %s is not encodable", path);
+    errors = 0;
+    cycle = 0;
+    sent = 0;
+    done = 0;
+    rst_n = 1'b0;
+    job_valid = 1'b0;
+    abort_valid = 1'b0;
+    abort_seq = '0;
+    job = '0;
+    for (int j = 0; j < jobs; j++) begin
+      for (int n = 0; n < kb * z; n++) begin
+        mem[INFO_BASE+JOB_STRIDE*longint'(j)+longint'(n)] = 8'($urandom_range(0, 255));
+      end
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    while (sent < jobs) begin
+      @(posedge clk);
+      if (job_valid && job_ready) sent++;
+      if (sent < jobs) begin
+        job_valid <= 1'b1;
+        job.seq <= SEQ_W'(sent);
+        job.info <= code_of();
+        job.info_addr <= INFO_BASE + JOB_STRIDE * longint'(sent);
+        job.cw_addr <= CW_BASE + JOB_STRIDE * longint'(sent);
+      end else begin
+        job_valid <= 1'b0;
+      end
+    end
+    while (done < jobs && cycle < CYCLES_MAX) @(posedge clk);
+    if (done < jobs) begin
+      $error("tb_enc_smoke: %0d of %0d jobs done", done, jobs);
+      errors++;
+    end
+    $display("tb_enc_smoke: %0d codewords, %0d cycles from first to last result", done,
+             last_done_cycle - first_done_cycle);
+    if (errors == 0) $display("PASS");
+    else $display("FAIL %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -456,6 +456,8 @@ module tb_enc_smoke;
 
   initial begin
     string path;
+    // Start high so that reset has an edge from any initial state
+    rst_n = 1'b1;
     if (!$value$plusargs("code=%s", path)) path = "dv/tests/cases/ref_gf64_n384.code";
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 12;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 0;
@@ -466,7 +468,7 @@ module tb_enc_smoke;
     cycle = 0;
     sent = 0;
     done = 0;
-    rst_n = 1'b0;
+    #0.5 rst_n = 1'b0;
     job_valid = 1'b0;
     abort_valid = 1'b0;
     abort_seq = '0;

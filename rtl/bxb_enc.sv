@@ -186,6 +186,7 @@ module bxb_enc
       .start_code  (set_job[rows_ptr].code),
       .start_slot  (set_job[rows_ptr].slot),
       .start_mb    (set_job[rows_ptr].info.mb),
+      .start_nb    (set_job[rows_ptr].info.nb),
       .ct_req_valid(ct_req_valid),
       .ct_req_ready(ct_req_ready),
       .ct_req      (ct_req),

@@ -20,6 +20,7 @@ module bxb_enc_rows
     input  logic [CODE_W-1:0] start_code,
     input  logic              start_slot,
     input  logic [   ROW_W:0] start_mb,
+    input  logic [   COL_W:0] start_nb,
 
     // Code table
     output logic    ct_req_valid,
@@ -45,12 +46,14 @@ module bxb_enc_rows
 
   localparam int unsigned PENDING = ENC_CT_PENDING;
   localparam int unsigned PEND_W = $clog2(PENDING + 1);
-  localparam int unsigned PORTS = CFG.ports;
-
+  localparam int unsigned PORTS = CFG.ports;  // The parity columns of a row are worked out with its request
   typedef struct packed {
     set_t             set;
     logic [ROW_W-1:0] row;
     logic             last;
+    logic [COL_W:0]   col_first;
+    logic [COL_W:0]   col_lower;
+    logic [COL_W:0]   col_upper;
   } tag_t;
 
   typedef struct packed {
@@ -67,6 +70,8 @@ module bxb_enc_rows
   logic                req_slot;
   logic   [ ROW_W-1:0] req_row;
   logic   [ ROW_W-1:0] req_last;
+  logic   [   COL_W:0] req_kb;
+  tag_t                req_tag;
   logic   [PEND_W-1:0] pending;
   logic   [PEND_W-1:0] fifo_count;
   logic                req_go;
@@ -98,6 +103,7 @@ module bxb_enc_rows
       req_slot   <= 1'b0;
       req_row    <= '0;
       req_last   <= '0;
+      req_kb     <= '0;
       pending    <= '0;
     end else begin
       pending <= pending + PEND_W'(req_go) - PEND_W'(ct_rsp_valid);
@@ -108,6 +114,7 @@ module bxb_enc_rows
         req_slot   <= start_slot;
         req_row    <= '0;
         req_last   <= ROW_W'(start_mb - 1'b1);
+        req_kb     <= start_nb - (COL_W + 1)'(start_mb);
       end else if (req_go) begin
         req_row <= req_row + 1'b1;
         if (req_row == req_last) begin
@@ -125,7 +132,7 @@ module bxb_enc_rows
       .rst_n    (rst_n),
       .in_valid (req_go),
       .in_ready (tag_in_ready),
-      .in_data  ('{set: req_set, row: req_row, last: (req_row == req_last)}),
+      .in_data  (req_tag),
       .out_valid(tag_valid),
       .out_ready(ct_rsp_valid),
       .out_data (tag_head),
@@ -133,6 +140,17 @@ module bxb_enc_rows
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  always_comb begin
+    req_tag           = '0;
+    req_tag.set       = req_set;
+    req_tag.row       = req_row;
+    req_tag.last      = (req_row == req_last);
+    req_tag.col_first = req_kb;
+    // Row 0 has no lower block, and column kb there is the first parity column
+    req_tag.col_lower = (req_row == '0) ? '1 : req_kb + (COL_W + 1)'(req_row);
+    req_tag.col_upper = req_kb + (COL_W + 1)'(req_row) + 1'b1;
+  end
 
   assign fifo_in = '{tag: tag_head, rsp: ct_rsp};
 
@@ -152,11 +170,9 @@ module bxb_enc_rows
   );
 
   // ==========================================================================
-  // Stage 0: find the parity blocks of the row, logs
+  // Stage 0: find the parity blocks of the row
   // ==========================================================================
   field_e               head_field;
-  logic   [    COL_W:0] head_kb;
-  logic   [    COL_W:0] head_r;
   logic   [ PORT_W-1:0] head_info_last;
   logic                 head_has_u;
   logic                 head_has_l;
@@ -165,10 +181,9 @@ module bxb_enc_rows
   sym_t                 head_l;
   sym_t                 head_f;
   logic   [SHIFT_W-1:0] head_shift_f;
+  logic   [    COL_W:0] head_col       [PORTS];
 
   assign head_field = fifo_head.rsp.code.field;
-  assign head_kb    = fifo_head.rsp.code.nb - (COL_W + 1)'(fifo_head.rsp.code.mb);
-  assign head_r     = (COL_W + 1)'(fifo_head.tag.row);
 
   always_comb begin
     head_info_last = '0;
@@ -180,19 +195,20 @@ module bxb_enc_rows
     head_f         = '0;
     head_shift_f   = '0;
     for (int unsigned p = 0; p < PORTS; p++) begin
+      head_col[p] = (COL_W + 1)'(fifo_head.rsp.row.port[p].col);
       if (DC_W'(p) < fifo_head.rsp.row.dc) begin
-        if ((COL_W + 1)'(fifo_head.rsp.row.port[p].col) < head_kb) begin
+        if (head_col[p] < fifo_head.tag.col_first) begin
           head_info_last = PORT_W'(p);
         end
-        if ((COL_W + 1)'(fifo_head.rsp.row.port[p].col) == head_kb + head_r + 1'b1) begin
+        if (head_col[p] == fifo_head.tag.col_upper) begin
           head_has_u = 1'b1;
           head_u     = fifo_head.rsp.row.port[p].h;
         end
-        if ((head_r != '0) && ((COL_W + 1)'(fifo_head.rsp.row.port[p].col) == head_kb + head_r)) begin
+        if (head_col[p] == fifo_head.tag.col_lower) begin
           head_has_l = 1'b1;
           head_l     = fifo_head.rsp.row.port[p].h;
         end
-        if ((COL_W + 1)'(fifo_head.rsp.row.port[p].col) == head_kb) begin
+        if (head_col[p] == fifo_head.tag.col_first) begin
           head_has_f   = 1'b1;
           head_f       = fifo_head.rsp.row.port[p].h;
           head_shift_f = fifo_head.rsp.row.port[p].shift;
@@ -202,7 +218,7 @@ module bxb_enc_rows
   end
 
   // ==========================================================================
-  // Stage 1: weights and coefficients
+  // Stage 1: logs
   // ==========================================================================
   logic                     s1_valid;
   tag_t                     s1_tag;
@@ -212,29 +228,20 @@ module bxb_enc_rows
   logic                     s1_has_u;
   logic                     s1_has_l;
   logic                     s1_has_f;
-  logic       [        7:0] s1_log_u;
-  logic       [        7:0] s1_log_l;
-  logic       [        7:0] s1_log_f;
+  sym_t                     s1_u;
+  sym_t                     s1_l;
+  sym_t                     s1_f;
   logic       [SHIFT_W-1:0] s1_shift_f;
   enc_solve_t               s1_parity;
-  logic       [        7:0] log_weight;
-  logic       [        7:0] log_u_prev;
-  logic       [        7:0] log_weight_next;
+  logic                     s2_valid;
   logic                     advance_out;
+  logic                     advance_s2;
   logic                     advance_s1;
 
   assign advance_out = !row_valid || row_ready;
-  assign advance_s1  = !s1_valid || advance_out;
+  assign advance_s2  = !s2_valid || advance_out;
+  assign advance_s1  = !s1_valid || advance_s2;
   assign fifo_pop    = fifo_valid && advance_s1;
-
-  always_comb begin
-    if (s1_tag.row == '0) begin
-      log_weight_next = '0;
-    end else begin
-      log_weight_next =
-          log_add(s1_field, log_add(s1_field, log_weight, log_u_prev), log_neg(s1_field, s1_log_l));
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,9 +253,9 @@ module bxb_enc_rows
       s1_has_u     <= 1'b0;
       s1_has_l     <= 1'b0;
       s1_has_f     <= 1'b0;
-      s1_log_u     <= '0;
-      s1_log_l     <= '0;
-      s1_log_f     <= '0;
+      s1_u         <= '0;
+      s1_l         <= '0;
+      s1_f         <= '0;
       s1_shift_f   <= '0;
       s1_parity    <= '0;
     end else if (advance_s1) begin
@@ -261,9 +268,9 @@ module bxb_enc_rows
         s1_has_u     <= head_has_u;
         s1_has_l     <= head_has_l;
         s1_has_f     <= head_has_f;
-        s1_log_u     <= gf_log(head_field, head_u);
-        s1_log_l     <= gf_log(head_field, head_l);
-        s1_log_f     <= gf_log(head_field, head_f);
+        s1_u         <= head_u;
+        s1_l         <= head_l;
+        s1_f         <= head_f;
         s1_shift_f   <= head_shift_f;
         s1_parity    <= fifo_head.rsp.parity;
       end
@@ -271,16 +278,90 @@ module bxb_enc_rows
   end
 
   // ==========================================================================
+  // Stage 2: weights and coefficients
+  // ==========================================================================
+  // The parity columns of the tag are used up in stage 0
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_t                     s2_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  field_e                   s2_field;
+  logic       [ PORT_W-1:0] s2_info_last;
+  port_info_t [  PORTS-1:0] s2_port;
+  logic                     s2_has_u;
+  logic                     s2_has_l;
+  logic                     s2_has_f;
+  logic       [        7:0] s2_log_u;
+  logic       [        7:0] s2_log_l;
+  logic       [        7:0] s2_log_f;
+  logic       [SHIFT_W-1:0] s2_shift_f;
+  enc_solve_t               s2_parity;
+  logic       [        7:0] log_weight;
+  logic       [        7:0] log_u_prev;
+  logic       [        7:0] log_weight_next;
+
+  always_comb begin
+    if (s2_tag.row == '0) begin
+      log_weight_next = '0;
+    end else begin
+      log_weight_next =
+          log_add(s2_field, log_add(s2_field, log_weight, log_u_prev), log_neg(s2_field, s2_log_l));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid     <= 1'b0;
+      s2_tag       <= '0;
+      s2_field     <= GF16;
+      s2_info_last <= '0;
+      s2_port      <= '0;
+      s2_has_u     <= 1'b0;
+      s2_has_l     <= 1'b0;
+      s2_has_f     <= 1'b0;
+      s2_log_u     <= '0;
+      s2_log_l     <= '0;
+      s2_log_f     <= '0;
+      s2_shift_f   <= '0;
+      s2_parity    <= '0;
+    end else if (advance_s2) begin
+      s2_valid <= s1_valid;
+      if (s1_valid) begin
+        s2_tag       <= s1_tag;
+        s2_field     <= s1_field;
+        s2_info_last <= s1_info_last;
+        s2_port      <= s1_port;
+        s2_has_u     <= s1_has_u;
+        s2_has_l     <= s1_has_l;
+        s2_has_f     <= s1_has_f;
+        s2_log_u     <= gf_log(s1_field, s1_u);
+        s2_log_l     <= gf_log(s1_field, s1_l);
+        s2_log_f     <= gf_log(s1_field, s1_f);
+        s2_shift_f   <= s1_shift_f;
+        s2_parity    <= s1_parity;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Output to pass 1 and the per-set tables
   // ==========================================================================
-  logic move_out;
+  logic     move_out;
+  enc_row_t row_q;
+  field_e   row_field;
 
-  assign move_out = advance_out && s1_valid;
+  assign move_out = advance_out && s2_valid;
+
+  // The weight leaves as a log, and its antilog is taken on the way out
+  always_comb begin
+    row        = row_q;
+    row.weight = gf_alog(row_field, 9'(log_weight));
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_valid  <= 1'b0;
-      row        <= '0;
+      row_q      <= '0;
+      row_field  <= GF16;
       log_weight <= '0;
       log_u_prev <= '0;
       coef_wr    <= 1'b0;
@@ -291,28 +372,28 @@ module bxb_enc_rows
       parity_set <= '0;
       parity     <= '0;
     end else begin
-      coef_wr   <= move_out && s1_has_u;
-      parity_wr <= move_out && (s1_tag.row == '0);
+      coef_wr   <= move_out && s2_has_u;
+      parity_wr <= move_out && (s2_tag.row == '0);
       if (advance_out) begin
-        row_valid <= s1_valid;
+        row_valid <= s2_valid;
       end
       if (move_out) begin
-        row.set       <= s1_tag.set;
-        row.row       <= s1_tag.row;
-        row.last      <= s1_tag.last;
-        row.info_last <= s1_info_last;
-        row.port      <= s1_port;
-        row.weight    <= gf_alog(s1_field, 9'(log_weight_next));
-        log_weight    <= log_weight_next;
-        log_u_prev    <= s1_log_u;
-        coef_set      <= s1_tag.set;
-        coef_row      <= s1_tag.row;
-        coef.mu       <= gf_ratio(s1_field, '0, s1_log_u);
-        coef.lambda   <= s1_has_l ? gf_ratio(s1_field, s1_log_l, s1_log_u) : '0;
-        coef.phi      <= s1_has_f ? gf_ratio(s1_field, s1_log_f, s1_log_u) : '0;
-        coef.shift_f  <= s1_has_f ? s1_shift_f : '0;
-        parity_set    <= s1_tag.set;
-        parity        <= s1_parity;
+        row_q.set       <= s2_tag.set;
+        row_q.row       <= s2_tag.row;
+        row_q.last      <= s2_tag.last;
+        row_q.info_last <= s2_info_last;
+        row_q.port      <= s2_port;
+        row_field       <= s2_field;
+        log_weight      <= log_weight_next;
+        log_u_prev      <= s2_log_u;
+        coef_set        <= s2_tag.set;
+        coef_row        <= s2_tag.row;
+        coef.mu         <= gf_ratio(s2_field, '0, s2_log_u);
+        coef.lambda     <= s2_has_l ? gf_ratio(s2_field, s2_log_l, s2_log_u) : '0;
+        coef.phi        <= s2_has_f ? gf_ratio(s2_field, s2_log_f, s2_log_u) : '0;
+        coef.shift_f    <= s2_has_f ? s2_shift_f : '0;
+        parity_set      <= s2_tag.set;
+        parity          <= s2_parity;
       end
     end
   end
@@ -340,8 +421,7 @@ module bxb_enc_rows
 
   a_info_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   fifo_pop |-> ((COL_W + 1)'(fifo_head.rsp.row.port[0].col) < fifo_head.rsp.code.nb
-                                 - (COL_W + 1)'(fifo_head.rsp.code.mb)))
+                   fifo_pop |-> ((COL_W + 1)'(fifo_head.rsp.row.port[0].col) < fifo_head.tag.col_first))
   else $error("bxb_enc_rows: row without information blocks");
 
   a_upper_present :

@@ -80,6 +80,11 @@ module bxb_enc
     logic             expect_rsp;
   } pending_t;
 
+  // Pointers never pass SETS - 1, and the clamp lets synthesis see that
+  function automatic set_t in_range(input set_t set);
+    return (32'(set) < SETS) ? set : '0;
+  endfunction
+
   function automatic set_t next_set(input set_t set);
     return (32'(set) == SETS - 1) ? '0 : set + 1'b1;
   endfunction
@@ -130,7 +135,7 @@ module bxb_enc
   assign job_info_beats = DMA_BEATS_W'(job.info.nb - (COL_W + 1)'(job.info.mb))
                         * DMA_BEATS_W'(job_groups);
   assign job_beats = DMA_BEATS_W'(job.info.nb) * DMA_BEATS_W'(job_groups);
-  assign job_ready = live && !busy[alloc_ptr];
+  assign job_ready = live && !busy[in_range(alloc_ptr)];
 
   // ==========================================================================
   // Input stage
@@ -141,19 +146,19 @@ module bxb_enc
   logic   [DMA_BEATS_W-1:0] data_beat;
   logic                     data_last;
 
-  assign rd_cmd_valid  = busy[cmd_ptr] && !cmd_sent[cmd_ptr];
+  assign rd_cmd_valid  = busy[in_range(cmd_ptr)] && !cmd_sent[in_range(cmd_ptr)];
   assign rd_data_ready = live;
 
   always_comb begin
     rd_cmd       = '0;
-    rd_cmd.addr  = set_job[cmd_ptr].info_addr;
-    rd_cmd.beats = set_info_beats[cmd_ptr];
+    rd_cmd.addr  = set_job[in_range(cmd_ptr)].info_addr;
+    rd_cmd.beats = set_info_beats[in_range(cmd_ptr)];
   end
 
-  assign data_last = (data_beat == set_info_beats[data_ptr] - 1'b1);
+  assign data_last = (data_beat == set_info_beats[in_range(data_ptr)] - 1'b1);
   assign info_wr_en = rd_data_valid && rd_data_ready;
   assign info_wr_addr = INFO_ADDR_W'(data_ptr) * INFO_ADDR_W'(INFO_WORDS) + INFO_ADDR_W'(data_beat);
-  assign info_wr_data = mask_lanes(lanes_t'(rd_data.data), set_job[data_ptr].info.field);
+  assign info_wr_data = mask_lanes(lanes_t'(rd_data.data), set_job[in_range(data_ptr)].info.field);
 
   // ==========================================================================
   // Code-table rows
@@ -171,7 +176,7 @@ module bxb_enc
   set_t                   parity_wr_set;
   enc_solve_t             parity_wr_data;
 
-  assign rows_start_valid = busy[rows_ptr] && !rows_taken[rows_ptr];
+  assign rows_start_valid = busy[in_range(rows_ptr)] && !rows_taken[in_range(rows_ptr)];
 
   bxb_enc_rows #(
       .CFG     (CFG),
@@ -183,10 +188,10 @@ module bxb_enc
       .start_valid (rows_start_valid),
       .start_ready (rows_start_ready),
       .start_set   (rows_ptr),
-      .start_code  (set_job[rows_ptr].code),
-      .start_slot  (set_job[rows_ptr].slot),
-      .start_mb    (set_job[rows_ptr].info.mb),
-      .start_nb    (set_job[rows_ptr].info.nb),
+      .start_code  (set_job[in_range(rows_ptr)].code),
+      .start_slot  (set_job[in_range(rows_ptr)].slot),
+      .start_mb    (set_job[in_range(rows_ptr)].info.mb),
+      .start_nb    (set_job[in_range(rows_ptr)].info.nb),
       .ct_req_valid(ct_req_valid),
       .ct_req_ready(ct_req_ready),
       .ct_req      (ct_req),
@@ -268,10 +273,11 @@ module bxb_enc
 
   always_ff @(posedge clk) begin
     if (ws_wr_en) begin
-      ws_mem[ws_set][ws_group] <= ws_wr_data;
+      ws_mem[in_range(ws_set)][ws_group] <= ws_wr_data;
     end
     if (p0_wr_en) begin
-      p0_mem[p0_wr_set][p0_wr_index[ZIDX_W-1:LANE_W]][p0_wr_index[LANE_W-1:0]] <= p0_wr_data;
+      p0_mem[in_range(p0_wr_set)][p0_wr_index[ZIDX_W-1:LANE_W]][p0_wr_index[LANE_W-1:0]] <=
+          p0_wr_data;
     end
   end
 
@@ -283,7 +289,11 @@ module bxb_enc
   logic pass1_done_pulse;
   logic pass1_grant;
 
-  assign pass1_start = !pass1_active && in_done[pass1_ptr] && !pass1_done[pass1_ptr];
+  assign pass1_start = !pass1_active && in_done[in_range(
+      pass1_ptr
+  )] && !pass1_done[in_range(
+      pass1_ptr
+  )];
   assign pass1_grant = !emit_info_rd;
 
   bxb_enc_pass1 #(
@@ -294,9 +304,9 @@ module bxb_enc
       .rst_n        (rst_n),
       .start        (pass1_start),
       .start_set    (pass1_ptr),
-      .start_skip   (aborted[pass1_ptr] || read_err[pass1_ptr]),
-      .start_field  (set_job[pass1_ptr].info.field),
-      .start_zsel   (set_job[pass1_ptr].info.zsel),
+      .start_skip   (aborted[in_range(pass1_ptr)] || read_err[in_range(pass1_ptr)]),
+      .start_field  (set_job[in_range(pass1_ptr)].info.field),
+      .start_zsel   (set_job[in_range(pass1_ptr)].info.zsel),
       .done         (pass1_done_pulse),
       .row_valid    (row_valid),
       .row_ready    (row_ready),
@@ -311,7 +321,7 @@ module bxb_enc
       .ws_wr_en     (ws_wr_en),
       .ws_set       (ws_set),
       .ws_group     (ws_group),
-      .ws_rd_data   (ws_mem[ws_set][ws_group]),
+      .ws_rd_data   (ws_mem[in_range(ws_set)][ws_group]),
       .ws_wr_data   (ws_wr_data)
   );
 
@@ -325,32 +335,44 @@ module bxb_enc
   logic walk_start;
   logic walk_done_pulse;
 
-  assign seed_start = !seed_active && pass1_done[seed_ptr] && !seed_done_q[seed_ptr];
-  assign walk_start = !walk_active && pass1_done[walk_ptr] && !walk_done_q[walk_ptr];
+  assign seed_start = !seed_active && pass1_done[in_range(
+      seed_ptr
+  )] && !seed_done_q[in_range(
+      seed_ptr
+  )];
+  assign walk_start = !walk_active && pass1_done[in_range(
+      walk_ptr
+  )] && !walk_done_q[in_range(
+      walk_ptr
+  )];
 
   bxb_enc_solve u_solve (
       .clk(clk),
       .rst_n(rst_n),
       .seed_start(seed_start),
       .seed_set(seed_ptr),
-      .seed_skip(skip[seed_ptr]),
-      .seed_field(set_job[seed_ptr].info.field),
-      .seed_zsel(set_job[seed_ptr].info.zsel),
-      .seed_parity(set_parity[seed_ptr]),
+      .seed_skip(skip[in_range(seed_ptr)]),
+      .seed_field(set_job[in_range(seed_ptr)].info.field),
+      .seed_zsel(set_job[in_range(seed_ptr)].info.zsel),
+      .seed_parity(set_parity[in_range(seed_ptr)]),
       .seed_done(seed_done_pulse),
       .seed_rd_set(seed_rd_set),
       .seed_rd_index(seed_rd_index),
-      .seed_rd_data(ws_mem[seed_rd_set][seed_rd_index[ZIDX_W-1:LANE_W]][seed_rd_index[LANE_W-1:0]]),
+      .seed_rd_data(ws_mem[in_range(
+          seed_rd_set
+      )][seed_rd_index[ZIDX_W-1:LANE_W]][seed_rd_index[LANE_W-1:0]]),
       .walk_start(walk_start),
       .walk_set(walk_ptr),
-      .walk_skip(skip[walk_ptr]),
-      .walk_field(set_job[walk_ptr].info.field),
-      .walk_zsel(set_job[walk_ptr].info.zsel),
-      .walk_parity(set_parity[walk_ptr]),
+      .walk_skip(skip[in_range(walk_ptr)]),
+      .walk_field(set_job[in_range(walk_ptr)].info.field),
+      .walk_zsel(set_job[in_range(walk_ptr)].info.zsel),
+      .walk_parity(set_parity[in_range(walk_ptr)]),
       .walk_done(walk_done_pulse),
       .walk_rd_set(walk_rd_set),
       .walk_rd_index(walk_rd_index),
-      .walk_rd_data(ws_mem[walk_rd_set][walk_rd_index[ZIDX_W-1:LANE_W]][walk_rd_index[LANE_W-1:0]]),
+      .walk_rd_data(ws_mem[in_range(
+          walk_rd_set
+      )][walk_rd_index[ZIDX_W-1:LANE_W]][walk_rd_index[LANE_W-1:0]]),
       .p0_wr_en(p0_wr_en),
       .p0_wr_set(p0_wr_set),
       .p0_wr_index(p0_wr_index),
@@ -375,10 +397,13 @@ module bxb_enc
   logic     [RESULTS_W-1:0] result_count;
   pending_t                 emit_result;
 
-  assign emit_skip = aborted[emit_ptr] || read_err[emit_ptr];
+  assign emit_skip = aborted[in_range(emit_ptr)] || read_err[in_range(emit_ptr)];
   // The result FIFO is checked at the start, as only the output stage pushes
-  assign emit_start = !emit_active && walk_done_q[emit_ptr] && !taken[emit_ptr]
-                   && (32'(result_count) < RESULTS);
+  assign emit_start = !emit_active && walk_done_q[in_range(
+      emit_ptr
+  )] && !taken[in_range(
+      emit_ptr
+  )] && (32'(result_count) < RESULTS);
 
   bxb_enc_emit #(
       .INFO_WORDS (INFO_WORDS),
@@ -391,12 +416,12 @@ module bxb_enc
       .start           (emit_start),
       .start_set       (emit_ptr),
       .start_skip      (emit_skip),
-      .start_field     (set_job[emit_ptr].info.field),
-      .start_zsel      (set_job[emit_ptr].info.zsel),
-      .start_mb        (set_job[emit_ptr].info.mb),
-      .start_info_beats(set_info_beats[emit_ptr]),
-      .start_beats     (set_beats[emit_ptr]),
-      .start_addr      (set_job[emit_ptr].cw_addr),
+      .start_field     (set_job[in_range(emit_ptr)].info.field),
+      .start_zsel      (set_job[in_range(emit_ptr)].info.zsel),
+      .start_mb        (set_job[in_range(emit_ptr)].info.mb),
+      .start_info_beats(set_info_beats[in_range(emit_ptr)]),
+      .start_beats     (set_beats[in_range(emit_ptr)]),
+      .start_addr      (set_job[in_range(emit_ptr)].cw_addr),
       .done            (emit_done),
       .info_rd_en      (emit_info_rd),
       .info_rd_addr    (emit_info_addr),
@@ -407,11 +432,11 @@ module bxb_enc
       .p0_set          (p0_rd_set),
       .p0_lo_word      (p0_lo_word),
       .p0_hi_word      (p0_hi_word),
-      .p0_lo           (p0_mem[p0_rd_set][p0_lo_word]),
-      .p0_hi           (p0_mem[p0_rd_set][p0_hi_word]),
+      .p0_lo           (p0_mem[in_range(p0_rd_set)][p0_lo_word]),
+      .p0_hi           (p0_mem[in_range(p0_rd_set)][p0_hi_word]),
       .coef_set        (emit_coef_set),
       .coef_row        (emit_coef_row),
-      .coef            (set_coef[emit_coef_set][emit_coef_row]),
+      .coef            (set_coef[in_range(emit_coef_set)][emit_coef_row]),
       .wr_cmd_valid    (wr_cmd_valid),
       .wr_cmd_ready    (wr_cmd_ready),
       .wr_cmd          (wr_cmd),
@@ -469,27 +494,27 @@ module bxb_enc
 
       // Job intake
       if (job_valid && job_ready) begin
-        busy[alloc_ptr]           <= 1'b1;
-        aborted[alloc_ptr]        <= abort_valid && (abort_seq == job.seq);
-        set_job[alloc_ptr]        <= job;
-        set_info_beats[alloc_ptr] <= job_info_beats;
-        set_beats[alloc_ptr]      <= job_beats;
-        alloc_ptr                 <= next_set(alloc_ptr);
+        busy[in_range(alloc_ptr)]           <= 1'b1;
+        aborted[in_range(alloc_ptr)]        <= abort_valid && (abort_seq == job.seq);
+        set_job[in_range(alloc_ptr)]        <= job;
+        set_info_beats[in_range(alloc_ptr)] <= job_info_beats;
+        set_beats[in_range(alloc_ptr)]      <= job_beats;
+        alloc_ptr                           <= next_set(alloc_ptr);
       end
 
       // Information read
       if (rd_cmd_valid && rd_cmd_ready) begin
-        cmd_sent[cmd_ptr] <= 1'b1;
-        cmd_ptr           <= next_set(cmd_ptr);
+        cmd_sent[in_range(cmd_ptr)] <= 1'b1;
+        cmd_ptr                     <= next_set(cmd_ptr);
       end
       if (rd_data_valid && rd_data_ready) begin
         if (rd_data.err) begin
-          read_err[data_ptr] <= 1'b1;
+          read_err[in_range(data_ptr)] <= 1'b1;
         end
         if (data_last) begin
-          in_done[data_ptr] <= 1'b1;
-          data_ptr          <= next_set(data_ptr);
-          data_beat         <= '0;
+          in_done[in_range(data_ptr)] <= 1'b1;
+          data_ptr                    <= next_set(data_ptr);
+          data_beat                   <= '0;
         end else begin
           data_beat <= data_beat + 1'b1;
         end
@@ -497,22 +522,22 @@ module bxb_enc
 
       // Rows
       if (rows_start_valid && rows_start_ready) begin
-        rows_taken[rows_ptr] <= 1'b1;
-        rows_ptr             <= next_set(rows_ptr);
+        rows_taken[in_range(rows_ptr)] <= 1'b1;
+        rows_ptr                       <= next_set(rows_ptr);
       end
       if (parity_wr) begin
-        set_parity[parity_wr_set] <= parity_wr_data;
+        set_parity[in_range(parity_wr_set)] <= parity_wr_data;
       end
 
       // Pass 1, the skip decision is taken once here
       if (pass1_start) begin
         pass1_active    <= 1'b1;
-        skip[pass1_ptr] <= aborted[pass1_ptr] || read_err[pass1_ptr];
+        skip[in_range(pass1_ptr)] <= aborted[in_range(pass1_ptr)] || read_err[in_range(pass1_ptr)];
       end
       if (pass1_done_pulse) begin
-        pass1_active          <= 1'b0;
-        pass1_done[pass1_ptr] <= 1'b1;
-        pass1_ptr             <= next_set(pass1_ptr);
+        pass1_active                    <= 1'b0;
+        pass1_done[in_range(pass1_ptr)] <= 1'b1;
+        pass1_ptr                       <= next_set(pass1_ptr);
       end
 
       // Solve
@@ -520,49 +545,52 @@ module bxb_enc
         seed_active <= 1'b1;
       end
       if (seed_done_pulse) begin
-        seed_active           <= 1'b0;
-        seed_done_q[seed_ptr] <= 1'b1;
-        seed_ptr              <= next_set(seed_ptr);
+        seed_active                     <= 1'b0;
+        seed_done_q[in_range(seed_ptr)] <= 1'b1;
+        seed_ptr                        <= next_set(seed_ptr);
       end
       if (walk_start) begin
         walk_active <= 1'b1;
       end
       if (walk_done_pulse) begin
-        walk_active           <= 1'b0;
-        walk_done_q[walk_ptr] <= 1'b1;
-        walk_ptr              <= next_set(walk_ptr);
+        walk_active                     <= 1'b0;
+        walk_done_q[in_range(walk_ptr)] <= 1'b1;
+        walk_ptr                        <= next_set(walk_ptr);
       end
 
       // Output, then the set is free
       if (emit_start) begin
         emit_active <= 1'b1;
-        taken[emit_ptr] <= 1'b1;
-        emit_result.seq <= set_job[emit_ptr].seq;
+        taken[in_range(emit_ptr)] <= 1'b1;
+        emit_result.seq <= set_job[in_range(emit_ptr)].seq;
         emit_result.expect_rsp <= !emit_skip;
-        emit_result.status <= aborted[emit_ptr] ? ST_ABORTED
-                            : read_err[emit_ptr] ? ST_BUS_ERR : ST_OK;
+        emit_result.status <= aborted[in_range(
+            emit_ptr
+        )] ? ST_ABORTED : read_err[in_range(
+            emit_ptr
+        )] ? ST_BUS_ERR : ST_OK;
       end
       if (emit_done) begin
-        emit_active           <= 1'b0;
-        busy[emit_ptr]        <= 1'b0;
-        cmd_sent[emit_ptr]    <= 1'b0;
-        in_done[emit_ptr]     <= 1'b0;
-        read_err[emit_ptr]    <= 1'b0;
-        aborted[emit_ptr]     <= 1'b0;
-        skip[emit_ptr]        <= 1'b0;
-        rows_taken[emit_ptr]  <= 1'b0;
-        pass1_done[emit_ptr]  <= 1'b0;
-        seed_done_q[emit_ptr] <= 1'b0;
-        walk_done_q[emit_ptr] <= 1'b0;
-        taken[emit_ptr]       <= 1'b0;
-        emit_ptr              <= next_set(emit_ptr);
+        emit_active                     <= 1'b0;
+        busy[in_range(emit_ptr)]        <= 1'b0;
+        cmd_sent[in_range(emit_ptr)]    <= 1'b0;
+        in_done[in_range(emit_ptr)]     <= 1'b0;
+        read_err[in_range(emit_ptr)]    <= 1'b0;
+        aborted[in_range(emit_ptr)]     <= 1'b0;
+        skip[in_range(emit_ptr)]        <= 1'b0;
+        rows_taken[in_range(emit_ptr)]  <= 1'b0;
+        pass1_done[in_range(emit_ptr)]  <= 1'b0;
+        seed_done_q[in_range(emit_ptr)] <= 1'b0;
+        walk_done_q[in_range(emit_ptr)] <= 1'b0;
+        taken[in_range(emit_ptr)]       <= 1'b0;
+        emit_ptr                        <= next_set(emit_ptr);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (coef_wr) begin
-      set_coef[coef_wr_set][coef_wr_row] <= coef_wr_data;
+      set_coef[in_range(coef_wr_set)][coef_wr_row] <= coef_wr_data;
     end
   end
 
@@ -639,8 +667,13 @@ module bxb_enc
   else $error("bxb_enc: job on a code that is not encodable");
 
   a_beat_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   rd_data_valid |-> (busy[data_ptr] && cmd_sent[data_ptr] && !in_done[data_ptr]))
+  assert property (@(posedge clk) disable iff (!rst_n) rd_data_valid |-> (busy[in_range(
+      data_ptr
+  )] && cmd_sent[in_range(
+      data_ptr
+  )] && !in_done[in_range(
+      data_ptr
+  )]))
   else $error("bxb_enc: information beat without a read command");
 
   a_beat_last :
@@ -672,7 +705,7 @@ module bxb_enc
   else $error("bxb_enc: result changed while stalled");
 
   a_ports_quiet_after_reset :
-  assert property (@(posedge clk) !live |-> !(job_ready || rd_data_ready || wr_rsp_ready
+  assert property (@(posedge clk) disable iff (!rst_n) !live |-> !(job_ready || rd_data_ready || wr_rsp_ready
                                               || result_valid || rd_cmd_valid))
   else $error("bxb_enc: handshake in the first cycle after reset");
   /* verilator lint_on SYNCASYNCNET */

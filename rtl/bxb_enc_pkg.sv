@@ -73,9 +73,11 @@ package bxb_enc_pkg;
   // Lane k takes symbol k + shift of lo followed by hi
   function automatic lanes_t window(input lanes_t lo, input lanes_t hi,
                                     input logic [LANE_W-1:0] shift);
-    lanes_t out;
+    lanes_t              out;
+    logic   [LANE_W-1:0] index;
     for (int unsigned k = 0; k < LANES; k++) begin
-      out[k] = (k + 32'(shift) < LANES) ? lo[k+32'(shift)] : hi[k+32'(shift)-LANES];
+      index  = LANE_W'(k) + shift;
+      out[k] = (k + 32'(shift) < LANES) ? lo[index] : hi[index];
     end
     return out;
   endfunction

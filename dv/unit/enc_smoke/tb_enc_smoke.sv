@@ -19,6 +19,7 @@ module tb_enc_smoke;
   logic rst_n;
   int   jobs;
   int   stall_pct;
+  int   fault_pct;
   int   cycle;
   int   errors;
 
@@ -266,7 +267,14 @@ module tb_enc_smoke;
   // ==========================================================================
   // Memory, code table and DMA models
   // ==========================================================================
-  logic [7:0] mem[longint unsigned];
+  logic [7:0] mem           [longint unsigned];
+
+  // Faults planned per job: a read error on one beat, a write error, an abort
+  bit         job_read_err  [int];
+  int         job_err_beat  [int];
+  bit         job_write_err [int];
+  int         job_abort_in  [int];
+  bit         job_abort_sent[int];
 
   function automatic bit stall();
     return ($urandom_range(0, 99) < stall_pct);
@@ -303,11 +311,13 @@ module tb_enc_smoke;
   // Read client, beats in command order with random gaps
   dma_cmd_t rd_cmds [$];
   int       rd_beat;
+  int       rd_job;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_cmds.delete();
       rd_beat <= 0;
+      rd_job <= 0;
       rd_data_valid <= 1'b0;
       rd_cmd_ready <= 1'b0;
     end else begin
@@ -320,7 +330,7 @@ module tb_enc_smoke;
         int beat;
         beat = rd_beat;
         rd_data_valid <= 1'b1;
-        rd_data.err   <= 1'b0;
+        rd_data.err   <= job_read_err[rd_job] && (beat == job_err_beat[rd_job]);
         rd_data.last  <= (beat == int'(rd_cmds[0].beats) - 1);
         for (int i = 0; i < 16; i++) begin
           longint unsigned addr;
@@ -330,6 +340,7 @@ module tb_enc_smoke;
         if (beat == int'(rd_cmds[0].beats) - 1) begin
           void'(rd_cmds.pop_front());
           rd_beat <= 0;
+          rd_job  <= rd_job + 1;
         end else begin
           rd_beat <= beat + 1;
         end
@@ -341,11 +352,13 @@ module tb_enc_smoke;
   dma_cmd_t wr_cmds   [$];
   int       wr_beat;
   int       wr_rsp_due[$];
+  int       wr_rsp_job[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_cmds.delete();
       wr_rsp_due.delete();
+      wr_rsp_job.delete();
       wr_beat <= 0;
       wr_cmd_ready <= 1'b0;
       wr_data_ready <= 1'b0;
@@ -367,9 +380,10 @@ module tb_enc_smoke;
             errors++;
           end
           if (wr_beat == int'(wr_cmds[0].beats) - 1) begin
+            wr_rsp_due.push_back(cycle + $urandom_range(2, 20));
+            wr_rsp_job.push_back(int'((wr_cmds[0].addr - CW_BASE) / JOB_STRIDE));
             void'(wr_cmds.pop_front());
             wr_beat <= 0;
-            wr_rsp_due.push_back(cycle + $urandom_range(2, 20));
           end else begin
             wr_beat <= wr_beat + 1;
           end
@@ -380,8 +394,10 @@ module tb_enc_smoke;
       if (wr_rsp_valid && wr_rsp_ready) begin
         wr_rsp_valid <= 1'b0;
         void'(wr_rsp_due.pop_front());
+        void'(wr_rsp_job.pop_front());
       end else if (!wr_rsp_valid && wr_rsp_due.size() != 0 && wr_rsp_due[0] <= cycle) begin
         wr_rsp_valid <= 1'b1;
+        wr_rsp.err   <= job_write_err[wr_rsp_job[0]];
       end
     end
   end
@@ -391,11 +407,35 @@ module tb_enc_smoke;
   // ==========================================================================
   int sent;
   int done;
+  int aborts_seen;
+  int accept_cycle[int];
+
+  // Aborts, one pulse per planned job, some time after it was accepted
+  always @(posedge clk) begin
+    abort_valid <= 1'b0;
+    if (rst_n) begin
+      for (int j = done; j < sent; j++) begin
+        if (job_abort_in[j] >= 0 && !job_abort_sent[j] && cycle >= accept_cycle[j] + job_abort_in[j]) begin
+          abort_valid <= 1'b1;
+          abort_seq   <= SEQ_W'(j);
+          job_abort_sent[j] = 1'b1;
+          break;
+        end
+      end
+    end
+  end
   int first_done_cycle;
   int last_done_cycle;
 
   function automatic int cw_symbol(input int job_index, input int n);
     return int'(mem[CW_BASE+JOB_STRIDE*longint'(job_index)+longint'(n)]);
+  endfunction
+
+  function automatic bit untouched(input int job_index);
+    for (int n = 0; n < nb * z; n++) begin
+      if (mem.exists(CW_BASE + JOB_STRIDE * longint'(job_index) + longint'(n))) return 0;
+    end
+    return 1;
   endfunction
 
   task automatic check_codeword(input int job_index);
@@ -439,12 +479,23 @@ module tb_enc_smoke;
     if (rst_n) begin
       result_ready <= !stall();
       if (result_valid && result_ready) begin
-        if (int'(result.seq) != done % 256 || result.status != ST_OK) begin
-          $error("tb_enc_smoke: result seq %0d status %0d, expected seq %0d OK", result.seq,
-                 result.status, done);
+        status_e expected;
+        expected = job_read_err[done] ? ST_BUS_ERR : job_write_err[done] ? ST_BUS_ERR : ST_OK;
+        // An abort that came after the output stage took the job is ignored
+        if (job_abort_sent[done] && result.status == ST_ABORTED) expected = ST_ABORTED;
+        if (int'(result.seq) != done % 256 || result.status != expected) begin
+          $error("tb_enc_smoke: result seq %0d status %0d, expected seq %0d status %0d",
+                 result.seq, result.status, done, expected);
           errors++;
+        end else if (expected == ST_ABORTED || job_read_err[done]) begin
+          if (!untouched(done)) begin
+            $error("tb_enc_smoke: job %0d wrote a codeword with status %0d", done, expected);
+            errors++;
+          end
+          if (expected == ST_ABORTED) aborts_seen++;
+        end else begin
+          check_codeword(done);
         end
-        check_codeword(done);
         if (done == 0) first_done_cycle = cycle;
         last_done_cycle = cycle;
         done++;
@@ -461,19 +512,24 @@ module tb_enc_smoke;
     if (!$value$plusargs("code=%s", path)) path = "dv/tests/cases/ref_gf64_n384.code";
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 12;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 0;
+    if (!$value$plusargs("faults=%d", fault_pct)) fault_pct = 0;
     read_code(path);
     derive();
     if (!encodable) $fatal(1, "tb_enc_smoke: %s is not encodable", path);
     errors = 0;
-    cycle = 0;
-    sent = 0;
-    done = 0;
+    cycle  = 0;
+    sent   = 0;
+    done   = 0;
     #0.5 rst_n = 1'b0;
     job_valid = 1'b0;
-    abort_valid = 1'b0;
-    abort_seq = '0;
+    aborts_seen = 0;
     job = '0;
     for (int j = 0; j < jobs; j++) begin
+      job_read_err[j]   = ($urandom_range(0, 99) < fault_pct);
+      job_err_beat[j]   = $urandom_range(0, kb * z / 16 - 1);
+      job_write_err[j]  = ($urandom_range(0, 99) < fault_pct);
+      job_abort_in[j]   = ($urandom_range(0, 99) < fault_pct) ? $urandom_range(0, 150) : -1;
+      job_abort_sent[j] = 1'b0;
       for (int n = 0; n < kb * z; n++) begin
         mem[INFO_BASE+JOB_STRIDE*longint'(j)+longint'(n)] = 8'($urandom_range(0, 255));
       end
@@ -482,7 +538,10 @@ module tb_enc_smoke;
     rst_n <= 1'b1;
     while (sent < jobs) begin
       @(posedge clk);
-      if (job_valid && job_ready) sent++;
+      if (job_valid && job_ready) begin
+        accept_cycle[sent] = cycle;
+        sent++;
+      end
       if (sent < jobs) begin
         job_valid <= 1'b1;
         job.seq <= SEQ_W'(sent);
@@ -498,8 +557,8 @@ module tb_enc_smoke;
       $error("tb_enc_smoke: %0d of %0d jobs done", done, jobs);
       errors++;
     end
-    $display("tb_enc_smoke: %0d codewords, %0d cycles from first to last result", done,
-             last_done_cycle - first_done_cycle);
+    $display("tb_enc_smoke: %0d codewords, %0d cycles from first to last result, %0d aborted",
+             done, last_done_cycle - first_done_cycle, aborts_seen);
     if (errors == 0) $display("PASS");
     else $display("FAIL %0d errors", errors);
     $finish;

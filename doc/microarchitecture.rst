@@ -570,7 +570,9 @@ the read latency depends on the other DMA traffic, so the interval is
 measured on back-to-back encode jobs with no decode traffic. For the reference
 code (Z = 64, mb = 3, six information blocks) the stages take 12, at most 38,
 67, 67 and 26 cycles, so codewords leave about every 70 cycles against a
-bound of 192.
+bound of 192. ``make test-enc_smoke`` (seed 1, read data and output without
+stalls) measures 745 cycles between the first and the twelfth result of
+back-to-back reference codewords, 68 cycles per codeword.
 
 The input stage issues the read command of the next codeword as soon as a
 set is free, so the read latency of one codeword overlaps the input of the
@@ -580,9 +582,11 @@ finishes the current one.
 8.4 Pass 1
 ----------
 
-Pass 1 reads the rows of the code, one request per block row, through the
-code-table port (section 8.8), keeping up to ``ENC_CT_PENDING`` = 2 requests
-outstanding and two rows buffered. A row preparation stage finds, among the
+The rows of the code are read through the code-table port (section 8.8), one
+request per block row, from the cycle the job is accepted, with up to
+``ENC_CT_PENDING`` = 2 requests outstanding and two responses buffered, so
+they wait for pass 1 rather than pass 1 for them. A row preparation of three
+stages finds, among the
 row's ports, the information blocks (the ports with column below kb, which
 come first because ports are in column order), the blocks of columns kb,
 kb + r and kb + r + 1, and forms w_r, mu_r, lambda_r and phi_r through the
@@ -602,9 +606,9 @@ added into one of G accumulators. At the last block of the row the result
 Q_r[g] is written to the sum memory and w_r·Q_r[g] is added into S[g]
 (written for r = 0). The pipeline has a read stage, a data stage that rotates
 and multiplies, an accumulate stage that writes the sum memory and an S
-stage, so pass 1 ends 4 cycles after its last read. The first row takes at
-most 4 cycles to arrive and be prepared, and later rows are fetched while the
-row before is read.
+stage, so pass 1 ends 4 cycles after its last read. The preparation passes
+one row per cycle, and a row waits in its output register until pass 1 has
+issued the last read of the row before.
 
 The information memory has one read port. The output stage has priority on
 it, and a pass 1 read that loses the port is retried in the next cycle.
@@ -663,7 +667,7 @@ three sets. K is at most 432 and mb·Z at most 560.
    Sums Q_r               3 x 35 words x 128   13,440       RAM (bxb_ram_1r1w), 1R1W
    Weighted sum S         3 x 64 x 8           1,536        flops, 1 word RMW, 2 symbol R
    First parity p0        3 x 64 x 8           1,536        flops, 1 symbol W, 2 word R
-   Row coefficients       3 x 11 x 31          1,023        flops
+   Row coefficients       3 x 12 x 30          1,080        flops
    Seed FIFO              4 x 8                32           flops
    Output FIFO            4 x 129              516          flops
    =====================  ===================  ===========  ==============================

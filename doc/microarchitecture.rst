@@ -751,9 +751,11 @@ response of its codeword when one was written.
 8.10 Ports
 ----------
 
-The ports of ``bxb_enc`` are listed below. Its type parameters are the job,
-result, code-table request and response and DMA structs of ``bxb_pkg``, and
-its sizes come from ``cfg_t``. Every valid/ready pair follows the usual rule
+The ports of ``bxb_enc`` are listed below. Its parameters are ``CFG``
+(``cfg_t``) and the types ``job_t``, ``result_t``, ``ct_req_t``, ``ct_rsp_t``,
+``dma_cmd_t``, ``dma_rdata_t``, ``dma_wdata_t`` and ``dma_wrsp_t``, whose
+defaults are ``enc_job_t``, ``enc_result_t``, ``enc_ct_req_t``,
+``enc_ct_rsp_t`` and the DMA client structs of ``bxb_pkg``. Every valid/ready pair follows the usual rule
 that valid, once high, stays high with its payload unchanged until ready.
 
 .. list-table:: bxb_enc ports

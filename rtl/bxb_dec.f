@@ -1,6 +1,7 @@
 rtl/bxb_pkg.sv
 rtl/bxb_gf_tables_pkg.sv
 rtl/bxb_sched_pkg.sv
+rtl/bxb_ram_pkg.sv
 rtl/bxb_ram_1r1w.sv
 rtl/bxb_fifo.sv
 rtl/bxb_perm_shift.sv
@@ -23,4 +24,5 @@ rtl/bxb_cnp_ring.sv
 rtl/bxb_cnp_dec.sv
 rtl/bxb_cnp_lane.sv
 rtl/bxb_cnp.sv
+rtl/bxb_dec_path.sv
 rtl/bxb_dec.sv

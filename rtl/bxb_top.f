@@ -4,15 +4,20 @@ rtl/bxb_offset_table_pkg.sv
 rtl/bxb_host_pkg.sv
 rtl/bxb_sched_pkg.sv
 rtl/bxb_rst_sync.sv
+rtl/bxb_ram_pkg.sv
 rtl/bxb_ram_1r1w.sv
 rtl/bxb_fifo.sv
 rtl/bxb_skid.sv
 rtl/bxb_dma_arb.sv
 rtl/bxb_dma_split.sv
+rtl/bxb_dma_issue.sv
 rtl/bxb_dma_rd.sv
 rtl/bxb_dma_wr.sv
 rtl/bxb_dma.sv
 rtl/bxb_codetab.sv
+rtl/bxb_regs_fetch.sv
+rtl/bxb_regs_check.sv
+rtl/bxb_regs_cpl.sv
 rtl/bxb_regs_jobs.sv
 rtl/bxb_regs.sv
 rtl/bxb_ratemat_unpack.sv
@@ -40,6 +45,7 @@ rtl/bxb_sched_synd.sv
 rtl/bxb_sched_frame.sv
 rtl/bxb_sched_out.sv
 rtl/bxb_sched.sv
+rtl/bxb_dec_path.sv
 rtl/bxb_dec.sv
 rtl/bxb_load.sv
 rtl/bxb_top.sv

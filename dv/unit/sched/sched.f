@@ -1,6 +1,7 @@
 rtl/bxb_pkg.sv
 rtl/bxb_gf_tables_pkg.sv
 rtl/bxb_sched_pkg.sv
+rtl/bxb_ram_pkg.sv
 rtl/bxb_ram_1r1w.sv
 rtl/bxb_fifo.sv
 rtl/bxb_perm_shift.sv
@@ -15,5 +16,5 @@ rtl/bxb_sched_synd.sv
 rtl/bxb_sched_out.sv
 rtl/bxb_sched_frame.sv
 rtl/bxb_sched.sv
-dv/unit/sched/tb_sched_harness.sv
+rtl/bxb_dec_path.sv
 dv/unit/sched/tb_sched.sv

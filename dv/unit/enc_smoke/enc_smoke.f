@@ -1,0 +1,2 @@
+-f rtl/bxb_enc.f
+dv/unit/enc_smoke/tb_enc_smoke.sv

@@ -22,7 +22,7 @@ model-codes:
 
 # Offset sweep, rewrites the RTL reset table
 model-sweep:
-	$(PYTHON) $(MODEL_DIR)/offset_sweep.py --frames 200
+	$(PYTHON) $(MODEL_DIR)/offset_sweep.py
 
 # Accuracy target, outside CI
 model-fer:

@@ -3,100 +3,223 @@
 # offset_sweep.py : picks offset(q, nm) and writes the RTL reset table
 # ============================================================================
 import argparse
-import multiprocessing
+import concurrent.futures
+import json
+import math
 import os
 import sys
-
-import numpy as np
+import textwrap
+import threading
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 sys.path.insert(0, HERE)
 
-from bxbmodel import channel, encoder  # noqa: E402
+import numpy as np  # noqa: E402
+
+from bxbmodel import channel  # noqa: E402
 from bxbmodel.code import read_code  # noqa: E402
 from bxbmodel.decoder import Decoder  # noqa: E402
+from bxbmodel.sim import make_frames  # noqa: E402
 
-# Code, Eb/N0 and frame seed per field
+# Code and seed base per field
 SETUP = {
-    16:  ("gf16_z32_n384.code", 2.25, 1601),
-    64:  ("ref_gf64_n384.code", 1.75, 6401),
-    256: ("gf256_z16_n128.code", 2.25, 25601),
+    16:  ("gf16_z32_n384.code", 1601),
+    64:  ("ref_gf64_n384.code", 6401),
+    256: ("gf256_z16_n128.code", 25601),
 }
-QUICK_NM = (4, 6, 8, 12, 16, 20, 24, 28, 32)
+
+# Chains of nm per field, each from its own first nm, Eb/N0 and offset
+CHAINS = (
+    (16,  range(4, 11),  3.50, 0),
+    (16,  range(11, 17), 3.00, 4),
+    (64,  range(4, 16),  2.75, 0),
+    (64,  range(16, 33), 1.75, 6),
+    (256, range(4, 16),  3.00, 0),
+    (256, range(16, 33), 2.00, 6),
+)
 ITERATIONS = 10
+OFFSETS = range(16)
+CHUNK = 100
+ROUNDS = 2
+
+# Eb/N0 search
+TARGET_FER = 1e-2
+SEARCH_STEP = 0.25
+SEARCH_LOW = 0.5 * TARGET_FER
+SEARCH_HIGH = 2.0 * TARGET_FER
+SEARCH_TRIES = 6
+ACCEPT_LOW = 0.25 * TARGET_FER
+ACCEPT_HIGH = 4.0 * TARGET_FER
 
 
-def load_frames(q, frames):
-    name, ebn0, seed = SETUP[q]
-    code = read_code(os.path.join(ROOT, "dv", "tests", "cases", name))
-    rng = np.random.default_rng(seed)
-    m = code.bits_per_symbol
-    info = channel.random_info(rng, frames, code.k, m)
-    words = encoder.encoder_for(code)(info)
-    _, quant = channel.awgn_llrs(rng, words, m, ebn0, channel.code_rate(code))
+# ----------------------------------------------------------------------------
+# Frames and decoding, in worker processes
+# ----------------------------------------------------------------------------
+_CODES = {}
+
+
+def code_of(q):
+    if q not in _CODES:
+        _CODES[q] = read_code(os.path.join(ROOT, "dv", "tests", "cases", SETUP[q][0]))
+    return _CODES[q]
+
+
+def decode_chunk(q, nm, offset, ebn0, seed, chunk, count):
+    """Per-frame failure flags and symbol errors of one chunk of frames.
+
+    The frames depend only on (Eb/N0, seed, chunk), so every offset decodes
+    the same frames when called with the same seed.
+    """
+    code = code_of(q)
+    words, _, quant = make_frames(code, ebn0, seed, chunk, count)
     hard, mags, forced = channel.channel_record(code, quant, np.zeros(code.n, dtype=bool))
-    return code, words, hard, mags, forced
-
-
-def evaluate(args):
-    q, nm, offset, frames = args
-    code, words, hard, mags, forced = load_frames(q, frames)
     result = Decoder(code, nm, offset, iter_max=ITERATIONS).decode(hard, mags, forced)
     wrong = result.decisions != words
-    return q, nm, offset, int(wrong.any(axis=1).sum()), int(wrong.sum())
+    return wrong.any(axis=1), wrong.sum(axis=1), result.iterations
 
 
-def better(a, b):
-    """Fewer frame errors, then fewer symbol errors, then the smaller offset."""
-    return (a[3], a[4], a[2]) < (b[3], b[4], b[2])
+# ----------------------------------------------------------------------------
+# Points
+# ----------------------------------------------------------------------------
+class Outcome:
+    """Decoding outcome of one offset over the frames of one point."""
+
+    def __init__(self, offset, parts):
+        self.offset = offset
+        self.failed = np.concatenate([p[0] for p in parts])
+        self.symbol_errors = int(sum(p[1].sum() for p in parts))
+        self.iterations = float(np.concatenate([p[2] for p in parts]).mean())
+
+    @property
+    def frame_errors(self):
+        return int(self.failed.sum())
+
+    def key(self):
+        return (self.frame_errors, self.symbol_errors, self.offset)
 
 
-def sweep(frames, nm_list, full, workers):
-    pool = multiprocessing.Pool(workers)
-    results = {}
-    pending = {}
-    for q in SETUP:
-        for nm in nm_list:
-            if nm <= q:
-                pending[(q, nm)] = list(range(16)) if full else [0, 2, 4, 8]
-    done = set()
-    while pending:
-        jobs = [(q, nm, off, frames) for (q, nm), offs in pending.items() for off in offs
-                if (q, nm, off) not in done]
-        for out in pool.imap_unordered(evaluate, jobs):
-            q, nm, off = out[:3]
-            done.add((q, nm, off))
-            results.setdefault((q, nm), []).append(out)
-            print(f"q={q:3d} nm={nm:2d} offset={off:2d} frame errors={out[3]:4d} "
-                  f"symbol errors={out[4]:6d}", flush=True)
-        next_pending = {}
-        for key in pending:
-            best = min(results[key], key=lambda r: (r[3], r[4], r[2]))
-            refine = [o for o in (best[2] - 1, best[2] + 1) if 0 <= o <= 15
-                      and (key[0], key[1], o) not in done]
-            if refine and not full:
-                next_pending[key] = refine
-        pending = next_pending
-    pool.close()
-    return {key: min(rows, key=lambda r: (r[3], r[4], r[2]))[2] for key, rows in results.items()}
+def paired(best, other):
+    """Discordant frames (best fails only, other fails only) and whether they resolve."""
+    only_best = int((best.failed & ~other.failed).sum())
+    only_other = int((other.failed & ~best.failed).sum())
+    resolved = only_other - only_best >= 2.0 * math.sqrt(only_best + only_other) > 0
+    return only_best, only_other, resolved
 
 
-def fill_table(chosen):
-    """Entries for every nm 4..min(32, q); unswept nm take the nearest swept nm below."""
-    table = {}
-    for f, q in enumerate(SETUP):
-        swept = sorted(nm for (qq, nm) in chosen if qq == q)
-        for nm in range(4, 33):
-            if nm > q:
-                table[(f, nm)] = 0
-                continue
-            below = [s for s in swept if s <= nm]
-            table[(f, nm)] = chosen[(q, below[-1] if below else swept[0])]
-    return table
+def run_offsets(pool, q, nm, offsets, ebn0, seed, frames):
+    chunks = [(c, min(CHUNK, frames - c * CHUNK)) for c in range((frames + CHUNK - 1) // CHUNK)]
+    futures = {off: [pool.submit(decode_chunk, q, nm, off, ebn0, seed, c, n) for c, n in chunks]
+               for off in offsets}
+    return {off: Outcome(off, [f.result() for f in futs]) for off, futs in futures.items()}
 
 
-def write_package(path, table, description):
+def search_ebn0(pool, q, nm, offset, start, frames, log):
+    """Eb/N0 on a 0.25 dB grid, halved after a reversal, near FER 1e-2."""
+    seed = SETUP[q][1] * 100 + nm
+    tried = {}
+    ebn0, step = start, SEARCH_STEP
+    for _ in range(SEARCH_TRIES):
+        errors = run_offsets(pool, q, nm, [offset], ebn0, seed, frames)[offset].frame_errors
+        tried[ebn0] = errors
+        log(f"search  q={q:3d} nm={nm:2d} Eb/N0 {ebn0:6.3f} offset {offset:2d} "
+            f"errors {errors:3d}/{frames}")
+        if SEARCH_LOW * frames <= errors <= SEARCH_HIGH * frames:
+            return ebn0
+        direction = 1 if errors > SEARCH_HIGH * frames else -1
+        following = round(ebn0 + direction * step, 4)
+        if following in tried:
+            step /= 2
+            following = round(ebn0 + direction * step, 4)
+        ebn0 = following
+    return min(tried, key=lambda e: abs(math.log((tried[e] + 0.5) / (TARGET_FER * frames))))
+
+
+def local_search(pool, q, nm, ebn0, offset_start, frames):
+    """Offsets around the start until the best has both neighbours decoded."""
+    seed = SETUP[q][1] * 100 + 50 + nm
+    outcomes = {}
+    wanted = {o for o in (offset_start - 1, offset_start, offset_start + 1) if o in OFFSETS}
+    while wanted:
+        outcomes.update(run_offsets(pool, q, nm, sorted(wanted), ebn0, seed, frames))
+        best = min(outcomes.values(), key=Outcome.key)
+        wanted = {o for o in (best.offset - 1, best.offset + 1)
+                  if o in OFFSETS and o not in outcomes}
+    return outcomes, min(outcomes.values(), key=Outcome.key)
+
+
+def sweep_point(pool, q, nm, ebn0_start, offset_start, args, log):
+    ebn0, offset = ebn0_start, offset_start
+    for attempt in range(ROUNDS):
+        ebn0 = search_ebn0(pool, q, nm, offset, ebn0, args.search_frames, log)
+        outcomes, best = local_search(pool, q, nm, ebn0, offset, args.frames)
+        if ACCEPT_LOW * args.frames <= best.frame_errors <= ACCEPT_HIGH * args.frames:
+            break
+        if best.offset == offset:
+            break
+        offset = best.offset
+
+    row = {"q": q, "nm": nm, "ebn0": ebn0, "frames": args.frames, "offset": best.offset,
+           "rounds": attempt + 1, "iterations": round(best.iterations, 3),
+           "tried": {o: [r.frame_errors, r.symbol_errors] for o, r in sorted(outcomes.items())}}
+    for side, neighbour in (("below", best.offset - 1), ("above", best.offset + 1)):
+        if neighbour in outcomes:
+            row[side] = paired(best, outcomes[neighbour])
+    log("chosen  " + json.dumps(row))
+    return row
+
+
+def chain(pool, q, nm_order, ebn0, offset, args, log, results):
+    for nm in nm_order:
+        row = sweep_point(pool, q, nm, ebn0, offset, args, log)
+        results.append(row)
+        ebn0, offset = row["ebn0"], row["offset"]
+
+
+def chains_for(fields, nm_list):
+    out = []
+    for q, order, ebn0, offset in CHAINS:
+        part = [nm for nm in order if nm in nm_list and nm <= q]
+        if q in fields and part:
+            out.append((q, part, ebn0, offset))
+    return out
+
+
+# ----------------------------------------------------------------------------
+# Package
+# ----------------------------------------------------------------------------
+def resolution(frames):
+    """Smallest FER difference told apart at FER 1e-2, two standard errors."""
+    return 2.0 * math.sqrt(2.0 * TARGET_FER * frames) / frames
+
+
+def write_package(path, rows, frames, search_frames):
+    fields = list(SETUP)
+    table = {(fields.index(r["q"]), r["nm"]): r["offset"] for r in rows}
+    missing = [(q, nm) for q in fields for nm in range(4, min(32, q) + 1)
+               if (fields.index(q), nm) not in table]
+    if missing:
+        raise ValueError(f"sweep misses {missing}")
+
+    rule = [
+        f"Every field and every nm from 4 to min(32, q), {ITERATIONS} iterations, early stop.",
+        "nm is swept in chains, each point starting from the Eb/N0 and offset chosen for",
+        "the nm before it.",
+        f"Eb/N0: {search_frames} search frames at the starting offset, in steps of",
+        f"{SEARCH_STEP} dB (halved after a reversal), until FER lies between {SEARCH_LOW:g}",
+        f"and {SEARCH_HIGH:g}.",
+        f"Offsets: the same {frames} frames for every offset of one (q, nm). The starting",
+        "offset and its neighbours are decoded, then neighbours of the best until both",
+        "are decoded. Best: fewest frame errors, then fewest symbol errors, then the",
+        f"smaller offset. Where the best FER falls outside {ACCEPT_LOW:g} to {ACCEPT_HIGH:g},",
+        "and the best is not the starting offset, Eb/N0 is searched again at the best",
+        "offset and the offsets are decoded again,",
+        f"at most {ROUNDS} times.",
+        "Resolution: with b and c the frames that only the best and only the neighbour",
+        "fail, the best is resolved from the neighbour when c - b >= 2 sqrt(b + c).",
+        f"At FER 1e-2 this resolves a FER difference of about {resolution(frames):.4f}.",
+    ]
     lines = [
         "// " + "=" * 76,
         "// bxb_offset_table_pkg.sv : offset reset values, generated",
@@ -104,8 +227,28 @@ def write_package(path, table, description):
         "",
         "// Generated by dv/model/offset_sweep.py; do not edit by hand.",
     ]
-    lines += ["// " + line for line in description]
+    lines += ["// " + line for line in textwrap.wrap(" ".join(rule), 76)]
+    for q, (name, seed) in SETUP.items():
+        starts = ", ".join(f"nm {order[0]} from {ebn0:.2f} dB offset {offset}"
+                           for qq, order, ebn0, offset in CHAINS if qq == q)
+        lines.append(f"// GF({q}): {name[:-5]}, seed base {seed}, {starts}.")
     lines += [
+        "//",
+        "// Sweep points: Eb/N0, frame errors at offset - 1, offset and offset + 1, and",
+        "// r where the chosen offset is resolved from a neighbour.",
+        "//",
+        "//   q    nm  Eb/N0   offset  errors          resolved",
+    ]
+    for r in sorted(rows, key=lambda r: (r["q"], r["nm"])):
+        tried = {int(k): v for k, v in r["tried"].items()}
+        counts = " ".join(f"{tried[o][0]:4d}" if o in tried else "   -"
+                          for o in (r["offset"] - 1, r["offset"], r["offset"] + 1))
+        marks = "".join("r" if r.get(side, (0, 0, False))[2] else "-"
+                        for side in ("below", "above"))
+        lines.append(f"//   {r['q']:<4d} {r['nm']:<3d} {r['ebn0']:6.3f}  {r['offset']:<6d}  "
+                     f"{counts}  {marks}")
+    lines += [
+        "//",
         "// Indexed OFFSET_RESET[f][nm] with f = 0 GF(16), 1 GF(64), 2 GF(256) and",
         "// nm = 0 to 32. Entries with nm below 4 or above q are 0 and never used.",
         "",
@@ -114,42 +257,58 @@ def write_package(path, table, description):
         "  // verilog_format: off",
         "  localparam logic [3:0] OFFSET_RESET[3][33] = '{",
     ]
-    rows = []
+    body = []
     for f in range(3):
         values = [table.get((f, nm), 0) for nm in range(33)]
-        rows.append("      '{" + ", ".join(f"4'd{v}" for v in values) + "}")
-    lines.append(",\n".join(rows))
+        body.append("      '{" + ", ".join(f"4'd{v}" for v in values) + "}")
+    lines.append(",\n".join(body))
     lines += ["  };", "  // verilog_format: on", "", "endpackage", ""]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
 
 
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser(description="offset sweep over the fixed-point model")
-    parser.add_argument("--frames", type=int, default=200)
-    parser.add_argument("--full", action="store_true",
-                        help="every nm and every offset 0..15")
-    parser.add_argument("--workers", type=int, default=os.cpu_count())
+    parser.add_argument("--frames", type=int, default=500, help="frames per offset")
+    parser.add_argument("--search-frames", type=int, default=250)
+    parser.add_argument("--workers", type=int, default=4)
+    parser.add_argument("--fields", type=int, nargs="+", default=list(SETUP))
+    parser.add_argument("--nm", type=int, nargs="+", default=list(range(4, 33)))
+    parser.add_argument("--results", default=None, help="JSON rows of every point")
     parser.add_argument("--out", default=os.path.join(ROOT, "rtl", "bxb_offset_table_pkg.sv"))
     args = parser.parse_args()
 
-    nm_list = list(range(4, 33)) if args.full else list(QUICK_NM)
-    chosen = sweep(args.frames, nm_list, args.full, args.workers)
-    table = fill_table(chosen)
-    description = [
-        f"Sweep: {args.frames} frames per point, {ITERATIONS} iterations, early stop,",
-        "frame errors then symbol errors then the smaller offset decide.",
-        "nm swept: " + ("4 to 32" if args.full else " ".join(str(n) for n in QUICK_NM)
-                        + ", others take the nearest swept nm below") + ".",
-        "offsets tried: " + ("0 to 15" if args.full else "0 2 4 8 and the neighbours of the best")
-        + ".",
-    ]
-    for q, (name, ebn0, seed) in SETUP.items():
-        description.append(f"GF({q}): {name[:-5]} at Eb/N0 {ebn0:.2f} dB, frame seed {seed}.")
-    write_package(args.out, table, description)
-    for (q, nm), off in sorted(chosen.items()):
-        print(f"chosen q={q} nm={nm} offset={off}")
+    lock = threading.Lock()
+    start = time.time()
+
+    def log(text):
+        with lock:
+            print(f"{time.time() - start:7.0f} s  {text}", flush=True)
+
+    rows = []
+    with concurrent.futures.ProcessPoolExecutor(args.workers) as pool:
+        plan = chains_for(args.fields, args.nm)
+        with concurrent.futures.ThreadPoolExecutor(len(plan)) as threads:
+            jobs = [threads.submit(chain, pool, *item, args, log, rows) for item in plan]
+            for job in jobs:
+                job.result()
+
+    rows.sort(key=lambda r: (r["q"], r["nm"]))
+    if args.results:
+        with open(args.results, "w") as handle:
+            json.dump(rows, handle, indent=1)
+    full = all((q, nm) in {(r["q"], r["nm"]) for r in rows}
+               for q in SETUP for nm in range(4, min(32, q) + 1))
+    if full:
+        write_package(args.out, rows, args.frames, args.search_frames)
+        log(f"wrote {args.out}")
+    else:
+        log("partial sweep, package not written")
+    return 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

@@ -6,6 +6,9 @@ PYTHON      ?= python3
 MODEL_DIR   := dv/model
 MODEL_BUILD := build/model
 
+# Worker processes of the accuracy runs; the sweep takes four of its own
+MODEL_WORKERS ?= 2
+
 .PHONY: model-test model-vectors model-codes model-sweep model-fer model-bench
 
 # Self-tests
@@ -27,9 +30,9 @@ model-sweep:
 # Accuracy target, outside CI
 model-fer:
 	mkdir -p $(MODEL_BUILD)
-	$(PYTHON) $(MODEL_DIR)/fer_target.py > $(MODEL_BUILD)/fer_target.log; \
+	$(PYTHON) $(MODEL_DIR)/fer_target.py --workers $(MODEL_WORKERS) > $(MODEL_BUILD)/fer_target.log; \
 	  status=$$?; cat $(MODEL_BUILD)/fer_target.log; exit $$status
 
 # Model rate on 3,000 reference frames
 model-bench:
-	$(PYTHON) $(MODEL_DIR)/fer_target.py --bench 2.7 --frames 3000
+	$(PYTHON) $(MODEL_DIR)/fer_target.py --bench 2.7 --frames 3000 --workers $(MODEL_WORKERS)

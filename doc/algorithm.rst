@@ -134,6 +134,34 @@ gamma. Where a formula below still adds it, gamma of such a message is 31.
 An absent message has no entries and gamma 0, so it gives every symbol the
 value 0.
 
+4.1 Offset table
+----------------
+
+The reset values of the offset table are chosen by sweeping this algorithm in
+the fixed-point model (``dv/model/offset_sweep.py``), which writes the
+generated package ``bxb_offset_table_pkg`` with its rule and every sweep
+point in the header. One code per field is swept (``gf16_z32_n384``, the
+reference code ``ref_gf64_n384`` and ``gf256_z16_n128``) at every nm from 4
+to min(32, q), with 10 iterations and early stop.
+
+nm is swept upwards in two chains per field. Each (q, nm) starts from the
+Eb/N0 and offset chosen for the nm below it, and the first nm of a chain from
+fixed values given in the header. The Eb/N0 is moved in steps of 0.25 dB,
+halved after a reversal, until 250 search frames at the starting offset give a
+FER between 5e-3 and 2e-2. At that Eb/N0 the same 500 frames are decoded at
+every offset tried, so that offsets are compared on paired frames. The
+starting offset and its two neighbours are decoded first, then the neighbours
+of the best offset until both are decoded. The best offset has the fewest
+frame errors, then the fewest symbol errors, then the smaller value. Where its
+FER lies outside 2.5e-3 to 4e-2 and it differs from the starting offset, the
+search is repeated once from the best offset.
+
+With b the frames that only the best offset fails and c the frames that only
+a neighbour fails, the best is resolved from that neighbour when
+c - b ≥ 2 sqrt(b + c). At FER 1e-2 and 500 frames this resolves a FER
+difference of about 1.3e-2, so neighbouring offsets closer than that are not
+told apart. The package header marks the neighbours that are resolved.
+
 5 Variable-node update
 ======================
 

@@ -110,9 +110,10 @@ reports them apart from new failures.
 - The tag at the divide output does not carry the message's port, so the
   decoder-core test matches written messages to ports by content, which can
   hide a port mix-up inside one group.
-- The offset table comes from a sweep of 200 frames per point over nm 4, 6,
-  8, 12, 16, 20, 24, 28 and 32; other nm take the value of the nearest swept
-  nm below.
+- The offset table is swept at every field and nm with 500 paired frames per
+  offset near FER 1e-2, which resolves a FER difference of about 1.3e-2 only.
+  Neighbouring offsets closer than that are not told apart, and the package
+  header marks the ones that are.
 - The load of the next frame was seen to finish inside the decode only for
   the reference code (throughput test). For other codes and nm it is not
   measured, and by count it cannot hold at an iteration limit of one or two

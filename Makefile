@@ -17,7 +17,8 @@ include tools/tools.mk
 # ============================================================================
 # Unit tests
 # ============================================================================
-UNIT_TESTS :=
+UNIT_TESTS  :=
+EXTRA_TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk))
 
 TB_WAIVERS      := dv/tb_waivers.vlt
@@ -56,7 +57,7 @@ define seed_rules
 prun-$(1)-$(2): $($(1)_PRE)
 	@mkdir -p $(call unit_dir,$(1))
 	@rm -f $(call unit_dir,$(1))/sim-$(2).status
-	@rc=0; timeout $(RUN_TIMEOUT) $(call sim_run,$(call unit_list,$(1)),$($(1)_TOP),$(2),$(call unit_scope,$(1)),$($(1)_PLUSARGS)) \
+	@rc=0; timeout $$(RUN_TIMEOUT) $(call sim_run,$(call unit_list,$(1)),$($(1)_TOP),$(2),$(call unit_scope,$(1)),$($(1)_PLUSARGS)) \
 	  > $(call unit_dir,$(1))/sim-$(2).log 2>&1 || rc=$$$$?; \
 	$(call record,$(call unit_dir,$(1))/sim-$(2).log,$(call unit_dir,$(1))/sim-$(2).status,simulator $(1) seed $(2))
 
@@ -93,6 +94,9 @@ vtest-$(1): $(foreach seed,$($(1)_SEEDS),vrun-$(1)-$(seed))
 endef
 
 $(foreach test,$(UNIT_TESTS),$(eval $(call unit_rules,$(test))))
+
+# Registered like the others but kept out of the test target
+$(foreach test,$(EXTRA_TESTS),$(eval $(call unit_rules,$(test))))
 
 # Runs that fail today and are kept, one per line as TEST/RUN with a reason
 KNOWN_FAILURES := dv/known_failures.txt

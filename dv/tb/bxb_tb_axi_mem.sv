@@ -141,6 +141,12 @@ module bxb_tb_axi_mem
     rlast   = 1'b0;
   endtask
 
+  // Bus events are stamped on the environment's cycle count, the same one
+  // that stamps frame starts
+  function automatic longint unsigned tb_cycle();
+    return (tb_env != null) ? tb_env.cycle : now;
+  endfunction
+
   task automatic accept_read();
     burst_t burst;
     bit     ok;
@@ -153,6 +159,7 @@ module bxb_tb_axi_mem
     burst.region  = region_of("AR", araddr, burst.beats, 0);
     burst.error   = !ok;
     if (burst.region != null) begin
+      if (burst.region.reads_issued == 0) burst.region.first_read_cycle = tb_cycle();
       burst.region.reads_issued++;
       if (burst.region.read_errors > 0) begin
         burst.region.read_errors--;
@@ -177,6 +184,7 @@ module bxb_tb_axi_mem
     burst.region  = region_of("AW", awaddr, burst.beats, 1);
     burst.error   = !ok;
     if (burst.region != null) begin
+      if (burst.region.writes_issued == 0) burst.region.first_write_cycle = tb_cycle();
       burst.region.writes_issued++;
       if (burst.region.write_errors > 0) begin
         burst.region.write_errors--;

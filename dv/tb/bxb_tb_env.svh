@@ -268,6 +268,7 @@ class bxb_tb_env;
   function void frame_start(int unsigned seq);
     sb.take_descriptor_reads(ring_base, ring_log2);
     sb.frame_start(seq);
+    if (sb.by_seq.exists(seq)) sb.by_seq[seq].start_cycle = cycle;
   endfunction
 
   // ==========================================================================

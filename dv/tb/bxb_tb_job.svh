@@ -79,6 +79,7 @@ class bxb_tb_job;
   bit                     done;
   bxb_tb_record_t         record;
   longint unsigned        submit_cycle;
+  longint unsigned        start_cycle;
   longint unsigned        done_cycle;
   byte unsigned           soft_in_copy       [];
 

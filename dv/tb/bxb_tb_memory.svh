@@ -30,6 +30,10 @@ class bxb_tb_region;
   int unsigned     writes_issued;
   int unsigned     writes_done;
 
+  // testbench cycles of the first AR and the first AW
+  longint unsigned first_read_cycle;
+  longint unsigned first_write_cycle;
+
   // injected faults and held responses
   int unsigned     read_errors;
   int unsigned     write_errors;

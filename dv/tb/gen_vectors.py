@@ -163,6 +163,27 @@ def plan_short_column():
     return [REFERENCE], frames
 
 
+# Every test code, in the order the load_rate test prints them
+LOAD_RATE_CODES = ["gf16_z16_n64", "gf16_z32_n384", "gf16_dv3_z48_n384", "gf64_dv3_z16_n192",
+                   REFERENCE, "gf64_mixed_z32_n384", "gf256_z16_n128", "gf256_z48_n576"]
+LOAD_RATE_NM = (4, 16, 32)
+
+
+def plan_load_rate():
+    """Two frames per code and nm at 10 fixed iterations, the second loading behind the first."""
+    frames = []
+    seed = 1400
+    for code in LOAD_RATE_CODES:
+        q = read_code(os.path.join(CASES, code + ".code")).q
+        for nm in LOAD_RATE_NM:
+            if nm > q:
+                continue
+            for k in range(2):
+                frames.append(Frame(code, nm, 10, 0, 4.0, seed))
+                seed += 1
+    return LOAD_RATE_CODES, frames
+
+
 PLANS = {
     "ref_ebn0": plan_ref_ebn0,
     "fields": plan_fields,
@@ -176,6 +197,11 @@ PLANS = {
     "harq_chain": plan_harq_chain,
     "abort_wrap": plan_abort_wrap,
     "short_column": plan_short_column,
+}
+
+# Plans of tests outside CI, written only when named
+EXTRA_PLANS = {
+    "load_rate": plan_load_rate,
 }
 
 
@@ -279,7 +305,7 @@ def trace_lines(kind, messages, nm):
 
 
 def make_test(name, out_dir, offsets):
-    code_names, frames = PLANS[name]()
+    code_names, frames = {**PLANS, **EXTRA_PLANS}[name]()
     directory = os.path.join(out_dir, name)
     os.makedirs(directory, exist_ok=True)
     codes = [read_code(os.path.join(CASES, c + ".code")) for c in code_names]
@@ -345,7 +371,7 @@ def main():
     offsets = offset_table()
     names = args.tests.split(",")
     for name in names:
-        if name not in PLANS:
+        if name not in PLANS and name not in EXTRA_PLANS:
             sys.exit(f"gen_vectors: no test named {name}")
     try:
         with multiprocessing.Pool(max(1, min(args.jobs, len(names)))) as pool:

@@ -48,3 +48,37 @@ $(TB_VECTOR_DIR)/.stamp: $(TB_VECTOR_DEPS)
 	$(PYTHON) dv/tb/gen_vectors.py --out $(TB_VECTOR_DIR) > $(TB_VECTOR_DIR)/gen_vectors.log 2>&1 \
 	  || { echo "FAIL top-level vectors ($(TB_VECTOR_DIR)/gen_vectors.log)"; exit 1; }
 	@touch $@
+
+# ============================================================================
+# Load and decode cycles per code and nm, outside CI
+# ============================================================================
+EXTRA_TESTS += top_load_rate
+
+top_load_rate_TOP      := tb_top
+top_load_rate_DUT      := tb_top.dut
+top_load_rate_F        := dv/tb/tb_top.f
+top_load_rate_SEEDS    := 1
+top_load_rate_PLUSARGS := +test=load_rate +watchdog=20000000
+top_load_rate_PRE      := tb-vectors-load-rate
+top_load_rate_VREFUSE  := the figures are those of 16 lanes, which only the simulator runs
+
+TB_LOAD_RATE_DIR := $(TB_VECTOR_DIR)/load_rate
+LOAD_RATE_LOG    := $(BUILD)/test/top_load_rate/sim-1.log
+
+.PHONY: tb-vectors-load-rate load-rate
+
+tb-vectors-load-rate: tb-top-present $(TB_LOAD_RATE_DIR)/.stamp
+
+$(TB_LOAD_RATE_DIR)/.stamp: $(TB_VECTOR_DEPS)
+	@mkdir -p $(TB_LOAD_RATE_DIR)
+	$(PYTHON) dv/tb/gen_vectors.py --out $(TB_VECTOR_DIR) --tests load_rate --jobs 1 \
+	  > $(TB_LOAD_RATE_DIR)/gen_vectors.log 2>&1 \
+	  || { echo "FAIL load_rate vectors ($(TB_LOAD_RATE_DIR)/gen_vectors.log)"; exit 1; }
+	@touch $@
+
+# The table is printed only from a passing run
+load-rate: RUN_TIMEOUT := 7200
+load-rate: prun-top_load_rate-1
+	@[[ "$$(cat $(BUILD)/test/top_load_rate/sim-1.status)" == PASS ]] \
+	  || { echo "FAIL load-rate: the run failed ($(LOAD_RATE_LOG))"; exit 1; }
+	@$(PYTHON) dv/tb/load_rate_table.py $(LOAD_RATE_LOG)

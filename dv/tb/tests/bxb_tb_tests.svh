@@ -14,6 +14,7 @@
 `include "test_harq_chain.svh"
 `include "test_abort_wrap.svh"
 `include "test_short_column.svh"
+`include "test_load_rate.svh"
 
 function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
   case (name)
@@ -63,6 +64,10 @@ function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
     end
     "short_column": begin
       test_short_column t = new(env);
+      return t;
+    end
+    "load_rate": begin
+      test_load_rate t = new(env);
       return t;
     end
     default: return null;

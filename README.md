@@ -76,6 +76,40 @@ beside each.
 The full-size block has not been synthesized or laid out (`make synth`,
 `make pnr`), so the 400 MHz target is not shown for it.
 
+The load and decode cycles of every test code at nm 4, 16 and 32 are listed
+below, as measured by `make load-rate` in the simulator at the full
+configuration with a fast memory. Each case sends two frames of one code and
+nm at 10 fixed iterations to an idle decoder. The load runs from the first LLR
+read address to the frame start, the decode from the frame start to the first
+decision write address, and the frame interval from one frame start to the
+next while the second frame loads. The load finishes inside the decode where
+the interval does not exceed the decode. Lower iteration limits were not
+measured.
+
+| Code | Field | N | nm | Load (cycles) | Decode, 10 iterations (cycles) | Frame interval (cycles) | Load inside decode |
+|---|---|---|---|---|---|---|---|
+| gf16_z16_n64 | GF(16) | 64 | 4 | 85 | 854 | 850 | yes |
+| gf16_z16_n64 | GF(16) | 64 | 16 | 97 | 1,160 | 1,156 | yes |
+| gf16_z32_n384 | GF(16) | 384 | 4 | 403 | 2,185 | 2,181 | yes |
+| gf16_z32_n384 | GF(16) | 384 | 16 | 415 | 3,101 | 3,097 | yes |
+| gf16_dv3_z48_n384 | GF(16) | 384 | 4 | 403 | 2,554 | 2,550 | yes |
+| gf16_dv3_z48_n384 | GF(16) | 384 | 16 | 417 | 4,084 | 4,080 | yes |
+| gf64_dv3_z16_n192 | GF(64) | 192 | 4 | 213 | 2,774 | 2,770 | yes |
+| gf64_dv3_z16_n192 | GF(64) | 192 | 16 | 223 | 3,572 | 3,568 | yes |
+| gf64_dv3_z16_n192 | GF(64) | 192 | 32 | 415 | 4,888 | 4,884 | yes |
+| ref_gf64_n384 | GF(64) | 384 | 4 | 404 | 1,499 | 1,495 | yes |
+| ref_gf64_n384 | GF(64) | 384 | 16 | 416 | 2,454 | 2,450 | yes |
+| ref_gf64_n384 | GF(64) | 384 | 32 | 801 | 4,380 | 4,376 | yes |
+| gf64_mixed_z32_n384 | GF(64) | 384 | 4 | 403 | 2,602 | 2,598 | yes |
+| gf64_mixed_z32_n384 | GF(64) | 384 | 16 | 415 | 3,633 | 3,629 | yes |
+| gf64_mixed_z32_n384 | GF(64) | 384 | 32 | 800 | 5,307 | 5,303 | yes |
+| gf256_z16_n128 | GF(256) | 128 | 4 | 149 | 1,644 | 1,640 | yes |
+| gf256_z16_n128 | GF(256) | 128 | 16 | 159 | 2,175 | 2,171 | yes |
+| gf256_z16_n128 | GF(256) | 128 | 32 | 288 | 3,031 | 3,027 | yes |
+| gf256_z48_n576 | GF(256) | 576 | 4 | 597 | 2,227 | 2,223 | yes |
+| gf256_z48_n576 | GF(256) | 576 | 16 | 609 | 3,158 | 3,154 | yes |
+| gf256_z48_n576 | GF(256) | 576 | 32 | 1,184 | 4,710 | 4,706 | yes |
+
 Every top-level test and unit test runs in the simulator at the full
 configuration (16 lanes). Verilator runs every unit test and the
 top-level tests on the reduced configuration `CFG_REDUCED` (4 lanes, every
@@ -114,10 +148,10 @@ reports them apart from new failures.
   offset near FER 1e-2, which resolves a FER difference of about 1.3e-2 only.
   Neighbouring offsets closer than that are not told apart, and the package
   header marks the ones that are.
-- The load of the next frame was seen to finish inside the decode only for
-  the reference code (throughput test). For other codes and nm it is not
-  measured, and by count it cannot hold at an iteration limit of one or two
-  for a 576-symbol code at nm 32, whose load takes about 1,150 cycles.
+- The load of the next frame finishes inside a decode of 10 iterations for
+  every test code at nm 4, 16 and 32 (`make load-rate`). Lower iteration
+  limits were not measured. By count the load of a 576-symbol code at nm 32
+  (1,184 cycles) is not hidden at an iteration limit of one or two.
 - `bxb_regs_jobs.sv` holds about 840 lines and should be split.
 - The scheduler test harness repeats the wiring of the decoder core, and the
   DMA read and write engines repeat their burst bookkeeping.

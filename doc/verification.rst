@@ -282,6 +282,12 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
      - Reference code with block column 0 or 1 fully shortened, with
        puncturing of a parity column and with HARQ output
      - Shortened symbols decided 0 (DR-15)
+   * - ``load_rate``
+     - Two frames of one code and nm at ten fixed iterations, for every test
+       code at nm 4, 16 and 32 (nm ≤ q), each pair sent to an idle decoder
+       with a fast memory. Run by ``make load-rate``, outside ``make test``
+     - Load, decode and frame interval cycles printed per case, reference
+       frame interval at most 4,500 cycles
 
 5 Cover points
 ==============
@@ -406,6 +412,10 @@ results of ``make test`` are listed below.
    * - ``bus_errors``, ``reset``, ``abort``
      - 1, 2
      - Pass in both simulators
+   * - ``load_rate``
+     - 1
+     - Pass in the simulator, outside ``make test`` (``make load-rate``). Not
+       built in Verilator, whose 4-lane build does not give the 16-lane cycles
 
 The decoder-core test of ``dv/unit/dec`` compares the same interfaces at 16
 lanes in the simulator. Its Verilator build does not fit in the build

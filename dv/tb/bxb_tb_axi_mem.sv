@@ -161,6 +161,8 @@ module bxb_tb_axi_mem
       end
       if (burst.region.kind == KIND_DESC && (araddr & 64'h3f) == 0) begin
         tb_memory.desc_reads.push_back(araddr);
+        tb_memory.desc_read_address.push_back(araddr);
+        tb_memory.desc_read_time.push_back($time);
       end
     end
     reads.push_back(burst);
@@ -306,7 +308,10 @@ module bxb_tb_axi_mem
           b_accepted = 1;
           if (bq[pick_bresp_sent].region != null) begin
             bq[pick_bresp_sent].region.writes_done++;
-            if (bq[pick_bresp_sent].region.kind == KIND_CPL) tb_memory.cpl_cycles.push_back(now);
+            if (bq[pick_bresp_sent].region.kind == KIND_CPL) begin
+              tb_memory.cpl_cycles.push_back(now);
+              if (!bq[pick_bresp_sent].error) tb_memory.cpl_ok_time.push_back($time);
+            end
           end
           bq.delete(pick_bresp_sent);
           pick_bresp_sent = -1;

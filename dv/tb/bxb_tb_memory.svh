@@ -72,6 +72,12 @@ class bxb_tb_memory;
   // cycles of completion record write responses
   longint unsigned cpl_cycles              [$];
 
+  // times of descriptor read handshakes and completion record responses,
+  // kept for the ordering and interrupt checks
+  longint unsigned desc_read_address       [$];
+  time             desc_read_time          [$];
+  time             cpl_ok_time             [$];
+
   int unsigned     errors;
   string           error_log               [$];
 

@@ -12,6 +12,7 @@ import dataclasses
 import io
 import multiprocessing
 import os
+import random
 import sys
 
 import numpy as np
@@ -163,6 +164,85 @@ def plan_short_column():
     return [REFERENCE], frames
 
 
+RANDOM_CODES = [REFERENCE, "gf16_z16_n64", "gf16_z32_n384", "gf16_dv3_z48_n384",
+                "gf64_dv3_z16_n192", "gf64_mixed_z32_n384", "gf256_z16_n128", "gf256_z48_n576"]
+RANDOM_LIMITS = [1, 2, 3, 4, 5, 6, 8, 10, 12, 16, 20, 24, 32]
+
+# Model and simulation time grow with edges * nm * iterations; frames above
+# this budget get a lower iteration limit.
+RANDOM_COST_MAX = 130_000
+
+
+def random_frame(rng, code_name, code, seed):
+    """One frame of the random pool with its rate matching and flags."""
+    q, z, n, k = code.q, code.z, code.n, code.k
+    nm = rng.randint(4, min(32, q))
+    edges = len(code.blocks) * z
+    limits = [it for it in RANDOM_LIMITS if edges * nm * it <= RANDOM_COST_MAX] or [1]
+    iter_max = rng.choice(limits)
+    flags = 0
+    if rng.random() < 0.7:
+        flags |= FLAG_EARLY_STOP
+    if rng.random() < 0.4:
+        flags |= FLAG_CRC_EN
+    if rng.random() < 0.25:
+        flags |= FLAG_HARQ_IN
+    if rng.random() < 0.3:
+        flags |= FLAG_HARQ_OUT
+
+    # Shortening stays clear of the CRC bytes at the end of the information part
+    short, punct = (0, 0), (0, 0)
+    if rng.random() < 0.35:
+        if rng.random() < 0.5 and k // z >= 2:
+            column = rng.randrange(0, k // z - 1)
+            short = (column * z, z)
+        else:
+            start = rng.randrange(0, k // 2)
+            short = (start, rng.randint(1, min(2 * z, k - 12 - start)))
+    if rng.random() < 0.35:
+        start = rng.randrange(k, n - 1)
+        punct = (start, rng.randint(1, min(z, n - start)))
+    bad_crc = bool(flags & FLAG_CRC_EN) and rng.random() < 0.2
+    return Frame(code_name, nm, iter_max, flags, round(rng.uniform(1.0, 4.5), 1), seed,
+                 punct=punct, short=short, bad_crc=bad_crc)
+
+
+def plan_random():
+    """Directed frames for every corner the random test needs, then a drawn pool."""
+    es, crc, h_in, h_out = FLAG_EARLY_STOP, FLAG_CRC_EN, FLAG_HARQ_IN, FLAG_HARQ_OUT
+    frames = [
+        Frame("gf16_z16_n64", 16, 32, crc, 3.0, 1400, want="ok"),
+        Frame("gf16_z16_n64", 4, 1, 0, 2.0, 1401),
+        Frame("gf16_z32_n384", 16, 20, es | crc, 3.0, 1402, want="ok"),
+        Frame("gf16_dv3_z48_n384", 12, 12, es, 3.0, 1403),
+        Frame("gf64_dv3_z16_n192", 20, 8, es | h_in | h_out, 2.5, 1404),
+        Frame("gf64_mixed_z32_n384", 32, 4, es | crc, 4.0, 1405, bad_crc=True, want="crc_fail"),
+        Frame("gf256_z48_n576", 24, 4, es, 3.5, 1406),
+        Frame("gf256_z16_n128", 32, 32, es, 2.5, 1407, want="early"),
+        Frame(REFERENCE, 16, 10, es | crc, 3.0, 1408, short=(64, 64), punct=(320, 64)),
+        Frame("gf16_z32_n384", 8, 10, es | h_out, 3.0, 1409, short=(64, 32)),
+        Frame("gf256_z16_n128", 12, 6, es | crc, 3.0, 1410, short=(5, 7), punct=(100, 20)),
+        Frame(REFERENCE, 16, 3, es | crc, 0.5, 1411, want="limit"),
+        Frame("gf64_dv3_z16_n192", 5, 24, es, 1.0, 1412, want="limit"),
+        Frame("gf16_z16_n64", 16, 32, es | h_in, 1.0, 1413),
+    ]
+    codes = {name: read_code(os.path.join(CASES, name + ".code")) for name in RANDOM_CODES}
+    rng = random.Random(1450)
+    for index in range(22):
+        name = rng.choice(RANDOM_CODES)
+        frames.append(random_frame(rng, name, codes[name], 1450 + index))
+    return RANDOM_CODES, frames
+
+
+def plan_irq():
+    return ["gf16_z16_n64"], [Frame("gf16_z16_n64", 8, 4, FLAG_EARLY_STOP, 4.0, 1500 + k)
+                              for k in range(6)]
+
+
+def plan_priority():
+    return [REFERENCE], [Frame(REFERENCE, 16, 6, 0, 3.0, 1600 + k) for k in range(4)]
+
+
 PLANS = {
     "ref_ebn0": plan_ref_ebn0,
     "fields": plan_fields,
@@ -176,6 +256,9 @@ PLANS = {
     "harq_chain": plan_harq_chain,
     "abort_wrap": plan_abort_wrap,
     "short_column": plan_short_column,
+    "random": plan_random,
+    "irq": plan_irq,
+    "priority": plan_priority,
 }
 
 

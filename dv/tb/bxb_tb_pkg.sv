@@ -17,6 +17,7 @@ package bxb_tb_pkg;
   `include "bxb_tb_host.svh"
   `include "bxb_tb_scoreboard.svh"
   `include "bxb_tb_env.svh"
+  `include "bxb_tb_irq_model.svh"
 
   // Shared with the memory model and the message monitors
   bxb_tb_memory tb_memory;

@@ -3,13 +3,18 @@
 # ============================================================================
 
 TOP_TESTS := ref_ebn0 fields throughput bus_errors reset dr1_early_stop dr3_short \
-             abort code_swap harq_chain abort_wrap short_column
+             abort code_swap harq_chain abort_wrap short_column random irq priority
 
 # Stimulus seeds per test; protocol-heavy tests run two
 TOP_SEEDS_DEFAULT    := 1
 TOP_SEEDS_bus_errors := 1 2
 TOP_SEEDS_reset      := 1 2
 TOP_SEEDS_abort      := 1 2
+TOP_SEEDS_random     := 1 2 3
+TOP_SEEDS_irq        := 1 2
+
+# Extra plusargs of a test
+TOP_PLUSARGS_random  := +watchdog=12000000
 
 # A registered test may name its own file list; the others use dv/unit/NAME/NAME.f
 unit_list = $(or $($(1)_F),dv/unit/$(1)/$(1).f)
@@ -20,7 +25,7 @@ top_$(1)_TOP      := tb_top
 top_$(1)_DUT      := tb_top.dut
 top_$(1)_F        := dv/tb/tb_top.f
 top_$(1)_SEEDS    := $(or $(TOP_SEEDS_$(1)),$(TOP_SEEDS_DEFAULT))
-top_$(1)_PLUSARGS := +test=$(1)
+top_$(1)_PLUSARGS := +test=$(1) $(TOP_PLUSARGS_$(1))
 top_$(1)_PRE      := tb-vectors
 top_$(1)_VDEFINES := +define+BXB_TB_REDUCED
 top_$(1)_VSHARE   := top_ref_ebn0

@@ -14,6 +14,9 @@
 `include "test_harq_chain.svh"
 `include "test_abort_wrap.svh"
 `include "test_short_column.svh"
+`include "test_random.svh"
+`include "test_irq.svh"
+`include "test_priority.svh"
 
 function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
   case (name)
@@ -63,6 +66,18 @@ function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
     end
     "short_column": begin
       test_short_column t = new(env);
+      return t;
+    end
+    "random": begin
+      test_random t = new(env);
+      return t;
+    end
+    "irq": begin
+      test_irq t = new(env);
+      return t;
+    end
+    "priority": begin
+      test_priority t = new(env);
       return t;
     end
     default: return null;

@@ -142,12 +142,15 @@ class bxb_tb_irq_model;
         late_event = sample;
       end
       fail($sformatf(
-           "irq %b, expected %b (CPL %b, %0d completions pending, %s)",
+           "irq %b, expected %b (CPL %b, %0d pending, IRQ_COUNT %0d, IRQ_TIMER %0d, %s, last response at %0t)",
            irq,
            cpl & enable[0],
            cpl,
            pending,
-           set_next ? (set_by_timer ? "timer event due" : "count event due") : "no event due"
+           count_setting,
+           timer_setting,
+           set_next ? (set_by_timer ? "timer event due" : "count event due") : "no event due",
+           (env.mem.cpl_ok_time.size() > 0) ? env.mem.cpl_ok_time[$] : 0
            ));
       if (enable[0] && !enable_open) cpl = irq;
     end

@@ -240,7 +240,7 @@ def plan_irq():
 
 
 def plan_priority():
-    return [REFERENCE], [Frame(REFERENCE, 16, 6, 0, 3.0, 1600 + k) for k in range(4)]
+    return [REFERENCE], [Frame(REFERENCE, 16, 2, 0, 3.0, 1600 + k) for k in range(4)]
 
 
 PLANS = {

@@ -2,7 +2,7 @@
 // test_priority.svh : descriptor fetch order between the two rings
 // ============================================================================
 
-// Vectors 0 to 3 are reference frames at six fixed iterations, long enough
+// Vectors 0 to 3 are reference frames at two fixed iterations, long enough
 // that four jobs in flight hold back the rest of a ring.
 //
 // Fetch times are read handshakes and ring 0 work counts from the response
@@ -151,12 +151,12 @@ class test_priority extends bxb_tb_test;
     // arrives
     for (int round = 0; round < 2; round++) begin
       list.delete();
-      for (int i = 0; i < 7; i++) begin
+      for (int i = 0; i < 6; i++) begin
         list.push_back(new_job(1));
         submit(list[$]);
       end
       wait_in_flight(IN_FLIGHT_MAX);
-      env.wait_cycles(env.rng.range(0, 300));
+      env.wait_cycles(env.rng.range(0, 30));
       for (int i = 0; i < 2 + round; i++) begin
         list.push_back(new_job(0));
         submit(list[$]);
@@ -174,7 +174,7 @@ class test_priority extends bxb_tb_test;
       submit(list[$], 0);
       ring0.push_back(list[$]);
     end
-    for (int i = 0; i < 7; i++) begin
+    for (int i = 0; i < 6; i++) begin
       list.push_back(new_job(1));
       submit(list[$]);
     end

@@ -121,4 +121,13 @@ reports them apart from new failures.
 - The scheduler test harness repeats the wiring of the decoder core, and the
   DMA read and write engines repeat their burst bookkeeping.
 - The register block writes one completion record at a time.
+- The interrupt test fails: `irq` and `IRQ_STATUS.CPL` rise three cycles
+  after the edge at which the interface specification counts a completion
+  record's write response, for count and timer events alike
+  (`make test-top_irq`). With that delay assumed, every other check of the
+  test passes.
+- Top-level runs at simulator seed 3 fail at the first clock edge, where
+  design assertions (port active in reset, RAM address range) fire while
+  `rst_n` is low from the random start. The third seed of the random test
+  shows it.
 

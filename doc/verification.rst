@@ -30,7 +30,8 @@ The components of the testbench are listed below. All files are in
      - ``bxb_tb_axi_mem.sv``, ``bxb_tb_memory.svh``
      - Sparse byte memory with named buffers, random latency, backpressure
        on every channel, read data interleaved between IDs, SLVERR injected
-       per buffer, read data held back on request, AXI4 rule checks
+       per buffer, read data held back on request, AXI4 rule checks, times
+       of descriptor reads and completion record responses
    * - Host
      - ``bxb_tb_host.svh``, ``bxb_tb_axil_if.sv``
      - AXI4-Lite master with random gaps on every channel, code windows with
@@ -39,6 +40,11 @@ The components of the testbench are listed below. All files are in
      - ``gen_vectors.py``, ``bxb_tb_env.svh``
      - LLR frames, soft input buffers and descriptors in memory, canary
        fill of every output buffer
+   * - Interrupt model
+     - ``bxb_tb_irq_model.svh``
+     - Coalescing count and timer, ``IRQ_STATUS.CPL`` and ``irq`` predicted
+       from the completion responses and the register accesses seen at the
+       ports, checked in every cycle
    * - Scoreboard
      - ``bxb_tb_scoreboard.svh``, ``bxb_tb_code.svh``
      - Completion records, decisions, soft output, syndrome and CRC of the
@@ -153,6 +159,43 @@ reached fails the test instead of passing it silently.
 Mismatching frames are printed as one list at the end of the test, one
 line per frame with its job, vector, ring, slot, ``seq`` and first
 difference.
+
+2.1 Readings of the specification
+---------------------------------
+
+Some checks need a timing or an outcome that the interface specification
+leaves open. The readings below are the ones tested.
+
+Cycle c is the clock cycle whose falling-edge sample shows a handshake, and
+the handshake takes effect at the rising edge that ends cycle c.
+
+* A completion is counted at the edge that ends the cycle of its record's
+  write response handshake on ``m_axi_b*``. An event of the count sets
+  ``IRQ_STATUS.CPL`` at that same edge, so ``CPL`` reads 1 and ``irq`` is
+  high from cycle c + 1. The timer event falls ``IRQ_TIMER`` edges after
+  that edge, from cycle c + 1 + ``IRQ_TIMER``. A completion counted at the
+  edge of an event is signalled by that event. ``irq`` equals
+  ``IRQ_STATUS & IRQ_ENABLE`` in every cycle.
+* An AXI4-Lite write is performed at one edge between its last request
+  handshake and the first cycle of its response, and a read returns the
+  value of one cycle between its address and data handshakes. The interrupt
+  model therefore lets a W1C of ``CPL`` clear the bit once within that
+  window. A W1C that leaves ``CPL`` set with no event in the window fails.
+* A fetch holds one of the four places in flight from the cycle it is
+  chosen. Ring 0 work counts from the response of the ``R0_PROD`` or
+  ``CTRL`` write that made it fetchable. Between that response and the
+  fetch of the ring 0 descriptor, ring 1 may be fetched at most 4 - F
+  times, F being the descriptor reads issued minus the completions counted
+  at the response.
+* An abort whose write response returns before the decoder has sent its
+  last ``vnu_out`` message of the job was performed before the decode
+  finished, so the job must complete ``ABORTED``. A later abort may meet
+  the finished decode, and the job then completes ``ABORTED`` or with the
+  model's result.
+* A job whose LLR reads have been issued has passed validation step 2 and
+  holds its slot. A code is committed only when every job submitted on it
+  has done so, and no job is submitted on it until its active bit has
+  turned, so each job's code is known.
 
 3 Vector files
 ==============
@@ -282,6 +325,44 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
      - Reference code with block column 0 or 1 fully shortened, with
        puncturing of a parity column and with HARQ output
      - Shortened symbols decided 0 (DR-15)
+   * - ``random``
+     - About 37 jobs per seed in four batches over both rings. Fourteen
+       directed frames (nm = q at GF(16), limits 1 and 32 with and without
+       early stop, a wrong CRC, two limit failures, Z = 48, dc = 8 at
+       N = 576, mixed column weights, HARQ input and output, a fully
+       shortened block column with a punctured parity column) and a pool of
+       22 drawn frames over the eight test codes, nm 4 to 32, limits 1 to
+       32, CRC on and off, puncturing and shortening. Mixed in at random:
+       aborts with LLR bursts held outstanding, aborts at a drawn point of
+       the job or of its decode, aborts before the descriptor read with
+       ring 1 stopped, SLVERR on LLR and soft input reads, on decision and
+       soft output writes and on a descriptor read, invalid descriptors, an
+       unprogrammed code, ring and completion ring sizes of 4 to 16, a
+       memory profile drawn per batch, and a rewrite and commit of a code
+       entry per batch while jobs of its old contents run
+     - Every check of section 2 on every job; a successful job in every
+       field, early stop, limit failure, CRC failure, limits 1 and 32 and
+       a fully shortened column all reached, every armed error met, no
+       decision write and no ``SOFT_OUT_FULL`` after a load abort, no LLR
+       read for a job aborted before its fetch. Encode jobs join the mix
+       as a job type of their own once the encoder is built
+   * - ``irq``
+     - Nine batches of short GF(16) frames over both rings, in a seeded
+       order, with ``IRQ_COUNT`` of 0, 1, 2, 3, 4, 5, 8 and 255 and
+       ``IRQ_TIMER`` of 0, 1, 40, 150, 600 and 3,000, written between
+       batches. The host clears ``CPL`` on each interrupt and a second
+       thread reads ``IRQ_STATUS`` at random times
+     - ``irq`` in every cycle and every ``IRQ_STATUS`` read against the
+       interrupt model (section 2.1); count and timer events and clears all
+       occur
+   * - ``priority``
+     - Both rings filled while stopped and started by one write; ring 0 work
+       submitted while ring 1 holds four jobs in flight and more waiting,
+       twice; ring 0 stopped with work in it while ring 1 runs, then
+       started
+     - First start fetches every ring 0 descriptor before ring 1; no ring 0
+       fetch while it is stopped; every ring 0 job within the bound of
+       section 2.1, with the bound zero at least once
 
 5 Cover points
 ==============
@@ -323,6 +404,16 @@ last column fails when its count stays at zero.
    * - Old slot held after a commit
      - ``CT_BUSY`` read
      - ``code_swap``
+   * - Abort with LLR bursts outstanding, abort before the end of a
+       decode, code rewrite with old jobs in flight
+     - test counters
+     - ``random``
+   * - Interrupt raised by the count, by the timer, ``CPL`` cleared
+     - interrupt model counters
+     - ``irq``
+   * - Ring 0 work arriving with four jobs in flight
+     - test counter
+     - ``priority``
 
 The run summary also prints the status counts, the message counts, the short
 and extra messages and the number of frames, which are not required.
@@ -373,6 +464,13 @@ below.
      - Vector folder, ``build/tb/vectors/NAME`` by default
    * - ``+watchdog=N``
      - Cycle limit
+   * - ``+random_jobs=N``
+     - Jobs of the ``random`` test, at least 24 (36 by default)
+   * - ``+random_batches=N``
+     - Batches of the ``random`` test (4 by default)
+   * - ``+irq_latency=N``
+     - Counts each completion N cycles late in the interrupt model. It is
+       a diagnostic for a run by hand and never set by a make target
 
 The make targets start the design from a random state (the simulator with a random
 two-state start of ``tb_top.dut``, Verilator with ``--x-initial unique`` and
@@ -406,6 +504,31 @@ results of ``make test`` are listed below.
    * - ``bus_errors``, ``reset``, ``abort``
      - 1, 2
      - Pass in both simulators
+   * - ``random``
+     - 1, 2, 3
+     - Seeds 1 and 2 pass in both simulators, each with about 37 jobs, all
+       matching the model. Seed 3 fails in both at the first clock edge,
+       where assertions of the design (port active in reset, RAM address
+       range) fire while ``rst_n`` is low from the random start. In the
+       simulator the rest of that run matches the model. Listed in the
+       known failures.
+   * - ``irq``
+     - 1, 2
+     - Fails in both simulators. ``irq`` and ``IRQ_STATUS.CPL`` rise three
+       cycles after the reading of section 2.1 at every count and timer
+       event (about 30 per run). With ``+irq_latency=3`` every other check
+       of the test passed (seed 1 in the simulator). Listed in the known
+       failures.
+   * - ``priority``
+     - 1
+     - Pass in both simulators, 11 ring 0 jobs checked, 8 of them with no
+       ring 1 fetch allowed
+
+One seed of ``random`` took about 1.5 minutes of processor time in the
+simulator and about 3.3 minutes in Verilator, ``irq`` and ``priority`` under
+a minute each in Verilator and 1 to 1.5 minutes in the simulator, on a
+shared and loaded machine. The vector generator spends about two minutes on
+the ``random`` set, in one process beside the other tests' sets.
 
 The decoder-core test of ``dv/unit/dec`` compares the same interfaces at 16
 lanes in the simulator. Its Verilator build does not fit in the build

@@ -525,9 +525,9 @@ results of ``make test`` are listed below.
        ring 1 fetch allowed
 
 One seed of ``random`` took about 1.5 minutes of processor time in the
-simulator and about 3.3 minutes in Verilator, ``irq`` and ``priority`` under
-a minute each in Verilator and 1 to 1.5 minutes in the simulator, on a
-shared and loaded machine. The vector generator spends about two minutes on
+simulator and about 3.3 minutes in Verilator. ``irq`` and ``priority`` took
+under a minute each in Verilator, and about 1.5 minutes and 40 seconds in
+the simulator. All were measured on a shared and loaded machine. The vector generator spends about two minutes on
 the ``random`` set, in one process beside the other tests' sets.
 
 The decoder-core test of ``dv/unit/dec`` compares the same interfaces at 16

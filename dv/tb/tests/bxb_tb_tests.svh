@@ -15,6 +15,9 @@
 `include "test_abort_wrap.svh"
 `include "test_short_column.svh"
 `include "test_load_rate.svh"
+`include "test_random.svh"
+`include "test_irq.svh"
+`include "test_priority.svh"
 
 function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
   case (name)
@@ -68,6 +71,18 @@ function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
     end
     "load_rate": begin
       test_load_rate t = new(env);
+      return t;
+    end
+    "random": begin
+      test_random t = new(env);
+      return t;
+    end
+    "irq": begin
+      test_irq t = new(env);
+      return t;
+    end
+    "priority": begin
+      test_priority t = new(env);
       return t;
     end
     default: return null;

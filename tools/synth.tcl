@@ -2,7 +2,9 @@
 # synth.tcl : synthesis of one top at the ASAP7 slow corner
 # ============================================================================
 # Words: top, file list, SDC, output folder, then the Liberty files with the
-# macros last, because the first file sets the time unit.
+# macros last, because the first file sets the time unit. SYN_KEEP names the
+# modules that stay apart for the per-unit report, SYN_BLACKBOX the modules
+# that are left as empty instances, SYN_THREADS the threads.
 
 lassign $argv top file_list sdc_file out_dir
 set lib_files [lrange $argv 4 end]
@@ -38,6 +40,20 @@ proc read_file_list {path} {
 
 lassign [read_file_list $file_list] sources includes defines
 
+set keep_modules {}
+if {[info exists ::env(SYN_KEEP)]} {
+  set keep_modules $::env(SYN_KEEP)
+}
+set blackboxes {}
+if {[info exists ::env(SYN_BLACKBOX)]} {
+  set blackboxes $::env(SYN_BLACKBOX)
+}
+set threads 2
+if {[info exists ::env(SYN_THREADS)] && $::env(SYN_THREADS) ne ""} {
+  set threads $::env(SYN_THREADS)
+}
+set_thread_count $threads
+
 # Libraries and design
 foreach lib $lib_files {
   read_liberty $lib
@@ -50,8 +66,16 @@ foreach dir $includes {
 foreach define $defines {
   lappend read_args -define $define
 }
+foreach module $blackboxes {
+  lappend read_args -blackbox $module
+}
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_design_rules -same_polarity
+
+# Modules kept by name may lose unread ports, but no logic crosses them
+if {[llength $keep_modules] > 0} {
+  set_keep_hierarchy {*}$keep_modules
+}
 
 read_rtl {*}$read_args $sources
 link_design $top
@@ -60,6 +84,8 @@ read_sdc $sdc_file
 # Build and report
 synthesize -stages $out_dir/stages
 report_results > $out_dir/results.rpt
-report_checks -path_count 10 > $out_dir/timing.rpt
+report_checks -path_count 20 > $out_dir/timing.rpt
 report_cell_usage > $out_dir/cells.rpt
+report_memories > $out_dir/memories.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
 write_netlist $out_dir/$top.v

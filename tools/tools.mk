@@ -41,8 +41,9 @@ MACRO_MODELS   ?= $(sort $(wildcard rtl/macros/*.sv))
 elab_run = $(GATESYN) lint $(addprefix --top ,$(2)) --rules chip --no-latches \
            -D BXB_ASAP7_MACROS $(addprefix --ours ,$(MACRO_MODELS)) -f $(1)
 
-# $(call synth_run,TOP,FILE_LIST,SDC,OUT_DIR)
-synth_run = $(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4) $(SYN_LIBS_WC) $(SYN_MACRO_LIBS)
+# $(call synth_run,TOP,FILE_LIST,SDC,OUT_DIR,KEPT_MODULES,BLACK_BOXES)
+synth_run = SYN_KEEP='$(5)' SYN_BLACKBOX='$(6)' SYN_THREADS='$(SYN_THREADS)' \
+            $(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4) $(SYN_LIBS_WC) $(SYN_MACRO_LIBS)
 
 # $(call synth_slack,OUT_DIR): prints the worst slack, fails if it is missing
 synth_slack = tools/synth_slack.sh $(1)

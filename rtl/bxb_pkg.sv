@@ -88,7 +88,7 @@ package bxb_pkg;
   localparam int unsigned AXIL_ADDR_W  = 32;
   localparam int unsigned DMA_BEATS_W  = 12;  // beats per client transfer
 
-  localparam int unsigned VNU_LATENCY  = 8;   // vnu_in to vnu_out, cycles
+  localparam int unsigned VNU_LATENCY  = 10;  // vnu_in to vnu_out, cycles
   localparam int unsigned CNP_CHECKS   = 6;   // scheduler credits per CNP
 
   typedef logic [SYM_W-1:0]    sym_t;

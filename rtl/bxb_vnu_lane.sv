@@ -34,11 +34,12 @@ module bxb_vnu_lane
 
   // Comparator levels per cycle, from synthesis at the slow corner. The
   // first cycle of each network also holds the candidate logic, and the last
-  // one the keep step (merge) or the renormalization (union).
+  // one the keep step (merge) or the renormalization (union). Seven levels
+  // of 18-bit keys missed 2.5 ns in the full-size netlist, so five are used.
   localparam int unsigned MERGE_FIRST = 2;
-  localparam int unsigned MERGE_STAGE = 7;
+  localparam int unsigned MERGE_STAGE = 5;
   localparam int unsigned UNION_FIRST = 2;
-  localparam int unsigned UNION_STAGE = 7;
+  localparam int unsigned UNION_STAGE = 5;
   localparam int unsigned MERGE_LEVELS = LG * (LG + 1) / 2;
   localparam int unsigned UNION_LEVELS = MERGE_LEVELS + 1 + LG;
 

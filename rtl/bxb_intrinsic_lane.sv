@@ -50,10 +50,15 @@ module bxb_intrinsic_lane
     logic [BITS_MAX-1:0] mask;
   } set_key_t;
 
+  // A set also carries the magnitudes at top and top + 1, looked up when it
+  // is made, so that its children need no lookup on the frontier loop
   typedef struct packed {
     logic             valid;
     set_key_t         key;
     logic [POS_W-1:0] top;
+    logic             has_next;
+    logic [LDR_W-1:0] mag_top;
+    logic [LDR_W-1:0] mag_next;
   } set_t;
 
   typedef struct packed {
@@ -188,9 +193,9 @@ module bxb_intrinsic_lane
   set_t                head;
   set_t                child_add;
   set_t                child_move;
-  logic [     POS_W:0] next_pos;
-  logic [   LDR_W-1:0] mag_next;
-  logic [   LDR_W-1:0] mag_top;
+  logic [   POS_W-1:0] next_pos;
+  logic [     POS_W:0] after_next;
+  logic [   LDR_W-1:0] mag_after;
   set_t                rest       [FRONTIER];
   logic [FRONTIER-1:0] below_move;
   logic [FRONTIER-2:0] below_add;
@@ -200,25 +205,31 @@ module bxb_intrinsic_lane
     return left_valid && (!right_valid || left < right);
   endfunction
 
-  assign head     = frontier[0];
-  assign next_pos = (POS_W + 1)'(head.top) + 1'b1;
-  assign mag_next = ctx.mags[next_pos[POS_W-1:0]];
-  assign mag_top  = ctx.mags[head.top];
+  assign head       = frontier[0];
+  assign next_pos   = head.top + 1'b1;
+  assign after_next = (POS_W + 1)'(head.top) + (POS_W + 1)'(2);
+  assign mag_after  = ctx.mags[after_next[POS_W-1:0]];
 
   // Children of the head: add position top + 1, or move top to top + 1.
   // The move child is always the smaller one.
   always_comb begin
-    child_add.valid       = next_pos < field_m;
-    child_add.key.metric  = head.key.metric + METRIC_W'(mag_next);
+    child_add.valid       = head.has_next;
+    child_add.key.metric  = head.key.metric + METRIC_W'(head.mag_next);
     child_add.key.count   = head.key.count + 1'b1;
-    child_add.key.mask    = head.key.mask | (BITS_MAX'(1) << next_pos[POS_W-1:0]);
-    child_add.top         = next_pos[POS_W-1:0];
+    child_add.key.mask    = head.key.mask | (BITS_MAX'(1) << next_pos);
+    child_add.top         = next_pos;
+    child_add.has_next    = after_next < field_m;
+    child_add.mag_top     = head.mag_next;
+    child_add.mag_next    = mag_after;
 
-    child_move.valid      = next_pos < field_m;
-    child_move.key.metric = head.key.metric - METRIC_W'(mag_top) + METRIC_W'(mag_next);
+    child_move.valid      = head.has_next;
+    child_move.key.metric = head.key.metric - METRIC_W'(head.mag_top) + METRIC_W'(head.mag_next);
     child_move.key.count  = head.key.count;
     child_move.key.mask   = head.key.mask + (BITS_MAX'(1) << head.top);
-    child_move.top        = next_pos[POS_W-1:0];
+    child_move.top        = next_pos;
+    child_move.has_next   = after_next < field_m;
+    child_move.mag_top    = head.mag_next;
+    child_move.mag_next   = mag_after;
   end
 
   for (genvar i = 0; i < FRONTIER; i++) begin : g_rest
@@ -262,6 +273,9 @@ module bxb_intrinsic_lane
           next_set.key.metric  = METRIC_W'(ctx.mags[0]);
           next_set.key.count = SIZE_W'(1);
           next_set.key.mask = BITS_MAX'(1);
+          next_set.has_next = (POS_W + 1)'(1) < field_m;
+          next_set.mag_top = ctx.mags[0];
+          next_set.mag_next = ctx.mags[1];
         end
       end
     end

@@ -191,26 +191,27 @@ module bxb_sched_issue
   // ==========================================================================
   // R1 holds the port fields, R2 the placement, R3 the bank requests and R4
   // the control that meets the memory data.
-  logic                    r1_valid;
-  port_info_t              r1_info;
-  logic                    r1_beat;
-  logic                    r1_first_iter;
-  tag_t                    r1_tag;
+  logic                     r1_valid;
+  port_info_t               r1_info;
+  logic                     r1_beat;
+  logic                     r1_first_iter;
+  tag_t                     r1_tag;
 
-  logic                    r2_valid;
+  logic                     r2_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // Block indices serve the syndrome only
-  port_addr_t              r2_addr;
+  port_edges_t              r2_edges;
+  port_addr_t               r2_addr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [       1:0] r2_slot;
-  logic       [       1:0] r2_dv;
-  logic                    r2_beat;
-  logic                    r2_first_iter;
-  tag_t                    r2_tag;
+  logic        [       1:0] r2_slot;
+  logic        [       1:0] r2_dv;
+  logic                     r2_beat;
+  logic                     r2_first_iter;
+  tag_t                     r2_tag;
 
-  rd_ctl_t                 r3_ctl;
-  tag_t                    r3_tag;
-  logic       [LANE_W-1:0] r3_rot;
+  rd_ctl_t                  r3_ctl;
+  tag_t                     r3_tag;
+  logic        [LANE_W-1:0] r3_rot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -241,9 +242,22 @@ module bxb_sched_issue
     end
   end
 
+  // A local copy of the circulant size keeps the wide fan-out of the frame
+  // configuration off the placement. The configuration changes only at a
+  // frame start, long before the first issue of that frame.
+  zsel_e r1_zsel;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_zsel <= Z16;
+    end else begin
+      r1_zsel <= cfg.zsel;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (r1_valid) begin
-      r2_addr       <= port_addr(r1_info, r1_tag.group, cfg.zsel, LANE_W);
+      r2_edges      <= port_edges(r1_info, r1_tag.group, r1_zsel, LANE_W);
       r2_slot       <= r1_info.slot;
       r2_dv         <= r1_info.dv;
       r2_beat       <= r1_beat;
@@ -251,6 +265,10 @@ module bxb_sched_issue
       r2_tag        <= r1_tag;
     end
   end
+
+  // Edge indices are split into row and bank after the register, because
+  // the whole placement did not fit one cycle
+  assign r2_addr = port_place(r2_edges);
 
   // Slots of a later block row are absent in the first iteration
   logic [1:0] r2_other1;
@@ -312,6 +330,10 @@ module bxb_sched_issue
   a_interval :
   assert property (@(posedge clk) disable iff (!rst_n) issue |=> (gap != '0))
   else $error("bxb_sched_issue: issue interval not kept");
+
+  a_zsel_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_valid |-> (r1_zsel == cfg.zsel))
+  else $error("bxb_sched_issue: circulant size changed with reads in flight");
 
   a_mode_range :
   assert property (@(posedge clk) disable iff (!rst_n)

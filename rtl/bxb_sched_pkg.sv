@@ -96,6 +96,17 @@ package bxb_sched_pkg;
     logic [1:0]            bank_lower;
   } port_addr_t;
 
+  // The same placement before the edge indices are split into row and bank
+  typedef struct packed {
+    logic [LANE_W_MAX-1:0] wrap;
+    logic [GROUP_W-1:0]    block_upper;
+    logic [GROUP_W-1:0]    block_lower;
+    logic [SYMIDX_W-1:0]   node_upper;
+    logic [SYMIDX_W-1:0]   node_lower;
+    logic [EDGE_IDX_W-1:0] edge_upper;
+    logic [EDGE_IDX_W-1:0] edge_lower;
+  } port_edges_t;
+
   // Edge slot location: RAM bank (index mod 3) and row (index div 3)
   typedef struct packed {
     logic [EDGE_ROW_W-1:0] row;
@@ -162,18 +173,15 @@ package bxb_sched_pkg;
   // Placement of the lanes nodes that one port of group g reaches
   /* verilator lint_off UNUSEDSIGNAL */
   // Column, coefficient and slot of the port do not affect its placement
-  function automatic port_addr_t port_addr(input port_info_t info, input logic [GROUP_W-1:0] group,
-                                           input zsel_e zsel, input int unsigned lane_w);
-    logic       [     GROUP_W:0] blocks;
-    logic       [     GROUP_W:0] block;
-    logic       [     GROUP_W:0] block_next;
-    logic       [  SYMIDX_W-1:0] node_base;
-    logic       [EDGE_IDX_W-1:0] edge_base;
-    logic       [EDGE_IDX_W-1:0] edge_upper;
-    logic       [EDGE_IDX_W-1:0] edge_lower;
-    slot_loc_t                   loc_upper;
-    slot_loc_t                   loc_lower;
-    port_addr_t                  addr;
+  function automatic port_edges_t port_edges(input port_info_t info,
+                                             input logic [GROUP_W-1:0] group, input zsel_e zsel,
+                                             input int unsigned lane_w);
+    logic        [     GROUP_W:0] blocks;
+    logic        [     GROUP_W:0] block;
+    logic        [     GROUP_W:0] block_next;
+    logic        [  SYMIDX_W-1:0] node_base;
+    logic        [EDGE_IDX_W-1:0] edge_base;
+    port_edges_t                  edges;
 
     blocks = circulant_blocks(zsel, lane_w);
     block  = (GROUP_W + 1)'(group) + (GROUP_W + 1)'(info.shift >> lane_w);
@@ -185,23 +193,42 @@ package bxb_sched_pkg;
       block_next = '0;
     end
 
-    node_base        = info.node_base << (LANE_W_MAX - lane_w);
-    edge_base        = EDGE_IDX_W'(info.edge_base) << (LANE_W_MAX - lane_w);
-    edge_upper       = edge_base + EDGE_IDX_W'(block) * EDGE_IDX_W'(info.dv);
-    edge_lower       = edge_base + EDGE_IDX_W'(block_next) * EDGE_IDX_W'(info.dv);
-    loc_upper        = div3(edge_upper);
-    loc_lower        = div3(edge_lower);
+    node_base         = info.node_base << (LANE_W_MAX - lane_w);
+    edge_base         = EDGE_IDX_W'(info.edge_base) << (LANE_W_MAX - lane_w);
 
-    addr.wrap        = LANE_W_MAX'(info.shift & SHIFT_W'((1 << lane_w) - 1));
-    addr.block_upper = GROUP_W'(block);
-    addr.block_lower = GROUP_W'(block_next);
-    addr.node_upper  = node_base + SYMIDX_W'(block);
-    addr.node_lower  = node_base + SYMIDX_W'(block_next);
+    edges.wrap        = LANE_W_MAX'(info.shift & SHIFT_W'((1 << lane_w) - 1));
+    edges.block_upper = GROUP_W'(block);
+    edges.block_lower = GROUP_W'(block_next);
+    edges.node_upper  = node_base + SYMIDX_W'(block);
+    edges.node_lower  = node_base + SYMIDX_W'(block_next);
+    edges.edge_upper  = edge_base + EDGE_IDX_W'(block) * EDGE_IDX_W'(info.dv);
+    edges.edge_lower  = edge_base + EDGE_IDX_W'(block_next) * EDGE_IDX_W'(info.dv);
+    return edges;
+  endfunction
+
+  function automatic port_addr_t port_place(input port_edges_t edges);
+    slot_loc_t  loc_upper;
+    slot_loc_t  loc_lower;
+    port_addr_t addr;
+
+    loc_upper        = div3(edges.edge_upper);
+    loc_lower        = div3(edges.edge_lower);
+
+    addr.wrap        = edges.wrap;
+    addr.block_upper = edges.block_upper;
+    addr.block_lower = edges.block_lower;
+    addr.node_upper  = edges.node_upper;
+    addr.node_lower  = edges.node_lower;
     addr.row_upper   = loc_upper.row;
     addr.bank_upper  = loc_upper.bank;
     addr.row_lower   = loc_lower.row;
     addr.bank_lower  = loc_lower.bank;
     return addr;
+  endfunction
+
+  function automatic port_addr_t port_addr(input port_info_t info, input logic [GROUP_W-1:0] group,
+                                           input zsel_e zsel, input int unsigned lane_w);
+    return port_place(port_edges(info, group, zsel, lane_w));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -100,18 +100,19 @@ module bxb_sched_write
     logic [GROUP_W-1:0] group;
   } wr_ctl_t;
 
-  logic       w1_valid;
-  wr_ctl_t    w1_ctl;
-  port_info_t w1_info;
-  logic       w2_valid;
-  wr_ctl_t    w2_ctl;
+  logic        w1_valid;
+  wr_ctl_t     w1_ctl;
+  port_info_t  w1_info;
+  logic        w2_valid;
+  wr_ctl_t     w2_ctl;
   /* verilator lint_off UNUSEDSIGNAL */
   // The write slot needs the slot, weight and column of the port, and the
   // last stage only the flags that leave the unit
-  port_info_t w2_info;
-  port_addr_t w2_addr;
-  logic       w3_valid;
-  wr_ctl_t    w3_ctl;
+  port_info_t  w2_info;
+  port_edges_t w2_edges;
+  port_addr_t  w2_addr;
+  logic        w3_valid;
+  wr_ctl_t     w3_ctl;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -138,13 +139,30 @@ module bxb_sched_write
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (w1_valid) begin
-      w2_addr <= port_addr(w1_info, w1_ctl.group, cfg.zsel, LANE_W);
-      w2_info <= w1_info;
-      w2_ctl  <= w1_ctl;
+  // A local copy of the circulant size keeps the wide fan-out of the frame
+  // configuration off the placement. The configuration changes only at a
+  // frame start, long before the first CNP output of that frame.
+  zsel_e w1_zsel;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w1_zsel <= Z16;
+    end else begin
+      w1_zsel <= cfg.zsel;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (w1_valid) begin
+      w2_edges <= port_edges(w1_info, w1_ctl.group, w1_zsel, LANE_W);
+      w2_info  <= w1_info;
+      w2_ctl   <= w1_ctl;
+    end
+  end
+
+  // Edge indices are split into row and bank after the register, because
+  // the whole placement did not fit one cycle
+  assign w2_addr = port_place(w2_edges);
 
   always_ff @(posedge clk) begin
     if (w2_valid) begin
@@ -197,6 +215,10 @@ module bxb_sched_write
       cnp_tag
   )))
   else $error("bxb_sched_write: CNP output changed while held");
+
+  a_zsel_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) w1_valid |-> (w1_zsel == cfg.zsel))
+  else $error("bxb_sched_write: circulant size changed with writes in flight");
 
   a_zero_answer_expected :
   assert property (@(posedge clk) disable iff (!rst_n) zero_valid |-> zero_wait)

@@ -188,24 +188,72 @@ elab: $(ELAB_TARGETS)
 # ============================================================================
 # Synthesis
 # ============================================================================
-SYN_TOP ?= bxb_top
-SYN_F   ?= rtl/$(SYN_TOP).f
-SYN_SDC ?= syn/bxb.sdc
+SYN_TOP     ?= bxb_top
+SYN_F       ?= rtl/$(SYN_TOP).f
+SYN_SDC     ?= syn/bxb.sdc
+SYN_THREADS ?= 2
 
-# $(call synth_recipe,TOP,FILE_LIST)
-define synth_recipe
+# Units of the top that stay apart in the netlist, for figures per unit
+SYN_UNITS := bxb_regs bxb_codetab bxb_load bxb_ratemat bxb_intrinsic bxb_dma \
+             bxb_dec bxb_sched bxb_msgmem bxb_perm bxb_vnu bxb_cnp
+SYN_KEEP  ?= $(SYN_UNITS)
+
+# $(call synth_build,TOP,FILE_LIST,OUT_DIR,KEPT_MODULES,BLACK_BOXES)
+# Runs synthesis and fails only where it cannot run.
+define synth_build
 @test -f $(2) || { echo "synthesis: $(2) is missing"; exit 1; }
-@rm -rf $(BUILD)/syn/$(1) && mkdir -p $(BUILD)/syn/$(1)
-@echo "synthesis of $(1) from $(2)"
-@$(call synth_run,$(1),$(2),$(SYN_SDC),$(BUILD)/syn/$(1)) > $(BUILD)/syn/$(1)/synth.log 2>&1 \
-  || { cat $(BUILD)/syn/$(1)/synth.log; exit 1; }
+@rm -rf $(3) && mkdir -p $(3)
+@echo "synthesis of $(1) from $(2)$(if $(5), with $(5) as black boxes)"
+@$(call synth_run,$(1),$(2),$(SYN_SDC),$(3),$(4),$(5)) > $(3)/synth.log 2>&1 \
+  || { cat $(3)/synth.log; exit 1; }
+endef
+
+# $(call synth_recipe,TOP,FILE_LIST): also fails on negative slack
+define synth_recipe
+$(call synth_build,$(1),$(2),$(BUILD)/syn/$(1),$(if $(filter bxb_top,$(1)),$(SYN_KEEP)))
 @grep -E '^(cells|registers|area) ' $(BUILD)/syn/$(1)/results.rpt
 @$(call synth_slack,$(BUILD)/syn/$(1))
 endef
 
-.PHONY: synth synth-ecn
+# The whole block does not fit the build machine while the CNP keeps its
+# entry rings in flops, so by default it is synthesized in parts from the
+# same file list and SDC: the top with the VNU and CNP lanes as black boxes,
+# then one VNU lane and one CNP lane alone, each standing for its 16
+# identical copies. SYN_WHOLE=1 takes the whole block in one run.
+SYN_WHOLE     ?= 0
+SYN_BOXES     := bxb_vnu_lane bxb_cnp_lane
+SYN_PARTS     := bxb_top bxb_vnu_lane bxb_cnp_lane
+SYN_COPIES    := bxb_vnu_lane:16 bxb_cnp_lane:16
+SYN_PART_DIR   = $(BUILD)/syn/parts
+part_report    = $(SYN_PART_DIR)/$(1)$(patsubst $(1)%,%,$(filter $(1):%,$(SYN_COPIES)))
+
+.PHONY: synth synth-parts synth-ecn
+ifeq ($(SYN_TOP)$(SYN_WHOLE),bxb_top0)
+synth: synth-parts
+else
 synth:
-	$(call synth_recipe,$(SYN_TOP),$(SYN_F))
+	$(call synth_build,$(SYN_TOP),$(SYN_F),$(BUILD)/syn/$(SYN_TOP),$(if $(filter bxb_top,$(SYN_TOP)),$(SYN_KEEP)))
+	@$(PYTHON) syn/syn_report.py $(BUILD)/syn/$(SYN_TOP) | tee $(BUILD)/syn/$(SYN_TOP)/summary.txt
+	@$(call synth_slack,$(BUILD)/syn/$(SYN_TOP))
+endif
+
+define synth_part_rule
+.PHONY: synth-part-$(1)
+synth-part-$(1):
+	$$(call synth_build,$(1),rtl/bxb_top.f,$$(SYN_PART_DIR)/$(1),$$(if $$(filter bxb_top,$(1)),$$(filter-out $$(SYN_BOXES),$$(SYN_KEEP))),$$(if $$(filter bxb_top,$(1)),$$(SYN_BOXES)))
+	@$$(call synth_slack,$$(SYN_PART_DIR)/$(1)) > $$(SYN_PART_DIR)/$(1)/slack.txt 2>&1 \
+	  && echo PASS > $$(SYN_PART_DIR)/$(1)/slack.status || echo FAIL > $$(SYN_PART_DIR)/$(1)/slack.status
+	@echo "$$$$(cat $$(SYN_PART_DIR)/$(1)/slack.status) $(1): $$$$(head -n 1 $$(SYN_PART_DIR)/$(1)/slack.txt)"
+endef
+
+$(foreach part,$(SYN_PARTS),$(eval $(call synth_part_rule,$(part))))
+
+# The summary is printed before the slack verdict, so a failing run still shows it
+synth-parts: $(addprefix synth-part-,$(SYN_PARTS))
+	@$(PYTHON) syn/syn_report.py $(foreach part,$(SYN_PARTS),$(call part_report,$(part))) \
+	  | tee $(SYN_PART_DIR)/summary.txt
+	@bad=0; for part in $(SYN_PARTS); do \
+	  [[ "$$(cat $(SYN_PART_DIR)/$$part/slack.status)" == PASS ]] || bad=1; done; exit $$bad
 
 synth-ecn:
 	$(call synth_recipe,bxb_ecn,rtl/bxb_ecn.f)
@@ -260,7 +308,8 @@ check-tools:
 	done; exit $$missing
 
 help:
-	@echo "make lint | test | elab | synth SYN_TOP=T SYN_F=F | synth-ecn | equiv SYN_TOP=T SYN_F=F"
+	@echo "make lint | test | elab | synth [SYN_WHOLE=1] | synth SYN_TOP=T SYN_F=F | synth-ecn"
+	@echo "make equiv SYN_TOP=T SYN_F=F"
 	@echo "make pnr PNR_TOP=T PNR_F=F"
 	@echo "make format | format-check | clean"
 	@echo "make test-NAME (simulator) | vtest-NAME (Verilator), NAME in: $(UNIT_TESTS)"

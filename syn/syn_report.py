@@ -2,10 +2,7 @@
 # ============================================================================
 # syn_report.py : area, flops, macros and worst paths of synthesis
 # ============================================================================
-"""Summarizes synthesis output folders (build/syn/TOP, or build/syn/TOP:N
-for a lane that stands for N copies): cells, flops, area, macros and worst
-slack of every run and kept module, then the worst paths over all runs.
-Exits 1 when a report is missing or holds a line it cannot read."""
+"""Summary of synthesis folders; FOLDER:N counts a lane N times."""
 
 import argparse
 import re

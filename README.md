@@ -55,8 +55,9 @@ make lint test elab
 
 `make test-NAME` runs one unit test in the simulator and `make vtest-NAME` in
 Verilator. `make synth`, `make synth-ecn`, `make pnr` and `make equiv` run the
-implementation flow; tools/README.rst lists the tools behind each target and
-their versions. `.ci/run` installs the packages it needs and runs the checks.
+implementation flow (see Synthesis below); tools/README.rst lists the tools
+behind each target and their versions. `.ci/run` installs the packages it
+needs and runs the checks.
 
 ## Measured results
 
@@ -65,16 +66,15 @@ beside each.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Reference frame interval, 10 iterations, next frame loading | at most 4,500 cycles | 2,451 cycles | `make test-top_throughput` |
+| Reference frame interval, 10 iterations, next frame loading | at most 4,500 cycles | 2,454.5 cycles | `make test-top_throughput` |
 | Fixed-point FER where the floating-point EMS has FER 1e-2 (1.802 dB), 3,000 frames | at most 2e-2 | 1.33e-2 (float EMS 1.07e-2) | `make model-fer` |
 | CNP acceptance interval at dc = 8 | nm+4 | 8 (nm 4), 24 (nm 20), 36 (nm 32) | `make test-cnp` |
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +277 ps | `make synth-ecn` |
-| One CNP lane, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | −51 ps | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
-| DMA, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +17 ps | `make synth SYN_TOP=bxb_dma SYN_F=rtl/bxb_dma.f` |
-| Rate matcher, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +385 ps | `make synth SYN_TOP=bxb_ratemat SYN_F=rtl/bxb_ratemat.f` |
+| Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack | slack ≥ 0 | −2,600 ps (code table), see Synthesis | `make synth` |
+| Full-size block, ASAP7 slow corner, 2.5 ns, layout estimate | slack ≥ 0 | +32 ps (CNP lane) | `make synth` |
 
-The full-size block has not been synthesized or laid out (`make synth`,
-`make pnr`), so the 400 MHz target is not shown for it.
+The full-size block has not been laid out (`make pnr`), so the 400 MHz
+target is not shown for it after routing.
 
 Every top-level test and unit test runs in the simulator at the full
 configuration (16 lanes). Verilator runs every unit test and the
@@ -82,6 +82,111 @@ top-level tests on the reduced configuration `CFG_REDUCED` (4 lanes, every
 other limit the same, so every job decodes to the same result); the
 decoder-core test does not run in Verilator (see below).
 
+
+## Synthesis
+
+`make synth` synthesizes the default configuration (16 lanes, nm 32, 16
+codes) with the ASAP7 slow-corner RVT libraries against the 2.5 ns clock and
+port budgets of `syn/bxb.sdc`. Arrays that the RAM wrapper maps to macros
+enter as the platform's fakeram and fakeregfile macros. The SDC holds no
+timing exception other than the false path from the asynchronous reset.
+
+The whole block does not fit one synthesis run on the build machine. With
+the CNP as it stands, a run of the whole block stopped out of memory at its
+11 GiB limit after 8 minutes of word-level optimization, with 42% of its gates
+in the 416 copies of the CNP entry ring. `make synth` therefore runs three
+parts from the same file list and SDC, listed below.
+
+| Part | Contents |
+|---|---|
+| `bxb_top` | every unit, with the 16 VNU lanes and the 16 CNP lanes as black boxes |
+| `bxb_vnu_lane` | one VNU lane, counted 16 times |
+| `bxb_cnp_lane` | one CNP lane, counted 16 times |
+
+The lanes of each unit are identical and take only their own inputs, so a
+lane run stands for all 16. Ports of a black box are timed in the top run
+against fixed budgets (outputs valid at 0.4 of the period, inputs due at 0.6)
+and in the lane run against the SDC's port budgets. `make synth SYN_WHOLE=1`
+synthesizes the whole block in one run, for use once the CNP storage is
+reduced. `syn/syn_report.py` reads the reports in `build/syn/parts` and
+prints the tables below, the macros and the 20 worst paths.
+
+Two slacks are given. The netlist slack is the worst setup slack of the
+synthesized netlist with ideal clocks and wire loads by fan-out. Synthesis
+leaves the buffering of wide nets and the sizing of cells on late paths to
+layout, so this figure is pessimistic where one cell drives many pins. The
+estimate adds wires, clock tree and port buffers as synthesis expects layout
+to build them; synthesis trades the time left over against area, so a met
+estimate lies only a few tens of picoseconds above zero. The router's timing
+at both corners remains the sign-off. `make synth` fails on a negative
+netlist slack.
+
+### Area and flops
+
+The table below gives each unit's own cells (a kept unit inside another is
+listed apart), measured with `make synth`.
+
+| Unit | Cells | Flops | Area (µm²) | Macros |
+|---|---:|---:|---:|---|
+| bxb_regs | 18,892 | 4,721 | 3,033.7 | |
+| bxb_codetab | 10,640 | 2,268 | 13,238.6 | 42 fakeregfile_128x64 |
+| bxb_load | 485 | 136 | 80.9 | |
+| bxb_ratemat | 7,822 | 1,383 | 1,082.5 | |
+| bxb_dma | 12,601 | 2,969 | 2,605.6 | 3 fakeregfile_128x64 |
+| bxb_intrinsic | 104,767 | 23,361 | 15,985.6 | |
+| bxb_sched | 114,237 | 16,754 | 16,484.9 | |
+| bxb_msgmem | 297,499 | 73,937 | 122,102.4 | 128 fakeregfile_128x64, 192 fakeregfile_64x64 |
+| bxb_perm | 187,888 | 28,821 | 25,614.8 | |
+| bxb_vnu, tag line | 516 | 250 | 84.7 | |
+| bxb_vnu, 16 lanes | 1,934,160 | 146,832 | 233,707.6 | |
+| bxb_cnp, outside the lanes | 11,621 | 3,776 | 1,746.2 | |
+| bxb_cnp, 16 lanes | 6,828,112 | 1,320,000 | 982,052.1 | |
+| bxb_dec and bxb_top glue | 7,422 | 123 | 682.6 | |
+| Total | 9,536,662 | 1,625,331 | 1,418,502.2 | 365 macros |
+
+### Timing
+
+The worst slack of each part, measured with `make synth`, is given below.
+
+| Part | Netlist slack (ps) | Estimate (ps) | Worst netlist path |
+|---|---:|---:|---|
+| bxb_top | −2,599.8 | +61.2 | `u_regs/ar_addr[6]` to the read address of the 42 code-table macros |
+| bxb_vnu_lane | −375.3 | +38.1 | `u_union_net.g_level[6]` to `u_union_net.g_level[11]` (union network) |
+| bxb_cnp_lane | −105.1 | +32.3 | `g_dec[1].u_dec.final_part[0][2]` to `g_dec[1].u_dec.res_sym[7]` (decision unit) |
+
+The 20 worst netlist paths of the top run all start at `u_regs/ar_addr[6]`
+and end on `raddr_in[6]` of code-table macros, at −2,599.8 ps. One net
+carries that read address to all 42 macros, and synthesis leaves it
+unbuffered (its slew reaches 3.4 ns). The worst estimated path of the top run
+is the CRC of the output stage (`u_dec/u_sched/u_out.cur[24]` to
+`u_out.crc[19]`), at +61.2 ps.
+
+Each unit was also synthesized alone with `make synth SYN_TOP=UNIT
+SYN_F=rtl/bxb_top.f`, which times its ports against the SDC's budgets. The
+table below gives the figures before and after the timing changes of this
+release.
+
+| Unit | Before (netlist / estimate, ps) | After (netlist / estimate, ps) | Worst netlist path after |
+|---|---|---|---|
+| bxb_vnu_lane | −392.2 / +6.6 | −375.3 / +38.1 | `u_union_net.g_level[6]` to `u_union_net.g_level[11]` (union network) |
+| bxb_intrinsic | −203.3 / +19 | −71.2 / +3 | frontier loop, `frontier[0]` to `frontier[14]` |
+| bxb_sched | −499.8 / −231 | −452.2 / −197 | output-stage CRC from the `out_rd_sym` port |
+| bxb_dma | +5.2 / +103 | unchanged | 64-bit burst address, `addr[12]` to `addr[63]` |
+| bxb_perm | +1.3 / +50 | unchanged | `div_in_h` port to the divide matrix |
+| bxb_msgmem | +80.9 / +140 | unchanged | `half` port to the channel records |
+| bxb_ratemat | +385.5 / +327 | unchanged | `u_llr.count` to `u_llr.window` |
+| bxb_load | +746.9 / +657 | unchanged | `dec_result` port to `result` port |
+| bxb_regs with bxb_codetab | −4,188.0 / +9 | unchanged | code-table macro read address |
+
+The VNU sorting networks are registered every five comparator levels instead
+of seven, which raises the VNU latency from 8 to 10 cycles. The intrinsic
+search keeps the magnitudes at the top bit and the next one in each frontier
+set, so its loop holds no lookup. The scheduler splits the port placement
+at its stage register (the division by three moves after it) and keeps a
+local copy of the circulant size, which takes its placement paths from
+−111 ps to +479 ps in the estimate. In the top run the scheduler's CRC path
+starts at the message memory's output register and meets the estimate; alone
+it misses only through the SDC's input budget.
 
 ## Known issues
 
@@ -93,10 +198,12 @@ reports them apart from new failures.
 - The throughput test fails in Verilator, because the 4-lane build there runs
   at a quarter of the rate; the 16-lane figure above is measured in the
   simulator.
-- One CNP lane misses 2.5 ns at the ASAP7 slow corner by 51 ps (decision
-  unit compare, elementary-step head-row fanout).
-- A CNP lane holds about 82,000 flops, because every entry ring keeps one
-  check per credit (six); the intermediate rings need far fewer.
+- One CNP lane misses 2.5 ns in the synthesized netlist by 105 ps (decision
+  unit, `final_part` to `res_sym`) and meets the layout estimate by 32 ps
+  (`make synth`).
+- A CNP lane holds 82,500 flops (1,320,000 over 16 lanes, 93% of the CNP
+  area), because every entry ring keeps one check per credit (six); the
+  intermediate rings need far fewer (`make synth`).
 - When elementary steps stall on duplicate symbols, the CNP accepts the next
   check later than nm+4 cycles. No data is lost, because the scheduler
   issues against credits.
@@ -104,9 +211,29 @@ reports them apart from new failures.
   descriptors are refused, and the encoder tests of the design review do not
   exist.
 - The coverage, formal and mutant targets are not built yet.
-- The full-size block has not been synthesized, laid out or checked for
-  equivalence. The VNU lane and the intrinsic unit met 2.5 ns only in the
-  synthesis tool's layout estimate, with 49 ps and 0 ps to spare.
+- The whole block does not fit one synthesis run on the build machine, so
+  `make synth` runs it in three parts (see Synthesis). It has not been laid
+  out or checked for equivalence at full size.
+- Every part meets 2.5 ns in the layout estimate of synthesis, but the
+  synthesized netlist misses it with ideal clocks: by 2,600 ps on the
+  code-table read address, which reaches 42 macros on one unbuffered net, by
+  375 ps in the VNU lane (union network, five comparator levels of 18-bit
+  keys, unsized cells) and by 105 ps in the CNP lane. Alone, the intrinsic
+  unit misses by 71 ps (frontier loop) and the scheduler by 452 ps, through
+  the SDC's input budget on the message memory's registered output.
+- The message memory holds 73,937 flops: the channel records (2 × 36 × 49
+  bits per bank, 56,448 in all) and the decisions (2 × 36 × 8 bits per bank,
+  9,216 in all) are flop arrays beside the RAM wrapper, and the channel
+  records are read and written like a 1R1W RAM.
+- Many ports between units are combinational on both sides: the valid and
+  ready signals between the DMA, the rate matcher, the load stage, the
+  registers and the decoder, the code-table response into the decoder, and
+  inside the decoder the divide coefficient and rotation from the scheduler
+  into the permutation unit (`div_h`, `div_rot`). None of them appears among
+  the worst paths of the top run, whose estimate is +61 ps at worst, so no
+  register was added. The divide coefficient path is the closest: the
+  permutation unit alone meets 2.5 ns by 1.3 ps from `div_in_h` with the
+  SDC's input budget.
 - The tag at the divide output does not carry the message's port, so the
   decoder-core test matches written messages to ports by content, which can
   hide a port mix-up inside one group.

@@ -53,9 +53,16 @@ def run_check(paths, **options):
 # ============================================================================
 def test_every_code_passes(codes, tmp_path):
     entries = []
+    singular = set()
     for seed, (name, code) in enumerate(sorted(codes.items())):
-        for frame, word in enumerate(model_words(code, 3, seed)):
+        try:
+            words = model_words(code, 3, seed)
+        except ValueError:
+            singular.add(name)
+            continue
+        for frame, word in enumerate(words):
             entries.append((name, f"{seed}.{frame}", word))
+    assert singular == {"gf64_singular_z16_n64"}
     failed, log = run_check([write_dump(tmp_path, entries)], expect=len(entries))
     assert failed == 0, log
     assert f"{len(entries)} codewords checked, 0 failures" in log

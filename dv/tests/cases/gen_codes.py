@@ -8,6 +8,8 @@ import os
 import random
 import sys
 
+import numpy as np
+
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
@@ -105,8 +107,42 @@ def place_columns(mb, weights, rng, fixed_rows):
     return placement, load
 
 
+def first_column_terms(code):
+    """Shifts and weighted coefficients of the first parity column.
+
+    Row r of the base matrix is weighted so that the dual diagonal cancels in
+    the sum of all rows, which leaves sum w_r·h·P^s on the first column."""
+    mul, div = code.gf.mul, code.gf.div
+    kb = code.kb
+    weights = [1]
+    for t in range(1, code.mb):
+        upper, lower = code.cols[kb + t]
+        weights.append(int(div[mul[weights[-1], upper.h], lower.h]))
+    return [(b.shift, int(mul[weights[b.row], b.h]), b) for b in code.cols[kb]], weights
+
+
+def make_first_singular(code):
+    """Rewrite the last first-column coefficient so that C = (a + a)·P^s or
+    a·P^s + a·P^t, which is singular when Z is a power of two."""
+    terms, weights = first_column_terms(code)
+    (_, a, _), (_, _, last) = terms[0], terms[-1]
+    h = int(code.gf.div[a, weights[last.row]])
+    blocks = [Block(b.row, b.col, b.shift, h) if b is last else b for b in code.blocks]
+    return Code(code.q, code.z, code.mb, code.nb, blocks, name=code.name)
+
+
+def dense_inverse(code):
+    structure = code.dual_diagonal()
+    return structure is not None and int(np.count_nonzero(structure["inverse"][0])) == code.z
+
+
+def distinct_first_shifts(code):
+    return len({b.shift for b in code.cols[code.kb]}) == len(code.cols[code.kb])
+
+
 def generic_code(name, q, z, mb, nb, info_weights, first_weight, seed,
-                 dual_diagonal=True, tries=150, max_length=6):
+                 dual_diagonal=True, tries=150, max_length=6, first_rule=None,
+                 singular=False):
     rng = random.Random(seed)
     kb = nb - mb
     best = None
@@ -129,9 +165,16 @@ def generic_code(name, q, z, mb, nb, info_weights, first_weight, seed,
                 shift = 0 if identity else rng.randrange(z)
                 blocks.append(Block(r, col, shift, rng.randrange(1, q)))
         code = Code(q, z, mb, nb, blocks, name=name)
+        if singular:
+            code = make_first_singular(code)
         if code.limit_errors():
             continue
-        if dual_diagonal and not code.encodable():
+        if singular:
+            if code.encodable():
+                continue
+        elif dual_diagonal and not code.encodable():
+            continue
+        if first_rule is not None and not first_rule(code):
             continue
         if not dual_diagonal:
             from bxbmodel.encoder import GeneralEncoder
@@ -157,6 +200,16 @@ def all_codes():
     codes.append(generic_code("gf64_dv3_z16_n192", 64, 16, 6, 12, [3] * 6, 3,
                               seed=6416, tries=100))
     codes.append(generic_code("gf16_z16_n64", 16, 16, 2, 4, [2] * 2, 2, seed=1616))
+
+    # Encoder cases: a dense inverse first-parity circulant, a first column
+    # of three distinct shifts, and a singular C that must not be encodable
+    codes.append(generic_code("gf256_dense_z64_n512", 256, 64, 3, 8, [2] * 5, 2, seed=25664,
+                              first_rule=dense_inverse, tries=60))
+    codes.append(generic_code("gf64_w3_z48_n480", 64, 48, 4, 10, [2] * 6, 3, seed=6448,
+                              first_rule=lambda c: distinct_first_shifts(c) and dense_inverse(c),
+                              tries=60))
+    codes.append(generic_code("gf64_singular_z16_n64", 64, 16, 2, 4, [2] * 2, 2, seed=6416,
+                              singular=True, tries=40))
     return codes
 
 

@@ -9,10 +9,14 @@ A dump file is a stream of whitespace-separated tokens. Each codeword is
 the keyword ``codeword``, the code name (a file in the cases folder without
 ``.code``), a tag, the decimal symbol count N and N hexadecimal symbols.
 
-Usage: check_codewords.py [--cases DIR] [--expect N] DUMP...
+With --expect-log, the number of codewords is read from the last line
+``codewords written: N`` of the testbench log.
+
+Usage: check_codewords.py [--cases DIR] [--expect N | --expect-log LOG] DUMP...
 """
 import argparse
 import os
+import re
 import sys
 
 import galois
@@ -150,14 +154,31 @@ def check(paths, cases=CASES, expect=None, out=sys.stdout):
     return failed
 
 
+def written_count(log_path):
+    """Codeword count that the testbench reported, or None."""
+    counts = re.findall(r"^codewords written: (\d+)\s*$", open(log_path).read(), re.M)
+    return int(counts[-1]) if counts else None
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("dumps", nargs="+")
     parser.add_argument("--cases", default=CASES)
     parser.add_argument("--expect", type=int)
+    parser.add_argument("--expect-log")
     args = parser.parse_args()
-    failed = check(args.dumps, args.cases, args.expect)
-    print("PASS" if failed == 0 else "FAIL")
+    expect = args.expect
+    if args.expect_log is not None:
+        try:
+            expect = written_count(args.expect_log)
+        except OSError as error:
+            print(f"FAIL codeword check: {error}")
+            return 1
+        if expect is None:
+            print(f"FAIL codeword check: {args.expect_log} gives no codeword count")
+            return 1
+    failed = check(args.dumps, args.cases, expect)
+    print("codeword check passed" if failed == 0 else "FAIL codeword check")
     return 1 if failed else 0
 
 

@@ -74,10 +74,21 @@ def test_command_line_exit_codes(codes, tmp_path):
     good = write_dump(tmp_path, [("ref_gf64_n384", i, w) for i, w in enumerate(words)], "good.txt")
     words[1, 5] ^= 1
     bad = write_dump(tmp_path, [("ref_gf64_n384", i, w) for i, w in enumerate(words)], "bad.txt")
-    passed = subprocess.run([sys.executable, CHECKER, good], capture_output=True, text=True)
-    assert passed.returncode == 0 and passed.stdout.rstrip().endswith("PASS"), passed.stdout
+    log = tmp_path / "run.log"
+    log.write_text("codewords written: 1\nPASS top_encode\ncodewords written: 2\n")
+    passed = subprocess.run([sys.executable, CHECKER, "--expect-log", str(log), good],
+                            capture_output=True, text=True)
+    assert passed.returncode == 0 and "codeword check passed" in passed.stdout, passed.stdout
     refused = subprocess.run([sys.executable, CHECKER, bad], capture_output=True, text=True)
     assert refused.returncode == 1 and "FAIL" in refused.stdout
+
+    # A count that the log does not give, or gives wrong, fails the check
+    log.write_text("PASS top_encode\n")
+    refused = subprocess.run([sys.executable, CHECKER, "--expect-log", str(log), good],
+                             capture_output=True, text=True)
+    assert refused.returncode == 1, refused.stdout
+    log.write_text("codewords written: 3\nPASS\n")
+    assert check_codewords.written_count(str(log)) == 3
 
 
 # ============================================================================

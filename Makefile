@@ -51,22 +51,31 @@ define check_status
 bad=0; for f in $(1); do [[ "$$$$(cat $$$$f 2>/dev/null)" == PASS ]] || bad=1; done; exit $$$$bad
 endef
 
+# A test that names a check in NAME_POST gets +dump=RUN.dump, and after a
+# clean run the check is called with the run's path (RUN, without extension)
+# and its output goes to the run's log. The run fails when the check fails.
+post_args  = $(if $($(1)_POST),+dump=$(call unit_dir,$(1))/$(2).dump)
+post_check = $(if $($(1)_POST),if [[ $$$$rc -eq 0 ]]; then $(call $(1)_POST,$(call unit_dir,$(1))/$(2)) \
+             >> $(call unit_dir,$(1))/$(2).log 2>&1 || rc=1; fi;)
+
 define seed_rules
 .PHONY: prun-$(1)-$(2) vrun-$(1)-$(2)
 prun-$(1)-$(2): $($(1)_PRE)
 	@mkdir -p $(call unit_dir,$(1))
-	@rm -f $(call unit_dir,$(1))/sim-$(2).status
-	@rc=0; timeout $(RUN_TIMEOUT) $(call sim_run,$(call unit_list,$(1)),$($(1)_TOP),$(2),$(call unit_scope,$(1)),$($(1)_PLUSARGS)) \
+	@rm -f $(call unit_dir,$(1))/sim-$(2).status $(call unit_dir,$(1))/sim-$(2).dump
+	@rc=0; timeout $(RUN_TIMEOUT) $(call sim_run,$(call unit_list,$(1)),$($(1)_TOP),$(2),$(call unit_scope,$(1)),$($(1)_PLUSARGS) $(call post_args,$(1),sim-$(2))) \
 	  > $(call unit_dir,$(1))/sim-$(2).log 2>&1 || rc=$$$$?; \
+	$(call post_check,$(1),sim-$(2)) \
 	$(call record,$(call unit_dir,$(1))/sim-$(2).log,$(call unit_dir,$(1))/sim-$(2).status,simulator $(1) seed $(2))
 
 vrun-$(1)-$(2): vbuild-$(call unit_vbuild,$(1))
 	@mkdir -p $(call unit_dir,$(1))
-	@rm -f $(call unit_dir,$(1))/verilator-$(2).status
+	@rm -f $(call unit_dir,$(1))/verilator-$(2).status $(call unit_dir,$(1))/verilator-$(2).dump
 	@rc=0; if [[ -x $(call unit_vdir,$(1))/sim ]]; then \
-	  timeout $(RUN_TIMEOUT) $(call unit_vdir,$(1))/sim $(VERILATOR_RAND) +verilator+seed+$(2) $($(1)_PLUSARGS) \
+	  timeout $(RUN_TIMEOUT) $(call unit_vdir,$(1))/sim $(VERILATOR_RAND) +verilator+seed+$(2) $($(1)_PLUSARGS) $(call post_args,$(1),verilator-$(2)) \
 	  > $(call unit_dir,$(1))/verilator-$(2).log 2>&1 || rc=$$$$?; \
 	else echo "no binary, see $(call unit_vdir,$(1))/build.log" > $(call unit_dir,$(1))/verilator-$(2).log; rc=1; fi; \
+	$(call post_check,$(1),verilator-$(2)) \
 	$(call record,$(call unit_dir,$(1))/verilator-$(2).log,$(call unit_dir,$(1))/verilator-$(2).status,verilator $(1) seed $(2))
 endef
 

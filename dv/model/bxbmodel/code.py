@@ -1,6 +1,7 @@
 # ============================================================================
 # code.py : quasi-cyclic code description, parity matrix, code file format
 # ============================================================================
+import math
 from collections import deque
 from dataclasses import dataclass, field as dc_field
 
@@ -224,8 +225,15 @@ class Code:
     # Encodability
     # ------------------------------------------------------------------------
     def dual_diagonal(self):
-        """Return (first parity blocks, weights) when the parity part is
-        block dual-diagonal with an invertible first-parity circulant."""
+        """Parity structure of an encodable code, or None.
+
+        Column kb + t (t >= 1) must hold exactly the blocks u_t in row t - 1
+        and l_t in row t, both of shift 0. Row r is weighted by w_r, with
+        w_0 = 1 and w_t = w_(t-1)·u_t / l_t, so that the dual diagonal cancels
+        in the sum of all rows and leaves C on the first parity column.
+        Terms of C with equal shifts are merged and zero terms dropped. C of
+        one term is always solved; C of two terms only when (a/b)^L is not 1.
+        Any other first parity column is not encodable."""
         kb = self.kb
         first = self.cols[kb]
         if len(first) not in (2, 3):
@@ -248,11 +256,11 @@ class Code:
         circulant = np.zeros(self.z, dtype=np.int64)
         for b in first:
             circulant[b.shift] ^= mul[weights[b.row], b.h]
-        inverse = circulant_inverse(self.gf, circulant)
-        if inverse is None:
+        solve = solve_constants(self.gf, circulant)
+        if solve is None:
             return None
         return {"weights": weights, "upper": upper, "lower": lower,
-                "first": first, "inverse": inverse}
+                "first": first, "circulant": circulant, "solve": solve}
 
     def encodable(self):
         return self.dual_diagonal() is not None
@@ -269,6 +277,34 @@ class Code:
     def write(self, path):
         with open(path, "w") as handle:
             handle.write(self.to_text())
+
+
+def solve_constants(field, first_row):
+    """Constants of the first-parity recurrence for C given by its first row,
+    or None when C is outside the solve rule.
+
+    With C = b·P^sb + a·P^sa (sb < sa), p0[j] = c·p0[(j + delta) mod Z] + e[j]
+    and e[j] = beta·S[(j - tau) mod Z]."""
+    z = len(first_row)
+    shifts = [int(s) for s in np.nonzero(first_row)[0]]
+    if len(shifts) == 1:
+        a = int(first_row[shifts[0]])
+        return {"terms": 1, "c": 0, "beta": int(field.inv[a]), "tau": shifts[0],
+                "delta": 0, "length": 1, "kappa": 1}
+    if len(shifts) != 2:
+        return None
+    sb, sa = shifts
+    b, a = int(first_row[sb]), int(first_row[sa])
+    c = int(field.div[a, b])
+    delta = sa - sb
+    length = z // math.gcd(delta, z)
+    power = 1
+    for _ in range(length):
+        power = int(field.mul[power, c])
+    if power == 1:
+        return None
+    return {"terms": 2, "c": c, "beta": int(field.inv[b]), "tau": sb, "delta": delta,
+            "length": length, "kappa": int(field.inv[1 ^ power])}
 
 
 def circulant_matrix(field, first_row):

@@ -13,7 +13,7 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
-from bxbmodel.code import Block, Code, base_cycles  # noqa: E402
+from bxbmodel.code import Block, Code, base_cycles, circulant_inverse  # noqa: E402
 
 STALL_INTERVAL = 20
 STALL_LATENCY = 56
@@ -131,9 +131,18 @@ def make_first_singular(code):
     return Code(code.q, code.z, code.mb, code.nb, blocks, name=code.name)
 
 
+def first_inverse(code):
+    """First row of the inverse of C, or None when C is singular."""
+    row = np.zeros(code.z, dtype=np.int64)
+    for shift, coefficient, _ in first_column_terms(code)[0]:
+        row[shift] ^= coefficient
+    inverse = circulant_inverse(code.gf, row)
+    return None if inverse is None else inverse[0]
+
+
 def dense_inverse(code):
-    structure = code.dual_diagonal()
-    return structure is not None and int(np.count_nonzero(structure["inverse"][0])) == code.z
+    inverse = first_inverse(code)
+    return inverse is not None and int(np.count_nonzero(inverse)) == code.z
 
 
 def distinct_first_shifts(code):
@@ -142,7 +151,7 @@ def distinct_first_shifts(code):
 
 def generic_code(name, q, z, mb, nb, info_weights, first_weight, seed,
                  dual_diagonal=True, tries=150, max_length=6, first_rule=None,
-                 singular=False):
+                 singular=False, encodable=True):
     rng = random.Random(seed)
     kb = nb - mb
     best = None
@@ -169,10 +178,7 @@ def generic_code(name, q, z, mb, nb, info_weights, first_weight, seed,
             code = make_first_singular(code)
         if code.limit_errors():
             continue
-        if singular:
-            if code.encodable():
-                continue
-        elif dual_diagonal and not code.encodable():
+        if dual_diagonal and code.encodable() != (encodable and not singular):
             continue
         if first_rule is not None and not first_rule(code):
             continue
@@ -201,13 +207,13 @@ def all_codes():
                               seed=6416, tries=100))
     codes.append(generic_code("gf16_z16_n64", 16, 16, 2, 4, [2] * 2, 2, seed=1616))
 
-    # Encoder cases: a dense inverse first-parity circulant, a first column
-    # of three distinct shifts, and a singular C that must not be encodable
+    # Encoder cases: a dense inverse first-parity circulant, an invertible C
+    # of three terms that the solve rule leaves out, and a singular C
     codes.append(generic_code("gf256_dense_z64_n512", 256, 64, 3, 8, [2] * 5, 2, seed=25664,
                               first_rule=dense_inverse, tries=60))
     codes.append(generic_code("gf64_w3_z48_n480", 64, 48, 4, 10, [2] * 6, 3, seed=6448,
                               first_rule=lambda c: distinct_first_shifts(c) and dense_inverse(c),
-                              tries=60))
+                              tries=60, encodable=False))
     codes.append(generic_code("gf64_singular_z16_n64", 64, 16, 2, 4, [2] * 2, 2, seed=6416,
                               singular=True, tries=40))
     return codes

@@ -124,6 +124,17 @@ reached fails the test instead of passing it silently.
    * - Counters and idle state
      - ``CNT_*`` equal the records seen by status, ``STATUS`` reads idle,
        consumer indices equal producer indices after the last completion
+   * - Codewords
+     - Fixed-point model for every symbol, information symbols masked to m
+       bits; the codeword buffer keeps its canary after ``NOT_ENCODABLE``,
+       an abort or an information read error; encode records carry
+       ``iterations`` 0 and ``flags`` 0
+   * - H·c = 0 of every codeword
+     - ``dv/tb/check_codewords.py`` after the run, with galois alone (see
+       3.2)
+   * - Decode of a codeword
+     - The decisions equal the codeword that the design wrote, and their
+       first K symbols the information that was encoded
    * - ``vnu_out`` messages
      - Every lane message in issue order against the model trace (count and
        every valid entry)
@@ -198,8 +209,34 @@ lists are a decimal count followed by that many hexadecimal bytes.
      - N decision bytes
    * - ``softout``
      - soft output bytes (count 0 without ``HARQ_OUT``)
+   * - ``codename``
+     - definition, name of the code file, 1 when the model's rule finds the
+       code encodable
+   * - ``encode``
+     - vector, definition, status from the model (0 or 8), then ``info``
+       (K information bytes) and ``word`` (N codeword bytes, count 0 when
+       the code is not encodable)
+   * - ``llrrel``
+     - after the records of a decode job: the encode vector whose codeword
+       it carries, then the model's LLRs of each codeword bit multiplied by
+       +1 for a bit 0 and -1 for a bit 1, as signed bytes. The testbench
+       gives them back the sign of the bit that the design wrote.
 
-3.2 Message traces
+3.2 Codeword dumps
+------------------
+
+A test that writes codewords is run with ``+dump=FILE`` by make. The
+scoreboard writes every codeword that completed ``OK`` to that file, as read
+from memory, in the form ``codeword NAME JOB N`` followed by N hexadecimal
+symbols, and the log ends with ``codewords written: COUNT``. After a clean
+run, make calls ``dv/tb/check_codewords.py``, which reads the code files of
+``dv/tests/cases`` with its own parser, builds H from the definition of a
+code and checks H·c = 0 in galois for each codeword. The run fails when a
+codeword fails, when the count differs from the log, when a word is all
+zero, or when the dump cannot be read. The model tests run the same check on
+model codewords and on corrupted ones.
+
+3.3 Message traces
 ------------------
 
 ``job_V.trace`` holds one line per lane message of vector V: the letter
@@ -282,6 +319,52 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
      - Reference code with block column 0 or 1 fully shortened, with
        puncturing of a parity column and with HARQ output
      - Shortened symbols decided 0 (DR-15)
+   * - ``encode``
+     - Encode jobs of the reference code, GF(16) and GF(256) codes, a
+       weight-3 first parity column, the dense inverse code and a one-term
+       C on both rings, with two decode jobs among them, and encodes of
+       three codes that are not encodable. Then a decode of each codeword at
+       5 dB Eb/N0, and finally an abort while the information is read, an
+       information read error, a codeword write error, an encode in place,
+       a wrong ``info_len``, an invalid code and a misaligned ``cw_addr``
+     - ``CT_ENCODABLE`` equals the model's rule, galois H·c = 0 of every
+       codeword, each decode returns the information, ``NOT_ENCODABLE``
+       records, encode descriptors ignore their decode fields (DR-7, DR-16)
+   * - ``enc_rate``
+     - Twelve reference-code encode jobs back to back, fast memory
+     - Codeword interval between completion record writes at most
+       mb·Z = 192 cycles, printed by ``make enc-rate`` (DR-10)
+
+4.1 Encoder unit test
+---------------------
+
+``tb_enc`` in ``dv/unit/enc`` drives the ports of ``bxb_enc`` (make test
+``enc``, seeds 1 and 2). It plays the dispatch queue, the code table (the
+derived fields of the interface specification, section 5.4, and the solve
+constants of the model) and the DMA clients. The frames are listed below.
+
+.. list-table:: Encoder unit frames
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Codes
+     - Frames
+   * - One drawn code of each field at each circulant size (12), the
+       reference code, a one-term C, two weight-3 first columns and the
+       dense inverse code, with coset lengths L from 1 to 64
+     - Four frames each, among them one information read error, one
+       codeword write error or one abort while the information is held,
+       in turn
+   * - Reference code
+     - Eight frames back to back without back-pressure
+
+Every ready and valid of the models is random in the first part, and
+information bytes carry random bits above m. Every codeword symbol is
+compared with the model, and the test fails on any difference, on a result
+out of order or with the wrong status, on a command with the wrong address or
+length, on a port active in reset, or on the cycle watchdog. The interval
+between the last beats of back-to-back codewords must be at most mb·Z
+cycles.
 
 5 Cover points
 ==============
@@ -338,13 +421,6 @@ The tests below belong to the plan and do not exist yet.
 
    * - Test
      - Case
-   * - Encoder on the reference code
-     - Encode frames of the dv = 2 reference code, whose first parity column
-       has weight 2, and check H·c = 0 independently of the model.
-   * - Encoder first parity block
-     - A code whose first-parity circulant aI + bP is invertible but dense:
-       the solve stage must give p0 exactly and keep one circulant row per
-       cycle on back-to-back codewords.
    * - CNP under duplicate stalls
      - GF(64), dc = 8, nm = 32, every input starting with symbols 0 to 3 at
        LDRs 0, 0, 0, 0 (U_8) and 0, 1, 1, 1 (the others), all later entries at

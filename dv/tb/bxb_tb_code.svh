@@ -51,6 +51,8 @@ endfunction
 // ============================================================================
 class bxb_tb_code;
   int unsigned index;
+  string       name;
+  bit          encodable;
   int unsigned q;
   int unsigned z;
   int unsigned mb;
@@ -87,6 +89,12 @@ class bxb_tb_code;
   function int unsigned row_weight(int unsigned row);
     int unsigned weight = 0;
     foreach (block_row[b]) if (block_row[b] == row) weight++;
+    return weight;
+  endfunction
+
+  function int unsigned column_weight(int unsigned col);
+    int unsigned weight = 0;
+    foreach (block_col[b]) if (block_col[b] == col) weight++;
     return weight;
   endfunction
 

@@ -179,6 +179,74 @@ class bxb_tb_env;
     return job;
   endfunction
 
+  // An encode job for encode vector id. The bits above m of every
+  // information byte are random, and the codeword buffer starts as canary.
+  function bxb_tb_job make_encode_job(int unsigned id, int unsigned ring, int unsigned entry,
+                                      bit in_place = 0);
+    bxb_tb_job    job = new();
+    bxb_tb_code   code;
+    byte unsigned bytes[];
+    job.vec = vec(id);
+    if (job.vec == null) return null;
+    if (!job.vec.encode) fail($sformatf("vector %0d is not an encode vector", id));
+    code            = vectors.codes[job.vec.code_def];
+    job.id          = next_job_id++;
+    job.encode      = 1;
+    job.code        = code;
+    job.code_entry  = entry;
+    job.ring        = ring;
+    job.tag         = 32'h6e00_0000 | job.id;
+    job.expect_kind = EXPECT_MODEL;
+    job.type_field  = TYPE_ENCODE;
+    job.info_len    = code.k();
+    bytes           = job.vec.info;
+    foreach (bytes[i]) bytes[i] |= 8'(rng.range(0, 255)) & ~8'(code.q - 1);
+    if (in_place) begin
+      job.info = mem.alloc(KIND_INPLACE, code.n(), $sformatf("job %0d codeword in place", job.id));
+      mem.fill(job.info.base, code.n(), DEC_CANARY);
+      job.cw = job.info;
+    end else begin
+      job.info = mem.alloc(KIND_INFO, code.k(), $sformatf("job %0d information", job.id));
+      job.cw   = mem.alloc(KIND_CW, code.n(), $sformatf("job %0d codeword", job.id));
+      mem.fill(job.cw.base, code.n(), DEC_CANARY);
+    end
+    mem.load(job.info.base, bytes);
+    job.cw_address = job.cw.base;
+    // the decode-side buffers of the descriptor stay empty
+    job.llr = mem.alloc(KIND_LLR, 16, $sformatf("job %0d unused", job.id));
+    job.dec = mem.alloc(KIND_DEC, 16, $sformatf("job %0d unused", job.id));
+    return job;
+  endfunction
+
+  // A decode job of the codeword that an encode job wrote. Its LLRs are the
+  // model's LLRs with the sign of each bit of that codeword put back, so the
+  // model's decode applies when the codeword equals the model's.
+  function bxb_tb_job make_decode_of(bxb_tb_job source, int unsigned id, int unsigned ring,
+                                     int unsigned entry);
+    bxb_tb_job    job;
+    byte unsigned word [];
+    byte unsigned llr  [];
+    int unsigned  m;
+    job = make_job(id, ring, entry);
+    if (job == null) return null;
+    job.source = source;
+    m = job.code.bits();
+    if (job.vec.from_encode != int'(source.vec.id) ||
+        job.vec.llr_relative.size() != job.code.n() * m) begin
+      fail($sformatf("vector %0d does not decode encode vector %0d", id, source.vec.id));
+      return job;
+    end
+    mem.dump(source.cw.base, job.code.n(), word);
+    llr = new[job.vec.llr_relative.size()];
+    foreach (llr[b]) begin
+      byte value = byte'(job.vec.llr_relative[b]);
+      if (word[b/m][b%m]) value = -value;
+      llr[b] = 8'(value) & 8'h3f;
+    end
+    mem.load(job.llr.base, llr);
+    return job;
+  endfunction
+
   function int unsigned ring_free(int unsigned ring);
     return (1 << ring_log2[ring]) - 1 - sb.in_ring[ring].size();
   endfunction
@@ -310,7 +378,8 @@ class bxb_tb_env;
     expected[2] = sb.status_count[STATUS_CRC_FAIL];
     expected[3] = sb.status_count[STATUS_DESC_BUS_ERR] + sb.status_count[STATUS_DATA_BUS_ERR];
     expected[4] = sb.status_count[STATUS_ABORTED];
-    expected[5] = sb.status_count[STATUS_INVALID_DESC] + sb.status_count[STATUS_INVALID_CODE];
+    expected[5] = sb.status_count[STATUS_INVALID_DESC] + sb.status_count[STATUS_INVALID_CODE] +
+        sb.status_count[STATUS_NOT_ENCODABLE];
     for (int i = 0; i < 6; i++) host.expect_read(REG_CNT_DONE + 32'(4 * i), expected[i]);
     host.expect_read(REG_STATUS, 32'h2, 32'h77);
     for (int r = 0; r < 2; r++) begin

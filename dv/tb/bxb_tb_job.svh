@@ -12,7 +12,9 @@ typedef enum int {
   EXPECT_DESC_ERROR,
   EXPECT_INVALID_DESC,
   EXPECT_INVALID_CODE,
-  EXPECT_LOST
+  EXPECT_LOST,
+  EXPECT_INFO_READ_ERROR,
+  EXPECT_CW_WRITE_ERROR
 } bxb_tb_expect_e;
 
 // Status codes of the completion record
@@ -24,6 +26,11 @@ localparam int unsigned STATUS_INVALID_CODE = 4;
 localparam int unsigned STATUS_DESC_BUS_ERR = 5;
 localparam int unsigned STATUS_DATA_BUS_ERR = 6;
 localparam int unsigned STATUS_ABORTED = 7;
+localparam int unsigned STATUS_NOT_ENCODABLE = 8;
+localparam int unsigned STATUS_CODES = 9;
+
+localparam int unsigned TYPE_DECODE = 0;
+localparam int unsigned TYPE_ENCODE = 1;
 
 localparam byte unsigned DEC_CANARY = 8'ha5;
 localparam byte unsigned SOFT_CANARY = 8'h5a;
@@ -72,6 +79,14 @@ class bxb_tb_job;
   bxb_tb_region           dec;
   longint unsigned        desc_address;
 
+  // encode jobs, and the encode job whose codeword a decode job carries
+  bit                     encode;
+  bxb_tb_job              source;
+  int unsigned            info_len;
+  bxb_tb_region           info;
+  bxb_tb_region           cw;
+  longint unsigned        cw_address;
+
   // runtime
   bit                     fetched;
   int unsigned            seq;
@@ -94,17 +109,40 @@ class bxb_tb_job;
   string                  first_mismatch;
 
   function string name();
-    return $sformatf("job %0d (vector %0d, ring %0d slot %0d)", id, vec.id, ring, slot);
+    return $sformatf("%sjob %0d (vector %0d, ring %0d slot %0d)", encode ? "encode " : "", id,
+                     vec.id, ring, slot);
   endfunction
 
   function bit decoded(int unsigned status);
     return status inside {STATUS_OK, STATUS_DECODE_FAIL, STATUS_CRC_FAIL};
   endfunction
 
+  // Encode descriptor. The bytes that an encode job ignores carry values that
+  // a decode descriptor would refuse.
+  function void encode_descriptor(ref byte unsigned bytes[64]);
+    foreach (bytes[i]) bytes[i] = 8'(8'h3c + 8'(7 * i));
+    bytes[0] = 8'(type_field);
+    bytes[1] = 8'(code_entry);
+    bytes[2] = 8'd2;
+    bytes[3] = 8'd0;
+    for (int i = 0; i < 4; i++) begin
+      bytes[8+i]  = tag[8*i+:8];
+      bytes[12+i] = 8'(info_len >> (8 * i));
+    end
+    for (int i = 0; i < 8; i++) begin
+      bytes[16+i] = 8'(info.base >> (8 * i));
+      bytes[40+i] = 8'(cw_address >> (8 * i));
+    end
+  endfunction
+
   // Descriptor bytes as the host writes them
   function void descriptor(ref byte unsigned bytes[64]);
     longint unsigned soft_in_address = (soft_in != null) ? soft_in.base : 0;
     longint unsigned soft_out_address = (soft_out != null) ? soft_out.base : 0;
+    if (encode) begin
+      encode_descriptor(bytes);
+      return;
+    end
     foreach (bytes[i]) bytes[i] = 0;
     bytes[0] = 8'(type_field);
     bytes[1] = 8'(code_entry);

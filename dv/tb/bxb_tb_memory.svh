@@ -8,7 +8,10 @@ typedef enum int {
   KIND_SOFT_IN,
   KIND_SOFT_OUT,
   KIND_DEC,
-  KIND_CPL
+  KIND_CPL,
+  KIND_INFO,
+  KIND_CW,
+  KIND_INPLACE
 } bxb_tb_kind_e;
 
 // ============================================================================
@@ -140,8 +143,8 @@ class bxb_tb_memory;
     region.base     = base;
     region.length   = length;
     region.size     = (length + 15) & ~32'd15;
-    region.readable = kind inside {KIND_DESC, KIND_LLR, KIND_SOFT_IN};
-    region.writable = kind inside {KIND_SOFT_OUT, KIND_DEC, KIND_CPL};
+    region.readable = kind inside {KIND_DESC, KIND_LLR, KIND_SOFT_IN, KIND_INFO, KIND_INPLACE};
+    region.writable = kind inside {KIND_SOFT_OUT, KIND_DEC, KIND_CPL, KIND_CW, KIND_INPLACE};
     region.ring     = -1;
     next_free       = base + 64'(region.size);
     regions.push_back(region);

@@ -22,7 +22,7 @@ class bxb_tb_scoreboard;
 
   // coverage of the run
   int unsigned     records;
-  int unsigned     status_count         [8];
+  int unsigned     status_count         [STATUS_CODES];
   int unsigned     early_stops;
   int unsigned     limit_failures;
   int unsigned     crc_checks;
@@ -31,6 +31,13 @@ class bxb_tb_scoreboard;
   int unsigned     v_messages;
   int unsigned     extra_messages;
   longint unsigned record_cycles        [$];
+
+  // encoded codewords, written out for the galois check
+  int              dump_fd;
+  string           dump_path;
+  int unsigned     dumped;
+  int unsigned     encodes_ok;
+  int unsigned     information_checked;
 
   function new(bxb_tb_memory mem, int unsigned lanes);
     this.mem        = mem;
@@ -130,7 +137,7 @@ class bxb_tb_scoreboard;
     job.done       = 1;
     job.record     = record;
     job.done_cycle = cycle;
-    if (record.status < 8) status_count[record.status]++;
+    if (record.status < STATUS_CODES) status_count[record.status]++;
 
     if (!job.fetched) mismatch(job, "completed without a descriptor read");
     else if (record.seq != job.seq) begin
@@ -155,6 +162,10 @@ class bxb_tb_scoreboard;
 
     if (want_tag_zero ? rec.tag != 0 : rec.tag != job.tag) begin
       mismatch(job, $sformatf("tag %h", rec.tag));
+    end
+    if (job.encode) begin
+      check_encode(job);
+      return;
     end
 
     case (job.expect_kind)
@@ -202,6 +213,146 @@ class bxb_tb_scoreboard;
     endcase
 
     if (job.soft_in != null) check_soft_in(job);
+    if (job.source != null && rec.status == STATUS_OK) check_information(job);
+  endfunction
+
+  // ==========================================================================
+  // Encode jobs
+  // ==========================================================================
+  function void open_dump(string path);
+    dump_path = path;
+    dump_fd   = $fopen(path, "w");
+    if (dump_fd == 0) fail({"cannot open the codeword dump ", path});
+  endfunction
+
+  function void close_dump();
+    if (dump_fd != 0) $fclose(dump_fd);
+    dump_fd = 0;
+  endfunction
+
+  // The codeword as the design wrote it
+  local function void dump_codeword(bxb_tb_job job, byte unsigned word[]);
+    if (dump_fd == 0) return;
+    $fwrite(dump_fd, "codeword %s %0d %0d\n", job.code.name, job.id, word.size());
+    foreach (word[i]) $fwrite(dump_fd, "%02h%s", word[i], (i % 32 == 31) ? "\n" : " ");
+    $fwrite(dump_fd, "\n");
+    dumped++;
+  endfunction
+
+  local function void check_encode(bxb_tb_job job);
+    bxb_tb_record_t rec = job.record;
+    bxb_tb_vec vec = job.vec;
+    byte unsigned word[];
+    int unsigned wrong = 0;
+    int unsigned canary = 0;
+    int unsigned want;
+
+    if (rec.iterations != 0 || rec.flags != 0) begin
+      mismatch(job, $sformatf("iterations %0d and flags %h in an encode record", rec.iterations,
+                              rec.flags));
+    end
+    mem.dump(job.cw.base, job.code.n(), word);
+    foreach (word[i]) begin
+      if (word[i] == DEC_CANARY) canary++;
+    end
+    if (vec.codeword.size() == word.size()) begin
+      foreach (word[i]) if (word[i] != vec.codeword[i]) wrong++;
+    end else begin
+      wrong = word.size();
+    end
+
+    case (job.expect_kind)
+      EXPECT_MODEL: begin
+        if (rec.status != vec.status) begin
+          mismatch(job, status_text(rec.status, $sformatf("%0d from the model", vec.status)));
+        end
+        if (rec.status == STATUS_OK) begin
+          encodes_ok++;
+          dump_codeword(job, word);
+          if (wrong == word.size()) begin
+            mismatch(job, "the model has no codeword for this job");
+          end else if (wrong != 0) begin
+            foreach (word[i]) begin
+              if (word[i] != vec.codeword[i]) begin
+                mismatch(job, $sformatf("%0d codeword symbols differ from the model, first %0d is %h, model %h",
+                                        wrong, i, word[i], vec.codeword[i]));
+                break;
+              end
+            end
+          end
+        end else if (job.cw != job.info && canary != job.code.n()) begin
+          mismatch(job, "codeword buffer written by a job that did not encode");
+        end
+        if (rec.status != STATUS_OK && vec.status == STATUS_NOT_ENCODABLE &&
+            job.info.reads_issued != 0) begin
+          mismatch(job, "information read for a code that is not encodable");
+        end
+      end
+      EXPECT_ABORTED, EXPECT_ABORTED_OR_MODEL: begin
+        if (rec.status == STATUS_ABORTED) begin
+          if (canary != job.code.n()) mismatch(job, "codeword written by an aborted job");
+        end else if (job.expect_kind == EXPECT_ABORTED_OR_MODEL && rec.status == STATUS_OK) begin
+          encodes_ok++;
+          dump_codeword(job, word);
+          if (wrong != 0) mismatch(job, $sformatf("%0d codeword symbols differ", wrong));
+        end else begin
+          mismatch(job, status_text(rec.status, "ABORTED"));
+        end
+      end
+      EXPECT_INFO_READ_ERROR: begin
+        if (rec.status != STATUS_DATA_BUS_ERR)
+          mismatch(job, status_text(rec.status, "DATA_BUS_ERR"));
+        if (canary != job.code.n()) mismatch(job, "codeword written after a read error");
+        if (job.info.read_errors_given == 0) mismatch(job, "the read error never met a burst");
+      end
+      EXPECT_CW_WRITE_ERROR: begin
+        if (rec.status != STATUS_DATA_BUS_ERR)
+          mismatch(job, status_text(rec.status, "DATA_BUS_ERR"));
+        if (job.cw.write_errors_given == 0) mismatch(job, "the write error never met a burst");
+        // The burst with the error is not stored, every other byte must be
+        foreach (word[i]) begin
+          if (wrong == word.size() || (word[i] != vec.codeword[i] && word[i] != DEC_CANARY)) begin
+            mismatch(job, $sformatf("codeword symbol %0d is %h, model %h", i, word[i],
+                                    vec.codeword[i]));
+            break;
+          end
+        end
+        if (canary > 256) mismatch(job, $sformatf("%0d codeword bytes never written", canary));
+      end
+      EXPECT_INVALID_DESC, EXPECT_INVALID_CODE: begin
+        want = (job.expect_kind == EXPECT_INVALID_DESC) ? STATUS_INVALID_DESC : STATUS_INVALID_CODE;
+        if (rec.status != want) mismatch(job, status_text(rec.status, $sformatf("%0d", want)));
+        if (job.info.reads_issued != 0 || job.cw.writes_issued != 0) begin
+          mismatch(job, "data traffic for an encode job that was refused");
+        end
+      end
+      default: mismatch(job, "completed after the reset that dropped it");
+    endcase
+    if (job.llr.reads_issued != 0 || job.dec.writes_issued != 0) begin
+      mismatch(job, "decode buffers of an encode descriptor were used");
+    end
+  endfunction
+
+  // A decode of an encoded word must return the information that was encoded
+  local function void check_information(bxb_tb_job job);
+    byte unsigned decisions[];
+    byte unsigned word[];
+    information_checked++;
+    mem.dump(job.dec.base, job.code.n(), decisions);
+    mem.dump(job.source.cw.base, job.code.n(), word);
+    for (int unsigned i = 0; i < job.code.k(); i++) begin
+      if (decisions[i] != (job.source.vec.info[i] & 8'(job.code.q - 1))) begin
+        mismatch(job, $sformatf("decoded information symbol %0d is %h, encoded %h", i,
+                                decisions[i], job.source.vec.info[i]));
+        return;
+      end
+    end
+    foreach (decisions[i]) begin
+      if (decisions[i] != word[i]) begin
+        mismatch(job, $sformatf("decision %0d is %h, codeword %h", i, decisions[i], word[i]));
+        return;
+      end
+    end
   endfunction
 
   function string status_text(int unsigned status, string want);

@@ -42,6 +42,16 @@ class bxb_tb_vec;
   byte unsigned decisions    [];
   byte unsigned soft_out     [];
 
+  // encode jobs: information, model status and codeword
+  bit           encode;
+  byte unsigned info         [];
+  byte unsigned codeword     [];
+
+  // decodes of an encoded word: the source vector and the LLRs with the
+  // sign of each codeword bit taken out
+  int           from_encode = -1;
+  byte unsigned llr_relative [];
+
   string        trace_path;
   bit           trace_loaded;
   bxb_tb_msg_t  u            [$ ];
@@ -153,6 +163,14 @@ class bxb_tb_vectors;
           code.block_h.push_back(h);
         end
         codes[code.index] = code;
+      end else if (kind == "codename") begin
+        int unsigned index, encodable;
+        string name;
+        void'($fscanf(fd, "%d %s %d", index, name, encodable));
+        if (codes.exists(index)) begin
+          codes[index].name      = name;
+          codes[index].encodable = encodable[0];
+        end
       end else if (kind == "offset") begin
         int unsigned field, nm, value;
         void'($fscanf(fd, "%d %d %d", field, nm, value));
@@ -177,6 +195,19 @@ class bxb_tb_vectors;
         vec.trace_path = $sformatf("%s/job_%0d.trace", path, vec.id);
         vecs[vec.id]   = vec;
         last_id        = vec.id;
+      end else if (kind == "encode") begin
+        bxb_tb_vec vec = new();
+        void'($fscanf(fd, "%d %d %d", vec.id, vec.code_def, vec.status));
+        vec.encode   = 1;
+        vecs[vec.id] = vec;
+        last_id      = vec.id;
+      end else if (kind == "info") begin
+        read_bytes(fd, vecs[last_id].info);
+      end else if (kind == "word") begin
+        read_bytes(fd, vecs[last_id].codeword);
+      end else if (kind == "llrrel") begin
+        void'($fscanf(fd, "%d", vecs[last_id].from_encode));
+        read_bytes(fd, vecs[last_id].llr_relative);
       end else if (kind == "llr") begin
         read_bytes(fd, vecs[last_id].llr);
       end else if (kind == "softin") begin

@@ -58,6 +58,8 @@ class Frame:
     chain: int = -1          # vector whose soft output is this one's soft input
     chain_word: int = -1     # vector whose codeword this one retransmits
     want: str = ""           # outcome the search must reach
+    encode: bool = False     # an encode job of random information
+    from_encode: int = -1    # encode vector whose codeword the testbench sends
 
 
 def plan_ref_ebn0():
@@ -163,6 +165,43 @@ def plan_short_column():
     return [REFERENCE], frames
 
 
+def plan_encode():
+    """Encode jobs, each successful one followed by a decode of its codeword.
+
+    Four spare reference encodes serve the abort, the bus errors and the
+    encode in place, and two reference decode jobs run among the encodes."""
+    codes = [REFERENCE, "gf16_z16_n64", "gf256_z16_n128", "gf64_mixed_z32_n384",
+             "gf256_dense_z64_n512", "gf16_z32_n384", "gf64_w3_z48_n480",
+             "gf64_singular_z16_n64", "gf16_dv3_z48_n384"]
+    counts = [4, 2, 2, 2, 2, 1, 1, 1, 1]
+    frames = []
+    seed = 1400
+    for code, count in zip(codes, counts):
+        for k in range(count):
+            frames.append(Frame(code, 0, 0, FLAG_CRC_EN * (k % 2), 0.0, seed, encode=True))
+            seed += 1
+    mains = len(frames)
+    for k in range(4):
+        frames.append(Frame(REFERENCE, 0, 0, 0, 0.0, seed, encode=True))
+        seed += 1
+    for k in range(2):
+        frames.append(Frame(REFERENCE, 16, 10, FLAG_EARLY_STOP | FLAG_CRC_EN, 3.0, seed))
+        seed += 1
+    for vid in range(mains):
+        code = read_code(os.path.join(CASES, frames[vid].code + ".code"))
+        if code.encodable():
+            frames.append(Frame(frames[vid].code, min(16, code.q), 8,
+                                FLAG_EARLY_STOP | frames[vid].flags, 5.0, seed,
+                                from_encode=vid, want="ok"))
+            seed += 1
+    return codes, frames
+
+
+def plan_enc_rate():
+    return [REFERENCE], [Frame(REFERENCE, 0, 0, 0, 0.0, 1500 + k, encode=True)
+                         for k in range(12)]
+
+
 PLANS = {
     "ref_ebn0": plan_ref_ebn0,
     "fields": plan_fields,
@@ -176,6 +215,8 @@ PLANS = {
     "harq_chain": plan_harq_chain,
     "abort_wrap": plan_abort_wrap,
     "short_column": plan_short_column,
+    "encode": plan_encode,
+    "enc_rate": plan_enc_rate,
 }
 
 
@@ -225,7 +266,9 @@ def run_frame(code, frame, offset, soft_in, rng, words):
     m = code.bits_per_symbol
     rate_match = channel.RateMatch(frame.punct[0], frame.punct[1], frame.short[0],
                                    frame.short[1])
-    if frame.chain_word >= 0:
+    if frame.from_encode >= 0:
+        word = words[frame.from_encode]
+    elif frame.chain_word >= 0:
         word = words[frame.chain_word]
     else:
         info = channel.random_info(rng, 1, code.k, m, rate_match,
@@ -278,6 +321,34 @@ def trace_lines(kind, messages, nm):
     return lines
 
 
+def encode_vector(name, vid, code_def, code, frame, words):
+    """Records of one encode job: information, expected status and codeword."""
+    rng = np.random.default_rng(frame.seed)
+    info = channel.random_info(rng, 1, code.k, code.bits_per_symbol, None,
+                               bool(frame.flags & FLAG_CRC_EN))[0]
+    outcome = encoder.encode_job(code, info)
+    word = [] if outcome.codeword is None else outcome.codeword
+    if outcome.codeword is not None:
+        if not encoder.check_codewords_galois(code, outcome.codeword[None, :]).all():
+            raise RuntimeError(f"{name} vector {vid} is not a codeword")
+        words[vid] = outcome.codeword
+    print(f"{name:15s} vector {vid:2d}: {frame.code:20s} encode status {outcome.status}")
+    return [f"encode {vid} {code_def} {outcome.status}",
+            "info " + hex_bytes(info),
+            "word " + hex_bytes(word)]
+
+
+def relative_llrs(code, frame, llr, word):
+    """LLRs with the sign of each codeword bit taken out.
+
+    The testbench multiplies them by the signs of the codeword that the
+    design wrote, which gives back the model's LLRs when the two agree."""
+    if frame.punct[1] or frame.short[1]:
+        raise RuntimeError("a decode of an encoded word has no rate matching")
+    bits = channel.symbols_to_bits(np.asarray(word)[None, :], code.bits_per_symbol)[0]
+    return np.asarray(llr) * (1 - 2 * bits)
+
+
 def make_test(name, out_dir, offsets):
     code_names, frames = PLANS[name]()
     directory = os.path.join(out_dir, name)
@@ -288,6 +359,7 @@ def make_test(name, out_dir, offsets):
     for d, code in enumerate(codes):
         out.append(f"code {d} {code.q} {code.z} {code.mb} {code.nb} {len(code.blocks)}")
         out += [f"{b.row} {b.col} {b.shift} {b.h}" for b in code.blocks]
+        out.append(f"codename {d} {code_names[d]} {int(code.encodable())}")
     for q, nm in sorted({(codes[index[f.code]].q, f.nm) for f in frames}):
         field = FIELDS.index(q)
         out.append(f"offset {field} {nm} {offsets[field][nm]}")
@@ -295,6 +367,9 @@ def make_test(name, out_dir, offsets):
     words, soft_out = {}, {}
     for vid, frame in enumerate(frames):
         code = codes[index[frame.code]]
+        if frame.encode:
+            out += encode_vector(name, vid, index[frame.code], code, frame, words)
+            continue
         n_bits = code.n * code.bits_per_symbol
         offset = offsets[FIELDS.index(code.q)][frame.nm]
         for attempt in range(ATTEMPTS):
@@ -326,6 +401,9 @@ def make_test(name, out_dir, offsets):
                    f"{outcome.cpl_flags & CPL_CRC_OK and 1} {len(u)} {len(v)} {v_short}")
         out.append("dec " + hex_bytes(outcome.decisions))
         out.append("softout " + hex_bytes(soft_out[vid] if vid in soft_out else []))
+        if frame.from_encode >= 0:
+            out.append(f"llrrel {frame.from_encode} "
+                       + hex_bytes(relative_llrs(code, frame, llr, words[frame.from_encode])))
         with open(os.path.join(directory, f"job_{vid}.trace"), "w") as handle:
             handle.write("\n".join(trace_lines("u", u, frame.nm) + trace_lines("v", v, frame.nm))
                          + "\n")

@@ -245,6 +245,7 @@ module tb_top;
   initial begin
     bxb_tb_test  test;
     string       vector_dir;
+    string       dump_path;
     int unsigned seed;
     int unsigned errors;
 
@@ -262,6 +263,7 @@ module tb_top;
 
     tb_env    = new(axil, seed, test_name, vector_dir, CFG.lanes);
     tb_memory = tb_env.mem;
+    if ($value$plusargs("dump=%s", dump_path)) tb_env.sb.open_dump(dump_path);
     tb_env.host.idle_outputs();
     test = make_test(test_name, tb_env);
     $display("top_%s: seed %0d, %0d lanes, vectors %s", test_name, seed, CFG.lanes, vector_dir);
@@ -284,6 +286,8 @@ module tb_top;
     test.run();
     tb_env.wait_cycles(20);
     tb_env.report();
+    tb_env.sb.close_dump();
+    $display("codewords written: %0d", tb_env.sb.dumped);
 
     errors = tb_env.error_count() + port_errors;
     foreach (tb_env.sb.jobs[i]) begin

@@ -3,7 +3,7 @@
 # ============================================================================
 
 TOP_TESTS := ref_ebn0 fields throughput bus_errors reset dr1_early_stop dr3_short \
-             abort code_swap harq_chain abort_wrap short_column
+             abort code_swap harq_chain abort_wrap short_column encode enc_rate
 
 # Stimulus seeds per test; protocol-heavy tests run two
 TOP_SEEDS_DEFAULT    := 1
@@ -27,6 +27,18 @@ top_$(1)_VSHARE   := top_ref_ebn0
 endef
 
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(test))))
+
+# Every codeword that an encode test wrote is checked with galois
+codeword_check   = $(PYTHON) dv/tb/check_codewords.py --expect-log $(1).log $(1).dump
+top_encode_POST   = $(codeword_check)
+top_enc_rate_POST = $(codeword_check)
+
+# Cycles per codeword of the reference code, back to back
+.PHONY: enc-rate
+enc-rate: prun-top_enc_rate-1
+	@grep 'cycles per codeword' $(BUILD)/test/top_enc_rate/sim-1.log \
+	  || { echo "FAIL enc-rate: no interval in $(BUILD)/test/top_enc_rate/sim-1.log"; exit 1; }
+	@[[ "$$(cat $(BUILD)/test/top_enc_rate/sim-1.status)" == PASS ]]
 
 # ============================================================================
 # Vectors from the fixed-point model

@@ -14,6 +14,8 @@
 `include "test_harq_chain.svh"
 `include "test_abort_wrap.svh"
 `include "test_short_column.svh"
+`include "test_encode.svh"
+`include "test_enc_rate.svh"
 
 function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
   case (name)
@@ -63,6 +65,14 @@ function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
     end
     "short_column": begin
       test_short_column t = new(env);
+      return t;
+    end
+    "encode": begin
+      test_encode t = new(env);
+      return t;
+    end
+    "enc_rate": begin
+      test_enc_rate t = new(env);
       return t;
     end
     default: return null;

@@ -282,7 +282,8 @@ module tb_enc;
             end
             rd_data_valid = 1'b1;
             for (int unsigned lane = 0; lane < 16; lane++) begin
-              rd_data.data[8*lane+:8] = frame.info[16*beat+lane];
+              rd_data.data[8*lane+:8] = frame.info[16*beat+lane] |
+                  (8'($urandom) & ~8'(frame.code.q - 1));
             end
             rd_data.last = (beat == beats - 1);
             rd_data.err  = (frame.kind == KIND_READ_ERROR && beat == frame.argument);

@@ -151,7 +151,7 @@ def distinct_first_shifts(code):
 
 def generic_code(name, q, z, mb, nb, info_weights, first_weight, seed,
                  dual_diagonal=True, tries=150, max_length=6, first_rule=None,
-                 singular=False, encodable=True):
+                 singular=False, encodable=True, paired_first=False):
     rng = random.Random(seed)
     kb = nb - mb
     best = None
@@ -173,6 +173,12 @@ def generic_code(name, q, z, mb, nb, info_weights, first_weight, seed,
             for r in rows:
                 shift = 0 if identity else rng.randrange(z)
                 blocks.append(Block(r, col, shift, rng.randrange(1, q)))
+        if paired_first and dual_diagonal:
+            # The last block of the first parity column takes the shift of the
+            # first, so that C keeps two terms
+            first = [i for i, b in enumerate(blocks) if b.col == kb]
+            b = blocks[first[-1]]
+            blocks[first[-1]] = Block(b.row, b.col, blocks[first[0]].shift, b.h)
         code = Code(q, z, mb, nb, blocks, name=name)
         if singular:
             code = make_first_singular(code)

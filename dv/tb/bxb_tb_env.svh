@@ -156,7 +156,7 @@ class bxb_tb_env;
     job.ring        = ring;
     job.tag         = 32'h7a00_0000 | job.id;
     job.expect_kind = EXPECT_MODEL;
-    job.type_field  = 0;
+    job.type_field  = TYPE_DECODE;
     job.nm          = job.vec.nm;
     job.iter_max    = job.vec.iter_max;
     job.flags       = job.vec.flags;

@@ -326,8 +326,10 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
        three codes that are not encodable. Then a decode of each codeword at
        5 dB Eb/N0, and finally an abort while the information is read, an
        information read error, a codeword write error, an encode in place,
-       a wrong ``info_len``, an invalid code and a misaligned ``cw_addr``
-     - ``CT_ENCODABLE`` equals the model's rule, galois H·c = 0 of every
+       a wrong ``info_len``, an invalid code and a misaligned ``cw_addr``.
+       Last, entry 0 takes the singular code and an encode job on it is
+       refused
+     - ``CT_ENCODABLE`` equals the model's rule and follows the commit, galois H·c = 0 of every
        codeword, each decode returns the information, ``NOT_ENCODABLE``
        records, encode descriptors ignore their decode fields (DR-7, DR-16)
    * - ``enc_rate``

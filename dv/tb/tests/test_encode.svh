@@ -118,6 +118,23 @@ class test_encode extends bxb_tb_test;
     env.wait_jobs(list);
     env.check_quiet();
 
+    // the flag follows the active slot: entry 0 takes a code that is not
+    // encodable, and an encode job on it is refused
+    list.delete();
+    foreach (env.vectors.vecs[id]) begin
+      bxb_tb_vec vec = env.vectors.vecs[id];
+      if (vec.encode && list.size() == 0 &&
+          env.vectors.codes[vec.code_def].name == "gf64_singular_z16_n64") begin
+        env.program_code(0, vec.code_def);
+        list.push_back(env.make_encode_job(id, 1, 0));
+      end
+    end
+    check(list.size() == 1, "no encode vector of the singular code");
+    env.host.read_ok(REG_CT_ENCODABLE, value);
+    check(value[15:0] == (encodable & 16'hfffe), $sformatf(
+          "CT_ENCODABLE %h after entry 0 took a code that is not encodable", value[15:0]));
+    run_jobs(list);
+
     // every case of the plan was met
     foreach (mains[i]) begin
       if (mains[i].record.status == STATUS_OK) begin

@@ -15,36 +15,36 @@ module tb_enc;
   // ==========================================================================
   // Design under test
   // ==========================================================================
-  logic        clk;
-  logic        rst_n;
-  logic        job_valid;
-  logic        job_ready;
-  enc_job_t    job;
-  logic        abort_valid;
-  logic [SEQ_W-1:0] abort_seq;
-  logic        ct_req_valid;
-  logic        ct_req_ready;
-  enc_ct_req_t ct_req;
-  logic        ct_rsp_valid;
-  enc_ct_rsp_t ct_rsp;
-  logic        rd_cmd_valid;
-  logic        rd_cmd_ready;
-  dma_cmd_t    rd_cmd;
-  logic        rd_data_valid;
-  logic        rd_data_ready;
-  dma_rdata_t  rd_data;
-  logic        wr_cmd_valid;
-  logic        wr_cmd_ready;
-  dma_cmd_t    wr_cmd;
-  logic        wr_data_valid;
-  logic        wr_data_ready;
-  dma_wdata_t  wr_data;
-  logic        wr_rsp_valid;
-  logic        wr_rsp_ready;
-  dma_wrsp_t   wr_rsp;
-  logic        result_valid;
-  logic        result_ready;
-  enc_result_t result;
+  logic                    clk;
+  logic                    rst_n;
+  logic                    job_valid;
+  logic                    job_ready;
+  enc_job_t                job;
+  logic                    abort_valid;
+  logic        [SEQ_W-1:0] abort_seq;
+  logic                    ct_req_valid;
+  logic                    ct_req_ready;
+  enc_ct_req_t             ct_req;
+  logic                    ct_rsp_valid;
+  enc_ct_rsp_t             ct_rsp;
+  logic                    rd_cmd_valid;
+  logic                    rd_cmd_ready;
+  dma_cmd_t                rd_cmd;
+  logic                    rd_data_valid;
+  logic                    rd_data_ready;
+  dma_rdata_t              rd_data;
+  logic                    wr_cmd_valid;
+  logic                    wr_cmd_ready;
+  dma_cmd_t                wr_cmd;
+  logic                    wr_data_valid;
+  logic                    wr_data_ready;
+  dma_wdata_t              wr_data;
+  logic                    wr_rsp_valid;
+  logic                    wr_rsp_ready;
+  dma_wrsp_t               wr_rsp;
+  logic                    result_valid;
+  logic                    result_ready;
+  enc_result_t             result;
 
   bxb_enc #(
       .CFG(CFG)
@@ -84,20 +84,20 @@ module tb_enc;
   // ==========================================================================
   // State of the run
   // ==========================================================================
-  enc_code         codes         [$];
-  enc_frame        frames        [$];
-  enc_frame        table_of      [bit [4:0]];
-  enc_frame        in_flight     [$];
-  enc_frame        read_order    [$];
-  enc_frame        write_order   [$];
-  enc_frame        result_order  [$];
+  enc_code         codes          [$];
+  enc_frame        frames         [$];
+  enc_frame        table_of       [bit            [4:0]];
+  enc_frame        in_flight      [$];
+  enc_frame        read_order     [$];
+  enc_frame        write_order    [$];
+  enc_frame        result_order   [$];
   int unsigned     write_cmds;
   int unsigned     write_beat;
   int unsigned     write_frame;
-  int unsigned     rsp_due       [$];
-  bit              rsp_err       [$];
-  longint unsigned ct_due        [$];
-  enc_ct_rsp_t     ct_answer     [$];
+  int unsigned     rsp_due        [$];
+  bit              rsp_err        [$];
+  longint unsigned ct_due         [$];
+  enc_ct_rsp_t     ct_answer      [$];
   longint unsigned cycle;
   longint unsigned watchdog;
   longint unsigned last_beat_cycle[$];
@@ -106,7 +106,7 @@ module tb_enc;
   int unsigned     results_seen;
   bit              fast;
   bit              in_reset;
-  bit              abort_sent    [int unsigned];
+  bit              abort_sent     [int unsigned];
   string           vector_path;
 
   function automatic void fail(string what);
@@ -155,8 +155,16 @@ module tb_enc;
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {job_ready, ct_req_valid, rd_cmd_valid, rd_data_ready, wr_cmd_valid, wr_data_valid,
-       wr_rsp_ready, result_valid}
+      {
+        job_ready,
+        ct_req_valid,
+        rd_cmd_valid,
+        rd_data_ready,
+        wr_cmd_valid,
+        wr_data_valid,
+        wr_rsp_ready,
+        result_valid
+      }
   ))
   else fail("X on a handshake");
 
@@ -166,27 +174,37 @@ module tb_enc;
 
   a_ct_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ct_req_valid && !ct_req_ready |=> ct_req_valid && $stable(ct_req))
+                   ct_req_valid && !ct_req_ready |=> ct_req_valid && $stable(
+      ct_req
+  ))
   else fail("code-table request changed before ready");
 
   a_rd_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rd_cmd_valid && !rd_cmd_ready |=> rd_cmd_valid && $stable(rd_cmd))
+                   rd_cmd_valid && !rd_cmd_ready |=> rd_cmd_valid && $stable(
+      rd_cmd
+  ))
   else fail("read command changed before ready");
 
   a_wr_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   wr_cmd_valid && !wr_cmd_ready |=> wr_cmd_valid && $stable(wr_cmd))
+                   wr_cmd_valid && !wr_cmd_ready |=> wr_cmd_valid && $stable(
+      wr_cmd
+  ))
   else fail("write command changed before ready");
 
   a_wr_data_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   wr_data_valid && !wr_data_ready |=> wr_data_valid && $stable(wr_data))
+                   wr_data_valid && !wr_data_ready |=> wr_data_valid && $stable(
+      wr_data
+  ))
   else fail("write beat changed before ready");
 
   a_result_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   result_valid && !result_ready |=> result_valid && $stable(result))
+                   result_valid && !result_ready |=> result_valid && $stable(
+      result
+  ))
   else fail("result changed before ready");
 
   // ==========================================================================
@@ -203,11 +221,15 @@ module tb_enc;
           owned = 1;
       end
       if (!owned || !table_of.exists(key)) begin
-        fail($sformatf("code-table read of code %0d slot %0d, which no job in flight uses",
-                       ct_req.code, ct_req.slot));
+        fail($sformatf(
+             "code-table read of code %0d slot %0d, which no job in flight uses",
+             ct_req.code,
+             ct_req.slot
+             ));
       end else if (ct_req.row >= table_of[key].code.mb) begin
-        fail($sformatf("code-table read of row %0d of a code with mb %0d", ct_req.row,
-                       table_of[key].code.mb));
+        fail($sformatf(
+             "code-table read of row %0d of a code with mb %0d", ct_req.row, table_of[key].code.mb
+             ));
       end else begin
         automatic enc_ct_rsp_t answer;
         automatic enc_code code = table_of[key].code;
@@ -251,8 +273,8 @@ module tb_enc;
         automatic enc_frame frame = read_order.pop_front();
         if (rd_cmd.addr != INFO_BASE + 64'(frame.id * 'h1000) ||
             32'(rd_cmd.beats) != frame.code.k() / 16) begin
-          fail($sformatf("%s: read command %h, %0d beats", frame.name(), rd_cmd.addr,
-                         rd_cmd.beats));
+          fail($sformatf("%s: read command %h, %0d beats", frame.name(), rd_cmd.addr, rd_cmd.beats
+               ));
         end
         read_cmds.push_back(frame);
       end
@@ -274,7 +296,9 @@ module tb_enc;
         if (frame.kind != KIND_ABORT || abort_sent.exists(frame.id)) begin
           automatic int unsigned beats = frame.code.k() / 16;
           for (int unsigned beat = 0; beat < beats && !in_reset; beat++) begin
-            while (!chance(70) && !in_reset) begin
+            while (!chance(
+                70
+            ) && !in_reset) begin
               rd_data_valid = 1'b0;
               @(posedge clk);
               #1;
@@ -318,7 +342,7 @@ module tb_enc;
         repeat (frame.argument) @(posedge clk);
         #1;
         abort_valid = 1'b1;
-        abort_seq   = SEQ_W'(frame.seq);
+        abort_seq = SEQ_W'(frame.seq);
         abort_sent[frame.id] = 1;
       end
     end
@@ -335,8 +359,8 @@ module tb_enc;
         automatic enc_frame frame = write_order[write_cmds];
         if (wr_cmd.addr != WORD_BASE + 64'(frame.id * 'h1000) ||
             32'(wr_cmd.beats) != frame.code.n() / 16) begin
-          fail($sformatf("%s: write command %h, %0d beats", frame.name(), wr_cmd.addr,
-                         wr_cmd.beats));
+          fail($sformatf("%s: write command %h, %0d beats", frame.name(), wr_cmd.addr, wr_cmd.beats
+               ));
         end
         write_cmds++;
       end
@@ -352,15 +376,20 @@ module tb_enc;
           automatic int unsigned index = 16 * write_beat + lane;
           if (wr_data.data[8*lane+:8] !== frame.expected[index]) begin
             if (frame.mismatches == 0) begin
-              fail($sformatf("%s: symbol %0d is %h, model %h", frame.name(), index,
-                             wr_data.data[8*lane+:8], frame.expected[index]));
+              fail($sformatf(
+                   "%s: symbol %0d is %h, model %h",
+                   frame.name(),
+                   index,
+                   wr_data.data[8*lane+:8],
+                   frame.expected[index]
+                   ));
             end
             frame.mismatches++;
           end
         end
         if (wr_data.last !== (write_beat == beats - 1)) begin
-          fail($sformatf("%s: last %b on beat %0d of %0d", frame.name(), wr_data.last,
-                         write_beat, beats));
+          fail($sformatf(
+               "%s: last %b on beat %0d of %0d", frame.name(), wr_data.last, write_beat, beats));
         end
         write_beat++;
         if (write_beat == beats) begin
@@ -423,8 +452,8 @@ module tb_enc;
           fail($sformatf("%s: result seq %0d out of order", frame.name(), result.seq));
         end
         if (result.status != frame.status()) begin
-          fail($sformatf("%s: status %0d, expected %0d", frame.name(), result.status,
-                         frame.status()));
+          fail($sformatf("%s: status %0d, expected %0d", frame.name(), result.status, frame.status()
+               ));
         end
         if (frame.writes() && frame.beats_written != frame.code.n() / 16) begin
           fail($sformatf("%s: result before its codeword was written", frame.name()));
@@ -541,8 +570,12 @@ module tb_enc;
       end
     end
     if (write_frame != write_order.size() || write_cmds != write_order.size()) begin
-      fail($sformatf("%0d codewords and %0d commands written, %0d due", write_frame, write_cmds,
-                     write_order.size()));
+      fail($sformatf(
+           "%0d codewords and %0d commands written, %0d due",
+           write_frame,
+           write_cmds,
+           write_order.size()
+           ));
     end
     if (results_seen != frames.size()) begin
       fail($sformatf("%0d results for %0d jobs", results_seen, frames.size()));

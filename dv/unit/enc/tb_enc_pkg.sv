@@ -23,8 +23,8 @@ package tb_enc_pkg;
   // Token reader
   // ==========================================================================
   class vector_file;
-    int    fd;
-    bit    broken;
+    int fd;
+    bit broken;
 
     function new(string path);
       fd     = $fopen(path, "r");
@@ -167,7 +167,7 @@ package tb_enc_pkg;
 
     // Number of unsatisfied checks of a word
     function int unsigned syndrome_weight(byte unsigned word[]);
-      int unsigned synd  [];
+      int unsigned synd[];
       int unsigned weight;
       synd = new[mb * z];
       foreach (synd[i]) synd[i] = 0;
@@ -191,8 +191,8 @@ package tb_enc_pkg;
     enc_code      code;
     int unsigned  kind;
     int unsigned  argument;
-    byte unsigned info     [];
-    byte unsigned expected [];
+    byte unsigned info          [];
+    byte unsigned expected      [];
 
     // runtime
     int unsigned  seq;

@@ -106,6 +106,8 @@ module tb_enc;
   int unsigned     results_seen;
   bit              fast;
   bit              in_reset;
+  bit              rsp_taken;
+  bit              started;
   bit              abort_sent     [int unsigned];
   string           vector_path;
 
@@ -144,7 +146,7 @@ module tb_enc;
 
   always @(negedge clk) begin
     rst_q <= rst_n;
-    if (!rst_n || !rst_q) begin
+    if (started && (!rst_n || !rst_q)) begin
       if (job_ready !== 1'b0 || rd_data_ready !== 1'b0 || wr_rsp_ready !== 1'b0 ||
           ct_req_valid !== 1'b0 || rd_cmd_valid !== 1'b0 || wr_cmd_valid !== 1'b0 ||
           wr_data_valid !== 1'b0 || result_valid !== 1'b0) begin
@@ -366,6 +368,8 @@ module tb_enc;
       end
     end
 
+    if (!in_reset && wr_rsp_valid && wr_rsp_ready) rsp_taken = 1'b1;
+
     if (!in_reset && wr_data_valid && wr_data_ready) begin
       if (write_frame >= write_order.size()) begin
         fail("codeword beat with no codeword due");
@@ -412,8 +416,9 @@ module tb_enc;
     forever begin
       @(posedge clk);
       #1;
-      if (wr_rsp_valid && wr_rsp_ready) begin
+      if (rsp_taken) begin
         wr_rsp_valid = 1'b0;
+        rsp_taken    = 1'b0;
         void'(rsp_due.pop_front());
         void'(rsp_err.pop_front());
       end
@@ -497,11 +502,16 @@ module tb_enc;
     int unsigned first_rate;
     real         interval;
 
+    // Reset falls after time 0, so that the design sees an edge from any
+    // initial state
     cycle     = 0;
-    rst_n     = 1'b0;
+    rst_n     = 1'b1;
     in_reset  = 1'b1;
     job_valid = 1'b0;
     job       = '0;
+    #2;
+    rst_n   = 1'b0;
+    started = 1'b1;
     if (!$value$plusargs("vectors=%s", vector_path)) vector_path = "build/enc/vectors/enc.vec";
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = WATCHDOG_DEFAULT;
 

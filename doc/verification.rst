@@ -357,8 +357,8 @@ constants of the model) and the DMA clients. The frames are listed below.
      - Four frames each, among them one information read error, one
        codeword write error or one abort while the information is held,
        in turn
-   * - Reference code
-     - Eight frames back to back without back-pressure
+   * - Reference code, and ``gf16_z16_n64`` (Z = 16, mb = 2)
+     - Eight frames each, back to back without back-pressure
 
 Every ready and valid of the models is random in the first part, and
 information bytes carry random bits above m. Every codeword symbol is
@@ -366,7 +366,8 @@ compared with the model, and the test fails on any difference, on a result
 out of order or with the wrong status, on a command with the wrong address or
 length, on a port active in reset, or on the cycle watchdog. The interval
 between the last beats of back-to-back codewords must be at most mb·Z
-cycles.
+cycles. ``make enc-long`` runs the same testbench outside CI on 32 further
+codes of random shape (mb from 2 to 12, mixed column weights).
 
 5 Cover points
 ==============

@@ -34,7 +34,7 @@ SHAPES = {16: (6, 12, 3), 32: (4, 12, 2), 48: (3, 8, 3), 64: (2, 6, 2)}
 # Code files that add a case: the reference code, one-term C, weight-3 first
 # columns of two terms, and the dense inverse
 CASE_FILES = ["ref_gf64_n384", "gf16_z32_n384", "gf64_mixed_z32_n384",
-              "gf64_dv3_z16_n192", "gf256_dense_z64_n512"]
+              "gf64_dv3_z16_n192", "gf256_dense_z64_n512", "gf16_z16_n64"]
 
 
 def drawn_codes():
@@ -44,6 +44,34 @@ def drawn_codes():
             codes.append(generic_code(f"unit_gf{q}_z{z}", q, z, mb, nb, [2] * (nb - mb),
                                       first_weight, seed=q * 1000 + z, tries=4, max_length=4,
                                       paired_first=first_weight == 3))
+    return codes
+
+
+def random_codes(count, seed):
+    """Encodable codes of random shape for the long run."""
+    import random
+    rng = random.Random(seed)
+    codes = []
+    while len(codes) < count:
+        q = rng.choice((16, 64, 256))
+        z = rng.choice((16, 32, 48, 64))
+        mb = rng.randint(2, 12)
+        nb_max = min(576 // z, 4 * mb, 36)
+        if nb_max <= mb + 1:
+            continue
+        nb = rng.randint(mb + 1, nb_max)
+        info = [rng.choice((2, 2, 3)) for _ in range(nb - mb)]
+        first = rng.choice((2, 3))
+        edges = (sum(info) + first + 2 * (mb - 1)) * z
+        if edges > 1152:
+            continue
+        try:
+            code = generic_code(f"long_{len(codes)}", q, z, mb, nb, info, first,
+                                seed=rng.randrange(1 << 30), tries=6, max_length=4,
+                                paired_first=first == 3)
+        except TypeError:
+            continue
+        codes.append(code)
     return codes
 
 
@@ -64,24 +92,29 @@ def hex_words(values):
 def main():
     parser = argparse.ArgumentParser(description="encoder unit vectors")
     parser.add_argument("--out", required=True)
+    parser.add_argument("--set", choices=("ci", "long"), default="ci")
     args = parser.parse_args()
 
     codes = drawn_codes() + [read_code(os.path.join(CASES, name + ".code"))
                              for name in CASE_FILES]
+    if args.set == "long":
+        codes = random_codes(32, 777) + codes[-len(CASE_FILES):]
     for code in codes:
         if not code.encodable():
             sys.exit(f"gen_enc_vectors: {code.name} is not encodable")
     reference = len(codes) - len(CASE_FILES)
+    smallest = len(codes) - 1
 
-    # Every code gets two plain frames and one with an error or an abort;
-    # the reference code closes with the rate frames
+    # Every code gets two plain frames and one with an error or an abort.
+    # The rate frames close: the reference code, then Z = 16 and mb = 2,
+    # whose bound of 32 cycles is the tightest
     frames = []
     for index, code in enumerate(codes):
         frames += [(index, NORMAL, 0), (index, NORMAL, 0)]
         frames.append((index, (READ_ERROR, WRITE_ERROR, ABORT)[index % 3],
                        (index * 7) % (code.k // 16) if index % 3 == 0 else 40))
         frames.append((index, NORMAL, 0))
-    frames += [(reference, RATE, 0)] * 8
+    frames += [(reference, RATE, 0)] * 8 + [(smallest, RATE, 0)] * 8
 
     rng = np.random.default_rng(4242)
     lines = [f"{FORMAT_VERSION:x} {len(codes):x} {len(frames):x}"]
@@ -98,7 +131,8 @@ def main():
         lines += hex_words(outcome.codeword)
 
     os.makedirs(args.out, exist_ok=True)
-    with open(os.path.join(args.out, "enc.vec"), "w") as handle:
+    with open(os.path.join(args.out, "enc.vec" if args.set == "ci" else "enc_long.vec"),
+              "w") as handle:
         handle.write("\n".join(lines) + "\n")
     for index, code in enumerate(codes):
         print(f"code {index:2d}: {code.name:22s} q {code.q:3d} Z {code.z:2d} "

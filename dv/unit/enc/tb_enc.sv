@@ -470,7 +470,23 @@ module tb_enc;
   // ==========================================================================
   // Jobs
   // ==========================================================================
+  function automatic bit slot_taken(enc_frame frame);
+    foreach (in_flight[i]) begin
+      if (in_flight[i].entry() == frame.entry() && in_flight[i].table_slot() == frame.table_slot() &&
+          in_flight[i].code_index != frame.code_index)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // A table slot is rewritten only when no job in flight reads it
   task automatic submit(enc_frame frame, int unsigned seq);
+    while (slot_taken(
+        frame
+    )) begin
+      @(posedge clk);
+      #1;
+    end
     frame.seq = seq;
     job_valid = 1'b1;
     job.seq = SEQ_W'(seq);
@@ -490,6 +506,24 @@ module tb_enc;
     job       = '0;
   endtask
 
+  // Interval between the last beats of one group of rate frames, after the
+  // first two
+  function automatic void measure_rate(int unsigned first, enc_code code);
+    int unsigned last = last_beat_cycle.size() - 1;
+    real         interval;
+    if (code == null) return;
+    if (last_beat_cycle.size() < first + 5) begin
+      fail("too few rate frames to measure the interval");
+      return;
+    end
+    interval = real'(last_beat_cycle[last] - last_beat_cycle[first+2]) / real'(last - first - 2);
+    $display("tb_enc: %0.1f cycles per codeword back to back, Z %0d, mb %0d, bound mb*Z = %0d",
+             interval, code.z, code.mb, code.mb * code.z);
+    if (interval > real'(code.mb * code.z)) begin
+      fail($sformatf("codeword interval %0.1f above mb*Z = %0d", interval, code.mb * code.z));
+    end
+  endfunction
+
   // ==========================================================================
   // Test
   // ==========================================================================
@@ -500,7 +534,8 @@ module tb_enc;
     int unsigned frame_count;
     int unsigned seq;
     int unsigned first_rate;
-    real         interval;
+    int unsigned rate_groups;
+    enc_code     rate_code;
 
     // Reset falls after time 0, so that the design sees an edge from any
     // initial state
@@ -560,18 +595,28 @@ module tb_enc;
     end
     while (result_order.size() > 0) @(posedge clk);
 
-    // back to back without back-pressure
+    // back to back without back-pressure, one group of frames per code
     @(posedge clk);
     #1;
     fast = 1;
-    first_rate = last_beat_cycle.size();
     foreach (frames[i]) begin
       if (frames[i].kind != KIND_RATE) continue;
+      if (rate_groups == 0 || frames[i].code_index != frames[i-1].code_index ||
+          frames[i-1].kind != KIND_RATE) begin
+        while (result_order.size() > 0) @(posedge clk);
+        #1;
+        measure_rate(first_rate, rate_code);
+        first_rate = last_beat_cycle.size();
+        rate_code  = frames[i].code;
+        rate_groups++;
+      end
       submit(frames[i], seq % 256);
       seq++;
     end
     while (result_order.size() > 0) @(posedge clk);
     repeat (10) @(posedge clk);
+    measure_rate(first_rate, rate_code);
+    if (rate_groups == 0) fail("no rate frames");
 
     // every codeword the model wrote must satisfy its own code too
     foreach (frames[i]) begin
@@ -589,19 +634,6 @@ module tb_enc;
     end
     if (results_seen != frames.size()) begin
       fail($sformatf("%0d results for %0d jobs", results_seen, frames.size()));
-    end
-
-    // interval between the last beats of the rate frames, after the first two
-    if (last_beat_cycle.size() - first_rate < 5) begin
-      fail("too few rate frames to measure the interval");
-    end else begin
-      automatic int unsigned last = last_beat_cycle.size() - 1;
-      automatic enc_code code = frames[frames.size()-1].code;
-      interval = real'(last_beat_cycle[last] - last_beat_cycle[first_rate+2]) /
-          real'(last - first_rate - 2);
-      $display("tb_enc: %0.1f cycles per codeword back to back, bound mb*Z = %0d", interval,
-               code.mb * code.z);
-      if (interval > real'(code.mb * code.z)) fail("codeword interval above mb*Z");
     end
 
     if (errors == 0) begin

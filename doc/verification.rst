@@ -357,6 +357,9 @@ constants of the model) and the DMA clients. The frames are listed below.
      - Four frames each, among them one information read error, one
        codeword write error or one abort while the information is held,
        in turn
+   * - Three codes
+     - Reset while three jobs run (at least one must be in flight), then
+       three jobs after it; the jobs in flight are dropped
    * - Reference code, and ``gf16_z16_n64`` (Z = 16, mb = 2)
      - Eight frames each, back to back without back-pressure
 

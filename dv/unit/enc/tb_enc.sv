@@ -107,6 +107,7 @@ module tb_enc;
   bit              fast;
   bit              in_reset;
   bit              rsp_taken;
+  int unsigned     results_due;
   bit              started;
   bit              abort_sent     [int unsigned];
   string           vector_path;
@@ -343,7 +344,7 @@ module tb_enc;
       if (frame != null) begin
         repeat (frame.argument) @(posedge clk);
         #1;
-        abort_valid = 1'b1;
+        abort_valid = !in_reset;
         abort_seq = SEQ_W'(frame.seq);
         abort_sent[frame.id] = 1;
       end
@@ -499,6 +500,7 @@ module tb_enc;
     in_flight.push_back(frame);
     read_order.push_back(frame);
     result_order.push_back(frame);
+    results_due++;
     if (frame.writes()) write_order.push_back(frame);
     do @(posedge clk); while (!job_ready);
     #1;
@@ -523,6 +525,48 @@ module tb_enc;
       fail($sformatf("codeword interval %0.1f above mb*Z = %0d", interval, code.mb * code.z));
     end
   endfunction
+
+  // Reset while three jobs run, then three more jobs. The jobs in flight are
+  // dropped, and the port rules hold in reset and in the cycle after it.
+  task automatic reset_in_traffic(ref int unsigned seq);
+    int unsigned wait_cycles = $urandom_range(20, 150);
+    for (int unsigned i = 0; i < 3; i++) begin
+      submit(frames[4*i].copy(1000 + i), seq % 256);
+      seq++;
+    end
+    repeat (wait_cycles) @(posedge clk);
+    #1;
+    in_reset = 1'b1;
+    rst_n    = 1'b0;
+    repeat (3) @(posedge clk);
+    if (result_order.size() == 0) fail("no job in flight at the reset");
+    $display("tb_enc: reset after %0d cycles with %0d jobs in flight", wait_cycles,
+             result_order.size());
+    results_due -= result_order.size();
+    in_flight.delete();
+    read_order.delete();
+    result_order.delete();
+    read_cmds.delete();
+    ct_due.delete();
+    ct_answer.delete();
+    rsp_due.delete();
+    rsp_err.delete();
+    rsp_taken = 1'b0;
+    while (write_order.size() > write_frame) void'(write_order.pop_back());
+    write_cmds = write_frame;
+    write_beat = 0;
+    #1;
+    rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    in_reset = 1'b0;
+    for (int unsigned i = 0; i < 3; i++) begin
+      submit(frames[4*i+1].copy(1010 + i), seq % 256);
+      seq++;
+    end
+    while (result_order.size() > 0) @(posedge clk);
+    #1;
+  endtask
 
   // ==========================================================================
   // Test
@@ -594,6 +638,8 @@ module tb_enc;
       seq++;
     end
     while (result_order.size() > 0) @(posedge clk);
+    #1;
+    reset_in_traffic(seq);
 
     // back to back without back-pressure, one group of frames per code
     @(posedge clk);
@@ -632,8 +678,8 @@ module tb_enc;
            write_order.size()
            ));
     end
-    if (results_seen != frames.size()) begin
-      fail($sformatf("%0d results for %0d jobs", results_seen, frames.size()));
+    if (results_seen != results_due) begin
+      fail($sformatf("%0d results for %0d jobs", results_seen, results_due));
     end
 
     if (errors == 0) begin

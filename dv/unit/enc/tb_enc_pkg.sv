@@ -211,6 +211,19 @@ package tb_enc_pkg;
       foreach (expected[i]) expected[i] = 8'(file.next());
     endfunction
 
+    // The same job under another id, so at other addresses
+    function enc_frame copy(int unsigned new_id);
+      enc_frame other = new();
+      other.id         = new_id;
+      other.code_index = code_index;
+      other.code       = code;
+      other.kind       = kind;
+      other.argument   = argument;
+      other.info       = info;
+      other.expected   = expected;
+      return other;
+    endfunction
+
     function bit writes();
       return kind != KIND_READ_ERROR && kind != KIND_ABORT;
     endfunction

@@ -355,8 +355,8 @@ constants of the model) and the DMA clients. The frames are listed below.
        reference code, a one-term C, two weight-3 first columns and the
        dense inverse code, with coset lengths L from 1 to 64
      - Four frames each, among them one information read error, one
-       codeword write error or one abort while the information is held,
-       in turn
+       codeword write error, one abort while the information is held or
+       one abort in pass 1 while the code-table answers are held, in turn
    * - Three codes
      - Reset while three jobs run (at least one must be in flight), then
        three jobs after it; the jobs in flight are dropped

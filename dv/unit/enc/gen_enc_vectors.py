@@ -26,6 +26,7 @@ READ_ERROR = 1      # argument: information beat that carries the error
 WRITE_ERROR = 2     # the codeword's write response has err set
 ABORT = 3           # information held until the abort, argument: cycles after the command
 RATE = 4            # back to back without back-pressure, interval measured
+ABORT_ENCODING = 5  # code-table rows held, abort after the information has arrived
 
 # One code of each field at each circulant size, drawn with fixed seeds. The
 # shapes keep N within 576 and every row weight between 4 and 8.
@@ -111,8 +112,8 @@ def main():
     frames = []
     for index, code in enumerate(codes):
         frames += [(index, NORMAL, 0), (index, NORMAL, 0)]
-        frames.append((index, (READ_ERROR, WRITE_ERROR, ABORT)[index % 3],
-                       (index * 7) % (code.k // 16) if index % 3 == 0 else 40))
+        kind = (READ_ERROR, WRITE_ERROR, ABORT, ABORT_ENCODING)[index % 4]
+        frames.append((index, kind, (index * 7) % (code.k // 16) if kind == READ_ERROR else 40))
         frames.append((index, NORMAL, 0))
     frames += [(reference, RATE, 0)] * 8 + [(smallest, RATE, 0)] * 8
 

@@ -92,6 +92,9 @@ module tb_enc;
   enc_frame        write_order    [$];
   enc_frame        result_order   [$];
   int unsigned     write_cmds;
+  int unsigned     all_cmds;
+  int unsigned     rsp_given;
+  bit              stray_word;
   int unsigned     write_beat;
   int unsigned     write_frame;
   int unsigned     rsp_due        [$];
@@ -107,6 +110,8 @@ module tb_enc;
   bit              fast;
   bit              in_reset;
   bit              rsp_taken;
+  bit              ct_hold;
+  int unsigned     ct_requests;
   int unsigned     results_due;
   bit              started;
   bit              abort_sent     [int unsigned];
@@ -216,6 +221,7 @@ module tb_enc;
   // Requests are checked against the jobs in flight and answered in order,
   // one to four cycles later (one in the rate phase)
   always @(posedge clk) begin
+    if (!in_reset && ct_req_valid && ct_req_ready) ct_requests++;
     if (!in_reset && ct_req_valid && ct_req_ready) begin
       automatic bit [4:0] key = {ct_req.slot, ct_req.code};
       automatic bit owned = 0;
@@ -254,7 +260,7 @@ module tb_enc;
       #1;
       ct_rsp_valid = 1'b0;
       ct_rsp       = '0;
-      if (!in_reset && ct_due.size() > 0 && ct_due[0] <= cycle) begin
+      if (!in_reset && !ct_hold && ct_due.size() > 0 && ct_due[0] <= cycle) begin
         void'(ct_due.pop_front());
         ct_rsp_valid = 1'b1;
         ct_rsp       = ct_answer.pop_front();
@@ -355,6 +361,7 @@ module tb_enc;
   // Codeword writes
   // ==========================================================================
   always @(posedge clk) begin
+    if (!in_reset && wr_cmd_valid && wr_cmd_ready) all_cmds++;
     if (!in_reset && wr_cmd_valid && wr_cmd_ready) begin
       if (write_cmds >= write_order.size()) begin
         fail("write command with no codeword due");
@@ -373,7 +380,13 @@ module tb_enc;
 
     if (!in_reset && wr_data_valid && wr_data_ready) begin
       if (write_frame >= write_order.size()) begin
-        fail("codeword beat with no codeword due");
+        // answered all the same, so that the job can report its status
+        if (!stray_word) fail($sformatf("codeword beats at %0d with no codeword due", cycle));
+        stray_word = !wr_data.last;
+        if (wr_data.last) begin
+          rsp_due.push_back(32'(cycle) + 1);
+          rsp_err.push_back(1'b0);
+        end
       end else begin
         automatic enc_frame frame = write_order[write_frame];
         automatic int unsigned beats = frame.code.n() / 16;
@@ -420,12 +433,13 @@ module tb_enc;
       if (rsp_taken) begin
         wr_rsp_valid = 1'b0;
         rsp_taken    = 1'b0;
+        rsp_given++;
         void'(rsp_due.pop_front());
         void'(rsp_err.pop_front());
       end
       // a response never comes before its command was taken
       if (!in_reset && !wr_rsp_valid && rsp_due.size() > 0 && rsp_due[0] <= cycle &&
-          write_cmds > write_frame - rsp_due.size()) begin
+          all_cmds > rsp_given) begin
         wr_rsp_valid = 1'b1;
         wr_rsp.err   = rsp_err[0];
       end
@@ -526,6 +540,33 @@ module tb_enc;
     end
   endfunction
 
+  // The job runs alone with its code-table answers held, so it is still in
+  // pass 1 when the abort arrives after its last information beat
+  task automatic abort_while_encoding(enc_frame frame, int unsigned seq);
+    int unsigned waited = 0;
+    while (result_order.size() > 0) @(posedge clk);
+    #1;
+    ct_hold = 1'b1;
+    ct_requests = 0;
+    submit(frame, seq);
+    while ((read_order.size() > 0 || read_cmds.size() > 0 || ct_requests == 0) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (frame.argument) @(posedge clk);
+    #1;
+    abort_valid = 1'b1;
+    abort_seq   = SEQ_W'(frame.seq);
+    @(posedge clk);
+    #1;
+    abort_valid = 1'b0;
+    repeat (20) @(posedge clk);
+    #1;
+    ct_hold = 1'b0;
+    while (result_order.size() > 0) @(posedge clk);
+    #1;
+  endtask
+
   // Reset while three jobs run, then three more jobs. The jobs in flight are
   // dropped, and the port rules hold in reset and in the cycle after it.
   task automatic reset_in_traffic(ref int unsigned seq);
@@ -555,6 +596,9 @@ module tb_enc;
     while (write_order.size() > write_frame) void'(write_order.pop_back());
     write_cmds = write_frame;
     write_beat = 0;
+    all_cmds   = 0;
+    rsp_given  = 0;
+    stray_word = 0;
     #1;
     rst_n = 1'b1;
     @(posedge clk);
@@ -634,7 +678,8 @@ module tb_enc;
       if (frames[i].kind == KIND_RATE) continue;
       repeat ($urandom_range(0, 3)) @(posedge clk);
       #1;
-      submit(frames[i], seq % 256);
+      if (frames[i].kind == KIND_ABORT_ENCODING) abort_while_encoding(frames[i], seq % 256);
+      else submit(frames[i], seq % 256);
       seq++;
     end
     while (result_order.size() > 0) @(posedge clk);

@@ -18,6 +18,7 @@ package tb_enc_pkg;
   localparam int unsigned KIND_WRITE_ERROR = 2;
   localparam int unsigned KIND_ABORT = 3;
   localparam int unsigned KIND_RATE = 4;
+  localparam int unsigned KIND_ABORT_ENCODING = 5;
 
   // ==========================================================================
   // Token reader
@@ -225,7 +226,7 @@ package tb_enc_pkg;
     endfunction
 
     function bit writes();
-      return kind != KIND_READ_ERROR && kind != KIND_ABORT;
+      return kind != KIND_READ_ERROR && kind != KIND_ABORT && kind != KIND_ABORT_ENCODING;
     endfunction
 
     function status_e status();

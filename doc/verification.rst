@@ -363,8 +363,9 @@ constants of the model) and the DMA clients. The frames are listed below.
    * - Reference code, and ``gf16_z16_n64`` (Z = 16, mb = 2)
      - Eight frames each, back to back without back-pressure
 
-Every ready and valid of the models is random in the first part, and
-information bytes carry random bits above m. Every codeword symbol is
+Every ready and valid of the models is random in the first part,
+information bytes carry random bits above m, and now and then an abort names
+a job that has already completed. Every codeword symbol is
 compared with the model, and the test fails on any difference, on a result
 out of order or with the wrong status, on a command with the wrong address or
 length, on a port active in reset, or on the cycle watchdog. The interval

@@ -84,26 +84,26 @@ module tb_enc;
   // ==========================================================================
   // State of the run
   // ==========================================================================
-  enc_code                     codes          [$];
-  enc_frame                    frames         [$];
-  enc_frame                    table_of       [bit            [4:0]];
-  enc_frame                    in_flight      [$];
-  enc_frame                    read_order     [$];
-  enc_frame                    write_order    [$];
-  enc_frame                    result_order   [$];
+  enc_code                     codes           [$];
+  enc_frame                    frames          [$];
+  enc_frame                    table_of        [bit            [4:0]];
+  enc_frame                    in_flight       [$];
+  enc_frame                    read_order      [$];
+  enc_frame                    write_order     [$];
+  enc_frame                    result_order    [$];
   int unsigned                 write_cmds;
   int unsigned                 all_cmds;
   int unsigned                 rsp_given;
   bit                          stray_word;
   int unsigned                 write_beat;
   int unsigned                 write_frame;
-  int unsigned                 rsp_due        [$];
-  bit                          rsp_err        [$];
-  longint unsigned             ct_due         [$];
-  enc_ct_rsp_t                 ct_answer      [$];
+  int unsigned                 rsp_due         [$];
+  bit                          rsp_err         [$];
+  longint unsigned             ct_due          [$];
+  enc_ct_rsp_t                 ct_answer       [$];
   longint unsigned             cycle;
   longint unsigned             watchdog;
-  longint unsigned             last_beat_cycle[$];
+  longint unsigned             last_beat_cycle [$];
   int unsigned                 errors;
   int unsigned                 details;
   int unsigned                 results_seen;
@@ -111,11 +111,12 @@ module tb_enc;
   bit                          in_reset;
   bit                          rsp_taken;
   bit                          ct_hold;
-  logic            [SEQ_W-1:0] abort_requests [$];
+  logic            [SEQ_W-1:0] abort_requests  [$];
+  logic            [SEQ_W-1:0] last_result_seq;
   int unsigned                 ct_requests;
   int unsigned                 results_due;
   bit                          started;
-  bit                          abort_sent     [int unsigned];
+  bit                          abort_sent      [int unsigned];
   string                       vector_path;
 
   function automatic void fail(string what);
@@ -349,6 +350,12 @@ module tb_enc;
         abort_seq   = abort_requests.pop_front();
         continue;
       end
+      // now and then an abort of a job that has completed, which must change nothing
+      if (!fast && results_seen > 8 && $urandom_range(299) == 0) begin
+        abort_valid = !in_reset;
+        abort_seq   = last_result_seq - SEQ_W'(4);
+        continue;
+      end
       foreach (read_cmds[i]) begin
         if (frame == null && read_cmds[i].kind == KIND_ABORT && !abort_sent.exists(read_cmds[i].id))
           frame = read_cmds[i];
@@ -469,6 +476,7 @@ module tb_enc;
   always @(posedge clk) begin
     if (!in_reset && result_valid && result_ready) begin
       results_seen++;
+      last_result_seq = result.seq;
       if (result_order.size() == 0) begin
         fail($sformatf("result for seq %0d with no job in flight", result.seq));
       end else begin

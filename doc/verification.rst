@@ -357,6 +357,9 @@ constants of the model) and the DMA clients. The frames are listed below.
      - Four frames each, among them one information read error, one
        codeword write error, one abort while the information is held or
        one abort in pass 1 while the code-table answers are held, in turn
+   * - Four codes
+     - Every codeword write held back: exactly ``ENC_SETS`` = 3 jobs are
+       taken and the fourth waits until a set is freed
    * - Three codes
      - Reset while three jobs run (at least one must be in flight), then
        three jobs after it; the jobs in flight are dropped

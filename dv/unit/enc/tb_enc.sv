@@ -113,6 +113,8 @@ module tb_enc;
   bit                          ct_hold;
   logic            [SEQ_W-1:0] abort_requests  [$];
   logic            [SEQ_W-1:0] last_result_seq;
+  bit                          stall_writes;
+  int unsigned                 jobs_accepted;
   int unsigned                 ct_requests;
   int unsigned                 results_due;
   bit                          started;
@@ -456,8 +458,8 @@ module tb_enc;
         wr_rsp_valid = 1'b1;
         wr_rsp.err   = rsp_err[0];
       end
-      wr_cmd_ready  = !in_reset && chance(50);
-      wr_data_ready = !in_reset && chance(40);
+      wr_cmd_ready  = !in_reset && !stall_writes && chance(50);
+      wr_data_ready = !in_reset && !stall_writes && chance(40);
     end
   end
 
@@ -531,6 +533,7 @@ module tb_enc;
     results_due++;
     if (frame.writes()) write_order.push_back(frame);
     do @(posedge clk); while (!job_ready);
+    jobs_accepted++;
     #1;
     job_valid = 1'b0;
     job       = '0;
@@ -573,6 +576,30 @@ module tb_enc;
     #1;
     ct_hold = 1'b0;
     while (result_order.size() > 0) @(posedge clk);
+    #1;
+  endtask
+
+  // With every write held back no set is freed, so exactly ENC_SETS jobs are
+  // taken and the next one waits
+  task automatic fill_sets(ref int unsigned seq);
+    int unsigned first = jobs_accepted;
+    int unsigned base = seq;
+    stall_writes = 1'b1;
+    fork
+      begin
+        for (int unsigned i = 0; i <= ENC_SETS; i++)
+        submit(frames[4*i].copy(1020 + i), (base + i) % 256);
+      end
+    join_none
+    seq += ENC_SETS + 1;
+    repeat (4000) @(posedge clk);
+    if (jobs_accepted - first != ENC_SETS) begin
+      fail($sformatf(
+           "%0d jobs taken with every write held back, %0d sets", jobs_accepted - first, ENC_SETS));
+    end
+    #1;
+    stall_writes = 1'b0;
+    while (result_order.size() > 0 || jobs_accepted - first < ENC_SETS + 1) @(posedge clk);
     #1;
   endtask
 
@@ -693,6 +720,7 @@ module tb_enc;
     end
     while (result_order.size() > 0) @(posedge clk);
     #1;
+    fill_sets(seq);
     reset_in_traffic(seq);
 
     // back to back without back-pressure, one group of frames per code

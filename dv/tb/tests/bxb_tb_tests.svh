@@ -18,6 +18,8 @@
 `include "test_random.svh"
 `include "test_irq.svh"
 `include "test_priority.svh"
+`include "test_encode.svh"
+`include "test_enc_rate.svh"
 
 function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
   case (name)
@@ -83,6 +85,14 @@ function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
     end
     "priority": begin
       test_priority t = new(env);
+      return t;
+    end
+    "encode": begin
+      test_encode t = new(env);
+      return t;
+    end
+    "enc_rate": begin
+      test_enc_rate t = new(env);
       return t;
     end
     default: return null;

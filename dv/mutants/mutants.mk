@@ -9,7 +9,7 @@ EQY            ?= eqy
 EQY_JOBS       ?= 2
 
 # Units whose own tests pass; only their rows run in make mutants
-MUTANT_UNITS ?= cnp codetab dec dma intrinsic msgmem perm prims ratemat regs sched top vnu
+MUTANT_UNITS ?= cnp codetab dec dma enc intrinsic msgmem perm prims ratemat regs sched top vnu
 
 # One word per row, ID:UNIT:TEST. Rows proved equivalent or waived are not
 # simulated, because they survive by definition; the summary lists them.

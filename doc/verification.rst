@@ -492,6 +492,16 @@ results of ``make test`` are listed below.
    * - ``bus_errors``, ``reset``, ``abort``
      - 1, 2
      - Pass in both simulators
+   * - ``encode``, ``enc_rate``
+     - 1
+     - Pass in both simulators with the encode job flow in the top level,
+       14 and 12 codewords confirmed by galois; 68.0 cycles per codeword
+       (``make enc-rate``, 67.9 in the 4-lane Verilator build). Without the
+       job flow they fail, as listed in the known failures.
+   * - ``enc`` (unit)
+     - 1, 2
+     - Pass in both simulators, 68 cycles per codeword for the reference
+       code and 20 for ``gf16_z16_n64``; ``make enc-long`` passes
 
 The decoder-core test of ``dv/unit/dec`` compares the same interfaces at 16
 lanes in the simulator. Its Verilator build does not fit in the build

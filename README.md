@@ -68,6 +68,7 @@ beside each.
 | Reference frame interval, 10 iterations, next frame loading | at most 4,500 cycles | 2,451 cycles | `make test-top_throughput` |
 | Fixed-point FER where the floating-point EMS has FER 1e-2 (1.802 dB), 3,000 frames | at most 2e-2 | 1.33e-2 (float EMS 1.07e-2) | `make model-fer` |
 | Encoder codeword interval, reference code back to back, at the encoder's ports | at most mb·Z = 192 cycles | 68 cycles | `make test-enc` |
+| Encoder codeword interval, reference code back to back, at the top's ports, no decode traffic | at most mb·Z = 192 cycles | 68.0 cycles | `make enc-rate` |
 | CNP acceptance interval at dc = 8 | nm+4 | 8 (nm 4), 24 (nm 20), 36 (nm 32) | `make test-cnp` |
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +277 ps | `make synth-ecn` |
 | One CNP lane, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | −51 ps | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |

@@ -619,6 +619,16 @@ results of ``make test`` are listed below.
      - 1
      - Pass in both simulators, 11 ring 0 jobs checked, 8 of them with no
        ring 1 fetch allowed
+   * - ``encode``, ``enc_rate``
+     - 1
+     - Pass in both simulators with the encode job flow in the top level,
+       14 and 12 codewords confirmed by galois; 68.0 cycles per codeword
+       (``make enc-rate``, 67.9 in the 4-lane Verilator build). Without the
+       job flow they fail, as listed in the known failures.
+   * - ``enc`` (unit)
+     - 1, 2
+     - Pass in both simulators, 68 cycles per codeword for the reference
+       code and 20 for ``gf16_z16_n64``; ``make enc-long`` passes
 
 One seed of ``random`` took about 1.5 minutes of processor time in the
 simulator and about 3.3 minutes in Verilator. ``irq`` and ``priority`` took

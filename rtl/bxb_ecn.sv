@@ -25,15 +25,22 @@ module bxb_ecn
     input  ldr_t   [       1:0] next_b_ldr,
     input  count_t              next_b_count,
     input  logic                next_b_done,
+    input  logic                next_room,
+    output logic                take,
+    output logic                busy,
 
-    output logic   [SLOT_W-1:0] cur_slot,
-    output logic                cur_load,
-    input  entry_t [NM_MAX-1:0] a_entries,
-    input  count_t              a_count,
-    input  logic                a_done,
-    input  entry_t [NM_MAX-1:0] b_entries,
-    input  count_t              b_count,
-    input  logic                b_done,
+    output logic   [SLOT_W-1:0]          cur_slot,
+    output logic                         cur_load,
+    output logic   [       2:0][IDX_W:0] a_rows,
+    input  ldr_t   [       2:0]          a_ldr,
+    input  sym_t                         a_sym,
+    input  count_t                       a_count,
+    input  logic                         a_done,
+    output logic   [       2:0][IDX_W:0] b_cols,
+    input  ldr_t   [       2:0]          b_ldr,
+    input  sym_t                         b_sym,
+    input  count_t                       b_count,
+    input  logic                         b_done,
 
     output logic                wr_valid,
     output logic   [SLOT_W-1:0] wr_slot,
@@ -71,8 +78,8 @@ module bxb_ecn
   // ==========================================================================
   // Helpers
   // ==========================================================================
-  function automatic ldr_t ldr_at(input entry_t [NM_MAX-1:0] entries, input pos_t pos);
-    return (pos < pos_t'(NM_MAX)) ? entries[idx_t'(pos)].ldr : '0;
+  function automatic ldr_t ldr_at(input ldr_t ldr, input pos_t pos);
+    return (pos < pos_t'(NM_MAX)) ? ldr : '0;
   endfunction
 
   // An index is settled once it exists or the message is complete
@@ -95,7 +102,6 @@ module bxb_ecn
   bubble_t [BUBBLES-1:0] bubble;
   bubble_t [BUBBLES-1:0] bubble_next;
   count_t                row_count    [NM_MAX];
-  logic                  busy;
   logic                  first;
   logic    [ LEFT_W-1:0] left;
   logic    [   NM_W-1:0] cur_nm;
@@ -150,12 +156,15 @@ module bxb_ecn
   assign col1         = col0 + 1'b1;
   assign col2         = col0 + pos_t'(2);
 
-  assign a_ldr0       = ldr_at(a_entries, row0);
-  assign a_ldr1       = ldr_at(a_entries, row1);
-  assign a_ldr2       = ldr_at(a_entries, row2);
-  assign b_ldr0       = ldr_at(b_entries, col0);
-  assign b_ldr1       = ldr_at(b_entries, col1);
-  assign b_ldr2       = ldr_at(b_entries, col2);
+  // The operands are read outside at the head's rows and columns
+  assign a_rows       = {row2, row1, row0};
+  assign b_cols       = {col2, col1, col0};
+  assign a_ldr0       = a_ldr[0];
+  assign a_ldr1       = ldr_at(a_ldr[1], row1);
+  assign a_ldr2       = ldr_at(a_ldr[2], row2);
+  assign b_ldr0       = b_ldr[0];
+  assign b_ldr1       = ldr_at(b_ldr[1], col1);
+  assign b_ldr2       = ldr_at(b_ldr[2], col2);
 
   // Each bubble keeps its staircase test in two free flags, set from the row
   // counts when it is made and updated as its neighbours leave, so the
@@ -280,12 +289,13 @@ module bxb_ecn
   logic    skip;
   bubble_t init;
 
-  assign next_ready = next_arrived && next_active
+  assign next_ready = next_arrived && next_active && next_room
                    && (next_a_count != '0) && ((next_a_count > COUNT_W'(1)) || next_a_done)
                    && (next_b_count != '0) && ((next_b_count > COUNT_W'(1)) || next_b_done);
   assign start = next_ready && (!busy || finish);
   assign skip = next_arrived && !next_active;
   assign cur_load = start;
+  assign take = start || skip;
 
   always_comb begin
     init            = '0;
@@ -388,7 +398,7 @@ module bxb_ecn
     end
   end
 
-  assign extract_sym = a_entries[head.row].sym ^ b_entries[head.col].sym;
+  assign extract_sym = a_sym ^ b_sym;
 
   always_ff @(posedge clk) begin
     if (extract) begin
@@ -537,7 +547,7 @@ module bxb_ecn
 
   a_operand_known :
   assert property (@(posedge clk) disable iff (!rst_n) extract |-> !$isunknown(
-      {a_entries[head.row], b_entries[head.col]}
+      {a_ldr[0], a_sym, b_ldr[0], b_sym}
   ))
   else $error("bxb_ecn: extracted pair reads an unwritten entry");
 

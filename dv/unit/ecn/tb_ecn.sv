@@ -4,16 +4,17 @@
 
 module tb_ecn;
   import bxb_pkg::*;
+  import bxb_tb_ecn_ref_pkg::*;
 
   localparam cfg_t CFG = CFG_DEFAULT;
   localparam int unsigned NM_MAX = CFG.nm_max;
   localparam int unsigned SLOTS = 4;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned IDX_W = $clog2(NM_MAX);
+
+  typedef logic [IDX_W:0] pos_t;
   localparam int unsigned CYCLES_MAX = 400000;
   localparam int unsigned RANDOM_CHECKS = 1500;
-
-  typedef entry_t msg_t[$];
 
   typedef struct {
     bit          active;
@@ -40,12 +41,17 @@ module tb_ecn;
   ldr_t   [       1:0] next_b_ldr;
   count_t              next_b_count;
   logic                next_b_done;
+  logic                next_room;
   logic   [SLOT_W-1:0] cur_slot;
   logic                cur_load;
-  entry_t [NM_MAX-1:0] a_entries;
+  pos_t   [       2:0] a_rows;
+  ldr_t   [       2:0] a_ldr;
+  sym_t                a_sym;
   count_t              a_count;
   logic                a_done;
-  entry_t [NM_MAX-1:0] b_entries;
+  pos_t   [       2:0] b_cols;
+  ldr_t   [       2:0] b_ldr;
+  sym_t                b_sym;
   count_t              b_count;
   logic                b_done;
   logic                wr_valid;
@@ -84,12 +90,17 @@ module tb_ecn;
       .next_b_ldr  (next_b_ldr),
       .next_b_count(next_b_count),
       .next_b_done (next_b_done),
+      .next_room   (next_room),
       .cur_slot    (cur_slot),
       .cur_load    (cur_load),
-      .a_entries   (a_entries),
+      .a_rows      (a_rows),
+      .a_ldr       (a_ldr),
+      .a_sym       (a_sym),
       .a_count     (a_count),
       .a_done      (a_done),
-      .b_entries   (b_entries),
+      .b_cols      (b_cols),
+      .b_ldr       (b_ldr),
+      .b_sym       (b_sym),
       .b_count     (b_count),
       .b_done      (b_done),
       .wr_valid    (wr_valid),
@@ -110,12 +121,24 @@ module tb_ecn;
   assign next_b_count = b_have[next_slot];
   assign next_a_done  = a_complete[next_slot];
   assign next_b_done  = b_complete[next_slot];
-  assign a_entries    = a_store[cur_slot];
-  assign b_entries    = b_store[cur_slot];
+  assign a_sym        = a_store[cur_slot][a_rows[0]%NM_MAX].sym;
+  assign b_sym        = b_store[cur_slot][b_cols[0]%NM_MAX].sym;
   assign a_count      = a_have[cur_slot];
   assign b_count      = b_have[cur_slot];
   assign a_done       = a_complete[cur_slot];
   assign b_done       = b_complete[cur_slot];
+
+  // Positions past the largest message read stale values, as a ring would
+  for (genvar k = 0; k < 3; k++) begin : g_read
+    assign a_ldr[k] = a_store[cur_slot][a_rows[k]%NM_MAX].ldr;
+    assign b_ldr[k] = b_store[cur_slot][b_cols[k]%NM_MAX].ldr;
+  end
+
+  // Output space is withheld at random to exercise the start gate
+  int unsigned room_pct;
+  always @(posedge clk) begin
+    next_room <= ($urandom_range(99) < room_pct);
+  end
 
   // ==========================================================================
   // Clock, reset and watchdog
@@ -143,42 +166,6 @@ module tb_ecn;
       $error("ecn: %s", what);
     end
   endtask
-
-  // ==========================================================================
-  // Reference step, written from the sorted-pair definition
-  // ==========================================================================
-  function automatic msg_t reference(input msg_t a, input msg_t b, input int unsigned nm);
-    longint unsigned keys  [  $];
-    msg_t            out;
-    bit              seen  [256];
-    int unsigned     limit;
-    foreach (a[i]) begin
-      foreach (b[j]) begin
-        keys.push_back(
-            (longint'(a[i].ldr) + longint'(b[j].ldr) << 16) | (longint'(i) << 8) | longint'(j));
-      end
-    end
-    keys.sort();
-    limit = (keys.size() < nm + 4) ? keys.size() : nm + 4;
-    for (int unsigned k = 0; k < limit; k++) begin
-      int unsigned i;
-      int unsigned j;
-      int unsigned sum;
-      sym_t        sym;
-      i   = 32'((keys[k] >> 8) & 8'hff);
-      j   = 32'(keys[k] & 8'hff);
-      sum = 32'(keys[k] >> 16);
-      sym = a[i].sym ^ b[j].sym;
-      if (!seen[sym]) begin
-        seen[sym] = 1'b1;
-        out.push_back('{sym: sym, ldr: ldr_t'((sum > 31) ? 31 : sum)});
-        if (out.size() == nm) begin
-          break;
-        end
-      end
-    end
-    return out;
-  endfunction
 
   // ==========================================================================
   // Message generation
@@ -466,6 +453,7 @@ module tb_ecn;
     errors   = 0;
     cycles   = 0;
     finished = 0;
+    room_pct = 100;
     rst_n    = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
       slot_lap[s]    = 1'b1;
@@ -493,13 +481,14 @@ module tb_ecn;
     active_count = 0;
     foreach (checks[n]) begin
       if (checks[n].active) begin
-        expected.push_back(reference(checks[n].a, checks[n].b, checks[n].nm));
+        expected.push_back(ecn(checks[n].a, checks[n].b, checks[n].nm));
         exp_nm.push_back(checks[n].nm);
         active_count++;
       end
     end
 
     foreach (checks[n]) begin
+      room_pct = (n + 36 < checks.size()) ? 80 : 100;
       feed(n, checks[n]);
     end
 

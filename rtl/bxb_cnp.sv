@@ -33,6 +33,9 @@ module bxb_cnp
   localparam int unsigned BEATS = (NM_MAX + BEAT_ENTRIES - 1) / BEAT_ENTRIES;
   localparam int unsigned BEAT_IDX_W = (BEATS > 1) ? $clog2(BEATS) : 1;
 
+  typedef logic [CNP_BASE_W-1:0] base_t;
+  typedef logic [CNP_ADDR_W-1:0] addr_t;
+
   function automatic logic [SLOT_W-1:0] slot_after(input logic [SLOT_W-1:0] slot);
     return (slot == SLOT_W'(SLOTS - 1)) ? '0 : slot + 1'b1;
   endfunction
@@ -44,19 +47,55 @@ module bxb_cnp
   // ==========================================================================
   // Check table
   // ==========================================================================
-  logic                   slot_lap [SLOTS];
-  logic  [      DC_W-1:0] slot_dc  [SLOTS];
-  mode_t                  slot_mode[SLOTS];
-  tag_t                   slot_tag [SLOTS];
+  logic                   slot_lap  [SLOTS];
+  logic  [      DC_W-1:0] slot_dc   [SLOTS];
+  mode_t                  slot_mode [SLOTS];
+  tag_t                   slot_tag  [SLOTS];
+  base_t                  slot_base [SLOTS];
+  addr_t                  slot_ubase[SLOTS];
 
   logic  [    SLOT_W-1:0] in_slot;
   logic                   in_lap;
   logic  [BEAT_IDX_W-1:0] in_beat;
   logic                   arrive;
-  logic                   in_alias;
+  base_t                  in_base;
+  addr_t                  in_ubase;
 
-  assign arrive   = in_valid && (in_ctl.port == '0) && in_msg[0].first;
-  assign in_alias = (32'(in_ctl.dc) < PORTS) && (4'(in_ctl.port) + 1'b1 == in_ctl.dc);
+  assign arrive = in_valid && (in_ctl.port == '0) && in_msg[0].first;
+
+  // ==========================================================================
+  // Block allocation
+  // ==========================================================================
+  // Every check takes a block of cnp_block(nm) entries in every ring, aligned
+  // to its size. The common base counts modulo 2^CNP_BASE_W and the input
+  // rings keep their own base modulo CNP_ENTRIES; both advance alike, so
+  // they agree modulo 32 and round up by the same padding.
+  base_t  next_base;
+  addr_t  next_ubase;
+  count_t block;
+  base_t  new_base;
+  addr_t  new_ubase;
+
+  assign block = cnp_block(in_ctl.mode.nm);
+  assign new_base = (next_base + (base_t'(block) - 1'b1)) & ~(base_t'(block) - 1'b1);
+  assign new_ubase = (((next_ubase + (addr_t'(block) - 1'b1)) & ~(addr_t'(block) - 1'b1))
+                      == addr_t'(CNP_ENTRIES)) ? '0
+                   : ((next_ubase + (addr_t'(block) - 1'b1)) & ~(addr_t'(block) - 1'b1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_base  <= '0;
+      next_ubase <= '0;
+    end else if (arrive) begin
+      next_base  <= new_base + base_t'(block);
+      next_ubase <= new_ubase + addr_t'(block);
+    end
+  end
+
+  // The table entry is written on arrival, so the first beat takes the new
+  // bases directly
+  assign in_base  = arrive ? new_base : slot_base[in_slot];
+  assign in_ubase = arrive ? new_ubase : slot_ubase[in_slot];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,9 +123,11 @@ module bxb_cnp
 
   always_ff @(posedge clk) begin
     if (arrive) begin
-      slot_dc[in_slot]   <= in_ctl.dc;
-      slot_mode[in_slot] <= in_ctl.mode;
-      slot_tag[in_slot]  <= in_tag;
+      slot_dc[in_slot]    <= in_ctl.dc;
+      slot_mode[in_slot]  <= in_ctl.mode;
+      slot_tag[in_slot]   <= in_tag;
+      slot_base[in_slot]  <= new_base;
+      slot_ubase[in_slot] <= new_ubase;
     end
   end
 
@@ -94,12 +135,13 @@ module bxb_cnp
   // Lanes
   // ==========================================================================
   logic   [    SLOT_W-1:0] sel_slot;
+  base_t                   out_progress;
   logic   [    PORT_W-1:0] sel_port;
   logic   [BEAT_IDX_W-1:0] sel_beat;
-  logic   [     PORTS-1:0] lane_ready  [LANES];
-  count_t                  lane_count  [LANES];
-  beat_t                   lane_entries[LANES];
-  sym_t                    lane_sym    [LANES];
+  logic   [     PORTS-1:0] lane_ready   [LANES];
+  count_t                  lane_count   [LANES];
+  beat_t                   lane_entries [LANES];
+  sym_t                    lane_sym     [LANES];
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     bxb_cnp_lane #(
@@ -111,12 +153,16 @@ module bxb_cnp
         .slot_lap    (slot_lap),
         .slot_dc     (slot_dc),
         .slot_mode   (slot_mode),
+        .slot_base   (slot_base),
+        .slot_ubase  (slot_ubase),
+        .out_progress(out_progress),
         .arrive_valid(arrive),
         .arrive_slot (in_slot),
         .in_valid    (in_valid),
         .in_slot     (in_slot),
+        .in_base     (in_base),
+        .in_ubase    (in_ubase),
         .in_port     (in_ctl.port),
-        .in_alias    (in_alias),
         .in_beat     (in_msg[l].first ? '0 : in_beat),
         .in_msg      (in_msg[l]),
         .out_slot    (sel_slot),
@@ -166,9 +212,13 @@ module bxb_cnp
     end
   end
 
-  assign present  = (slot_lap[sel_slot] == out_lap);
-  assign eligible = pending_now & ready_all;
-  assign load     = !out_valid || out_ready;
+  assign present      = (slot_lap[sel_slot] == out_lap);
+
+  // Readers all pass a check before it leaves, so the oldest check in the
+  // table is at or below every progress pointer
+  assign out_progress = present ? slot_base[sel_slot] : next_base;
+  assign eligible     = pending_now & ready_all;
+  assign load         = !out_valid || out_ready;
 
   always_comb begin
     pick_valid = 1'b0;
@@ -271,6 +321,11 @@ module bxb_cnp
   a_no_live_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n) arrive |-> !occupied[in_slot])
   else $error("bxb_cnp: check arrived without a credit, slot still live");
+
+  a_input_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arrive |-> 32'(base_t'(new_base + base_t'(block) - out_progress)) <= CNP_ENTRIES)
+  else $error("bxb_cnp: check arrived without input ring space, credit rule broken");
 
   a_ctl_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -5,10 +5,12 @@
 module bxb_cnp_dec
   import bxb_pkg::*;
 #(
-    parameter  cfg_t        CFG    = CFG_DEFAULT,
-    parameter  int unsigned SLOTS  = CNP_CHECKS,
-    localparam int unsigned NM_MAX = CFG.nm_max,
-    localparam int unsigned SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1
+    parameter  cfg_t        CFG     = CFG_DEFAULT,
+    parameter  int unsigned SLOTS   = CNP_CHECKS,
+    parameter  int unsigned U_DEPTH = CNP_ENTRIES,
+    localparam int unsigned NM_MAX  = CFG.nm_max,
+    localparam int unsigned SLOT_W  = (SLOTS > 1) ? $clog2(SLOTS) : 1,
+    localparam int unsigned IDX_W   = $clog2(NM_MAX)
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,23 +19,28 @@ module bxb_cnp_dec
     output logic              next_lap,
     input  logic              next_arrived,
     input  logic              next_active,
+    output logic              take,
+    output logic              busy,
 
-    output logic    [SLOT_W-1:0] cur_slot,
-    input  field_e               field,
-    input  offset_t              offset,
-    input  entry_t  [NM_MAX-1:0] u_entries,
-    input  count_t               u_count,
-    input  logic                 u_done,
-    input  entry_t  [NM_MAX-1:0] v_entries,
-    input  count_t               v_count,
-    input  logic                 v_done,
+    output logic    [    SLOT_W-1:0] cur_slot,
+    input  field_e                   field,
+    input  offset_t                  offset,
+    input  ldr_t                     u_ldr     [U_DEPTH],
+    input  sym_t                     u_sym     [U_DEPTH],
+    input  logic    [CNP_ADDR_W-1:0] u_base,
+    input  count_t                   u_count,
+    input  logic                     u_done,
+    output logic    [     IDX_W-1:0] v_index,
+    input  entry_t                   v_entry,
+    input  ldr_t                     v_last_ldr,
+    input  count_t                   v_count,
+    input  logic                     v_done,
 
     output logic              res_valid,
     output logic [SLOT_W-1:0] res_slot,
     output sym_t              res_sym
 );
 
-  localparam int unsigned IDX_W = $clog2(NM_MAX);
   localparam int unsigned TOTAL_W = LDR_W + 1;
 
   typedef logic [TOTAL_W-1:0] total_t;
@@ -72,32 +79,32 @@ module bxb_cnp_dec
     return {a_total, a_sym} < {b_total, b_sym};
   endfunction
 
-  function automatic ldr_t last_ldr(input entry_t [NM_MAX-1:0] entries, input count_t count);
-    return (count != '0) ? entries[IDX_W'(count-1'b1)].ldr : '0;
-  endfunction
-
   // ==========================================================================
   // Check sequencing
   // ==========================================================================
-  logic                busy;
-  logic   [   IDX_W:0] ptr;
-  logic   [NM_MAX-1:0] hit;
-  logic                best_valid;
-  total_t              best_total;
-  sym_t                best_sym;
-  logic                rd_valid;
-  sym_t                rd_sym;
-  ldr_t                rd_ldr;
-  ldr_t                gamma_u;
-  logic                read;
-  logic                handoff;
-  logic                start;
-  logic                skip;
+  logic   [    IDX_W:0] ptr;
+  logic                 u_ready;
+  logic   [U_DEPTH-1:0] cand;
+  logic                 best_valid;
+  total_t               best_total;
+  sym_t                 best_sym;
+  logic                 rd_valid;
+  sym_t                 rd_sym;
+  ldr_t                 rd_ldr;
+  ldr_t                 gamma_u;
+  logic                 read;
+  logic                 handoff;
+  logic                 start;
+  logic                 skip;
 
-  assign read    = busy && u_done && (COUNT_W'(ptr) < v_count);
-  assign handoff = busy && u_done && v_done && (COUNT_W'(ptr) == v_count) && !rd_valid;
+  // The U candidates are registered once U is complete, so reads of V start
+  // a cycle later
+  assign read    = busy && u_ready && (COUNT_W'(ptr) < v_count);
+  assign handoff = busy && u_ready && v_done && (COUNT_W'(ptr) == v_count) && !rd_valid;
   assign start   = next_arrived && next_active && (!busy || handoff);
   assign skip    = next_arrived && !next_active;
+  assign take    = start || skip;
+  assign v_index = IDX_W'(ptr);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,6 +114,7 @@ module bxb_cnp_dec
       next_lap  <= 1'b0;
       ptr       <= '0;
       rd_valid  <= 1'b0;
+      u_ready   <= 1'b0;
     end else begin
       if (start || skip) begin
         if (next_slot == SLOT_W'(SLOTS - 1)) begin
@@ -120,6 +128,9 @@ module bxb_cnp_dec
         busy     <= 1'b1;
         cur_slot <= next_slot;
         ptr      <= '0;
+        u_ready  <= 1'b0;
+      end else if (busy && u_done && !u_ready) begin
+        u_ready <= 1'b1;
       end else if (handoff) begin
         busy <= 1'b0;
       end else if (read) begin
@@ -131,25 +142,27 @@ module bxb_cnp_dec
 
   always_ff @(posedge clk) begin
     if (read) begin
-      rd_sym <= v_entries[IDX_W'(ptr)].sym;
-      rd_ldr <= v_entries[IDX_W'(ptr)].ldr;
+      rd_sym <= v_entry.sym;
+      rd_ldr <= v_entry.ldr;
     end
-    gamma_u <= gamma(u_count, last_ldr(u_entries, u_count), field, offset);
+    gamma_u <= gamma(u_count, u_ldr[u_base|CNP_ADDR_W'(u_count-1'b1)], field, offset);
   end
 
   // ==========================================================================
   // Symbols of V against U
   // ==========================================================================
-  logic   [NM_MAX-1:0] match;
-  ldr_t                match_ldr;
-  total_t              total;
+  // Every entry of the U ring is compared, and the candidate mask keeps the
+  // block of the check. That takes fewer gates than selecting the block.
+  logic   [U_DEPTH-1:0] match;
+  ldr_t                 match_ldr;
+  total_t               total;
 
   always_comb begin
     match     = '0;
     match_ldr = '0;
-    for (int e = 0; e < NM_MAX; e++) begin
-      match[e] = (COUNT_W'(e) < u_count) && (u_entries[e].sym == rd_sym);
-      match_ldr |= match[e] ? u_entries[e].ldr : '0;
+    for (int e = 0; e < U_DEPTH; e++) begin
+      match[e] = cand[e] && (u_sym[e] == rd_sym);
+      match_ldr |= match[e] ? u_ldr[e] : '0;
     end
     total = total_t'(rd_ldr) + ((match != '0) ? total_t'(match_ldr) : total_t'(gamma_u));
   end
@@ -165,10 +178,12 @@ module bxb_cnp_dec
   end
 
   always_ff @(posedge clk) begin
-    if (start) begin
-      hit <= '0;
+    if (busy && u_done && !u_ready) begin
+      for (int e = 0; e < U_DEPTH; e++) begin
+        cand[e] <= (CNP_ADDR_W'(e) >= u_base) && (CNP_ADDR_W'(e) < u_base + CNP_ADDR_W'(u_count));
+      end
     end else if (rd_valid) begin
-      hit <= hit | match;
+      cand <= cand & ~match;
       if (!best_valid || smaller(total, rd_sym, best_total, best_sym)) begin
         best_total <= total;
         best_sym   <= rd_sym;
@@ -179,10 +194,10 @@ module bxb_cnp_dec
   // ==========================================================================
   // Symbols of U missing from V
   // ==========================================================================
-  // The minimum over U is split at PARTS partial results so that the view
-  // read and the first levels fit the handoff cycle; the rest follows in the
-  // final cycle beside gamma.
-  localparam int unsigned PARTS = (NM_MAX >= 8) ? NM_MAX / 8 : 1;
+  // The minimum over the remaining candidates is split at PARTS partial
+  // results in the handoff cycle, reduced in the next and compared with V
+  // in the third, to keep each cycle short.
+  localparam int unsigned PARTS = (U_DEPTH >= 16) ? U_DEPTH / 16 : 1;
 
   function automatic cand_t pick(input cand_t a, input cand_t b);
     if (!b.valid || (a.valid && ({a.ldr, a.sym} <= {b.ldr, b.sym}))) begin
@@ -194,13 +209,13 @@ module bxb_cnp_dec
   cand_t u_part[PARTS];
 
   always_comb begin
-    cand_t level[NM_MAX];
-    for (int e = 0; e < NM_MAX; e++) begin
-      level[e].valid = (COUNT_W'(e) < u_count) && !hit[e];
-      level[e].ldr   = u_entries[e].ldr;
-      level[e].sym   = u_entries[e].sym;
+    cand_t level[U_DEPTH];
+    for (int e = 0; e < U_DEPTH; e++) begin
+      level[e].valid = cand[e];
+      level[e].ldr   = u_ldr[e];
+      level[e].sym   = u_sym[e];
     end
-    for (int width = NM_MAX; width > PARTS; width = (width + 1) / 2) begin
+    for (int width = U_DEPTH; width > PARTS; width = (width + 1) / 2) begin
       for (int k = 0; k < (width + 1) / 2; k++) begin
         level[k] = (2 * k + 1 < width) ? pick(level[2*k], level[2*k+1]) : level[2*k];
       end
@@ -213,51 +228,67 @@ module bxb_cnp_dec
   // ==========================================================================
   // Final compare
   // ==========================================================================
+  logic                 part_valid;
+  logic    [SLOT_W-1:0] part_slot;
+  cand_t                part_u       [PARTS];
+  total_t               part_total;
+  sym_t                 part_sym;
+  ldr_t                 part_v_last;
+  count_t               part_v_count;
+  field_e               part_field;
+  offset_t              part_offset;
   logic                 final_valid;
   logic    [SLOT_W-1:0] final_slot;
-  cand_t                final_part    [PARTS];
+  cand_t                final_u;
+  ldr_t                 final_gamma;
   total_t               final_total;
   sym_t                 final_sym;
-  ldr_t                 final_v_last;
-  count_t               final_v_count;
-  field_e               final_field;
-  offset_t              final_offset;
-  cand_t                final_u;
+  cand_t                part_best;
   total_t               u_total;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      part_valid  <= 1'b0;
       final_valid <= 1'b0;
       res_valid   <= 1'b0;
     end else begin
-      final_valid <= handoff;
+      part_valid  <= handoff;
+      final_valid <= part_valid;
       res_valid   <= final_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (handoff) begin
-      final_slot    <= cur_slot;
-      final_part    <= u_part;
-      final_total   <= best_total;
-      final_sym     <= best_sym;
-      final_v_last  <= last_ldr(v_entries, v_count);
-      final_v_count <= v_count;
-      final_field   <= field;
-      final_offset  <= offset;
+      part_slot    <= cur_slot;
+      part_u       <= u_part;
+      part_total   <= best_total;
+      part_sym     <= best_sym;
+      part_v_last  <= v_last_ldr;
+      part_v_count <= v_count;
+      part_field   <= field;
+      part_offset  <= offset;
     end
   end
 
   always_comb begin
-    final_u = final_part[0];
+    part_best = part_u[0];
     for (int k = 1; k < PARTS; k++) begin
-      final_u = pick(final_u, final_part[k]);
+      part_best = pick(part_best, part_u[k]);
     end
   end
 
-  assign u_total = total_t'(final_u.ldr) + total_t'(gamma(
-      final_v_count, final_v_last, final_field, final_offset
-  ));
+  always_ff @(posedge clk) begin
+    if (part_valid) begin
+      final_slot  <= part_slot;
+      final_u     <= part_best;
+      final_gamma <= gamma(part_v_count, part_v_last, part_field, part_offset);
+      final_total <= part_total;
+      final_sym   <= part_sym;
+    end
+  end
+
+  assign u_total = total_t'(final_u.ldr) + total_t'(final_gamma);
 
   always_ff @(posedge clk) begin
     if (final_valid) begin
@@ -280,6 +311,11 @@ module bxb_cnp_dec
   a_single_match :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> $onehot0(match))
   else $error("bxb_cnp_dec: U holds a symbol twice");
+
+  a_block_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && u_done && !u_ready |-> (32'(u_base) + 32'(u_count) <= U_DEPTH) && (u_count != '0))
+  else $error("bxb_cnp_dec: U block past the ring or empty");
 
   a_result_known :
   assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> !$isunknown(res_sym))

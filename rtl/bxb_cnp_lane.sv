@@ -16,16 +16,20 @@ module bxb_cnp_lane
     input logic clk,
     input logic rst_n,
 
-    input logic             slot_lap [SLOTS],
-    input logic  [DC_W-1:0] slot_dc  [SLOTS],
-    input mode_t            slot_mode[SLOTS],
+    input logic                   slot_lap    [SLOTS],
+    input logic  [      DC_W-1:0] slot_dc     [SLOTS],
+    input mode_t                  slot_mode   [SLOTS],
+    input logic  [CNP_BASE_W-1:0] slot_base   [SLOTS],
+    input logic  [CNP_ADDR_W-1:0] slot_ubase  [SLOTS],
+    input logic  [CNP_BASE_W-1:0] out_progress,
 
     input logic                       arrive_valid,
     input logic      [    SLOT_W-1:0] arrive_slot,
     input logic                       in_valid,
     input logic      [    SLOT_W-1:0] in_slot,
+    input logic      [CNP_BASE_W-1:0] in_base,
+    input logic      [CNP_ADDR_W-1:0] in_ubase,
     input logic      [    PORT_W-1:0] in_port,
-    input logic                       in_alias,
     input logic      [BEAT_IDX_W-1:0] in_beat,
     input msg_beat_t                  in_msg,
 
@@ -42,6 +46,15 @@ module bxb_cnp_lane
   localparam int unsigned MIDS = PORTS - 2;
   localparam int unsigned STEPS = 3 * MIDS;
   localparam int unsigned RINGS = PORTS + 3 * MIDS;
+  localparam int unsigned NONE = RINGS;
+  localparam int unsigned READERS = STEPS + PORTS + 1;
+  localparam int unsigned OUTPUT = STEPS + PORTS;
+  localparam int unsigned U_DEPTH = CNP_ENTRIES;
+  localparam int unsigned LONG_DEPTH = 128;
+  localparam int unsigned SHORT_DEPTH = 64;
+
+  typedef logic [CNP_BASE_W-1:0] base_t;
+  typedef logic [CNP_ADDR_W-1:0] addr_t;
 
   // ==========================================================================
   // Ring and step numbering
@@ -109,7 +122,18 @@ module bxb_cnp_lane
     endcase
   endfunction
 
-  // V_1 = B_2, V_P = F_{P-1}; for dc < P, V_dc lands in ring V_dc by alias
+  // B_dc = U_dc: for dc = k + 1 the A of b_k and the B of v_k are read
+  // from U_{k+1}
+  function automatic int unsigned step_alias_a(input int unsigned s);
+    return (step_kind(s) == 1 && step_k(s) <= PORTS - 2) ? ring_u(step_k(s) + 1) : NONE;
+  endfunction
+
+  function automatic int unsigned step_alias_b(input int unsigned s);
+    return (step_kind(s) == 2 && step_k(s) <= PORTS - 2) ? ring_u(step_k(s) + 1) : NONE;
+  endfunction
+
+  // V_1 = B_2, V_P = F_{P-1}; for dc < P, f_{dc-1} also writes its output
+  // into ring V_dc
   function automatic int unsigned port_v(input int unsigned p);
     if (p == 0) begin
       return ring_b(2);
@@ -119,75 +143,138 @@ module bxb_cnp_lane
     return ring_v(p + 1);
   endfunction
 
+  // Rings whose writer can wait without delaying the exit of a check are
+  // short; the others hold their worst measured occupancy
+  function automatic int unsigned ring_depth(input int unsigned r);
+    if (r < PORTS) begin
+      return U_DEPTH;
+    end else if (r >= ring_f(4) && r <= ring_f(PORTS - 2)) begin
+      return SHORT_DEPTH;
+    end else if (r >= ring_b(2) && r <= ring_b(PORTS - 2)) begin
+      return SHORT_DEPTH;
+    end else if (r == ring_v(2) || r == ring_v(3)) begin
+      return SHORT_DEPTH;
+    end
+    return LONG_DEPTH;
+  endfunction
+
+  // Readers, numbered steps first, then decision units, then the output
+  function automatic logic [READERS-1:0] ring_readers(input int unsigned r);
+    logic [READERS-1:0] mask;
+    mask = '0;
+    for (int unsigned s = 0; s < STEPS; s++) begin
+      if (step_a(s) == r || step_b(s) == r || step_alias_a(s) == r || step_alias_b(s) == r) begin
+        mask[s] = 1'b1;
+      end
+    end
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      if (ring_u(p + 1) == r || port_v(p) == r) begin
+        mask[STEPS+p] = 1'b1;
+      end
+      if (port_v(p) == r) begin
+        mask[OUTPUT] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  // Entry 0 of a block: the U rings keep their own base, the others take
+  // the low bits of the common one
+  function automatic addr_t block_addr(input int unsigned r, input base_t base, input addr_t ubase);
+    if (r < PORTS) begin
+      return ubase;
+    end
+    return addr_t'(base & base_t'(ring_depth(r) - 1));
+  endfunction
+
+  function automatic base_t block_end(input base_t base, input logic [NM_W-1:0] nm);
+    return base + base_t'(cnp_block(nm));
+  endfunction
+
+  // A block fits when it ends at most DEPTH entries above the reader; a
+  // reader already past it counts as free
+  function automatic logic block_fits(input base_t block_last, input base_t progress,
+                                      input int unsigned depth);
+    base_t distance;
+    distance = block_last - progress;
+    return distance[CNP_BASE_W-1] || (32'(distance) <= depth);
+  endfunction
+
   // ==========================================================================
   // Rings
   // ==========================================================================
-  entry_t [NM_MAX-1:0] ring_entries   [RINGS] [SLOTS];
-  count_t              ring_count     [RINGS] [SLOTS];
-  logic                ring_done      [RINGS] [SLOTS];
-  count_t              ring_count_next[RINGS] [SLOTS];
-  logic                ring_done_next [RINGS] [SLOTS];
+  ldr_t                ring_ldr       [  RINGS] [U_DEPTH];
+  sym_t                ring_sym       [  RINGS] [U_DEPTH];
+  count_t              ring_count     [  RINGS] [  SLOTS];
+  logic                ring_done      [  RINGS] [  SLOTS];
+  count_t              ring_count_next[  RINGS] [  SLOTS];
+  logic                ring_done_next [  RINGS] [  SLOTS];
+  base_t               progress       [READERS];
 
-  logic                step_wr_valid  [STEPS];
-  logic   [SLOT_W-1:0] step_wr_slot   [STEPS];
-  logic   [ IDX_W-1:0] step_wr_index  [STEPS];
-  entry_t              step_wr_entry  [STEPS];
-  logic                step_fin_valid [STEPS];
-  logic   [SLOT_W-1:0] step_fin_slot  [STEPS];
-  count_t              step_fin_count [STEPS];
+  logic                step_wr_valid  [  STEPS];
+  logic   [SLOT_W-1:0] step_wr_slot   [  STEPS];
+  logic   [ IDX_W-1:0] step_wr_index  [  STEPS];
+  entry_t              step_wr_entry  [  STEPS];
+  logic                step_fin_valid [  STEPS];
+  logic   [SLOT_W-1:0] step_fin_slot  [  STEPS];
+  count_t              step_fin_count [  STEPS];
 
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
+    localparam int unsigned DEPTH = ring_depth(r);
+
+    logic                beat_valid;
+    addr_t               beat_addr;
     logic                wr_valid   [2];
     logic   [SLOT_W-1:0] wr_slot    [2];
+    addr_t               wr_addr    [2];
     logic   [ IDX_W-1:0] wr_index   [2];
     entry_t              wr_entry   [2];
     logic                fin_valid  [2];
     logic   [SLOT_W-1:0] fin_slot   [2];
     count_t              fin_count  [2];
-    logic                beat_valid;
 
-    // Inputs land in U rings; U_dc also lands in B_dc when dc < P
+    // Inputs land in the U rings, the steps write the others
     if (r < PORTS) begin : g_input
-      assign beat_valid = in_valid && (32'(in_port) == r);
-    end else if (r >= ring_b(2) && r < ring_v(2)) begin : g_alias_input
-      assign beat_valid = in_valid && in_alias && (32'(in_port) == r - ring_b(2) + 1);
-    end else begin : g_no_input
-      assign beat_valid = 1'b0;
-    end
-
-    // Own step, then F_{k-1} for the V_dc alias
-    if (r >= PORTS) begin : g_writer
-      localparam int unsigned OWN = r - PORTS;
-      assign wr_valid[0]  = step_wr_valid[OWN];
-      assign wr_slot[0]   = step_wr_slot[OWN];
-      assign wr_index[0]  = step_wr_index[OWN];
-      assign wr_entry[0]  = step_wr_entry[OWN];
-      assign fin_valid[0] = step_fin_valid[OWN];
-      assign fin_slot[0]  = step_fin_slot[OWN];
-      assign fin_count[0] = step_fin_count[OWN];
-    end else begin : g_no_writer
+      assign beat_valid   = in_valid && (32'(in_port) == r);
+      assign beat_addr    = in_ubase | addr_t'(32'(in_beat) * BEAT_ENTRIES);
       assign wr_valid[0]  = 1'b0;
       assign wr_slot[0]   = '0;
+      assign wr_addr[0]   = '0;
       assign wr_index[0]  = '0;
       assign wr_entry[0]  = '0;
       assign fin_valid[0] = 1'b0;
       assign fin_slot[0]  = '0;
       assign fin_count[0] = '0;
+    end else begin : g_step_out
+      localparam int unsigned OWN = r - PORTS;
+      assign beat_valid   = 1'b0;
+      assign beat_addr    = '0;
+      assign wr_valid[0]  = step_wr_valid[OWN];
+      assign wr_slot[0]   = step_wr_slot[OWN];
+      assign wr_index[0]  = step_wr_index[OWN];
+      assign wr_addr[0]   = block_addr(r, slot_base[wr_slot[0]], '0) | addr_t'(wr_index[0]);
+      assign wr_entry[0]  = step_wr_entry[OWN];
+      assign fin_valid[0] = step_fin_valid[OWN];
+      assign fin_slot[0]  = step_fin_slot[OWN];
+      assign fin_count[0] = step_fin_count[OWN];
     end
 
-    if (r > ring_v(2) && r < ring_v(2) + MIDS) begin : g_alias_writer
+    // V_K also takes F_{K-1} for the checks with dc = K
+    if (r > ring_v(2) && r < ring_v(2) + MIDS) begin : g_forward_writer
       localparam int unsigned K = r - ring_v(2) + 2;
       localparam int unsigned FORWARD = K - 3;
       assign wr_valid[1]  = step_wr_valid[FORWARD] && (32'(slot_dc[step_wr_slot[FORWARD]]) == K);
       assign wr_slot[1]   = step_wr_slot[FORWARD];
       assign wr_index[1]  = step_wr_index[FORWARD];
+      assign wr_addr[1]   = block_addr(r, slot_base[wr_slot[1]], '0) | addr_t'(wr_index[1]);
       assign wr_entry[1]  = step_wr_entry[FORWARD];
       assign fin_valid[1] = step_fin_valid[FORWARD] && (32'(slot_dc[step_fin_slot[FORWARD]]) == K);
       assign fin_slot[1]  = step_fin_slot[FORWARD];
       assign fin_count[1] = step_fin_count[FORWARD];
-    end else begin : g_no_alias_writer
+    end else begin : g_no_forward_writer
       assign wr_valid[1]  = 1'b0;
       assign wr_slot[1]   = '0;
+      assign wr_addr[1]   = '0;
       assign wr_index[1]  = '0;
       assign wr_entry[1]  = '0;
       assign fin_valid[1] = 1'b0;
@@ -196,9 +283,11 @@ module bxb_cnp_lane
     end
 
     bxb_cnp_ring #(
-        .CFG    (CFG),
-        .SLOTS  (SLOTS),
-        .WRITERS(2)
+        .CFG      (CFG),
+        .SLOTS    (SLOTS),
+        .DEPTH    (DEPTH),
+        .DEPTH_MAX(U_DEPTH),
+        .WRITERS  (2)
     ) u_ring (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -206,16 +295,19 @@ module bxb_cnp_lane
         .clear_slot (arrive_slot),
         .beat_valid (beat_valid),
         .beat_slot  (in_slot),
+        .beat_addr  (beat_addr),
         .beat_index (in_beat),
         .beat       (in_msg),
         .wr_valid   (wr_valid),
         .wr_slot    (wr_slot),
+        .wr_addr    (wr_addr),
         .wr_index   (wr_index),
         .wr_entry   (wr_entry),
         .fin_valid  (fin_valid),
         .fin_slot   (fin_slot),
         .fin_count  (fin_count),
-        .entries    (ring_entries[r]),
+        .ldr        (ring_ldr[r]),
+        .sym        (ring_sym[r]),
         .count      (ring_count[r]),
         .done       (ring_done[r]),
         .count_next (ring_count_next[r]),
@@ -223,36 +315,134 @@ module bxb_cnp_lane
     );
   end
 
+  assign progress[OUTPUT] = out_progress;
+
   // ==========================================================================
   // Elementary steps
   // ==========================================================================
   for (genvar s = 0; s < STEPS; s++) begin : g_step
+    localparam int unsigned K = step_k(s);
     localparam int unsigned A = step_a(s);
     localparam int unsigned B = step_b(s);
-    localparam int unsigned K = step_k(s);
+    localparam int unsigned A_ALT = (step_alias_a(s) != NONE) ? step_alias_a(s) : A;
+    localparam int unsigned B_ALT = (step_alias_b(s) != NONE) ? step_alias_b(s) : B;
+    localparam int unsigned OUT = step_out(s);
+    localparam int unsigned OUT_V = (step_kind(s) == 0) ? ring_v(K + 1) : NONE;
+    localparam logic [READERS-1:0] OUT_READERS = ring_readers(OUT);
+    localparam logic [READERS-1:0] V_READERS = (OUT_V != NONE) ? ring_readers(OUT_V) : '0;
 
-    logic   [SLOT_W-1:0] next_slot;
-    logic                next_lap;
-    logic   [SLOT_W-1:0] cur_slot;
-    logic                cur_load;
-    ldr_t   [       1:0] next_a_ldr;
-    ldr_t   [       1:0] next_b_ldr;
-    count_t              a_count;
-    logic                a_done;
-    count_t              b_count;
-    logic                b_done;
+    logic   [ SLOT_W-1:0]          next_slot;
+    logic                          next_lap;
+    logic                          next_alias;
+    addr_t                         next_a_base;
+    addr_t                         next_b_base;
+    logic                          next_room;
+    logic   [ SLOT_W-1:0]          cur_slot;
+    logic                          cur_load;
+    logic                          cur_alias;
+    addr_t                         cur_a_base;
+    addr_t                         cur_b_base;
+    logic                          take;
+    logic                          busy;
+    base_t                         done_end;
+    logic   [        2:0][IDX_W:0] a_rows;
+    logic   [        2:0][IDX_W:0] b_cols;
+    ldr_t   [        2:0]          a_ldr;
+    ldr_t   [        2:0]          b_ldr;
+    sym_t                          a_sym;
+    sym_t                          b_sym;
+    ldr_t   [        1:0]          next_a_ldr;
+    ldr_t   [        1:0]          next_b_ldr;
+    count_t                        a_count;
+    logic                          a_done;
+    count_t                        b_count;
+    logic                          b_done;
+    logic   [READERS-1:0]          fits;
+    logic   [READERS-1:0]          v_fits;
 
-    assign next_a_ldr = {ring_entries[A][next_slot][1].ldr, ring_entries[A][next_slot][0].ldr};
-    assign next_b_ldr = {ring_entries[B][next_slot][1].ldr, ring_entries[B][next_slot][0].ldr};
+    // Ring choice and block bases of the next check
+    assign next_alias = (32'(slot_dc[next_slot]) == K + 1);
+    assign next_a_base = block_addr(
+        next_alias ? A_ALT : A, slot_base[next_slot], slot_ubase[next_slot]
+    );
+    assign next_b_base = block_addr(
+        next_alias ? B_ALT : B, slot_base[next_slot], slot_ubase[next_slot]
+    );
 
-    // Fill state of the current slot, registered from the next state of the
-    // rings, so the wait decision of the step does not pass the slot mux
+    for (genvar j = 0; j < 2; j++) begin : g_next
+      assign next_a_ldr[j] = next_alias ? ring_ldr[A_ALT][next_a_base|addr_t'(j)]
+                                        : ring_ldr[A][next_a_base|addr_t'(j)];
+      assign next_b_ldr[j] = next_alias ? ring_ldr[B_ALT][next_b_base|addr_t'(j)]
+                                        : ring_ldr[B][next_b_base|addr_t'(j)];
+    end
+
+    // Space in the output ring for the whole block of the next check
+    for (genvar i = 0; i < READERS; i++) begin : g_fits
+      if (OUT_READERS[i]) begin : g_reader
+        assign fits[i] = block_fits(
+            block_end(slot_base[next_slot], slot_mode[next_slot].nm), progress[i], ring_depth(OUT)
+        );
+      end else begin : g_other
+        assign fits[i] = 1'b1;
+      end
+    end
+    // A forward step of a check with dc = K + 1 also fills ring V_{K+1}
+    for (genvar i = 0; i < READERS; i++) begin : g_v_fits
+      if (V_READERS[i]) begin : g_reader
+        assign v_fits[i] = (32'(slot_dc[next_slot]) != K + 1) || block_fits(
+            block_end(slot_base[next_slot], slot_mode[next_slot].nm), progress[i], SHORT_DEPTH
+        );
+      end else begin : g_other
+        assign v_fits[i] = 1'b1;
+      end
+    end
+    assign next_room = &fits && &v_fits;
+
+    // Operand selection of the current check, registered at its start
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cur_alias  <= 1'b0;
+        cur_a_base <= '0;
+        cur_b_base <= '0;
+        done_end   <= '0;
+      end else begin
+        if (cur_load) begin
+          cur_alias  <= next_alias;
+          cur_a_base <= next_a_base;
+          cur_b_base <= next_b_base;
+        end
+        if (take) begin
+          done_end <= block_end(slot_base[next_slot], slot_mode[next_slot].nm);
+        end
+      end
+    end
+
+    assign progress[s] = busy ? slot_base[cur_slot] : done_end;
+
+    for (genvar j = 0; j < 3; j++) begin : g_read
+      assign a_ldr[j] = cur_alias ? ring_ldr[A_ALT][cur_a_base|addr_t'(a_rows[j][IDX_W-1:0])]
+                                  : ring_ldr[A][cur_a_base|addr_t'(a_rows[j][IDX_W-1:0])];
+      assign b_ldr[j] = cur_alias ? ring_ldr[B_ALT][cur_b_base|addr_t'(b_cols[j][IDX_W-1:0])]
+                                  : ring_ldr[B][cur_b_base|addr_t'(b_cols[j][IDX_W-1:0])];
+    end
+    assign a_sym = cur_alias ? ring_sym[A_ALT][cur_a_base|addr_t'(a_rows[0][IDX_W-1:0])]
+                             : ring_sym[A][cur_a_base|addr_t'(a_rows[0][IDX_W-1:0])];
+    assign b_sym = cur_alias ? ring_sym[B_ALT][cur_b_base|addr_t'(b_cols[0][IDX_W-1:0])]
+                             : ring_sym[B][cur_b_base|addr_t'(b_cols[0][IDX_W-1:0])];
+
+    // Fill state of the current check, registered from the next state of
+    // the rings, so the wait decision of the step does not pass the slot mux
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         a_count <= '0;
         a_done  <= 1'b0;
         b_count <= '0;
         b_done  <= 1'b0;
+      end else if (cur_load ? next_alias : cur_alias) begin
+        a_count <= ring_count_next[A_ALT][cur_load?next_slot : cur_slot];
+        a_done  <= ring_done_next[A_ALT][cur_load?next_slot : cur_slot];
+        b_count <= ring_count_next[B_ALT][cur_load?next_slot : cur_slot];
+        b_done  <= ring_done_next[B_ALT][cur_load?next_slot : cur_slot];
       end else begin
         a_count <= ring_count_next[A][cur_load?next_slot : cur_slot];
         a_done  <= ring_done_next[A][cur_load?next_slot : cur_slot];
@@ -273,17 +463,24 @@ module bxb_cnp_lane
         .next_active (32'(slot_dc[next_slot]) > K),
         .next_nm     (slot_mode[next_slot].nm),
         .next_a_ldr  (next_a_ldr),
-        .next_a_count(ring_count[A][next_slot]),
-        .next_a_done (ring_done[A][next_slot]),
+        .next_a_count(next_alias ? ring_count[A_ALT][next_slot] : ring_count[A][next_slot]),
+        .next_a_done (next_alias ? ring_done[A_ALT][next_slot] : ring_done[A][next_slot]),
         .next_b_ldr  (next_b_ldr),
-        .next_b_count(ring_count[B][next_slot]),
-        .next_b_done (ring_done[B][next_slot]),
+        .next_b_count(next_alias ? ring_count[B_ALT][next_slot] : ring_count[B][next_slot]),
+        .next_b_done (next_alias ? ring_done[B_ALT][next_slot] : ring_done[B][next_slot]),
+        .next_room   (next_room),
+        .take        (take),
+        .busy        (busy),
         .cur_slot    (cur_slot),
         .cur_load    (cur_load),
-        .a_entries   (ring_entries[A][cur_slot]),
+        .a_rows      (a_rows),
+        .a_ldr       (a_ldr),
+        .a_sym       (a_sym),
         .a_count     (a_count),
         .a_done      (a_done),
-        .b_entries   (ring_entries[B][cur_slot]),
+        .b_cols      (b_cols),
+        .b_ldr       (b_ldr),
+        .b_sym       (b_sym),
         .b_count     (b_count),
         .b_done      (b_done),
         .wr_valid    (step_wr_valid[s]),
@@ -306,16 +503,43 @@ module bxb_cnp_lane
     localparam int unsigned U = ring_u(p + 1);
     localparam int unsigned V = port_v(p);
 
-    logic [SLOT_W-1:0] next_slot;
-    logic              next_lap;
-    logic [SLOT_W-1:0] cur_slot;
-    logic              res_valid;
-    logic [SLOT_W-1:0] res_slot;
-    sym_t              res_sym;
+    logic   [SLOT_W-1:0] next_slot;
+    logic                next_lap;
+    logic   [SLOT_W-1:0] cur_slot;
+    logic                take;
+    logic                busy;
+    base_t               done_end;
+    addr_t               v_base;
+    logic   [ IDX_W-1:0] v_index;
+    entry_t              v_entry;
+    ldr_t                v_last_ldr;
+    count_t              v_count;
+    logic                v_done;
+    logic                res_valid;
+    logic   [SLOT_W-1:0] res_slot;
+    sym_t                res_sym;
+
+    assign v_base      = block_addr(V, slot_base[cur_slot], '0);
+    assign v_count     = ring_count[V][cur_slot];
+    assign v_done      = ring_done[V][cur_slot];
+    assign v_entry.ldr = ring_ldr[V][v_base|addr_t'(v_index)];
+    assign v_entry.sym = ring_sym[V][v_base|addr_t'(v_index)];
+    assign v_last_ldr  = ring_ldr[V][v_base|(addr_t'(v_count)-1'b1)];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        done_end <= '0;
+      end else if (take) begin
+        done_end <= block_end(slot_base[next_slot], slot_mode[next_slot].nm);
+      end
+    end
+
+    assign progress[STEPS+p] = busy ? slot_base[cur_slot] : done_end;
 
     bxb_cnp_dec #(
-        .CFG  (CFG),
-        .SLOTS(SLOTS)
+        .CFG    (CFG),
+        .SLOTS  (SLOTS),
+        .U_DEPTH(U_DEPTH)
     ) u_dec (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -323,15 +547,21 @@ module bxb_cnp_lane
         .next_lap    (next_lap),
         .next_arrived(slot_lap[next_slot] == next_lap),
         .next_active (32'(slot_dc[next_slot]) > p),
+        .take        (take),
+        .busy        (busy),
         .cur_slot    (cur_slot),
         .field       (slot_mode[cur_slot].field),
         .offset      (slot_mode[cur_slot].offset),
-        .u_entries   (ring_entries[U][cur_slot]),
+        .u_ldr       (ring_ldr[U]),
+        .u_sym       (ring_sym[U]),
+        .u_base      (slot_ubase[cur_slot]),
         .u_count     (ring_count[U][cur_slot]),
         .u_done      (ring_done[U][cur_slot]),
-        .v_entries   (ring_entries[V][cur_slot]),
-        .v_count     (ring_count[V][cur_slot]),
-        .v_done      (ring_done[V][cur_slot]),
+        .v_index     (v_index),
+        .v_entry     (v_entry),
+        .v_last_ldr  (v_last_ldr),
+        .v_count     (v_count),
+        .v_done      (v_done),
         .res_valid   (res_valid),
         .res_slot    (res_slot),
         .res_sym     (res_sym)
@@ -364,14 +594,25 @@ module bxb_cnp_lane
   // ==========================================================================
   // Output beat
   // ==========================================================================
-  entry_t [NM_MAX-1:0] port_entries[PORTS];
-  count_t              port_count  [PORTS];
-  sym_t                port_sym    [PORTS];
+  beat_t  port_entries[PORTS];
+  count_t port_count  [PORTS];
+  sym_t   port_sym    [PORTS];
 
   for (genvar p = 0; p < PORTS; p++) begin : g_out
-    assign port_entries[p] = ring_entries[port_v(p)][out_slot];
-    assign port_count[p]   = ring_count[port_v(p)][out_slot];
-    assign port_sym[p]     = dec_sym[p][out_slot];
+    localparam int unsigned V = port_v(p);
+
+    addr_t base;
+
+    assign base          = block_addr(V, slot_base[out_slot], '0);
+    assign port_count[p] = ring_count[V][out_slot];
+    assign port_sym[p]   = dec_sym[p][out_slot];
+
+    for (genvar e = 0; e < BEAT_ENTRIES; e++) begin : g_entry
+      addr_t addr;
+      assign addr                   = base | addr_t'(32'(out_beat) * BEAT_ENTRIES + e);
+      assign port_entries[p][e].ldr = ring_ldr[V][addr];
+      assign port_entries[p][e].sym = ring_sym[V][addr];
+    end
   end
 
   // Entries past the count are sent as zero
@@ -381,7 +622,7 @@ module bxb_cnp_lane
     for (int e = 0; e < BEAT_ENTRIES; e++) begin
       int unsigned index;
       index = 32'(out_beat) * BEAT_ENTRIES + e;
-      out_entries[e] = (index < 32'(out_count)) ? port_entries[out_port][index%NM_MAX] : '0;
+      out_entries[e] = (index < 32'(out_count)) ? port_entries[out_port][e] : '0;
     end
   end
 
@@ -399,17 +640,68 @@ module bxb_cnp_lane
     else $error("bxb_cnp_lane: decision before its message is complete");
   end
 
+  // No write lands less than a ring depth above a reader that still needs
+  // the entry there
+  for (genvar r = 0; r < RINGS; r++) begin : g_live_checks
+    localparam logic [READERS-1:0] READ_MASK = ring_readers(r);
+    localparam int unsigned DEPTH = ring_depth(r);
+
+    base_t write_pos;
+    logic  writing;
+
+    if (r < PORTS) begin : g_input
+      assign writing = g_ring[r].beat_valid;
+      assign write_pos = in_base + base_t'(32'(in_beat) * BEAT_ENTRIES)
+          + base_t'((in_msg.last ? 32'(in_msg.count) - 32'(in_beat) * BEAT_ENTRIES : BEAT_ENTRIES) - 1);
+    end else begin : g_step
+      assign writing   = g_ring[r].wr_valid[0];
+      assign write_pos = slot_base[g_ring[r].wr_slot[0]] + base_t'(g_ring[r].wr_index[0]);
+    end
+
+    base_t forward_pos;
+    assign forward_pos = slot_base[g_ring[r].wr_slot[1]] + base_t'(g_ring[r].wr_index[1]);
+
+    for (genvar i = 0; i < READERS; i++) begin : g_reader
+      if (READ_MASK[i]) begin : g_check
+        a_no_live_overwrite :
+        assert property (@(posedge clk) disable iff (!rst_n) writing |-> block_fits(
+            write_pos + 1'b1, progress[i], DEPTH
+        ))
+        else
+          $error("bxb_cnp_lane: ring %0d written over an entry that reader %0d still needs", r, i);
+
+        a_no_live_overwrite_forward :
+        assert property (@(posedge clk) disable iff (!rst_n) g_ring[r].wr_valid[1] |-> block_fits(
+            forward_pos + 1'b1, progress[i], DEPTH
+        ))
+        else
+          $error("bxb_cnp_lane: ring %0d written over an entry that reader %0d still needs", r, i);
+      end
+    end
+  end
+
   for (genvar s = 0; s < STEPS; s++) begin : g_step_checks
     localparam int unsigned A = step_a(s);
     localparam int unsigned B = step_b(s);
+    localparam int unsigned A_ALT = (step_alias_a(s) != NONE) ? step_alias_a(s) : A;
+    localparam int unsigned B_ALT = (step_alias_b(s) != NONE) ? step_alias_b(s) : B;
 
     a_fill_copy :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (g_step[s].a_count == ring_count[A][g_step[s].cur_slot])
+        g_step[s].cur_alias
+        ? ((g_step[s].a_count == ring_count[A_ALT][g_step[s].cur_slot])
+        && (g_step[s].a_done == ring_done[A_ALT][g_step[s].cur_slot])
+        && (g_step[s].b_count == ring_count[B_ALT][g_step[s].cur_slot])
+        && (g_step[s].b_done == ring_done[B_ALT][g_step[s].cur_slot]))
+        : ((g_step[s].a_count == ring_count[A][g_step[s].cur_slot])
         && (g_step[s].a_done == ring_done[A][g_step[s].cur_slot])
         && (g_step[s].b_count == ring_count[B][g_step[s].cur_slot])
-        && (g_step[s].b_done == ring_done[B][g_step[s].cur_slot]))
+        && (g_step[s].b_done == ring_done[B][g_step[s].cur_slot])))
     else $error("bxb_cnp_lane: registered fill state disagrees with the rings");
+
+    a_start_room :
+    assert property (@(posedge clk) disable iff (!rst_n) g_step[s].cur_load |-> g_step[s].next_room)
+    else $error("bxb_cnp_lane: step started without room in its output ring");
   end
 
   for (genvar r = PORTS; r < RINGS; r++) begin : g_message_checks
@@ -419,7 +711,7 @@ module bxb_cnp_lane
       ldr_t   first_ldr;
       assign done      = ring_done[r][k];
       assign count     = ring_count[r][k];
-      assign first_ldr = ring_entries[r][k][0].ldr;
+      assign first_ldr = ring_ldr[r][block_addr(r, slot_base[k], '0)];
 
       a_message_valid :
       assert property (@(posedge clk) disable iff (!rst_n) $rose(

@@ -1,5 +1,5 @@
 // ============================================================================
-// bxb_cnp_ring.sv : per-check message slots of one CNP array
+// bxb_cnp_ring.sv : entry-addressed message ring of one CNP lane
 // ============================================================================
 
 module bxb_cnp_ring
@@ -7,6 +7,8 @@ module bxb_cnp_ring
 #(
     parameter  cfg_t        CFG        = CFG_DEFAULT,
     parameter  int unsigned SLOTS      = CNP_CHECKS,
+    parameter  int unsigned DEPTH      = 64,
+    parameter  int unsigned DEPTH_MAX  = CNP_ENTRIES,
     parameter  int unsigned WRITERS    = 2,
     localparam int unsigned NM_MAX     = CFG.nm_max,
     localparam int unsigned SLOT_W     = (SLOTS > 1) ? $clog2(SLOTS) : 1,
@@ -22,42 +24,65 @@ module bxb_cnp_ring
 
     input logic                       beat_valid,
     input logic      [    SLOT_W-1:0] beat_slot,
+    input logic      [CNP_ADDR_W-1:0] beat_addr,
     input logic      [BEAT_IDX_W-1:0] beat_index,
     /* verilator lint_off UNUSEDSIGNAL */
     // The first flag is implied by the beat index
     input msg_beat_t                  beat,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input logic                wr_valid [WRITERS],
-    input logic   [SLOT_W-1:0] wr_slot  [WRITERS],
-    input logic   [ IDX_W-1:0] wr_index [WRITERS],
-    input entry_t              wr_entry [WRITERS],
-    input logic                fin_valid[WRITERS],
-    input logic   [SLOT_W-1:0] fin_slot [WRITERS],
-    input count_t              fin_count[WRITERS],
+    input logic                    wr_valid [WRITERS],
+    input logic   [    SLOT_W-1:0] wr_slot  [WRITERS],
+    input logic   [CNP_ADDR_W-1:0] wr_addr  [WRITERS],
+    input logic   [     IDX_W-1:0] wr_index [WRITERS],
+    input entry_t                  wr_entry [WRITERS],
+    input logic                    fin_valid[WRITERS],
+    input logic   [    SLOT_W-1:0] fin_slot [WRITERS],
+    input count_t                  fin_count[WRITERS],
 
-    output entry_t [NM_MAX-1:0] entries   [SLOTS],
-    output count_t              count     [SLOTS],
-    output logic                done      [SLOTS],
-    output count_t              count_next[SLOTS],
-    output logic                done_next [SLOTS]
+    output ldr_t   ldr       [DEPTH_MAX],
+    output sym_t   sym       [DEPTH_MAX],
+    output count_t count     [    SLOTS],
+    output logic   done      [    SLOTS],
+    output count_t count_next[    SLOTS],
+    output logic   done_next [    SLOTS]
 );
 
   // ==========================================================================
   // Entries
   // ==========================================================================
+  // LDRs and symbols sit in separate arrays, so the extraction loop of a
+  // step reads only the narrow one.
+  localparam int unsigned AW = $clog2(DEPTH);
+
+  ldr_t ldr_q[DEPTH];
+  sym_t sym_q[DEPTH];
+
   always_ff @(posedge clk) begin
     for (int w = 0; w < WRITERS; w++) begin
       if (wr_valid[w]) begin
-        entries[wr_slot[w]][wr_index[w]] <= wr_entry[w];
+        ldr_q[AW'(wr_addr[w])] <= wr_entry[w].ldr;
+        sym_q[AW'(wr_addr[w])] <= wr_entry[w].sym;
       end
     end
     if (beat_valid) begin
       for (int e = 0; e < BEAT_ENTRIES; e++) begin
-        if (32'(beat_index) * BEAT_ENTRIES + e < NM_MAX) begin
-          entries[beat_slot][(32'(beat_index)*BEAT_ENTRIES+e)%NM_MAX] <= beat.entries[e];
+        // Entries past the count would land in the next block
+        if (!beat.last || (32'(beat_index) * BEAT_ENTRIES + e < 32'(beat.count))) begin
+          ldr_q[AW'(beat_addr+CNP_ADDR_W'(e))] <= beat.entries[e].ldr;
+          sym_q[AW'(beat_addr+CNP_ADDR_W'(e))] <= beat.entries[e].sym;
         end
       end
+    end
+  end
+
+  for (genvar e = 0; e < DEPTH_MAX; e++) begin : g_out
+    if (e < DEPTH) begin : g_entry
+      assign ldr[e] = ldr_q[e];
+      assign sym[e] = sym_q[e];
+    end else begin : g_none
+      assign ldr[e] = '0;
+      assign sym[e] = '0;
     end
   end
 
@@ -104,8 +129,16 @@ module bxb_cnp_ring
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  if (DEPTH % 32 != 0 || DEPTH > DEPTH_MAX || DEPTH > 2 ** CNP_ADDR_W) begin : g_bad_depth
+    $error("bxb_cnp_ring: depth %0d not a multiple of 32 up to %0d", DEPTH, DEPTH_MAX);
+  end
+
   /* verilator lint_off SYNCASYNCNET */
   for (genvar w = 0; w < WRITERS; w++) begin : g_writer_checks
+    a_addr_range :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_valid[w] |-> 32'(wr_addr[w]) < DEPTH)
+    else $error("bxb_cnp_ring: write address past the ring");
+
     a_write_in_order :
     assert property (@(posedge clk) disable iff (!rst_n)
         wr_valid[w] && !(clear_valid && clear_slot == wr_slot[w])
@@ -115,21 +148,30 @@ module bxb_cnp_ring
     a_write_after_clear :
     assert property (@(posedge clk) disable iff (!rst_n)
         wr_valid[w] && clear_valid && (clear_slot == wr_slot[w]) |-> (wr_index[w] == '0))
-    else $error("bxb_cnp_ring: live entry overwritten by a new check");
+    else $error("bxb_cnp_ring: message of a new check written before its arrival");
+
+    a_one_writer :
+    assert property (@(posedge clk) disable iff (!rst_n) !(wr_valid[w] && beat_valid))
+    else $error("bxb_cnp_ring: step and input write one ring");
 
     for (genvar v = w + 1; v < WRITERS; v++) begin : g_pair
       a_writers_apart :
       assert property (@(posedge clk) disable iff (!rst_n)
           wr_valid[w] && wr_valid[v] |-> (wr_slot[w] != wr_slot[v]))
-      else $error("bxb_cnp_ring: two writers on one slot");
+      else $error("bxb_cnp_ring: two writers on one check");
     end
   end
+
+  a_beat_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> 32'(beat_addr) + (beat.last ? 32'(beat.count) % BEAT_ENTRIES : 0) <= DEPTH)
+  else $error("bxb_cnp_ring: beat past the ring");
 
   a_beat_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_valid && !(clear_valid && clear_slot == beat_slot)
       |-> !done[beat_slot] && (count[beat_slot] == COUNT_W'(32'(beat_index) * BEAT_ENTRIES)))
-  else $error("bxb_cnp_ring: beat written over a live message");
+  else $error("bxb_cnp_ring: beat written into a complete message");
 
   a_beat_count :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -11,90 +11,93 @@ package bxb_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    int unsigned lanes;         // CNPs, VNUs and banks per bank group
-    int unsigned ports;         // maximum row weight dc
-    int unsigned nm_max;        // maximum entries per message
-    int unsigned n_max;         // symbols per code
-    int unsigned edge_max;      // edges per code
-    int unsigned mb_max;        // base-matrix rows
-    int unsigned nb_max;        // base-matrix columns
-    int unsigned iter_max;      // iterations per job
-    int unsigned codes;         // codes in the code table
-    int unsigned ecn_bubbles;   // frontier slots per elementary step
-    int unsigned jobs_max;      // jobs in flight
+    int unsigned lanes;        // CNPs, VNUs and banks per bank group
+    int unsigned ports;        // maximum row weight dc
+    int unsigned nm_max;       // maximum entries per message
+    int unsigned n_max;        // symbols per code
+    int unsigned edge_max;     // edges per code
+    int unsigned mb_max;       // base-matrix rows
+    int unsigned nb_max;       // base-matrix columns
+    int unsigned iter_max;     // iterations per job
+    int unsigned codes;        // codes in the code table
+    int unsigned ecn_bubbles;  // frontier slots per elementary step
+    int unsigned jobs_max;     // jobs in flight
   } cfg_t;
 
   localparam cfg_t CFG_DEFAULT = '{
-    lanes:       16,
-    ports:       8,
-    nm_max:      32,
-    n_max:       576,
-    edge_max:    1152,
-    mb_max:      12,
-    nb_max:      36,
-    iter_max:    32,
-    codes:       16,
-    ecn_bubbles: 9,
-    jobs_max:    4
+      lanes: 16,
+      ports: 8,
+      nm_max: 32,
+      n_max: 576,
+      edge_max: 1152,
+      mb_max: 12,
+      nb_max: 36,
+      iter_max: 32,
+      codes: 16,
+      ecn_bubbles: 9,
+      jobs_max: 4
   };
 
   // Four lanes for layout trials and fast tests, every job decodes the same
   localparam cfg_t CFG_REDUCED = '{
-    lanes:       4,
-    ports:       8,
-    nm_max:      32,
-    n_max:       576,
-    edge_max:    1152,
-    mb_max:      12,
-    nb_max:      36,
-    iter_max:    32,
-    codes:       16,
-    ecn_bubbles: 9,
-    jobs_max:    4
+      lanes: 4,
+      ports: 8,
+      nm_max: 32,
+      n_max: 576,
+      edge_max: 1152,
+      mb_max: 12,
+      nb_max: 36,
+      iter_max: 32,
+      codes: 16,
+      ecn_bubbles: 9,
+      jobs_max: 4
   };
 
   // ==========================================================================
   // Fixed formats
   // ==========================================================================
 
-  localparam int unsigned SYM_W        = 8;   // symbol, polynomial basis
-  localparam int unsigned LDR_W        = 5;   // log-density ratio
-  localparam int unsigned LDR_MAX      = 31;
-  localparam int unsigned ENTRY_W      = SYM_W + LDR_W;
+  localparam int unsigned SYM_W = 8;  // symbol, polynomial basis
+  localparam int unsigned LDR_W = 5;  // log-density ratio
+  localparam int unsigned LDR_MAX = 31;
+  localparam int unsigned ENTRY_W = SYM_W + LDR_W;
   localparam int unsigned BEAT_ENTRIES = 16;  // entries per beat and word
-  localparam int unsigned BEAT_W       = BEAT_ENTRIES * ENTRY_W;
-  localparam int unsigned COUNT_W      = 6;   // valid entries 0..32
-  localparam int unsigned BITS_MAX     = 8;   // log2 q of GF(256)
-  localparam int unsigned LLR_W        = 6;   // channel LLR
-  localparam int unsigned SOFT_W       = 8;   // HARQ soft value
-  localparam int unsigned SOFT_MAX     = 127;
-  localparam int unsigned LCH_W        = 9;   // exact channel metric sum
-  localparam int unsigned OFFSET_W     = 4;   // offset(q, nm)
-  localparam int unsigned ITER_W       = 6;   // 1..32
-  localparam int unsigned NM_W         = 6;   // 4..32
-  localparam int unsigned DC_W         = 4;   // 4..8
-  localparam int unsigned PORT_W       = 3;
-  localparam int unsigned CODE_W       = 4;
-  localparam int unsigned SHIFT_W      = 6;   // 0..Z-1
-  localparam int unsigned ROW_W        = 4;   // block row 0..11
-  localparam int unsigned COL_W        = 6;   // block column 0..35
-  localparam int unsigned SYMIDX_W     = 10;  // symbol index 0..575
-  localparam int unsigned SEQ_W        = 8;   // dispatch sequence number
+  localparam int unsigned BEAT_W = BEAT_ENTRIES * ENTRY_W;
+  localparam int unsigned COUNT_W = 6;  // valid entries 0..32
+  localparam int unsigned BITS_MAX = 8;  // log2 q of GF(256)
+  localparam int unsigned LLR_W = 6;  // channel LLR
+  localparam int unsigned SOFT_W = 8;  // HARQ soft value
+  localparam int unsigned SOFT_MAX = 127;
+  localparam int unsigned LCH_W = 9;  // exact channel metric sum
+  localparam int unsigned OFFSET_W = 4;  // offset(q, nm)
+  localparam int unsigned ITER_W = 6;  // 1..32
+  localparam int unsigned NM_W = 6;  // 4..32
+  localparam int unsigned DC_W = 4;  // 4..8
+  localparam int unsigned PORT_W = 3;
+  localparam int unsigned CODE_W = 4;
+  localparam int unsigned SHIFT_W = 6;  // 0..Z-1
+  localparam int unsigned ROW_W = 4;  // block row 0..11
+  localparam int unsigned COL_W = 6;  // block column 0..35
+  localparam int unsigned SYMIDX_W = 10;  // symbol index 0..575
+  localparam int unsigned SEQ_W = 8;  // dispatch sequence number
 
-  localparam int unsigned AXI_DATA_W   = 128;
-  localparam int unsigned AXI_ADDR_W   = 64;
-  localparam int unsigned AXI_ID_W     = 4;
-  localparam int unsigned AXIL_DATA_W  = 32;
-  localparam int unsigned AXIL_ADDR_W  = 32;
-  localparam int unsigned DMA_BEATS_W  = 12;  // beats per client transfer
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_ADDR_W = 64;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXIL_DATA_W = 32;
+  localparam int unsigned AXIL_ADDR_W = 32;
+  localparam int unsigned DMA_BEATS_W = 12;  // beats per client transfer
 
-  localparam int unsigned VNU_LATENCY  = 8;   // vnu_in to vnu_out, cycles
-  localparam int unsigned CNP_CHECKS   = 6;   // scheduler credits per CNP
+  localparam int unsigned VNU_LATENCY = 8;  // vnu_in to vnu_out, cycles
+  localparam int unsigned CNP_CHECKS = 12;  // check table entries per CNP
+  localparam int unsigned CNP_ENTRIES = 160;  // input ring entries, a multiple of 32
+  localparam int unsigned CNP_BASE_W = 9;  // block base counter
+  localparam int unsigned CNP_ADDR_W = 8;  // ring entry address
 
-  typedef logic [SYM_W-1:0]    sym_t;
-  typedef logic [LDR_W-1:0]    ldr_t;
-  typedef logic [COUNT_W-1:0]  count_t;
-  typedef logic [LCH_W-1:0]    lch_t;
+  typedef logic [SYM_W-1:0] sym_t;
+  typedef logic [LDR_W-1:0] ldr_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [LCH_W-1:0] lch_t;
   typedef logic [OFFSET_W-1:0] offset_t;
 
   // Field select, primitive polynomials x^4+x+1, x^6+x+1, x^8+x^4+x^3+x^2+1
@@ -122,8 +125,8 @@ package bxb_pkg;
 
   // Channel record of one symbol (hard decision, bit magnitudes, forced)
   typedef struct packed {
-    logic                       forced;
-    sym_t                       hard;
+    logic                           forced;
+    sym_t                           hard;
     logic [BITS_MAX-1:0][LDR_W-1:0] mag;
   } chan_t;
 
@@ -131,7 +134,7 @@ package bxb_pkg;
 
   // Run-time mode shared by every lane of a job
   typedef struct packed {
-    field_e  field;
+    field_e field;
     logic [NM_W-1:0] nm;
     offset_t offset;
   } mode_t;
@@ -152,29 +155,29 @@ package bxb_pkg;
   } port_info_t;
 
   typedef struct packed {
-    logic [DC_W-1:0]                        dc;
-    port_info_t [CFG_DEFAULT.ports-1:0]     port;
+    logic [DC_W-1:0]                    dc;
+    port_info_t [CFG_DEFAULT.ports-1:0] port;
   } row_info_t;
 
   typedef struct packed {
-    logic                valid;
-    logic                encodable;
-    field_e              field;
-    zsel_e               zsel;
-    logic [ROW_W:0]      mb;         // 1..12
-    logic [COL_W:0]      nb;         // 1..36
+    logic           valid;
+    logic           encodable;
+    field_e         field;
+    zsel_e          zsel;
+    logic [ROW_W:0] mb;         // 1..12
+    logic [COL_W:0] nb;         // 1..36
   } code_info_t;
 
   // Scheduler read of one row of a code slot
   typedef struct packed {
-    logic [CODE_W-1:0]   code;
-    logic                slot;
-    logic [ROW_W-1:0]    row;
+    logic [CODE_W-1:0] code;
+    logic              slot;
+    logic [ROW_W-1:0]  row;
   } ct_req_t;
 
   typedef struct packed {
-    code_info_t          code;
-    row_info_t           row;
+    code_info_t code;
+    row_info_t  row;
   } ct_rsp_t;
 
   // ==========================================================================
@@ -193,10 +196,10 @@ package bxb_pkg;
   } status_e;
 
   typedef struct packed {
-    logic                  early_stop;
-    logic                  crc_check;
-    logic                  harq_in;
-    logic                  harq_out;
+    logic early_stop;
+    logic crc_check;
+    logic harq_in;
+    logic harq_out;
   } job_flags_t;
 
   // Validated decode job as handed from bxb_regs to the engines
@@ -220,11 +223,11 @@ package bxb_pkg;
   } job_t;
 
   typedef struct packed {
-    logic [SEQ_W-1:0]      seq;
-    status_e               status;
-    logic [ITER_W-1:0]     iters;
-    logic                  crc_ok;
-    logic                  soft_written;
+    logic [SEQ_W-1:0]  seq;
+    status_e           status;
+    logic [ITER_W-1:0] iters;
+    logic              crc_ok;
+    logic              soft_written;
   } result_t;
 
   // ==========================================================================
@@ -233,24 +236,22 @@ package bxb_pkg;
 
   typedef struct packed {
     logic [AXI_ADDR_W-1:0]  addr;
-    logic [DMA_BEATS_W-1:0] beats;   // 1..4095
+    logic [DMA_BEATS_W-1:0] beats;  // 1..4095
   } dma_cmd_t;
 
   typedef struct packed {
-    logic [AXI_DATA_W-1:0]  data;
-    logic                   last;
-    logic                   err;     // SLVERR or DECERR on this beat
+    logic [AXI_DATA_W-1:0] data;
+    logic                  last;
+    logic                  err;   // SLVERR or DECERR on this beat
   } dma_rdata_t;
 
   typedef struct packed {
-    logic [AXI_DATA_W-1:0]  data;
-    logic                   last;
+    logic [AXI_DATA_W-1:0] data;
+    logic                  last;
   } dma_wdata_t;
 
   // One per write command, after every burst of it has its B response
-  typedef struct packed {
-    logic                   err;
-  } dma_wrsp_t;
+  typedef struct packed {logic err;} dma_wrsp_t;
 
   // ==========================================================================
   // Decoder datapath, per lane
@@ -258,51 +259,51 @@ package bxb_pkg;
 
   // Read path to VNU, one beat per cycle
   typedef struct packed {
-    logic                   first;     // first beat of the message
-    logic                   last;      // last beat of the message
-    logic [1:0]             dv;
-    logic                   absent1;
-    logic                   absent2;
-    count_t                 count1;
-    count_t                 count2;
-    beat_t                  v1;        // other slot, earlier block row
-    beat_t                  v2;        // other slot, later block row
-    beat_t                  intr;      // intrinsic list beat
-    chan_t                  chan;
+    logic       first;    // first beat of the message
+    logic       last;     // last beat of the message
+    logic [1:0] dv;
+    logic       absent1;
+    logic       absent2;
+    count_t     count1;
+    count_t     count2;
+    beat_t      v1;       // other slot, earlier block row
+    beat_t      v2;       // other slot, later block row
+    beat_t      intr;     // intrinsic list beat
+    chan_t      chan;
   } vnu_req_t;
 
   // Message beat between VNU, permutation, CNP and write path
   typedef struct packed {
-    logic                   first;
-    logic                   last;
-    count_t                 count;     // valid entries of the message
-    beat_t                  entries;
+    logic   first;
+    logic   last;
+    count_t count;    // valid entries of the message
+    beat_t  entries;
   } msg_beat_t;
 
   // CNP output beat of one port, decision carried on every beat
   typedef struct packed {
-    logic                   first;
-    logic                   last;
-    count_t                 count;
-    beat_t                  entries;
-    sym_t                   decision;
+    logic   first;
+    logic   last;
+    count_t count;
+    beat_t  entries;
+    sym_t   decision;
   } cnp_beat_t;
 
   // Check control shared by all lanes of a group
   typedef struct packed {
-    logic [PORT_W-1:0]      port;
-    logic                   last_port;
-    logic [DC_W-1:0]        dc;
-    mode_t                  mode;
+    logic [PORT_W-1:0] port;
+    logic              last_port;
+    logic [DC_W-1:0]   dc;
+    mode_t             mode;
   } check_ctl_t;
 
   // Load path to msgmem, one intrinsic beat per cycle and lane
   typedef struct packed {
-    logic [SYMIDX_W-1:0]    node;      // lane-local node index
-    logic                   beat;
-    logic                   last;
-    beat_t                  entries;
-    chan_t                  chan;      // valid with the first beat
+    logic [SYMIDX_W-1:0] node;     // lane-local node index
+    logic                beat;
+    logic                last;
+    beat_t               entries;
+    chan_t               chan;     // valid with the first beat
   } load_beat_t;
 
   // ==========================================================================
@@ -315,6 +316,18 @@ package bxb_pkg;
       GF64:    return 6;
       default: return 8;
     endcase
+  endfunction
+
+  // CNP block of a message: nm rounded up to a power of two
+  function automatic logic [COUNT_W-1:0] cnp_block(input logic [NM_W-1:0] nm);
+    if (nm <= NM_W'(4)) begin
+      return COUNT_W'(4);
+    end else if (nm <= NM_W'(8)) begin
+      return COUNT_W'(8);
+    end else if (nm <= NM_W'(16)) begin
+      return COUNT_W'(16);
+    end
+    return COUNT_W'(32);
   endfunction
 
   function automatic int unsigned zsel_size(zsel_e zsel);

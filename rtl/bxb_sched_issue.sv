@@ -41,6 +41,7 @@ module bxb_sched_issue
 );
 
   localparam int unsigned CREDIT_W = $clog2(CNP_CHECKS + 1);
+  localparam int unsigned CNP_ENTRY_W = $clog2(CNP_ENTRIES + 1);
   localparam int unsigned GAP_W = NM_W + 1;
 
   // ==========================================================================
@@ -114,19 +115,27 @@ module bxb_sched_issue
   // ==========================================================================
   // Issue decision
   // ==========================================================================
-  logic [CREDIT_W-1:0] credits;
-  logic [   GAP_W-1:0] gap;
-  logic                seq_free;
+  // The CNP takes a table entry and a block of its input rings per check.
+  // The nm of a frame is fixed and a frame starts drained, so every credit
+  // returns the block of the current nm.
+  logic [   CREDIT_W-1:0] credits;
+  logic [CNP_ENTRY_W-1:0] entries;
+  logic [CNP_ENTRY_W-1:0] block;
+  logic [      GAP_W-1:0] gap;
+  logic                   seq_free;
 
+  assign block = CNP_ENTRY_W'(cnp_block(cfg.nm));
   assign issue = run && !stop && !all_issued && (cand_stage == 2'd3) && (credits != '0) &&
-                 (gap == '0) && !conflict && seq_free;
+                 (entries >= block) && (gap == '0) && !conflict && seq_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credits <= CREDIT_W'(CNP_CHECKS);
+      entries <= CNP_ENTRY_W'(CNP_ENTRIES);
       gap     <= '0;
     end else begin
       credits <= credits - CREDIT_W'(issue) + CREDIT_W'(cnp_credit);
+      entries <= entries - (issue ? block : '0) + (cnp_credit ? block : '0);
       if (issue) begin
         gap <= GAP_W'(cfg.nm) + GAP_W'(3);
       end else if (gap != '0) begin
@@ -304,6 +313,17 @@ module bxb_sched_issue
   assert property (@(posedge clk) disable iff (!rst_n)
       (32'(credits) <= CNP_CHECKS) && !(cnp_credit && !issue && 32'(credits) == CNP_CHECKS))
   else $error("bxb_sched_issue: credit returned that was never taken");
+
+  a_entry_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(entries) <= CNP_ENTRIES) && ((credits == CREDIT_W'(CNP_CHECKS)) == (entries == CNP_ENTRY_W'(
+      CNP_ENTRIES))))
+  else $error("bxb_sched_issue: CNP ring credit out of step with the check credits");
+
+  a_start_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_start |-> (credits == CREDIT_W'(CNP_CHECKS)) && (entries == CNP_ENTRY_W'(CNP_ENTRIES)))
+  else $error("bxb_sched_issue: frame started with CNP credits out");
 
   a_sequencer_fits :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> seq_free)

@@ -4,12 +4,16 @@
 
 module tb_cnp;
   import bxb_pkg::*;
+  import bxb_tb_ecn_ref_pkg::*;
 
 `ifndef TB_LANES
   `define TB_LANES 4
 `endif
 `ifndef TB_CNP_CHECKS
   `define TB_CNP_CHECKS CNP_CHECKS
+`endif
+`ifndef TB_CNP_ENTRIES
+  `define TB_CNP_ENTRIES CNP_ENTRIES
 `endif
 
   localparam cfg_t CFG = '{
@@ -29,13 +33,13 @@ module tb_cnp;
   localparam int unsigned LANES = CFG.lanes;
   localparam int unsigned PORTS = CFG.ports;
   localparam int unsigned CHECKS = `TB_CNP_CHECKS;
-  localparam int unsigned CYCLES_MAX = 2000000;
+  localparam int unsigned ENTRIES = `TB_CNP_ENTRIES;
+  localparam int unsigned CYCLES_MAX = 4000000;
   localparam int unsigned RANDOM_CHECKS = 400;
-  localparam int unsigned RATE_CHECKS = 40;
-  localparam int unsigned RATE_WARMUP = 10;
+  localparam int unsigned RATE_CHECKS = 50;
+  localparam int unsigned RATE_WARMUP = 12;
 
   typedef logic [15:0] tag_t;
-  typedef entry_t msg_t[$];
 
   typedef struct {
     tag_t        tag;
@@ -116,96 +120,6 @@ module tb_cnp;
   // ==========================================================================
   // Reference, written from the fixed-point rules
   // ==========================================================================
-  function automatic int unsigned field_q(input field_e field);
-    case (field)
-      GF16:    return 16;
-      GF64:    return 64;
-      default: return 256;
-    endcase
-  endfunction
-
-  function automatic int unsigned log_units(input int unsigned m);
-    return int'($floor(2.0 * $ln(real'(m)) + 0.5));
-  endfunction
-
-  function automatic int unsigned gamma(input msg_t m, input int unsigned q,
-                                        input int unsigned offset);
-    int unsigned value;
-    if (m.size() >= q) begin
-      return 31;
-    end
-    value = 32'(m[m.size()-1].ldr) + ((log_units(q - m.size()) > offset) ? log_units(q - m.size()) - offset : 0);
-    return (value > 31) ? 31 : value;
-  endfunction
-
-  function automatic msg_t ecn(input msg_t a, input msg_t b, input int unsigned nm);
-    longint unsigned keys  [  $];
-    msg_t            out;
-    bit              seen  [256];
-    int unsigned     limit;
-    foreach (a[i]) begin
-      foreach (b[j]) begin
-        keys.push_back(
-            (longint'(a[i].ldr) + longint'(b[j].ldr) << 16) | (longint'(i) << 8) | longint'(j));
-      end
-    end
-    keys.sort();
-    limit = (keys.size() < nm + 4) ? keys.size() : nm + 4;
-    for (int unsigned k = 0; k < limit; k++) begin
-      int unsigned i;
-      int unsigned j;
-      int unsigned sum;
-      sym_t        sym;
-      i   = 32'((keys[k] >> 8) & 8'hff);
-      j   = 32'(keys[k] & 8'hff);
-      sum = 32'(keys[k] >> 16);
-      sym = a[i].sym ^ b[j].sym;
-      if (!seen[sym]) begin
-        seen[sym] = 1'b1;
-        out.push_back('{sym: sym, ldr: ldr_t'((sum > 31) ? 31 : sum)});
-        if (out.size() == nm) begin
-          break;
-        end
-      end
-    end
-    return out;
-  endfunction
-
-  function automatic sym_t decide(input msg_t u, input msg_t v, input int unsigned q,
-                                  input int unsigned offset);
-    int          u_val      [256];
-    int          v_val      [256];
-    bit          any        [256];
-    int unsigned gu;
-    int unsigned gv;
-    int unsigned best_total;
-    sym_t        best_sym;
-    gu = gamma(u, q, offset);
-    gv = gamma(v, q, offset);
-    for (int y = 0; y < 256; y++) begin
-      u_val[y] = gu;
-      v_val[y] = gv;
-      any[y]   = 1'b0;
-    end
-    foreach (u[k]) begin
-      u_val[u[k].sym] = 32'(u[k].ldr);
-      any[u[k].sym]   = 1'b1;
-    end
-    foreach (v[k]) begin
-      v_val[v[k].sym] = 32'(v[k].ldr);
-      any[v[k].sym]   = 1'b1;
-    end
-    best_total = 1000;
-    best_sym   = 0;
-    for (int y = 0; y < 256; y++) begin
-      if (any[y] && (u_val[y] + v_val[y] < best_total)) begin
-        best_total = u_val[y] + v_val[y];
-        best_sym   = sym_t'(y);
-      end
-    end
-    return best_sym;
-  endfunction
-
   task automatic reference(inout check_t chk);
     msg_t fwd[PORTS+1];
     msg_t bwd[PORTS+2];
@@ -259,8 +173,82 @@ module tb_cnp;
     return msg;
   endfunction
 
+  // Symbols from a random subspace just large enough for nm, so most pair
+  // sums repeat a symbol and the steps run short of distinct entries
+  function automatic msg_t make_dup_msg(input int unsigned nm, input int unsigned q);
+    msg_t        msg;
+    sym_t        basis[$];
+    sym_t        span [$];
+    int unsigned bits;
+    int unsigned dim;
+    int unsigned ldr;
+    bits = $clog2(q);
+    dim  = $clog2(nm);
+    if (dim < bits && $urandom_range(2) == 0) begin
+      dim++;
+    end
+    while (basis.size() < dim) begin
+      sym_t cand;
+      bit   fresh;
+      cand  = sym_t'($urandom_range(q - 1, 1));
+      fresh = 1'b1;
+      // Reject a vector already in the span of the basis
+      for (int unsigned c = 0; c < (1 << basis.size()); c++) begin
+        sym_t combo = '0;
+        foreach (basis[k]) begin
+          if (c[k]) combo ^= basis[k];
+        end
+        if (combo == cand) fresh = 1'b0;
+      end
+      if (fresh) basis.push_back(cand);
+    end
+    for (int unsigned c = 0; c < (1 << dim); c++) begin
+      sym_t combo = '0;
+      foreach (basis[k]) begin
+        if (c[k]) combo ^= basis[k];
+      end
+      span.push_back(combo);
+    end
+    span.shuffle();
+    ldr = 0;
+    for (int unsigned k = 0; k < nm; k++) begin
+      if (k > 0 && ($urandom_range(99) >= 50)) begin
+        ldr += $urandom_range(3, 1);
+      end
+      msg.push_back('{sym: span[k], ldr: ldr_t'((ldr > 31) ? 31 : ldr)});
+    end
+    return msg;
+  endfunction
+
+  typedef enum {
+    MSG_PLAIN,
+    MSG_DUP,
+    MSG_STALL
+  } msg_kind_e;
+
+  // The directed stall input of the test plan: symbols 0 to 3 at LDRs
+  // 0,0,0,0 on the last port and 0,1,1,1 elsewhere, later entries at 20
+  function automatic msg_t make_stall_msg(input int unsigned nm, input int unsigned q,
+                                          input bit last_port);
+    msg_t msg;
+    sym_t rest[$];
+    for (int unsigned s = 4; s < q; s++) begin
+      rest.push_back(sym_t'(s));
+    end
+    rest.shuffle();
+    for (int unsigned k = 0; k < nm; k++) begin
+      if (k < 4) begin
+        msg.push_back('{sym: sym_t'(k), ldr: ldr_t'((last_port || k == 0) ? 0 : 1)});
+      end else begin
+        msg.push_back('{sym: rest[k-4], ldr: ldr_t'(20)});
+      end
+    end
+    return msg;
+  endfunction
+
   function automatic check_t make_check(input int unsigned dc, input int unsigned nm,
-                                        input field_e field, input tag_t tag);
+                                        input field_e field, input tag_t tag,
+                                        input msg_kind_e kind = MSG_PLAIN);
     check_t chk;
     chk.tag    = tag;
     chk.dc     = dc;
@@ -269,13 +257,19 @@ module tb_cnp;
     chk.offset = offset_t'($urandom_range(15));
     for (int unsigned l = 0; l < LANES; l++) begin
       for (int unsigned p = 0; p < dc; p++) begin
-        chk.u[l][p] = make_msg(nm, field_q(field), $urandom_range(6, 1), $urandom_range(40));
-        // An occasional forced symbol: 0 at LDR 0, the rest at 31
-        if ($urandom_range(40) == 0) begin
-          for (int unsigned k = 1; k < nm; k++) begin
-            chk.u[l][p][k].ldr = ldr_t'(31);
+        case (kind)
+          MSG_DUP:   chk.u[l][p] = make_dup_msg(nm, field_q(field));
+          MSG_STALL: chk.u[l][p] = make_stall_msg(nm, field_q(field), p == dc - 1);
+          default: begin
+            chk.u[l][p] = make_msg(nm, field_q(field), $urandom_range(6, 1), $urandom_range(40));
+            // An occasional forced symbol: 0 at LDR 0, the rest at 31
+            if ($urandom_range(40) == 0) begin
+              for (int unsigned k = 1; k < nm; k++) begin
+                chk.u[l][p][k].ldr = ldr_t'(31);
+              end
+            end
           end
-        end
+        endcase
       end
     end
     return chk;
@@ -302,13 +296,52 @@ module tb_cnp;
     if (nm > 16 && field == GF16) begin
       field = GF64;
     end
-    return make_check($urandom_range(8, 4), nm, field, tag);
+    return make_check(
+        $urandom_range(8, 4), nm, field, tag, ($urandom_range(3) == 0) ? MSG_DUP : MSG_PLAIN
+    );
   endfunction
 
   check_t      expected    [$];
   int unsigned issue_cycle [$];
   int unsigned credit_cycle[$];
   int          ready_pct;
+
+  localparam field_e RATE_FIELDS[3] = '{GF16, GF64, GF256};
+  localparam int unsigned RATE_NM[6] = '{4, 12, 17, 20, 24, 32};
+
+  // ==========================================================================
+  // Credit model
+  // ==========================================================================
+  // A check takes the next power of two at or above nm entries of the input
+  // rings, at a base aligned to that size. The checks in flight, from the
+  // base of the oldest to the end of the newest, must fit in ENTRIES, and at
+  // most CHECKS of them may be in flight.
+  longint unsigned flight_base[$];
+  longint unsigned next_base;
+
+  function automatic longint unsigned alloc_of(input int unsigned nm);
+    longint unsigned size = 4;
+    while (size < nm) size *= 2;
+    return size;
+  endfunction
+
+  function automatic longint unsigned aligned(input int unsigned nm);
+    longint unsigned size = alloc_of(nm);
+    return (next_base + size - 1) / size * size;
+  endfunction
+
+  function automatic bit room(input int unsigned nm);
+    longint unsigned base = aligned(nm);
+    longint unsigned oldest = (flight_base.size() != 0) ? flight_base[0] : base;
+    return (credits != 0) && (base + alloc_of(nm) - oldest <= ENTRIES);
+  endfunction
+
+  task automatic take(input int unsigned nm);
+    longint unsigned base = aligned(nm);
+    credits--;
+    flight_base.push_back(base);
+    next_base = base + alloc_of(nm);
+  endtask
 
   // ==========================================================================
   // Input driver
@@ -344,10 +377,12 @@ module tb_cnp;
   task automatic send(input check_t chk);
     int unsigned beat_count;
     beat_count = (chk.nm + BEAT_ENTRIES - 1) / BEAT_ENTRIES;
-    while (credits == 0) begin
+    while (!room(
+        chk.nm
+    )) begin
       @(posedge clk);
     end
-    credits--;
+    take(chk.nm);
     issue_cycle.push_back(cycles);
     expected.push_back(chk);
     for (int unsigned p = 0; p < chk.dc; p++) begin
@@ -386,6 +421,11 @@ module tb_cnp;
     if (rst_n && credit) begin
       credits++;
       credit_cycle.push_back(cycles);
+      if (flight_base.size() == 0) begin
+        fail("credit with no check in flight");
+      end else begin
+        void'(flight_base.pop_front());
+      end
     end
     out_ready <= ($urandom_range(99) < ready_pct);
   end
@@ -487,48 +527,65 @@ module tb_cnp;
   // ==========================================================================
   // Acceptance interval
   // ==========================================================================
-  // The scheduler offers a check every nm+4 cycles with the output never
-  // stalled; every interval after the warm-up must stay at nm+4.
-  // At nm = q over GF(16) most pairs repeat a symbol, steps wait on their
-  // upstream and the interval is only reported.
-  task automatic rate_run(input int unsigned nm, input field_e field, input bit strict);
+  // The testbench issues like the scheduler: a check at least nm+4 cycles
+  // after the previous one and only with a credit, the output never stalled.
+  // After the warm-up every interval must stay at nm+4.
+  task automatic drain();
+    while (expected.size() != 0 || credits != CHECKS) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic rate_run(input string name, input int unsigned dc, input int unsigned nm,
+                          input field_e field, input msg_kind_e kind);
     int unsigned first;
     int unsigned worst;
-    int unsigned start_cycle;
     int unsigned latency_worst;
+    real         mean;
     ready_pct = 100;
-    while (expected.size() != 0 || credits != CHECKS) begin
-      @(posedge clk);
-    end
+    drain();
     first = issue_cycle.size();
-    for (int unsigned n = 0; n < RATE_CHECKS; n++) begin
+    for (int unsigned n = 0; n < RATE_WARMUP + RATE_CHECKS; n++) begin
       check_t chk;
-      chk = make_check(8, nm, field, tag_t'(32'h8000 + n));
+      chk = make_check(dc, nm, field, tag_t'(32'h8000 + n), kind);
       reference(chk);
-      start_cycle = cycles;
-      send(chk);
-      while (cycles < start_cycle + nm + 4) begin
-        @(posedge clk);
+      if (n != 0) begin
+        while (cycles < issue_cycle[$] + nm + 4) begin
+          @(posedge clk);
+        end
       end
+      send(chk);
     end
-    while (expected.size() != 0 || credits != CHECKS) begin
-      @(posedge clk);
-    end
+    drain();
     worst = 0;
-    for (int unsigned n = first + RATE_WARMUP; n < first + RATE_CHECKS; n++) begin
+    for (
+        int unsigned n = first + RATE_WARMUP + 1; n <= first + RATE_WARMUP + RATE_CHECKS - 1; n++
+    ) begin
       automatic int unsigned gap = issue_cycle[n] - issue_cycle[n-1];
       if (gap > worst) worst = gap;
     end
+    mean = real'(issue_cycle[first+RATE_WARMUP+RATE_CHECKS-1] - issue_cycle[first+RATE_WARMUP])
+        / real'(RATE_CHECKS - 1);
     latency_worst = 0;
-    for (int unsigned n = first; n < first + RATE_CHECKS; n++) begin
+    for (int unsigned n = first; n < first + RATE_WARMUP + RATE_CHECKS; n++) begin
       automatic int unsigned latency = credit_cycle[n] - issue_cycle[n];
       if (latency > latency_worst) latency_worst = latency;
     end
     $display(
-        "cnp: dc 8 nm %0d q %0d acceptance interval %0d cycles (limit %0d), latency %0d, %0d credits",
-        nm, field_q(field), worst, nm + 4, latency_worst, CHECKS);
-    if (strict && worst > nm + 4) begin
-      fail($sformatf("dc 8 nm %0d: acceptance interval %0d above nm+4 = %0d", nm, worst, nm + 4));
+        "cnp: rate %-6s dc %0d nm %2d q %3d interval mean %5.2f max %0d (limit %0d) latency %0d",
+        name, dc, nm, field_q(field), mean, worst, nm + 4, latency_worst);
+    if (worst > nm + 4) begin
+      fail($sformatf(
+           "%s dc %0d nm %0d q %0d: interval %0d above nm+4 = %0d",
+           name,
+           dc,
+           nm,
+           field_q(
+               field
+           ),
+           worst,
+           nm + 4
+           ));
     end
   endtask
 
@@ -539,6 +596,7 @@ module tb_cnp;
     errors    = 0;
     cycles    = 0;
     credits   = CHECKS;
+    next_base = 0;
     sent      = 0;
     received  = 0;
     cur_port  = -1;
@@ -571,19 +629,46 @@ module tb_cnp;
       send(chk);
     end
 
-    // Random checks with random gaps and output backpressure
+    // Block sizes alternating back to back, so every base is padded
+    for (int unsigned n = 0; n < 24; n++) begin
+      check_t chk;
+      chk = make_check(
+          8,
+          (n % 3 == 0) ? 4 : ((n % 3 == 1) ? 32 : 12),
+          GF256,
+          tag_t'(32'h400 + n),
+          (n % 2 == 0) ? MSG_DUP : MSG_PLAIN
+      );
+      reference(chk);
+      send(chk);
+    end
+
+    // Random checks with random gaps and output backpressure, the last part
+    // with the output nearly stopped so that every ring fills
     for (int unsigned n = 0; n < RANDOM_CHECKS; n++) begin
       check_t chk;
+      ready_pct = (n < RANDOM_CHECKS - 60) ? 70 : 8;
       chk = random_check(tag_t'(n));
       reference(chk);
       send(chk);
       repeat ($urandom_range(3) == 0 ? $urandom_range(30) : 0) @(posedge clk);
     end
 
-    rate_run(4, GF256, 1'b1);
-    rate_run(20, GF256, 1'b1);
-    rate_run(32, GF256, 1'b1);
-    rate_run(16, GF16, 1'b0);
+    // Directed stall case, then duplicate-heavy inputs in every field at
+    // dc = 8, then every dc below 8
+    rate_run("stall", 8, 32, GF64, MSG_STALL);
+    foreach (RATE_FIELDS[f]) begin
+      foreach (RATE_NM[k]) begin
+        if (RATE_NM[k] <= field_q(RATE_FIELDS[f])) begin
+          rate_run("dup", 8, RATE_NM[k], RATE_FIELDS[f], MSG_DUP);
+        end
+      end
+    end
+    for (int unsigned dc = 4; dc < PORTS; dc++) begin
+      rate_run("dup", dc, 4, GF64, MSG_DUP);
+      rate_run("dup", dc, 32, GF256, MSG_DUP);
+    end
+    rate_run("plain", 8, 16, GF16, MSG_PLAIN);
 
     if (received != sent) begin
       fail($sformatf("%0d checks sent, %0d received", sent, received));

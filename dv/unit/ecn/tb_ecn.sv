@@ -42,6 +42,8 @@ module tb_ecn;
   count_t              next_b_count;
   logic                next_b_done;
   logic                next_room;
+  logic                take;
+  logic                busy;
   logic   [SLOT_W-1:0] cur_slot;
   logic                cur_load;
   pos_t   [       2:0] a_rows;
@@ -91,6 +93,8 @@ module tb_ecn;
       .next_b_count(next_b_count),
       .next_b_done (next_b_done),
       .next_room   (next_room),
+      .take        (take),
+      .busy        (busy),
       .cur_slot    (cur_slot),
       .cur_load    (cur_load),
       .a_rows      (a_rows),
@@ -374,9 +378,20 @@ module tb_ecn;
 
   // Start-to-start spacing is the step's own rate; closing times jitter by a
   // cycle between a close on the nm-th entry and a close on the last pair.
+  // Every check is taken once, and a started check keeps the step busy
+  int unsigned takes;
+  logic        load_seen;
+
   always @(posedge clk) begin
     if (cur_load) begin
       start_cycle.push_back(cycles);
+    end
+    load_seen <= cur_load;
+    if (rst_n && take) begin
+      takes <= takes + 1;
+    end
+    if (rst_n && load_seen && !busy) begin
+      fail("step not busy after its start");
     end
   end
 
@@ -453,6 +468,7 @@ module tb_ecn;
     errors   = 0;
     cycles   = 0;
     finished = 0;
+    takes    = 0;
     room_pct = 100;
     rst_n    = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
@@ -520,6 +536,9 @@ module tb_ecn;
 
     if (expected.size() != 0) begin
       fail($sformatf("%0d checks never finished", expected.size()));
+    end
+    if (takes != checks.size()) begin
+      fail($sformatf("%0d checks taken of %0d", takes, checks.size()));
     end
     $display("ecn: %0d checks sent, %0d compared", checks.size(), finished);
     if (errors == 0) begin

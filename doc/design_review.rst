@@ -4,7 +4,8 @@ Bixbyite-NBLDPC Design Review
 
 The architecture was reviewed before design work by reviewers who took no part
 in it and worked concrete cases through it. A second review of the plan added
-the cases DR-12 to DR-17. Each row below gives the failing case, its severity,
+the cases DR-12 to DR-17. The ring storage of the CNP was reviewed the same
+way before its RTL was written, which added DR-18 to DR-22. Each row below gives the failing case, its severity,
 the fix now in the design, and the test or run that covers it. A row whose
 test does not exist yet says so.
 
@@ -36,9 +37,13 @@ The findings and their coverage are listed below.
      - At dc = 8 and nm = 4, U_1 is still needed by the backward chain and the
        decision unit when the input of check c+2 would overwrite it.
      - high
-     - CNP arrays are entry-addressed rings sized from their lifetime, with
-       an assertion that no live entry is overwritten.
-     - CNP unit test measures the acceptance interval at dc = 8: 8 cycles at nm = 4 and 24 at nm = 20 (``make test-cnp``); ring assertions.
+     - Every message sits in an entry-addressed ring, in a block of nm
+       rounded up to a power of two at a base per check. Readers release
+       blocks through progress pointers, a step starts a check only when
+       its output ring has room past every reader, and the input rings are
+       covered by credits in ring entries. Depths come from measured
+       occupancy (input rings 160, eight rings 128, ten rings 64).
+     - CNP unit test: interval over 50 checks per case at nm 4 to 32, every field, dc 4 to 8 and the stall case (``make test-cnp``); assertions that no write lands on an entry a reader still needs, in every ring.
    * - DR-3
      - A short check-to-variable message was read back with stale entries of
        an earlier frame behind its valid ones.
@@ -142,7 +147,49 @@ The findings and their coverage are listed below.
        stretch the lifetime of the input rings beyond three messages, so the
        CNP would have to refuse a check.
      - high
-     - The scheduler issues against six CNP credits and the rings hold one
-       check per credit, so a stalled check delays the next one instead of
-       corrupting it. The interval of nm+4 still slips under stalls.
-     - CNP unit test with duplicate-heavy inputs that stall steps, every entry compared. With stalls the CNP accepts a check later than nm+4 cycles (known issues).
+     - The scheduler issues against check-table and ring-entry credits, so
+       a stalled check delays the next one instead of corrupting it, and the
+       rings are sized for the stretched lifetime of the stall case.
+     - CNP unit test with duplicate-heavy inputs and the stall case, every entry compared: nm+4 held in every case (``make test-cnp``).
+   * - DR-18
+     - Stall case at the top level (GF(64), dc = 8, nm = 32): four checks
+       of credit cover 144 cycles, but the CNP holds a check 144 cycles and
+       the scheduler's read pipeline, VNU and multiply add about 21, so the
+       scheduler would issue every 41 cycles instead of 36.
+     - medium
+     - The input rings hold 160 entries (five checks at nm = 32), with a
+       base of their own counted modulo 160.
+     - CNP unit test measures 145 cycles from first input beat to credit in the stall case; the loop of 166 cycles against 180 is computed, not measured at the scheduler.
+   * - DR-19
+     - nm = 17 to 25: blocks of 32 leave four checks, 84 cycles of issue at
+       nm = 17 against a loop of about 97.
+     - medium
+     - No change of the block rule (blocks of exact size would put an adder
+       or new pointers into the extraction loop). The 160-entry input rings
+       give five checks, 105 cycles at nm = 17 against a measured 81 plus 21.
+     - CNP unit test at nm 17, 20 and 24 in GF(64) and GF(256) (``make test-cnp``).
+   * - DR-20
+     - The ring depths of 64 held writers whose output feeds the exit of a
+       check (F_7, V_4 to V_7, and F_3 through the forward chain), so a
+       space wait could delay the credit in the stall case.
+     - medium
+     - Every ring whose measured occupancy exceeded 64 has 128 entries. The
+       first RTL also read V_dc from F_{dc-1} in place, which made the
+       output pointer hold the F rings and cut the stall case to one check
+       per 51 cycles; f_{dc-1} now writes V_dc as a second writer.
+     - CNP unit test stall case at 36 cycles with an issue-to-credit latency within three cycles of a build with every ring at 128 (``make test-cnp``).
+   * - DR-21
+     - The depths were taken from occupancies measured on the previous
+       storage, at other credits, with no occupancy for nm 5 to 16.
+     - low
+     - Occupancy re-measured on the new storage at nm 4, 8, 12, 16, 17, 20,
+       24 and 32 (microarchitecture, lifetimes).
+     - CNP unit test with a monitor of the progress pointers; the monitor itself is not part of the suite.
+   * - DR-22
+     - The decision unit compares the V entry with every entry of the U
+       ring (160 comparators per unit) instead of the 32 of one message.
+     - low
+     - None. Selecting the 32 entries of the block from the ring takes 32
+       multiplexers of up to 160 inputs, more gates than the comparators,
+       and a registered copy of the block costs 416 flops per unit.
+     - No run yet: the synthesis of one lane (``make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f``) has not finished.

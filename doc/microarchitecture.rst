@@ -95,31 +95,32 @@ per port. Every message of a check is held in a ring, a flop array addressed
 by entry. A message takes a block of entries at a base pointer, and every
 reader of the ring gives its entries back by moving its own progress pointer
 past the block. The lane has 26 rings, listed below with their writers,
-their readers, their depth and the worst occupancy that sets the depth.
+their readers, their depth and the worst occupancy measured on them
+(section 2.3.7).
 
 .. table:: Rings of one lane
 
-   ============  ===========  ======================================  =====  ==========
-   Ring          Writer       Readers                                 Depth  Worst seen
-   ============  ===========  ======================================  =====  ==========
-   U_1           input        f_2, v_2, decision 0                    128    128
-   U_2, U_3      input        f_k, b_k, decision k-1, b/v_{k-1} (1)   128    128
-   U_4 .. U_7    input        f_k, b_k, decision k-1, b/v_{k-1} (1)   128    96
-   U_8           input        b_7, v_7, decision 7                    128    96
-   F_2           f_2          f_3, v_3                                128    128
-   F_3           f_3          f_4, v_4, decision 3, out (2)           64     96
-   F_4 .. F_6    f_k          f_{k+1}, v_{k+1}, decision k, out (2)   64     64
-   F_7           f_7          decision 7, out                         64     96
-   B_2           b_2          decision 0, out                         64     64
-   B_3 .. B_6    b_k          b_{k-1}, v_{k-1}                        64     64
-   B_7           b_7          b_6, v_6                                64     96
-   V_2, V_3      v_k          decision k-1, out                       64     64
-   V_4 .. V_7    v_k          decision k-1, out                       64     96
-   ============  ===========  ======================================  =====  ==========
+   ============  ================  =====================================  =====  ==========
+   Ring          Writer            Readers                                Depth  Worst seen
+   ============  ================  =====================================  =====  ==========
+   U_1           input             f_2, v_2, decision 0                   160    128
+   U_2 .. U_7    input             f_k, b_k, decision k-1, (1)            160    128
+   U_8           input             b_7, v_7, decision 7                   160    96
+   F_2           f_2               f_3, v_3                               128    128
+   F_3           f_3               f_4, v_4                               128    96
+   F_4 .. F_6    f_k               f_{k+1}, v_{k+1}                       64     64
+   F_7           f_7               decision 7, output                     128    96
+   B_2           b_2               decision 0, output                     64     64
+   B_3 .. B_6    b_k               b_{k-1}, v_{k-1}                       64     64
+   B_7           b_7               b_6, v_6                               128    96
+   V_2, V_3      v_k (2)           decision k-1, output                   64     64
+   V_4 .. V_7    v_k (2)           decision k-1, output                   128    96
+   ============  ================  =====================================  =====  ==========
 
-(1) When dc = k + 1 the ring U_{k+1} is read in place of B_{k+1}, because
-B_dc = U_dc. (2) When dc = k + 1 the ring F_k is read as V_{k+1}, because
-V_dc = F_{dc-1}. No message is copied into a second ring.
+(1) When dc = k + 1 the ring U_{k+1} is also read by b_k (as its A) and v_k
+(as its B), because B_dc = U_dc. (2) For a check with dc = k the step
+f_{k-1} writes its output into V_k as well as into F_{k-1}, because
+V_dc = F_{dc-1}. The ring then has two writers, each on its own checks.
 
 2.3.1 Blocks and pointers
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -128,19 +129,24 @@ A check of nm entries takes a block of A(nm) entries in every ring, where
 A(nm) is the next power of two at or above nm (4, 8, 16 or 32). Blocks are
 placed by one 9-bit base counter per CNP. On arrival a check gets the base
 B = the counter rounded up to a multiple of A(nm), the counter becomes
-B + A(nm), and B is stored in the check table beside dc, mode and tag. Every
-ring uses the same B. A ring of depth D holds entry i of the block at
-physical entry (B mod D) OR i. Because D is a power of two and a multiple of
-32, and B is a multiple of A(nm) > i, the OR never carries, so no adder sits
-between a read index and its array. A check that is skipped by a step (dc too
-small) still owns its block, but the block is not written.
+B + A(nm), and B is stored in the check table beside dc, mode and tag. A ring
+of depth D = 64 or 128 holds entry i of the block at physical entry
+(B mod D) OR i. The input rings have a depth of ``bxb_pkg::CNP_ENTRIES``
+(160), which is not a power of two, so they keep their own base U, counted
+modulo 160 and rounded up the same way, and stored beside B. Both counters
+advance by the same amounts and agree modulo 32, so they add the same
+padding. Because every depth is a multiple of 32 and every base is a
+multiple of A(nm) > i, the OR never carries, and no adder sits between a read
+index and its array. A check that a step skips (dc too small) still owns its
+block in the ring of that step, but the block is not written.
 
 Each reader keeps a 9-bit progress pointer. It is the base of the check that
 the reader is working on while it is busy, and the end B + A(nm) of the last
 check that it took otherwise. A step takes a check at its start or its skip,
 a decision unit likewise. The output stage uses the base of the oldest check
-in the table, or the counter when the table is empty. Readers take checks in order, so every entry below the
-progress pointer of every reader of a ring is free.
+in the table, or the counter when the table is empty. Readers take checks in
+order, so every entry below the progress pointer of every reader of a ring is
+free.
 
 2.3.2 Writes over live entries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -148,21 +154,30 @@ progress pointer of every reader of a ring is free.
 A step starts check c only when, for every reader r of its output ring,
 B(c) + A(nm(c)) - P(r) <= D, with the difference taken as a signed 9-bit
 value and a negative difference counted as zero (a reader may have passed
-checks that the writer has not reached). The progress pointers are
-registers and only grow, so the test can only be late, never early. Every
-entry that the step writes for c then lies less than D entries above the
-progress pointer of every reader, so it cannot be an entry that a reader
-still needs. The input rings have no such test, because the input cannot
-wait. Their space is guaranteed by the credits of section 2.3.4, and the
+checks that the writer has not reached). A forward step f_k of a check with
+dc = k + 1 applies the same test to the readers of V_{k+1}. The progress
+pointers are registers and only grow, so the test can only be late, never
+early. Every entry that the step writes for c then lies less than D entries
+above the progress pointer of every reader, so it cannot be an entry that a
+reader still needs. The input rings have no such test, because the input
+cannot wait. Their space is guaranteed by the credits of section 2.3.4. The
 output pointer, which is at or below the progress pointer of every reader,
-bounds them. Each ring asserts that every write lies less than D entries
-above the pointer of each of its readers.
+is asserted on arrival to lie at most 160 entries below the end of the new
+block. Each ring asserts that every write lies less than D entries above the
+pointer of each of its readers.
 
 The test cannot deadlock. The oldest check in flight has every reader of
 every ring past all earlier checks, because a check leaves only when all its
 steps and decision units are done with it. For that check the test reduces to
 A(nm) plus the padding of section 2.3.5, at most 60 entries, which fits every
-depth of 64 or more.
+depth.
+
+A reader is counted only on the rings it can read. The output stage and the
+decision units read the V rings, B_2 and F_7 only. For that reason f_{dc-1}
+writes V_dc as a second writer rather than letting the output stage read
+F_{dc-1}. The output pointer trails every check in flight and would
+otherwise hold the F rings for all of them, which in the stall case cuts the
+rate to one check every 51 cycles.
 
 2.3.3 Operand selection
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -170,28 +185,31 @@ depth of 64 or more.
 Each ring keeps LDRs and symbols in separate arrays. The extraction loop of a
 step reads only LDRs (rows r, r + 1 and r + 2 of A, columns c, c + 1 and
 c + 2 of B), and the symbols of the extracted pair are read beside it for the
-pair register, outside the loop. At its start a step registers B mod D of
-both operands and the ring choice for dc < 8, so the read index is the OR of
-two registers and the read is a single D-way multiplexer of 5-bit values.
-The fill state (count and done) of both operands is registered from the next
-state of the rings as before.
+pair register, outside the loop. At its start a step registers the block
+address of both operands and the ring choice for dc < 8, so the read index is
+the OR of two registers and the read is a single D-way multiplexer of 5-bit
+values behind a 2:1 ring choice. The fill state (count and done) of both
+operands is registered from the next state of the rings as before.
 
 Each ring keeps the count and a done flag of every check in the table
 (``bxb_pkg::CNP_CHECKS`` of them), cleared on arrival. The decision unit
-compares the V entry it reads with every entry of the U ring at once and
-masks the entries outside the block and past the count. The mask and the
-candidate set are registered when U is complete.
+reads V one entry per cycle and compares it with every entry of the U ring
+at once. A mask, registered once U is complete, keeps the entries of the
+block, so reads of V start one cycle after U is complete. The minimum over
+the unmatched U entries is reduced in three registered steps (16-entry
+groups, the 10 group results with gamma of V, the final compare), which
+adds one cycle to the decision.
 
 2.3.4 Credits
 ~~~~~~~~~~~~~
 
 The scheduler holds two credits for the CNP: ``bxb_pkg::CNP_CHECKS`` (12)
-check-table entries and ``bxb_pkg::CNP_ENTRIES`` (128) input-ring entries. It
+check-table entries and ``bxb_pkg::CNP_ENTRIES`` (160) input-ring entries. It
 issues a check only with one table entry and A(nm) ring entries in hand, and
 takes both. The ``credit`` pulse of a check returns one table entry and A(nm)
 ring entries. The nm of a frame is fixed and a frame starts only when the
 decoder has drained, so every check in flight has the same A(nm), and the
-blocks of the checks in flight never span more than 128 entries. The checks
+blocks of the checks in flight never span more than 160 entries. The checks
 in flight are therefore limited by the table at small nm and by the rings at
 large nm, as listed below.
 
@@ -201,8 +219,8 @@ large nm, as listed below.
    nm         A     Checks in flight at most
    =========  ====  ==========================
    4 .. 8     4, 8  12
-   9 .. 16    16    8
-   17 .. 32   32    4
+   9 .. 16    16    10
+   17 .. 32   32    5
    =========  ====  ==========================
 
 2.3.5 Change of nm between checks
@@ -216,7 +234,7 @@ little longer after a change, and the rate of that check may slip, but no
 entry is lost or overwritten. The scheduler never changes nm with a check in
 flight. A source that does (the CNP testbench) must count the padding as
 well: it issues a check only when the span from the base of the oldest check
-in flight to the end of the new block is at most 128 entries.
+in flight to the end of the new block is at most 160 entries.
 
 2.3.6 Rate at dc = 8
 ~~~~~~~~~~~~~~~~~~~~
@@ -228,75 +246,101 @@ upstream has not yet produced, or for ring space. In steady state the input
 delivers one check every nm + 4 cycles, every step takes one check per nm + 4
 cycles on average, and a step that falls behind its upstream runs from
 entries already present and stops waiting. The lag between a writer and its
-slowest reader is then a fixed number of checks, and the ring holds it if its
-depth covers the occupancy of the table above. A step whose output ring holds
-less than the worst occupancy (the rings of depth 64 that reached 96) waits
-for space. These writers are in the forward half of the recursion or write a
-V ring, and the check leaves only after the backward chain has finished, so
-the wait moves their work later without moving the exit.
+slowest reader is then a fixed number of checks, which its ring must hold.
+The depths were chosen by measurement: every ring whose worst occupancy on
+the previous storage was above 64 has 128 entries, and the others 64. With
+these depths the issue-to-credit latency of every rate case is within three
+cycles of a build with every ring at 128 (measured with V_dc still read from
+F_{dc-1}), so no space wait moves the exit of a check.
 
-The credit loop must also cover the time from issue to the exit of a check.
-At nm = 32 the credits allow four checks, which is 144 cycles at
-nm + 4 = 36. The CNP unit test measures up to 144 cycles in the stall case
-and 117 cycles with duplicate-heavy GF(64) inputs, from the first input beat
-to the credit. The scheduler adds its read pipeline, the VNU and the multiply,
-about 19 cycles, so duplicate-heavy checks keep the rate at the top level and
-the stall case can slip there by up to 19 cycles a check.
+The credit loop must cover the time from issue to the exit of a check. The
+CNP unit test measures this latency from the first input beat to the credit,
+and the scheduler adds its read pipeline, the VNU and the multiply, about
+21 cycles. The worst cases are listed below against the credits.
+
+.. table:: Credit loop at dc = 8
+
+   ==================  ===========  ==============  ==========  ===========
+   Case                CNP latency  Loop (+21)      Checks      Loop budget
+   ==================  ===========  ==============  ==========  ===========
+   stall, nm 32        145          166             5           180
+   GF(64), nm 32       122          143             5           180
+   GF(64), nm 24       96           117             5           140
+   GF(64), nm 17       81           102             5           105
+   GF(16), nm 12       76           97              10          160
+   nm 4                47           68              12          96
+   ==================  ===========  ==============  ==========  ===========
+
+The budget is the checks in flight times nm + 4. nm = 17 is the tightest
+case, with 3 cycles to spare. The scheduler-level figures are computed from
+the CNP measurement and the pipeline depth, not measured at the scheduler.
 
 2.3.7 Lifetimes
 ~~~~~~~~~~~~~~~
 
-The worst occupancies of the ring table were measured with the CNP unit test
-on the previous storage, which had the same step timing and no space test,
-over every case of the rate test: the stall case, duplicate-heavy inputs at
-nm 4, 12, 20 and 32 in every field at dc = 8, and dc 4 to 7 at nm 4 and 32.
-The occupancy of a ring is the span from the base of the oldest check that
-one of its readers still needs to the end of the newest block written. The
-worst cases are listed below in entries.
+The occupancy of a ring is the span from the progress pointer of its slowest
+reader to the end of the newest block its writer has taken. It was measured
+on this storage by the CNP unit test at dc = 8 with duplicate-heavy GF(256)
+inputs at nm 4, 8, 12, 16, 17, 20, 24 and 32, duplicate-heavy GF(16) and
+GF(64) inputs at the nm they allow, and the stall case, each over 62 checks
+issued every nm + 4 cycles. The worst cases are listed below in entries, and
+the lifetime in cycles (last column, for U_1) is the occupancy divided by
+A(nm) times nm + 4. The monitor that reads the progress pointers for this
+measurement is kept outside the suite.
 
 .. table:: Worst occupancy in entries
 
-   ================  =====  =====  =====  =====  =====  =====
-   Case              U_1    U_8    F_2    F_3    B_2    V_7
-   ================  =====  =====  =====  =====  =====  =====
-   stall, nm 32      128    96     128    96     64     96
-   GF(64), nm 32     128    96     96     64     64     64
-   GF(64), nm 20     128    96     96     96     64     96
-   GF(256), nm 12    48     48     48     32     32     32
-   GF(64), nm 4      20     16     16     12     8      12
-   ================  =====  =====  =====  =====  =====  =====
+   ================  =====  =====  =====  =====  =====  =====  =====  ==========
+   Case              U_1    U_8    F_2    F_3    F_7    B_7    V_7    U_1 cycles
+   ================  =====  =====  =====  =====  =====  =====  =====  ==========
+   stall, nm 32      128    96     128    96     96     96     96     144
+   GF(64), nm 32     128    96     96     64     96     64     96     144
+   GF(64), nm 24     128    96     96     96     96     64     96     112
+   GF(64), nm 17     128    96     96     96     96     64     96     84
+   GF(16), nm 16     80     80     64     48     48     48     48     100
+   GF(16), nm 12     80     64     64     48     48     48     48     80
+   GF(16), nm 8      32     32     32     24     24     24     24     48
+   GF(16), nm 4      20     20     16     16     12     12     12     40
+   ================  =====  =====  =====  =====  =====  =====  =====  ==========
+
+The input rings reach 128 entries, below their depth of 160, because their
+depth is set by the credit loop of section 2.3.6 and not by occupancy. Every
+ring of depth 128 reaches 96 or 128, and every ring of depth 64 stays at or
+below 64.
 
 In the stall case (GF(64), dc = 8, nm = 32, every input starting with
 symbols 0 to 3 at LDRs 0, 0, 0, 0 on U_8 and 0, 1, 1, 1 on the others, later
 entries at 20) every step after the first of each chain extracts many pairs
 that repeat symbol 0 to 3, so its downstream waits for entries and the
-backward chain finishes late. U_1 is then held by v_2 and decision 0 across
-the blocks of four checks of 32 entries. At nm = 4 and dc = 8 a check
-arrives every 8 cycles and U_1 holds the blocks of five checks of 4 entries,
-well inside the table limit of 12.
+backward chain finishes late. At nm = 4 and dc = 8 a check arrives every 8
+cycles and the input rings hold a few checks of 4 entries, well inside the
+table limit of 12.
 
 2.3.8 Size
 ~~~~~~~~~~
 
-The flops of one lane at the default configuration are estimated below.
+The flops of one lane at the default configuration are listed below by
+count of the register bits in the RTL. The synthesis of the lane
+(``make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f``) has not finished on
+the shared build machine, so no synthesized count is given.
 
-.. table:: Flop estimate of one lane
+.. table:: Flops of one lane
 
-   ==============================  ========
-   Part                            Flops
-   ==============================  ========
-   Ring entries (9 x 128, 17 x 64)  29,120
-   Ring counts and done flags       2,184
-   Elementary steps (18)            14,300
-   Step operand and progress          760
-   Decision units and results       3,600
-   Total                           about 50,000
-   ==============================  ========
+   ============================================  ============
+   Part                                          Flops
+   ============================================  ============
+   Ring entries (8 x 160, 8 x 128, 10 x 64)      38,272
+   Ring counts and done flags                    2,184
+   Elementary steps (18)                         about 14,300
+   Step operands and progress                    about 800
+   Decision units and results                    about 4,000
+   Total by count                                about 59,600
+   ============================================  ============
 
 The count is above 40,000 for two reasons. The input rings must hold every
-check that the credits let in, which at nm = 32 is four checks, and each
-elementary step keeps its frontier, row counts and 256-bit emitted set
-(about 800 flops), which the ring rework does not touch.
+check that the credits let in, which at nm = 32 is five checks (20,800
+flops), and each elementary step keeps its frontier, row counts and 256-bit
+emitted set (about 800 flops), which the ring rework does not touch.
 
 3 Message memory
 ================

@@ -67,9 +67,12 @@ beside each.
 |---|---|---|---|
 | Reference frame interval, 10 iterations, next frame loading | at most 4,500 cycles | 2,451 cycles | `make test-top_throughput` |
 | Fixed-point FER where the floating-point EMS has FER 1e-2 (1.802 dB), 3,000 frames | at most 2e-2 | 1.33e-2 (float EMS 1.07e-2) | `make model-fer` |
-| CNP acceptance interval at dc = 8 | nm+4 | 8 (nm 4), 24 (nm 20), 36 (nm 32) | `make test-cnp` |
+| CNP interval, dc = 8, stall case (GF(64), nm 32), mean and worst over 50 checks | nm+4 = 36 | 36, 36 | `make test-cnp` |
+| CNP interval, dc = 8, duplicate-heavy inputs at nm 4, 12, 17, 20, 24, 32 in every field that allows them, worst over 50 checks | nm+4 | nm+4 in every case (8, 16, 21, 24, 28, 36) | `make test-cnp` |
+| CNP interval, dc 4 to 7, duplicate-heavy inputs at nm 4 and 32, worst over 50 checks | nm+4 | 8 and 36 | `make test-cnp` |
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +277 ps | `make synth-ecn` |
-| One CNP lane, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | −51 ps | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
+| One CNP lane, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | not measured, synthesis did not finish (known issues) | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
+| One CNP lane, flops | no target figure | not measured, synthesis did not finish (known issues) | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
 | DMA, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +17 ps | `make synth SYN_TOP=bxb_dma SYN_F=rtl/bxb_dma.f` |
 | Rate matcher, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +385 ps | `make synth SYN_TOP=bxb_ratemat SYN_F=rtl/bxb_ratemat.f` |
 
@@ -93,13 +96,23 @@ reports them apart from new failures.
 - The throughput test fails in Verilator, because the 4-lane build there runs
   at a quarter of the rate; the 16-lane figure above is measured in the
   simulator.
-- One CNP lane misses 2.5 ns at the ASAP7 slow corner by 51 ps (decision
-  unit compare, elementary-step head-row fanout).
-- A CNP lane holds about 82,000 flops, because every entry ring keeps one
-  check per credit (six); the intermediate rings need far fewer.
-- When elementary steps stall on duplicate symbols, the CNP accepts the next
-  check later than nm+4 cycles. No data is lost, because the scheduler
-  issues against credits.
+- The synthesis of one CNP lane on the entry-addressed rings
+  (`make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f`) did not finish
+  within 45 minutes on the shared build machine, so its slack at 2.5 ns and
+  its flop count are not measured. The previous storage synthesized to
+  82,500 flops and missed 2.5 ns by 105 ps with an ideal clock.
+- A CNP lane holds about 59,600 flops by count of its register bits, more
+  than half of the previous storage. The input rings (160 entries each, set
+  by the credit loop) and the state of the 18 elementary steps are most of
+  it (doc/microarchitecture.rst, section 2.3.8).
+- The Verilator model of the CNP is about five times larger than before
+  (249 MB of C++ for the 4-lane CNP testbench), and its build takes over
+  20 minutes on the shared machine.
+- The CNP keeps nm+4 at dc = 8 in the CNP unit test in every case,
+  including the stall case. At the scheduler the same rate follows from the
+  measured CNP latency plus the scheduler's pipeline; it is computed, not
+  measured there, and nm = 17 leaves 3 cycles of margin in the credit loop.
+- GF(16) is rate-tested at nm 4, 12 and 16 only, because nm cannot exceed q.
 - The encoder is not built: every code reads as not encodable, encode
   descriptors are refused, and the encoder tests of the design review do not
   exist.

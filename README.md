@@ -105,9 +105,11 @@ reports them apart from new failures.
   than half of the previous storage. The input rings (160 entries each, set
   by the credit loop) and the state of the 18 elementary steps are most of
   it (doc/microarchitecture.rst, section 2.3.8).
-- The Verilator model of the CNP is about five times larger than before
-  (249 MB of C++ for the 4-lane CNP testbench), and its build takes over
-  20 minutes on the shared machine.
+- The CNP unit test fails in Verilator: the run stops within the first
+  1,000 cycles on the lane assertion that a new F_2 message starts at LDR 0,
+  while the simulator passes the same test with every entry compared. The
+  cause is not found yet. The Verilator build of the 4-lane CNP testbench
+  took 19 minutes on the shared machine (70 MB of C++, 1.1 GB peak).
 - The CNP keeps nm+4 at dc = 8 in the CNP unit test in every case,
   including the stall case. At the scheduler the same rate follows from the
   measured CNP latency plus the scheduler's pipeline; it is computed, not

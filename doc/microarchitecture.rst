@@ -254,8 +254,8 @@ cycles of a build with every ring at 128 (measured with V_dc still read from
 F_{dc-1}), so no space wait moves the exit of a check.
 
 The credit loop must cover the time from issue to the exit of a check. The
-CNP unit test measures this latency from the first input beat to the credit,
-and the scheduler adds its read pipeline, the VNU and the multiply, about
+CNP unit test (``make test-cnp``) measures this latency from the first input
+beat to the credit, and the scheduler adds its read pipeline, the VNU and the multiply, about
 21 cycles. The worst cases are listed below against the credits.
 
 .. table:: Credit loop at dc = 8

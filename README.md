@@ -71,8 +71,8 @@ beside each.
 | CNP interval, dc = 8, duplicate-heavy inputs at nm 4, 12, 17, 20, 24, 32 in every field that allows them, worst over 50 checks | nm+4 | nm+4 in every case (8, 16, 21, 24, 28, 36) | `make test-cnp` |
 | CNP interval, dc 4 to 7, duplicate-heavy inputs at nm 4 and 32, worst over 50 checks | nm+4 | 8 and 36 | `make test-cnp` |
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +277 ps | `make synth-ecn` |
-| One CNP lane, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | not measured, synthesis did not finish (known issues) | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
-| One CNP lane, flops | no target figure | not measured, synthesis did not finish (known issues) | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
+| One CNP lane, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | −368 ps ideal clock, −68 ps by the layout estimate | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
+| One CNP lane, flops | no target figure | 59,976 (82,500 before the ring rework) | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
 | DMA, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +17 ps | `make synth SYN_TOP=bxb_dma SYN_F=rtl/bxb_dma.f` |
 | Rate matcher, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +385 ps | `make synth SYN_TOP=bxb_ratemat SYN_F=rtl/bxb_ratemat.f` |
 
@@ -96,15 +96,17 @@ reports them apart from new failures.
 - The throughput test fails in Verilator, because the 4-lane build there runs
   at a quarter of the rate; the 16-lane figure above is measured in the
   simulator.
-- The synthesis of one CNP lane on the entry-addressed rings
-  (`make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f`) did not finish
-  within 45 minutes on the shared build machine, so its slack at 2.5 ns and
-  its flop count are not measured. The previous storage synthesized to
-  82,500 flops and missed 2.5 ns by 105 ps with an ideal clock.
-- A CNP lane holds about 59,600 flops by count of its register bits, more
-  than half of the previous storage. The input rings (160 entries each, set
-  by the credit loop) and the state of the 18 elementary steps are most of
-  it (doc/microarchitecture.rst, section 2.3.8).
+- One CNP lane misses 2.5 ns at the ASAP7 slow corner by 368 ps with an
+  ideal clock (68 ps by the layout estimate), after one synthesis run of
+  the new storage (`make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f`,
+  about an hour on the shared machine). The worst paths are the output beat
+  selection from `out_port` to `out_entries`, which crosses the lane
+  boundary, and the reduction of the ten partial U minima in the decision
+  unit (333 ps short).
+- A CNP lane holds 59,976 flops, more than half of the 82,500 of the
+  previous storage. The input rings (160 entries each, set by the credit
+  loop) and the state of the 18 elementary steps are most of it
+  (doc/microarchitecture.rst, section 2.3.8).
 - The CNP unit test fails in Verilator: the run stops within the first
   1,000 cycles on the lane assertion that a new F_2 message starts at LDR 0,
   while the simulator passes the same test with every entry compared. The

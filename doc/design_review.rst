@@ -192,4 +192,4 @@ The findings and their coverage are listed below.
      - None. Selecting the 32 entries of the block from the ring takes 32
        multiplexers of up to 160 inputs, more gates than the comparators,
        and a registered copy of the block costs 416 flops per unit.
-     - Synthesis of one lane (``make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f``): 59,976 flops; the comparators are not on the worst paths.
+     - Synthesis of one lane (``make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f``): 59,976 flops; the comparators are not among the ten worst paths.

@@ -89,7 +89,10 @@ package bxb_pkg;
   localparam int unsigned DMA_BEATS_W  = 12;  // beats per client transfer
 
   localparam int unsigned VNU_LATENCY  = 10;  // vnu_in to vnu_out, cycles
-  localparam int unsigned CNP_CHECKS   = 6;   // scheduler credits per CNP
+  localparam int unsigned CNP_CHECKS   = 12;  // check table entries per CNP
+  localparam int unsigned CNP_ENTRIES  = 160; // input ring entries, a multiple of 32
+  localparam int unsigned CNP_BASE_W   = 9;   // block base counter
+  localparam int unsigned CNP_ADDR_W   = 8;   // ring entry address
 
   typedef logic [SYM_W-1:0]    sym_t;
   typedef logic [LDR_W-1:0]    ldr_t;
@@ -336,6 +339,18 @@ package bxb_pkg;
     beat_t                  entries;
     sym_t                   decision;
   } cnp_beat_t;
+
+  // CNP block of a message: nm rounded up to a power of two
+  function automatic logic [COUNT_W-1:0] cnp_block(input logic [NM_W-1:0] nm);
+    if (nm <= NM_W'(4)) begin
+      return COUNT_W'(4);
+    end else if (nm <= NM_W'(8)) begin
+      return COUNT_W'(8);
+    end else if (nm <= NM_W'(16)) begin
+      return COUNT_W'(16);
+    end
+    return COUNT_W'(32);
+  endfunction
 
   // Check control shared by all lanes of a group
   typedef struct packed {

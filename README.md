@@ -74,6 +74,14 @@ beside each.
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +277 ps | `make synth-ecn` |
 | Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack | slack ≥ 0 | −2,600 ps (code table), see Synthesis | `make synth` |
 | Full-size block, ASAP7 slow corner, 2.5 ns, layout estimate | slack ≥ 0 | +32 ps (CNP lane) | `make synth` |
+| CNP interval, dc = 8, stall case (GF(64), nm 32), mean and worst over 50 checks | nm+4 = 36 | 36, 36 | `make test-cnp` |
+| CNP interval, dc = 8, duplicate-heavy inputs at nm 4, 12, 17, 20, 24, 32 in every field that allows them, worst over 50 checks | nm+4 | nm+4 in every case (8, 16, 21, 24, 28, 36) | `make test-cnp` |
+| CNP interval, dc 4 to 7, duplicate-heavy inputs at nm 4 and 32, worst over 50 checks | nm+4 | 8 and 36 | `make test-cnp` |
+| Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +277 ps | `make synth-ecn` |
+| One CNP lane, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | −368 ps ideal clock, −68 ps by the layout estimate | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
+| One CNP lane, flops | no target figure | 59,976 (82,500 before the ring rework) | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
+| DMA, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +17 ps | `make synth SYN_TOP=bxb_dma SYN_F=rtl/bxb_dma.f` |
+| Rate matcher, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +385 ps | `make synth SYN_TOP=bxb_ratemat SYN_F=rtl/bxb_ratemat.f` |
 
 The full-size block has not been laid out (`make pnr`), so the 400 MHz
 target is not shown for it after routing.
@@ -243,6 +251,27 @@ reports them apart from new failures.
 - When elementary steps stall on duplicate symbols, the CNP accepts the next
   check later than nm+4 cycles. No data is lost, because the scheduler
   issues against credits.
+- One CNP lane misses 2.5 ns at the ASAP7 slow corner by 368 ps with an
+  ideal clock (68 ps by the layout estimate), after one synthesis run of
+  the new storage (`make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f`,
+  about an hour on the shared machine). The worst paths are the output beat
+  selection from `out_port` to `out_entries`, which crosses the lane
+  boundary, and the reduction of the ten partial U minima in the decision
+  unit (333 ps short).
+- A CNP lane holds 59,976 flops, more than half of the 82,500 of the
+  previous storage. The input rings (160 entries each, set by the credit
+  loop) and the state of the 18 elementary steps are most of it
+  (doc/microarchitecture.rst, section 2.3.8).
+- The CNP unit test fails in Verilator: the run stops within the first
+  1,000 cycles on the lane assertion that a new F_2 message starts at LDR 0,
+  while the simulator passes the same test with every entry compared. The
+  cause is not found yet. The Verilator build of the 4-lane CNP testbench
+  took 19 minutes on the shared machine (70 MB of C++, 1.1 GB peak).
+- The CNP keeps nm+4 at dc = 8 in the CNP unit test in every case,
+  including the stall case. At the scheduler the same rate follows from the
+  measured CNP latency plus the scheduler's pipeline; it is computed, not
+  measured there, and nm = 17 leaves 3 cycles of margin in the credit loop.
+- GF(16) is rate-tested at nm 4, 12 and 16 only, because nm cannot exceed q.
 - The encoder is not built: every code reads as not encodable, encode
   descriptors are refused, and the encoder tests of the design review do not
   exist.

@@ -6,9 +6,12 @@ module bxb_codetab
   import bxb_pkg::*;
   import bxb_host_pkg::*;
 #(
-    parameter cfg_t CFG      = CFG_DEFAULT,
-    parameter type  ct_req_t = bxb_pkg::ct_req_t,
-    parameter type  ct_rsp_t = bxb_pkg::ct_rsp_t
+    parameter cfg_t CFG       = CFG_DEFAULT,
+    parameter type  ct_req_t  = bxb_pkg::ct_req_t,
+    parameter type  ct_rsp_t  = bxb_pkg::ct_rsp_t,
+    parameter type  enc_req_t = bxb_pkg::enc_ct_req_t,
+    parameter type  enc_rsp_t = bxb_pkg::enc_ct_rsp_t,
+    parameter type  solve_t   = bxb_pkg::enc_solve_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -45,7 +48,14 @@ module bxb_codetab
     input  logic    ct_req_valid,
     input  ct_req_t ct_req,
     output logic    ct_rsp_valid,
-    output ct_rsp_t ct_rsp
+    output ct_rsp_t ct_rsp,
+
+    // Encoder row reads, after the scheduler's
+    input  logic     enc_req_valid,
+    output logic     enc_req_ready,
+    input  enc_req_t enc_req,
+    output logic     enc_rsp_valid,
+    output enc_rsp_t enc_rsp
 );
 
   // ==========================================================================
@@ -67,7 +77,7 @@ module bxb_codetab
 
   typedef logic [SLOT_W-1:0] slot_idx_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     VAL_IDLE,
     VAL_HEADER,
     VAL_COUNT,
@@ -75,19 +85,22 @@ module bxb_codetab
     VAL_COLUMNS,
     VAL_ROWS,
     VAL_ROWS_END,
+    VAL_SOLVE,
     VAL_DONE
   } val_state_e;
 
   // ==========================================================================
   // Per-slot state
   // ==========================================================================
-  ct_header_t                header     [SLOTS];
-  logic       [SYMIDX_W-1:0] slot_n     [SLOTS];
-  logic       [SYMIDX_W-1:0] slot_k     [SLOTS];
+  ct_header_t                header         [SLOTS];
+  logic       [SYMIDX_W-1:0] slot_n         [SLOTS];
+  logic       [SYMIDX_W-1:0] slot_k         [SLOTS];
   logic       [   SLOTS-1:0] slot_valid;
+  logic       [   SLOTS-1:0] slot_encodable;
+  solve_t                    slot_solve     [SLOTS];
   logic       [   CODES-1:0] active;
   logic       [   CODES-1:0] pending;
-  logic       [  HOLD_W-1:0] hold_count [SLOTS];
+  logic       [  HOLD_W-1:0] hold_count     [SLOTS];
 
   function automatic slot_idx_t slot_index(input logic [CODE_W-1:0] code, input logic slot);
     return slot_idx_t'({code, slot});
@@ -136,9 +149,9 @@ module bxb_codetab
   logic                            data_valid;
   logic                            data_first;
   logic                            data_last;
-  logic       [      WEIGHT_W-1:0] weight      [NB_MAX];
-  logic       [      WEIGHT_W-1:0] seen        [NB_MAX];
-  logic       [      SYMIDX_W-1:0] edge_base   [NB_MAX];
+  logic       [      WEIGHT_W-1:0] weight          [NB_MAX];
+  logic       [      WEIGHT_W-1:0] seen            [NB_MAX];
+  logic       [      SYMIDX_W-1:0] edge_base       [NB_MAX];
   logic       [      SYMIDX_W-1:0] edge_sum;
   logic       [         COL_W-1:0] column;
   logic       [         ROW_W-1:0] prev_row;
@@ -148,6 +161,9 @@ module bxb_codetab
   logic       [         ROW_W-1:0] row_acc_row;
 
   logic                            val_busy;
+  logic                            solve_done;
+  logic                            solve_encodable;
+  solve_t                          solve_result;
   logic       [        CODE_W-1:0] next_code;
   logic                            next_found;
 
@@ -432,7 +448,14 @@ module bxb_codetab
         end
 
         VAL_ROWS_END: begin
-          val_state <= VAL_DONE;
+          val_state <= VAL_SOLVE;
+        end
+
+        // Encodable flag and solve constants
+        VAL_SOLVE: begin
+          if (solve_done) begin
+            val_state <= VAL_DONE;
+          end
         end
 
         default: begin
@@ -442,22 +465,56 @@ module bxb_codetab
     end
   end
 
+  // ==========================================================================
+  // Encodability
+  // ==========================================================================
+  bxb_codetab_enc #(
+      .CFG    (CFG),
+      .solve_t(solve_t)
+  ) u_solve (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .field      (val_header.field),
+      .zsel       (val_header.zsel),
+      .mb         (val_header.mb),
+      .nb         (val_header.nb),
+      .clear      (val_state == VAL_HEADER),
+      .block_valid((val_state == VAL_ROWS) && data_valid),
+      .block      (block),
+      .block_dv   (weight[block_col]),
+      .start      (val_state == VAL_ROWS_END),
+      .done       (solve_done),
+      .encodable  (solve_encodable),
+      .result     (solve_result)
+  );
+
+  // ==========================================================================
+  // Row table, the scheduler wins the read port
+  // ==========================================================================
   row_info_t  rsp_row;
   code_info_t rsp_code;
+  logic       enc_go;
 
-  assign ct_rsp.row  = rsp_row;
-  assign ct_rsp.code = rsp_code;
+  assign enc_req_ready = !ct_req_valid;
+  assign enc_go        = enc_req_valid && !ct_req_valid;
+
+  assign ct_rsp.row    = rsp_row;
+  assign ct_rsp.code   = rsp_code;
 
   bxb_ram_1r1w #(
       .WIDTH($bits(row_info_t)),
       .DEPTH(ROW_DEPTH)
   ) u_rows (
-      .clk    (clk),
-      .wr_en  (row_wr_en),
+      .clk(clk),
+      .wr_en(row_wr_en),
       .wr_addr(row_wr_addr),
       .wr_data(row_wr_data),
-      .rd_en  (ct_req_valid),
-      .rd_addr(row_addr(slot_index(ct_req.code, ct_req.slot), ct_req.row)),
+      .rd_en(ct_req_valid || enc_go),
+      .rd_addr(ct_req_valid ? row_addr(
+          slot_index(ct_req.code, ct_req.slot), ct_req.row
+      ) : row_addr(
+          slot_index(enc_req.code, enc_req.slot), enc_req.row
+      )),
       .rd_data(rsp_row)
   );
 
@@ -470,10 +527,12 @@ module bxb_codetab
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_valid <= '0;
-      active     <= '0;
-      pending    <= '0;
+      slot_valid     <= '0;
+      slot_encodable <= '0;
+      active         <= '0;
+      pending        <= '0;
       for (int index = 0; index < SLOTS; index++) begin
+        slot_solve[index] <= '0;
         header[index] <= '0;
         slot_n[index] <= '0;
         slot_k[index] <= '0;
@@ -487,6 +546,8 @@ module bxb_codetab
       if (val_finish) begin
         active[val_code] <= !active[val_code];
         slot_valid[val_slot] <= !val_error;
+        slot_encodable[val_slot] <= !val_error && solve_encodable;
+        slot_solve[val_slot] <= solve_result;
         slot_n[val_slot] <= SYMIDX_W'(times_z(SYMIDX_W'(val_header.nb), val_header.zsel));
         slot_k[val_slot] <= SYMIDX_W'(times_z(
             SYMIDX_W'(val_header.nb - COL_W'(val_header.mb)), val_header.zsel
@@ -528,6 +589,7 @@ module bxb_codetab
     for (int code = 0; code < CODES; code++) begin
       code_active[code] = active[code];
       code_valid[code] = slot_valid[slot_index(CODE_W'(code), active[code])];
+      code_encodable[code] = slot_encodable[slot_index(CODE_W'(code), active[code])];
       code_busy[code]   = pending[code]
                        || (val_busy && (val_code == CODE_W'(code)))
                        || (hold_count[slot_index(CODE_W'(code), !active[code])] != '0);
@@ -537,7 +599,7 @@ module bxb_codetab
   function automatic code_info_t slot_info(input slot_idx_t index);
     code_info_t info;
     info.valid     = slot_valid[index];
-    info.encodable = 1'b0;
+    info.encodable = slot_encodable[index];
     info.field     = header[index].field;
     info.zsel      = header[index].zsel;
     info.mb        = (ROW_W + 1)'(header[index].mb);
@@ -572,6 +634,27 @@ module bxb_codetab
     end
   end
 
+  code_info_t enc_rsp_code;
+  solve_t     enc_rsp_solve;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enc_rsp_valid <= 1'b0;
+      enc_rsp_code  <= '0;
+      enc_rsp_solve <= '0;
+    end else begin
+      enc_rsp_valid <= enc_go;
+      if (enc_go) begin
+        enc_rsp_code  <= slot_info(slot_index(enc_req.code, enc_req.slot));
+        enc_rsp_solve <= slot_solve[slot_index(enc_req.code, enc_req.slot)];
+      end
+    end
+  end
+
+  assign enc_rsp.code   = enc_rsp_code;
+  assign enc_rsp.row    = rsp_row;
+  assign enc_rsp.parity = enc_rsp_solve;
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -604,6 +687,21 @@ module bxb_codetab
                      (hold_count[index] == '0) |=> (hold_count[index] != '1))
     else $error("bxb_codetab: hold count released below zero");
   end
+
+  a_one_row_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ct_rsp_valid && enc_rsp_valid))
+  else $error("bxb_codetab: scheduler and encoder answered together");
+
+  a_enc_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (enc_req_valid && !enc_req_ready) |=> (enc_req_valid && $stable(
+      enc_req
+  )))
+  else $error("bxb_codetab: encoder request withdrawn");
+
+  a_encodable_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ((slot_encodable & ~slot_valid) == '0))
+  else $error("bxb_codetab: invalid slot marked encodable");
 
   a_validated_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) val_finish |-> (hold_count[val_slot] == '0))

@@ -1,6 +1,10 @@
 rtl/bxb_pkg.sv
+rtl/bxb_gf_tables_pkg.sv
+rtl/bxb_sched_pkg.sv
+rtl/bxb_enc_pkg.sv
 rtl/bxb_host_pkg.sv
 rtl/bxb_ram_pkg.sv
 rtl/bxb_ram_1r1w.sv
+rtl/bxb_codetab_enc.sv
 rtl/bxb_codetab.sv
 dv/unit/codetab/tb_codetab.sv

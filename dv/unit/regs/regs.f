@@ -1,9 +1,13 @@
 rtl/bxb_pkg.sv
+rtl/bxb_gf_tables_pkg.sv
+rtl/bxb_sched_pkg.sv
+rtl/bxb_enc_pkg.sv
 rtl/bxb_offset_table_pkg.sv
 rtl/bxb_host_pkg.sv
 rtl/bxb_ram_pkg.sv
 rtl/bxb_ram_1r1w.sv
 rtl/bxb_fifo.sv
+rtl/bxb_codetab_enc.sv
 rtl/bxb_codetab.sv
 rtl/bxb_regs_fetch.sv
 rtl/bxb_regs_check.sv

@@ -15,7 +15,11 @@ module bxb_regs
     parameter type         dma_wdata_t  = bxb_pkg::dma_wdata_t,
     parameter type         dma_wrsp_t   = bxb_pkg::dma_wrsp_t,
     parameter type         ct_req_t     = bxb_pkg::ct_req_t,
-    parameter type         ct_rsp_t     = bxb_pkg::ct_rsp_t
+    parameter type         ct_rsp_t     = bxb_pkg::ct_rsp_t,
+    parameter type         enc_job_t    = bxb_pkg::enc_job_t,
+    parameter type         enc_result_t = bxb_pkg::enc_result_t,
+    parameter type         enc_req_t    = bxb_pkg::enc_ct_req_t,
+    parameter type         enc_rsp_t    = bxb_pkg::enc_ct_rsp_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -76,7 +80,20 @@ module bxb_regs
     input  logic    ct_req_valid,
     input  ct_req_t ct_req,
     output logic    ct_rsp_valid,
-    output ct_rsp_t ct_rsp
+    output ct_rsp_t ct_rsp,
+
+    // Encoder jobs, results and code reads
+    output logic        enc_job_valid,
+    input  logic        enc_job_ready,
+    output enc_job_t    enc_job,
+    input  logic        enc_result_valid,
+    output logic        enc_result_ready,
+    input  enc_result_t enc_result,
+    input  logic        enc_ct_req_valid,
+    output logic        enc_ct_req_ready,
+    input  enc_req_t    enc_ct_req,
+    output logic        enc_ct_rsp_valid,
+    output enc_rsp_t    enc_ct_rsp
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -515,12 +532,12 @@ module bxb_regs
       end else if (cpl_event) begin
         cnt_done <= cnt_done + 1'b1;
         case (cpl_status)
-          ST_DECODE_FAIL:          cnt_dec_fail <= cnt_dec_fail + 1'b1;
-          ST_CRC_FAIL:             cnt_crc_fail <= cnt_crc_fail + 1'b1;
-          ST_DESC_ERR, ST_BUS_ERR: cnt_bus_err <= cnt_bus_err + 1'b1;
-          ST_ABORTED:              cnt_aborted <= cnt_aborted + 1'b1;
-          ST_INVALID, ST_BAD_CODE: cnt_invalid <= cnt_invalid + 1'b1;
-          default:                 ;
+          ST_DECODE_FAIL:                            cnt_dec_fail <= cnt_dec_fail + 1'b1;
+          ST_CRC_FAIL:                               cnt_crc_fail <= cnt_crc_fail + 1'b1;
+          ST_DESC_ERR, ST_BUS_ERR:                   cnt_bus_err <= cnt_bus_err + 1'b1;
+          ST_ABORTED:                                cnt_aborted <= cnt_aborted + 1'b1;
+          ST_INVALID, ST_BAD_CODE, ST_NOT_ENCODABLE: cnt_invalid <= cnt_invalid + 1'b1;
+          default:                                   ;
         endcase
       end
     end
@@ -543,72 +560,82 @@ module bxb_regs
       .RESULT_PORTS(RESULT_PORTS),
       .job_t       (job_t),
       .result_t    (result_t),
+      .enc_job_t   (enc_job_t),
+      .enc_result_t(enc_result_t),
       .dma_cmd_t   (dma_cmd_t),
       .dma_rdata_t (dma_rdata_t),
       .dma_wdata_t (dma_wdata_t),
       .dma_wrsp_t  (dma_wrsp_t)
   ) u_jobs (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ring_enable    (ring_enable),
-      .ring_base      (ring_base),
-      .ring_log2      (ring_log2),
-      .ring_prod      (ring_prod),
-      .ring_clear     (ring_clear),
-      .cq_base        (cq_base),
-      .cq_log2        (cq_log2),
-      .cq_cons        (cq_cons),
-      .cq_clear       (cq_clear),
-      .offset_table   (offset_table),
-      .abort_req_valid(abort_req_valid),
-      .abort_req_ring (abort_req_ring),
-      .abort_req_slot (abort_req_slot),
-      .ring_cons      (ring_cons),
-      .ring_active    (ring_active),
-      .in_flight      (in_flight),
-      .idle           (idle),
-      .cq_prod        (cq_prod),
-      .cq_full        (cq_full),
-      .global_err     (global_err),
-      .cpl_event      (cpl_event),
-      .cpl_status     (cpl_status),
-      .cpl_error_event(cpl_error_event),
-      .lookup_code    (lookup_code),
-      .lookup         (lookup),
-      .hold_valid     (hold_valid),
-      .hold_code      (hold_code),
-      .hold_slot      (hold_slot),
-      .release_valid  (release_valid),
-      .release_code   (release_code),
-      .release_slot   (release_slot),
-      .desc_cmd_valid (desc_cmd_valid),
-      .desc_cmd_ready (desc_cmd_ready),
-      .desc_cmd       (desc_cmd),
-      .desc_data_valid(desc_data_valid),
-      .desc_data_ready(desc_data_ready),
-      .desc_data      (desc_data),
-      .cpl_cmd_valid  (cpl_cmd_valid),
-      .cpl_cmd_ready  (cpl_cmd_ready),
-      .cpl_cmd        (cpl_cmd),
-      .cpl_data_valid (cpl_data_valid),
-      .cpl_data_ready (cpl_data_ready),
-      .cpl_data       (cpl_data),
-      .cpl_rsp_valid  (cpl_rsp_valid),
-      .cpl_rsp_ready  (cpl_rsp_ready),
-      .cpl_rsp        (cpl_rsp),
-      .job_valid      (job_valid),
-      .job_ready      (job_ready),
-      .job            (job),
-      .result_valid   (result_valid),
-      .result         (result),
-      .abort_valid    (abort_valid),
-      .abort_seq      (abort_seq)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ring_enable     (ring_enable),
+      .ring_base       (ring_base),
+      .ring_log2       (ring_log2),
+      .ring_prod       (ring_prod),
+      .ring_clear      (ring_clear),
+      .cq_base         (cq_base),
+      .cq_log2         (cq_log2),
+      .cq_cons         (cq_cons),
+      .cq_clear        (cq_clear),
+      .offset_table    (offset_table),
+      .abort_req_valid (abort_req_valid),
+      .abort_req_ring  (abort_req_ring),
+      .abort_req_slot  (abort_req_slot),
+      .ring_cons       (ring_cons),
+      .ring_active     (ring_active),
+      .in_flight       (in_flight),
+      .idle            (idle),
+      .cq_prod         (cq_prod),
+      .cq_full         (cq_full),
+      .global_err      (global_err),
+      .cpl_event       (cpl_event),
+      .cpl_status      (cpl_status),
+      .cpl_error_event (cpl_error_event),
+      .lookup_code     (lookup_code),
+      .lookup          (lookup),
+      .hold_valid      (hold_valid),
+      .hold_code       (hold_code),
+      .hold_slot       (hold_slot),
+      .release_valid   (release_valid),
+      .release_code    (release_code),
+      .release_slot    (release_slot),
+      .desc_cmd_valid  (desc_cmd_valid),
+      .desc_cmd_ready  (desc_cmd_ready),
+      .desc_cmd        (desc_cmd),
+      .desc_data_valid (desc_data_valid),
+      .desc_data_ready (desc_data_ready),
+      .desc_data       (desc_data),
+      .cpl_cmd_valid   (cpl_cmd_valid),
+      .cpl_cmd_ready   (cpl_cmd_ready),
+      .cpl_cmd         (cpl_cmd),
+      .cpl_data_valid  (cpl_data_valid),
+      .cpl_data_ready  (cpl_data_ready),
+      .cpl_data        (cpl_data),
+      .cpl_rsp_valid   (cpl_rsp_valid),
+      .cpl_rsp_ready   (cpl_rsp_ready),
+      .cpl_rsp         (cpl_rsp),
+      .job_valid       (job_valid),
+      .job_ready       (job_ready),
+      .job             (job),
+      .result_valid    (result_valid),
+      .result          (result),
+      .abort_valid     (abort_valid),
+      .abort_seq       (abort_seq),
+      .enc_job_valid   (enc_job_valid),
+      .enc_job_ready   (enc_job_ready),
+      .enc_job         (enc_job),
+      .enc_result_valid(enc_result_valid),
+      .enc_result_ready(enc_result_ready),
+      .enc_result      (enc_result)
   );
 
   bxb_codetab #(
-      .CFG     (CFG),
-      .ct_req_t(ct_req_t),
-      .ct_rsp_t(ct_rsp_t)
+      .CFG      (CFG),
+      .ct_req_t (ct_req_t),
+      .ct_rsp_t (ct_rsp_t),
+      .enc_req_t(enc_req_t),
+      .enc_rsp_t(enc_rsp_t)
   ) u_codetab (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -637,7 +664,12 @@ module bxb_regs
       .ct_req_valid  (ct_req_valid),
       .ct_req        (ct_req),
       .ct_rsp_valid  (ct_rsp_valid),
-      .ct_rsp        (ct_rsp)
+      .ct_rsp        (ct_rsp),
+      .enc_req_valid (enc_ct_req_valid),
+      .enc_req_ready (enc_ct_req_ready),
+      .enc_req       (enc_ct_req),
+      .enc_rsp_valid (enc_ct_rsp_valid),
+      .enc_rsp       (enc_ct_rsp)
   );
 
   // ==========================================================================

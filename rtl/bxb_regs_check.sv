@@ -33,6 +33,7 @@ module bxb_regs_check
     // Checked job, one cycle after the lookup
     output logic                 out_valid,
     output logic                 out_to_engine,
+    output logic                 out_encode,
     output status_e              out_status,
     output job_t                 out_job,
     output logic    [      31:0] out_tag,
@@ -54,6 +55,9 @@ module bxb_regs_check
   // Step 1 and code lookup
   // ==========================================================================
   idx_t                 v1_idx;
+  logic                 v1_encode;
+  logic                 v1_step1_dec;
+  logic                 v1_step1_enc;
   logic                 v1_step1;
   logic                 v1_hold;
   logic    [SPAN_W-1:0] v1_punct_end;
@@ -63,7 +67,8 @@ module bxb_regs_check
 
   assign v1_idx = idx_t'(in_seq);
   assign lookup_code = CODE_W'(in_desc.code);
-  assign v1_step1    = (in_desc.job_type == DESC_TYPE_DECODE)
+  assign v1_encode = (in_desc.job_type == DESC_TYPE_ENCODE);
+  assign v1_step1_dec = (in_desc.job_type == DESC_TYPE_DECODE)
                     && (in_desc.code[7:CODE_W] == '0)
                     && (in_desc.nm >= 8'd4) && (in_desc.nm <= 8'(CFG.nm_max))
                     && (in_desc.iter_max >= 8'd1) && (in_desc.iter_max <= 8'(CFG.iter_max))
@@ -71,7 +76,13 @@ module bxb_regs_check
                     && (in_desc.dec_addr[3:0] == '0)
                     && (!in_desc.harq_in || (in_desc.soft_in_addr[3:0] == '0))
                     && (!in_desc.harq_out || (in_desc.soft_out_addr[3:0] == '0));
-  assign v1_hold = in_valid && !in_err && v1_step1 && lookup.valid && !aborted[v1_idx];
+
+  // An encode descriptor keeps its buffer addresses where llr_addr and dec_addr lie
+  assign v1_step1_enc = v1_encode && (in_desc.code[7:CODE_W] == '0)
+                     && (in_desc.llr_addr[3:0] == '0) && (in_desc.dec_addr[3:0] == '0);
+  assign v1_step1 = v1_encode ? v1_step1_enc : v1_step1_dec;
+  assign v1_hold  = in_valid && !in_err && v1_step1 && lookup.valid
+                 && (!v1_encode || lookup.info.encodable) && !aborted[v1_idx];
   assign v1_punct_end = SPAN_W'(in_desc.punct_start) + SPAN_W'(in_desc.punct_len);
   assign v1_short_end = SPAN_W'(in_desc.short_start) + SPAN_W'(in_desc.short_len);
   assign v1_removed = SPAN_W'(in_desc.punct_len) + SPAN_W'(in_desc.short_len);
@@ -96,6 +107,7 @@ module bxb_regs_check
   desc_t                   v2_desc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    v2_err;
+  logic                    v2_encode;
   logic                    v2_step1;
   logic                    v2_held;
   ct_lookup_t              v2_lookup;
@@ -110,6 +122,7 @@ module bxb_regs_check
       v2_seq       <= '0;
       v2_desc      <= '0;
       v2_err       <= 1'b0;
+      v2_encode    <= 1'b0;
       v2_step1     <= 1'b0;
       v2_held      <= 1'b0;
       v2_lookup    <= '0;
@@ -123,6 +136,7 @@ module bxb_regs_check
         v2_seq       <= in_seq;
         v2_desc      <= in_desc;
         v2_err       <= in_err;
+        v2_encode    <= v1_encode;
         v2_step1     <= v1_step1;
         v2_held      <= v1_hold;
         v2_lookup    <= lookup;
@@ -145,6 +159,8 @@ module bxb_regs_check
   logic [  SPAN_W:0] v2_tx_syms;
   logic [SPAN_W+3:0] v2_tx_bits;
   logic              v2_llr_ok;
+  logic              v2_step3_dec;
+  logic              v2_step3_enc;
   logic              v2_step3;
 
   assign v2_idx = idx_t'(v2_seq);
@@ -165,7 +181,9 @@ module bxb_regs_check
   end
 
   assign v2_llr_ok = !v2_tx_syms[SPAN_W] && (32'(v2_tx_bits) == v2_desc.llr_len);
-  assign v2_step3  = v2_nm_ok && v2_punct_ok && v2_short_ok && !v2_overlap && v2_llr_ok;
+  assign v2_step3_dec = v2_nm_ok && v2_punct_ok && v2_short_ok && !v2_overlap && v2_llr_ok;
+  assign v2_step3_enc = (v2_desc.llr_len == 32'(v2_lookup.k_sym));
+  assign v2_step3 = v2_encode ? v2_step3_enc : v2_step3_dec;
 
   always_comb begin
     out_to_engine = 1'b0;
@@ -177,6 +195,8 @@ module bxb_regs_check
       out_status = ST_INVALID;
     end else if (!v2_lookup.valid) begin
       out_status = ST_BAD_CODE;
+    end else if (v2_encode && !v2_lookup.info.encodable) begin
+      out_status = ST_NOT_ENCODABLE;
     end else if (!v2_step3) begin
       out_status = ST_INVALID;
     end else begin
@@ -194,12 +214,14 @@ module bxb_regs_check
     out_job.nm = NM_W'(v2_desc.nm);
     out_job.offset = v2_offset;
     out_job.iters = ITER_W'(v2_desc.iter_max);
-    out_job.flags = '{
-        early_stop: v2_desc.early_stop,
-        crc_check: v2_desc.crc_en,
-        harq_in: v2_desc.harq_in,
-        harq_out: v2_desc.harq_out
-    };
+    if (!v2_encode) begin
+      out_job.flags = '{
+          early_stop: v2_desc.early_stop,
+          crc_check: v2_desc.crc_en,
+          harq_in: v2_desc.harq_in,
+          harq_out: v2_desc.harq_out
+      };
+    end
     out_job.llr_addr = v2_desc.llr_addr;
     out_job.soft_in_addr = v2_desc.soft_in_addr;
     out_job.soft_out_addr = v2_desc.soft_out_addr;
@@ -214,8 +236,9 @@ module bxb_regs_check
   assign out_held      = v2_held && v2_step3;
   assign out_code      = CODE_W'(v2_desc.code);
   assign out_slot      = v2_lookup.slot;
-  assign out_crc_en    = v2_desc.crc_en;
-  assign out_harq_out  = v2_desc.harq_out;
+  assign out_encode    = v2_encode;
+  assign out_crc_en    = !v2_encode && v2_desc.crc_en;
+  assign out_harq_out  = !v2_encode && v2_desc.harq_out;
 
   // A job that fails step 3 gives back the hold it took at step 2
   assign release_valid = out_valid && v2_held && !v2_step3;
@@ -232,6 +255,11 @@ module bxb_regs_check
   a_engine_held :
   assert property (@(posedge clk) disable iff (!rst_n) (out_valid && out_to_engine) |-> v2_held)
   else $error("bxb_regs_check: job sent on without a code hold");
+
+  a_encode_encodable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (out_valid && out_to_engine && out_encode) |-> v2_lookup.info.encodable)
+  else $error("bxb_regs_check: encode job sent on for a code that is not encodable");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -10,6 +10,8 @@ module bxb_regs_jobs
     parameter int unsigned RESULT_PORTS = 2,
     parameter type         job_t        = bxb_pkg::job_t,
     parameter type         result_t     = bxb_pkg::result_t,
+    parameter type         enc_job_t    = bxb_pkg::enc_job_t,
+    parameter type         enc_result_t = bxb_pkg::enc_result_t,
     parameter type         dma_cmd_t    = bxb_pkg::dma_cmd_t,
     parameter type         dma_rdata_t  = bxb_pkg::dma_rdata_t,
     parameter type         dma_wdata_t  = bxb_pkg::dma_wdata_t,
@@ -81,7 +83,15 @@ module bxb_regs_jobs
     input  logic    [RESULT_PORTS-1:0] result_valid,
     input  result_t                    result      [RESULT_PORTS],
     output logic                       abort_valid,
-    output logic    [       SEQ_W-1:0] abort_seq
+    output logic    [       SEQ_W-1:0] abort_seq,
+
+    // Encoder
+    output logic        enc_job_valid,
+    input  logic        enc_job_ready,
+    output enc_job_t    enc_job,
+    input  logic        enc_result_valid,
+    output logic        enc_result_ready,
+    input  enc_result_t enc_result
 );
 
   // ==========================================================================
@@ -90,6 +100,8 @@ module bxb_regs_jobs
   localparam int unsigned JOBS = CFG.jobs_max;
   localparam int unsigned IDX_W = $clog2(JOBS);
   localparam int unsigned SLOTS = 1 << RING_IDX_W;
+  localparam int unsigned PORTS_ALL = RESULT_PORTS + 1;
+  localparam int unsigned PORT_ENC = RESULT_PORTS;
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [SEQ_W-1:0] seq_t;
@@ -183,6 +195,7 @@ module bxb_regs_jobs
   // ==========================================================================
   logic                 v2_valid;
   logic                 v2_to_engine;
+  logic                 v2_encode;
   status_e              v2_status;
   job_t                 v2_job;
   logic    [      31:0] v2_tag;
@@ -215,6 +228,7 @@ module bxb_regs_jobs
       .release_slot (release_slot[1]),
       .out_valid    (v2_valid),
       .out_to_engine(v2_to_engine),
+      .out_encode   (v2_encode),
       .out_status   (v2_status),
       .out_job      (v2_job),
       .out_tag      (v2_tag),
@@ -230,8 +244,18 @@ module bxb_regs_jobs
   // ==========================================================================
   // Dispatch
   // ==========================================================================
+  // An encode job travels in the fields of a decode job, with the information
+  // address in llr_addr and the codeword address in dec_addr as in the descriptor.
+  typedef struct packed {
+    logic encode;
+    job_t job;
+  } queue_t;
+
+  queue_t queue_in;
+  queue_t queue_head;
   logic fifo_in_ready;
   logic head_valid;
+  logic head_encode;
   job_t head_job;
   idx_t head_idx;
   logic head_pop;
@@ -243,35 +267,71 @@ module bxb_regs_jobs
   logic [$clog2(JOBS+1)-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign queue_in.encode = v2_encode;
+  assign queue_in.job    = v2_job;
+
   bxb_fifo #(
-      .T    (job_t),
+      .T    (queue_t),
       .DEPTH(JOBS)
   ) u_job_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (v2_valid && v2_to_engine),
       .in_ready (fifo_in_ready),
-      .in_data  (v2_job),
+      .in_data  (queue_in),
       .out_valid(head_valid),
       .out_ready(head_pop),
-      .out_data (head_job),
+      .out_data (queue_head),
       .count    (fifo_count)
   );
 
+  assign head_encode = queue_head.encode;
+  assign head_job = queue_head.job;
   assign head_idx = idx_t'(head_job.seq);
   assign harq_hazard = ((rob_live & rob_dispatched & rob_harq_out & ~rob_done) != '0);
   assign head_drop = head_valid && !presenting && rob_aborted[head_idx];
-  assign job_valid   = head_valid && (presenting
+
+  // The head waits for its own engine
+  assign job_valid   = head_valid && !head_encode && (presenting
                     || (!rob_aborted[head_idx] && !(head_job.flags.harq_in && harq_hazard)));
   assign job = head_job;
-  assign head_pop = head_drop || (job_valid && job_ready);
+  assign enc_job_valid = head_valid && head_encode && (presenting || !rob_aborted[head_idx]);
+  assign head_pop = head_drop || (job_valid && job_ready) || (enc_job_valid && enc_job_ready);
+
+  always_comb begin
+    enc_job           = '0;
+    enc_job.seq       = head_job.seq;
+    enc_job.code      = head_job.code;
+    enc_job.slot      = head_job.slot;
+    enc_job.info      = head_job.info;
+    enc_job.info_addr = head_job.llr_addr;
+    enc_job.cw_addr   = head_job.dec_addr;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       presenting <= 1'b0;
     end else begin
-      presenting <= job_valid && !job_ready;
+      presenting <= (job_valid && !job_ready) || (enc_job_valid && !enc_job_ready);
     end
+  end
+
+  // ==========================================================================
+  // Results of both engines
+  // ==========================================================================
+  logic    [PORTS_ALL-1:0] any_valid;
+  result_t                 any_result[PORTS_ALL];
+
+  assign enc_result_ready = 1'b1;
+
+  always_comb begin
+    any_valid = {enc_result_valid, result_valid};
+    for (int port = 0; port < RESULT_PORTS; port++) begin
+      any_result[port] = result[port];
+    end
+    any_result[PORT_ENC]        = '0;
+    any_result[PORT_ENC].seq    = enc_result.seq;
+    any_result[PORT_ENC].status = enc_result.status;
   end
 
   // ==========================================================================
@@ -307,9 +367,9 @@ module bxb_regs_jobs
 
   always_comb begin
     result_hit = '0;
-    for (int port = 0; port < RESULT_PORTS; port++) begin
-      if (result_valid[port]) begin
-        result_hit[idx_t'(result[port].seq)] = 1'b1;
+    for (int port = 0; port < PORTS_ALL; port++) begin
+      if (any_valid[port]) begin
+        result_hit[idx_t'(any_result[port].seq)] = 1'b1;
       end
     end
   end
@@ -498,7 +558,7 @@ module bxb_regs_jobs
         rob_done[head_idx]   <= 1'b1;
         rob_status[head_idx] <= ST_ABORTED;
       end
-      if (job_valid && job_ready) begin
+      if ((job_valid && job_ready) || (enc_job_valid && enc_job_ready)) begin
         rob_dispatched[head_idx] <= 1'b1;
       end
 
@@ -513,13 +573,13 @@ module bxb_regs_jobs
       end
 
       // Results
-      for (int port = 0; port < RESULT_PORTS; port++) begin
-        if (result_valid[port]) begin
-          rob_done[idx_t'(result[port].seq)]      <= 1'b1;
-          rob_status[idx_t'(result[port].seq)]    <= result[port].status;
-          rob_iters[idx_t'(result[port].seq)]     <= result[port].iters;
-          rob_crc_ok[idx_t'(result[port].seq)]    <= result[port].crc_ok;
-          rob_soft_full[idx_t'(result[port].seq)] <= result[port].soft_written;
+      for (int port = 0; port < PORTS_ALL; port++) begin
+        if (any_valid[port]) begin
+          rob_done[idx_t'(any_result[port].seq)]      <= 1'b1;
+          rob_status[idx_t'(any_result[port].seq)]    <= any_result[port].status;
+          rob_iters[idx_t'(any_result[port].seq)]     <= any_result[port].iters;
+          rob_crc_ok[idx_t'(any_result[port].seq)]    <= any_result[port].crc_ok;
+          rob_soft_full[idx_t'(any_result[port].seq)] <= any_result[port].soft_written;
         end
       end
 
@@ -555,16 +615,28 @@ module bxb_regs_jobs
   )))
   else $error("bxb_regs_jobs: job changed while waiting");
 
-  for (genvar port = 0; port < RESULT_PORTS; port++) begin : g_result_check
+  for (genvar port = 0; port < PORTS_ALL; port++) begin : g_result_check
     a_result_expected :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     result_valid[port]
-                     |-> (rob_live[idx_t'(result[port].seq)]
-                          && rob_dispatched[idx_t'(result[port].seq)]
-                          && !rob_done[idx_t'(result[port].seq)]
-                          && (rob_seq[idx_t'(result[port].seq)] == result[port].seq)))
+                     any_valid[port]
+                     |-> (rob_live[idx_t'(any_result[port].seq)]
+                          && rob_dispatched[idx_t'(any_result[port].seq)]
+                          && !rob_done[idx_t'(any_result[port].seq)]
+                          && (rob_seq[idx_t'(any_result[port].seq)] == any_result[port].seq)))
     else $error("bxb_regs_jobs: result for a job not in an engine");
   end
+
+  a_enc_job_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (enc_job_valid && !enc_job_ready) |=> (enc_job_valid && $stable(
+      enc_job
+  )))
+  else $error("bxb_regs_jobs: encode job changed while waiting");
+
+  a_one_engine :
+  assert property (@(posedge clk) disable iff (!rst_n) !(job_valid && enc_job_valid))
+  else $error("bxb_regs_jobs: head offered to both engines");
+
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -3,6 +3,7 @@ rtl/bxb_gf_tables_pkg.sv
 rtl/bxb_offset_table_pkg.sv
 rtl/bxb_host_pkg.sv
 rtl/bxb_sched_pkg.sv
+rtl/bxb_enc_pkg.sv
 rtl/bxb_rst_sync.sv
 rtl/bxb_ram_pkg.sv
 rtl/bxb_ram_1r1w.sv
@@ -14,6 +15,7 @@ rtl/bxb_dma_issue.sv
 rtl/bxb_dma_rd.sv
 rtl/bxb_dma_wr.sv
 rtl/bxb_dma.sv
+rtl/bxb_codetab_enc.sv
 rtl/bxb_codetab.sv
 rtl/bxb_regs_fetch.sv
 rtl/bxb_regs_check.sv
@@ -48,4 +50,9 @@ rtl/bxb_sched.sv
 rtl/bxb_dec_path.sv
 rtl/bxb_dec.sv
 rtl/bxb_load.sv
+rtl/bxb_enc_rows.sv
+rtl/bxb_enc_pass1.sv
+rtl/bxb_enc_solve.sv
+rtl/bxb_enc_emit.sv
+rtl/bxb_enc.sv
 rtl/bxb_top.sv

@@ -101,52 +101,52 @@ module bxb_top
   // ==========================================================================
   // DMA client buses
   // ==========================================================================
-  logic       rd_cmd_valid [RD_CLIENTS];
-  logic       rd_cmd_ready [RD_CLIENTS];
-  dma_cmd_t   rd_cmd       [RD_CLIENTS];
-  logic       rd_data_valid[RD_CLIENTS];
-  logic       rd_data_ready[RD_CLIENTS];
-  dma_rdata_t rd_data      [RD_CLIENTS];
-  logic       rd_abort     [RD_CLIENTS];
-  logic       rd_drained   [RD_CLIENTS];
+  logic                           rd_cmd_valid     [  RD_CLIENTS];
+  logic                           rd_cmd_ready     [  RD_CLIENTS];
+  dma_cmd_t                       rd_cmd           [  RD_CLIENTS];
+  logic                           rd_data_valid    [  RD_CLIENTS];
+  logic                           rd_data_ready    [  RD_CLIENTS];
+  dma_rdata_t                     rd_data          [  RD_CLIENTS];
+  logic                           rd_abort         [  RD_CLIENTS];
+  logic                           rd_drained       [  RD_CLIENTS];
 
-  logic       wr_cmd_valid [WR_CLIENTS];
-  logic       wr_cmd_ready [WR_CLIENTS];
-  dma_cmd_t   wr_cmd       [WR_CLIENTS];
-  logic       wr_data_valid[WR_CLIENTS];
-  logic       wr_data_ready[WR_CLIENTS];
-  dma_wdata_t wr_data      [WR_CLIENTS];
-  logic       wr_rsp_valid [WR_CLIENTS];
-  logic       wr_rsp_ready [WR_CLIENTS];
-  dma_wrsp_t  wr_rsp       [WR_CLIENTS];
-  logic       wr_abort     [WR_CLIENTS];
-  logic       wr_drained   [WR_CLIENTS];
-
-  assign rd_cmd_valid[RD_ENC]  = 1'b0;
-  assign rd_cmd[RD_ENC]        = '0;
-  assign rd_data_ready[RD_ENC] = 1'b0;
-  assign rd_abort[RD_ENC]      = 1'b0;
-  assign wr_cmd_valid[WR_ENC]  = 1'b0;
-  assign wr_cmd[WR_ENC]        = '0;
-  assign wr_data_valid[WR_ENC] = 1'b0;
-  assign wr_data[WR_ENC]       = '0;
-  assign wr_rsp_ready[WR_ENC]  = 1'b0;
-  assign wr_abort[WR_ENC]      = 1'b0;
+  logic                           wr_cmd_valid     [  WR_CLIENTS];
+  logic                           wr_cmd_ready     [  WR_CLIENTS];
+  dma_cmd_t                       wr_cmd           [  WR_CLIENTS];
+  logic                           wr_data_valid    [  WR_CLIENTS];
+  logic                           wr_data_ready    [  WR_CLIENTS];
+  dma_wdata_t                     wr_data          [  WR_CLIENTS];
+  logic                           wr_rsp_valid     [  WR_CLIENTS];
+  logic                           wr_rsp_ready     [  WR_CLIENTS];
+  dma_wrsp_t                      wr_rsp           [  WR_CLIENTS];
+  logic                           wr_abort         [  WR_CLIENTS];
+  logic                           wr_drained       [  WR_CLIENTS];
 
   // ==========================================================================
   // Registers, rings and code table
   // ==========================================================================
-  logic                       job_valid;
-  logic                       job_ready;
-  job_t                       job;
-  logic    [RESULT_PORTS-1:0] result_valid;
-  result_t                    result       [RESULT_PORTS];
-  logic                       abort_valid;
-  logic    [       SEQ_W-1:0] abort_seq;
-  logic                       ct_req_valid;
-  ct_req_t                    ct_req;
-  logic                       ct_rsp_valid;
-  ct_rsp_t                    ct_rsp;
+  logic                           job_valid;
+  logic                           job_ready;
+  job_t                           job;
+  logic        [RESULT_PORTS-1:0] result_valid;
+  result_t                        result           [RESULT_PORTS];
+  logic                           abort_valid;
+  logic        [       SEQ_W-1:0] abort_seq;
+  logic                           ct_req_valid;
+  ct_req_t                        ct_req;
+  logic                           ct_rsp_valid;
+  ct_rsp_t                        ct_rsp;
+  logic                           enc_job_valid;
+  logic                           enc_job_ready;
+  enc_job_t                       enc_job;
+  logic                           enc_result_valid;
+  logic                           enc_result_ready;
+  enc_result_t                    enc_result;
+  logic                           enc_ct_req_valid;
+  logic                           enc_ct_req_ready;
+  enc_ct_req_t                    enc_ct_req;
+  logic                           enc_ct_rsp_valid;
+  enc_ct_rsp_t                    enc_ct_rsp;
 
   bxb_regs #(
       .CFG         (CFG),
@@ -158,56 +158,71 @@ module bxb_top
       .dma_wdata_t (dma_wdata_t),
       .dma_wrsp_t  (dma_wrsp_t),
       .ct_req_t    (ct_req_t),
-      .ct_rsp_t    (ct_rsp_t)
+      .ct_rsp_t    (ct_rsp_t),
+      .enc_job_t   (enc_job_t),
+      .enc_result_t(enc_result_t),
+      .enc_req_t   (enc_ct_req_t),
+      .enc_rsp_t   (enc_ct_rsp_t)
   ) u_regs (
-      .clk            (clk),
-      .rst_n          (rst_core_n),
-      .s_axil_awaddr  (s_axil_awaddr[AXIL_ADDR_W-1:0]),
-      .s_axil_awprot  (s_axil_awprot),
-      .s_axil_awvalid (s_axil_awvalid),
-      .s_axil_awready (s_axil_awready),
-      .s_axil_wdata   (s_axil_wdata),
-      .s_axil_wstrb   (s_axil_wstrb),
-      .s_axil_wvalid  (s_axil_wvalid),
-      .s_axil_wready  (s_axil_wready),
-      .s_axil_bresp   (s_axil_bresp),
-      .s_axil_bvalid  (s_axil_bvalid),
-      .s_axil_bready  (s_axil_bready),
-      .s_axil_araddr  (s_axil_araddr[AXIL_ADDR_W-1:0]),
-      .s_axil_arprot  (s_axil_arprot),
-      .s_axil_arvalid (s_axil_arvalid),
-      .s_axil_arready (s_axil_arready),
-      .s_axil_rdata   (s_axil_rdata),
-      .s_axil_rresp   (s_axil_rresp),
-      .s_axil_rvalid  (s_axil_rvalid),
-      .s_axil_rready  (s_axil_rready),
-      .irq            (irq),
-      .desc_cmd_valid (rd_cmd_valid[RD_DESC]),
-      .desc_cmd_ready (rd_cmd_ready[RD_DESC]),
-      .desc_cmd       (rd_cmd[RD_DESC]),
-      .desc_data_valid(rd_data_valid[RD_DESC]),
-      .desc_data_ready(rd_data_ready[RD_DESC]),
-      .desc_data      (rd_data[RD_DESC]),
-      .cpl_cmd_valid  (wr_cmd_valid[WR_CPL]),
-      .cpl_cmd_ready  (wr_cmd_ready[WR_CPL]),
-      .cpl_cmd        (wr_cmd[WR_CPL]),
-      .cpl_data_valid (wr_data_valid[WR_CPL]),
-      .cpl_data_ready (wr_data_ready[WR_CPL]),
-      .cpl_data       (wr_data[WR_CPL]),
-      .cpl_rsp_valid  (wr_rsp_valid[WR_CPL]),
-      .cpl_rsp_ready  (wr_rsp_ready[WR_CPL]),
-      .cpl_rsp        (wr_rsp[WR_CPL]),
-      .job_valid      (job_valid),
-      .job_ready      (job_ready),
-      .job            (job),
-      .result_valid   (result_valid),
-      .result         (result),
-      .abort_valid    (abort_valid),
-      .abort_seq      (abort_seq),
-      .ct_req_valid   (ct_req_valid),
-      .ct_req         (ct_req),
-      .ct_rsp_valid   (ct_rsp_valid),
-      .ct_rsp         (ct_rsp)
+      .clk             (clk),
+      .rst_n           (rst_core_n),
+      .s_axil_awaddr   (s_axil_awaddr[AXIL_ADDR_W-1:0]),
+      .s_axil_awprot   (s_axil_awprot),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr[AXIL_ADDR_W-1:0]),
+      .s_axil_arprot   (s_axil_arprot),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .irq             (irq),
+      .desc_cmd_valid  (rd_cmd_valid[RD_DESC]),
+      .desc_cmd_ready  (rd_cmd_ready[RD_DESC]),
+      .desc_cmd        (rd_cmd[RD_DESC]),
+      .desc_data_valid (rd_data_valid[RD_DESC]),
+      .desc_data_ready (rd_data_ready[RD_DESC]),
+      .desc_data       (rd_data[RD_DESC]),
+      .cpl_cmd_valid   (wr_cmd_valid[WR_CPL]),
+      .cpl_cmd_ready   (wr_cmd_ready[WR_CPL]),
+      .cpl_cmd         (wr_cmd[WR_CPL]),
+      .cpl_data_valid  (wr_data_valid[WR_CPL]),
+      .cpl_data_ready  (wr_data_ready[WR_CPL]),
+      .cpl_data        (wr_data[WR_CPL]),
+      .cpl_rsp_valid   (wr_rsp_valid[WR_CPL]),
+      .cpl_rsp_ready   (wr_rsp_ready[WR_CPL]),
+      .cpl_rsp         (wr_rsp[WR_CPL]),
+      .job_valid       (job_valid),
+      .job_ready       (job_ready),
+      .job             (job),
+      .result_valid    (result_valid),
+      .result          (result),
+      .abort_valid     (abort_valid),
+      .abort_seq       (abort_seq),
+      .ct_req_valid    (ct_req_valid),
+      .ct_req          (ct_req),
+      .ct_rsp_valid    (ct_rsp_valid),
+      .ct_rsp          (ct_rsp),
+      .enc_job_valid   (enc_job_valid),
+      .enc_job_ready   (enc_job_ready),
+      .enc_job         (enc_job),
+      .enc_result_valid(enc_result_valid),
+      .enc_result_ready(enc_result_ready),
+      .enc_result      (enc_result),
+      .enc_ct_req_valid(enc_ct_req_valid),
+      .enc_ct_req_ready(enc_ct_req_ready),
+      .enc_ct_req      (enc_ct_req),
+      .enc_ct_rsp_valid(enc_ct_rsp_valid),
+      .enc_ct_rsp      (enc_ct_rsp)
   );
 
   assign rd_abort[RD_DESC] = 1'b0;
@@ -455,6 +470,56 @@ module bxb_top
   assign wr_abort[WR_DEC] = 1'b0;
 
   // ==========================================================================
+  // Encoder
+  // ==========================================================================
+  bxb_enc #(
+      .CFG        (CFG),
+      .job_t      (enc_job_t),
+      .result_t   (enc_result_t),
+      .ct_req_t   (enc_ct_req_t),
+      .ct_rsp_t   (enc_ct_rsp_t),
+      .dma_cmd_t  (dma_cmd_t),
+      .dma_rdata_t(dma_rdata_t),
+      .dma_wdata_t(dma_wdata_t),
+      .dma_wrsp_t (dma_wrsp_t)
+  ) u_enc (
+      .clk          (clk),
+      .rst_n        (rst_core_n),
+      .job_valid    (enc_job_valid),
+      .job_ready    (enc_job_ready),
+      .job          (enc_job),
+      .abort_valid  (abort_valid),
+      .abort_seq    (abort_seq),
+      .ct_req_valid (enc_ct_req_valid),
+      .ct_req_ready (enc_ct_req_ready),
+      .ct_req       (enc_ct_req),
+      .ct_rsp_valid (enc_ct_rsp_valid),
+      .ct_rsp       (enc_ct_rsp),
+      .rd_cmd_valid (rd_cmd_valid[RD_ENC]),
+      .rd_cmd_ready (rd_cmd_ready[RD_ENC]),
+      .rd_cmd       (rd_cmd[RD_ENC]),
+      .rd_data_valid(rd_data_valid[RD_ENC]),
+      .rd_data_ready(rd_data_ready[RD_ENC]),
+      .rd_data      (rd_data[RD_ENC]),
+      .wr_cmd_valid (wr_cmd_valid[WR_ENC]),
+      .wr_cmd_ready (wr_cmd_ready[WR_ENC]),
+      .wr_cmd       (wr_cmd[WR_ENC]),
+      .wr_data_valid(wr_data_valid[WR_ENC]),
+      .wr_data_ready(wr_data_ready[WR_ENC]),
+      .wr_data      (wr_data[WR_ENC]),
+      .wr_rsp_valid (wr_rsp_valid[WR_ENC]),
+      .wr_rsp_ready (wr_rsp_ready[WR_ENC]),
+      .wr_rsp       (wr_rsp[WR_ENC]),
+      .result_valid (enc_result_valid),
+      .result_ready (enc_result_ready),
+      .result       (enc_result)
+  );
+
+  // The encoder finishes its own reads, so its clients are never aborted
+  assign rd_abort[RD_ENC] = 1'b0;
+  assign wr_abort[WR_ENC] = 1'b0;
+
+  // ==========================================================================
   // AXI4 master
   // ==========================================================================
   bxb_dma #(
@@ -536,10 +601,6 @@ module bxb_top
         m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || irq))
   else $error("bxb_top: port active in reset");
 
-  a_encoder_quiet :
-  assert property (@(posedge clk) disable iff (!rst_core_n)
-      !rd_data_valid[RD_ENC] && !wr_rsp_valid[WR_ENC])
-  else $error("bxb_top: response for the encoder clients");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -184,34 +184,39 @@ module tb_codetab;
   // ==========================================================================
   // DUT
   // ==========================================================================
-  logic                           clk;
-  logic                           rst_n;
-  logic                           win_wr_valid;
-  logic       [       CODE_W-1:0] win_wr_code;
-  logic       [CT_WORD_IDX_W-1:0] win_wr_word;
-  logic       [    CT_WORD_W-1:0] win_wr_data;
-  logic                           win_rd_valid;
-  logic       [       CODE_W-1:0] win_rd_code;
-  logic       [CT_WORD_IDX_W-1:0] win_rd_word;
-  logic       [    CT_WORD_W-1:0] win_rd_data;
-  logic                           commit_valid;
-  logic       [             15:0] commit_mask;
-  logic       [             15:0] code_active;
-  logic       [             15:0] code_valid;
-  logic       [             15:0] code_encodable;
-  logic       [             15:0] code_busy;
-  logic       [       CODE_W-1:0] lookup_code;
-  ct_lookup_t                     lookup;
-  logic                           hold_valid;
-  logic       [       CODE_W-1:0] hold_code;
-  logic                           hold_slot;
-  logic       [              1:0] release_valid;
-  logic       [       CODE_W-1:0] release_code   [2];
-  logic                           release_slot   [2];
-  logic                           ct_req_valid;
-  ct_req_t                        ct_req;
-  logic                           ct_rsp_valid;
-  ct_rsp_t                        ct_rsp;
+  logic                            clk;
+  logic                            rst_n;
+  logic                            win_wr_valid;
+  logic        [       CODE_W-1:0] win_wr_code;
+  logic        [CT_WORD_IDX_W-1:0] win_wr_word;
+  logic        [    CT_WORD_W-1:0] win_wr_data;
+  logic                            win_rd_valid;
+  logic        [       CODE_W-1:0] win_rd_code;
+  logic        [CT_WORD_IDX_W-1:0] win_rd_word;
+  logic        [    CT_WORD_W-1:0] win_rd_data;
+  logic                            commit_valid;
+  logic        [             15:0] commit_mask;
+  logic        [             15:0] code_active;
+  logic        [             15:0] code_valid;
+  logic        [             15:0] code_encodable;
+  logic        [             15:0] code_busy;
+  logic        [       CODE_W-1:0] lookup_code;
+  ct_lookup_t                      lookup;
+  logic                            hold_valid;
+  logic        [       CODE_W-1:0] hold_code;
+  logic                            hold_slot;
+  logic        [              1:0] release_valid;
+  logic        [       CODE_W-1:0] release_code   [2];
+  logic                            release_slot   [2];
+  logic                            ct_req_valid;
+  ct_req_t                         ct_req;
+  logic                            ct_rsp_valid;
+  ct_rsp_t                         ct_rsp;
+  logic                            enc_req_valid;
+  logic                            enc_req_ready;
+  enc_ct_req_t                     enc_req;
+  logic                            enc_rsp_valid;
+  enc_ct_rsp_t                     enc_rsp;
 
   bxb_codetab #(
       .CFG(CFG)
@@ -243,7 +248,12 @@ module tb_codetab;
       .ct_req_valid  (ct_req_valid),
       .ct_req        (ct_req),
       .ct_rsp_valid  (ct_rsp_valid),
-      .ct_rsp        (ct_rsp)
+      .ct_rsp        (ct_rsp),
+      .enc_req_valid (enc_req_valid),
+      .enc_req_ready (enc_req_ready),
+      .enc_req       (enc_req),
+      .enc_rsp_valid (enc_rsp_valid),
+      .enc_rsp       (enc_rsp)
   );
 
   // ==========================================================================
@@ -277,10 +287,16 @@ module tb_codetab;
   // ==========================================================================
   // Host actions
   // ==========================================================================
-  code_m model_code     [16] [2];
-  bit    model_active   [16];
-  bit    model_valid_bit[16] [2];
-  int    model_hold     [16] [2];
+  code_m      model_code     [16] [2];
+  bit         model_active   [16];
+  bit         model_valid_bit[16] [2];
+  int         model_hold     [16] [2];
+
+  // Encodable flag and solve constants from the model's vectors; a random
+  // code drawn here is only known to be not encodable when it is invalid
+  bit         model_enc_known[16] [2];
+  bit         model_enc      [16] [2];
+  enc_solve_t model_solve    [16] [2];
 
   task automatic idle_inputs();
     win_wr_valid  <= 1'b0;
@@ -289,6 +305,7 @@ module tb_codetab;
     hold_valid    <= 1'b0;
     release_valid <= '0;
     ct_req_valid  <= 1'b0;
+    enc_req_valid <= 1'b0;
   endtask
 
   task automatic write_word(input int code, input int word, input logic [23:0] data);
@@ -317,6 +334,7 @@ module tb_codetab;
       write_word(code, 1 + b, block_word(value, b));
     end
     model_code[code][!model_active[code]] = value;
+    model_enc_known[code][!model_active[code]] = 0;
   endtask
 
   function automatic bit model_busy(input int code, input bit pending);
@@ -344,7 +362,9 @@ module tb_codetab;
         code_m value;
         value = model_code[code][!model_active[code]];
         bound += 2 * ((value.blocks > 96) ? 96 : value.blocks) + ((value.nb > 63) ? 63 : value.nb)
-               + 16;
+               + ((value.mb > 15) ? 15 : value.mb) + z_of(
+            value
+        ) + 24;
         while (dut.pending[code] || (dut.val_busy && dut.val_code == CODE_W'(code))) begin
           @(posedge clk);
           waited++;
@@ -352,6 +372,10 @@ module tb_codetab;
         model_active[code] = !model_active[code];
         model_valid_bit[code][model_active[code]] =
             model_valid(model_code[code][model_active[code]]);
+        if (!model_valid_bit[code][model_active[code]]) begin
+          model_enc_known[code][model_active[code]] = 1;
+          model_enc[code][model_active[code]]       = 0;
+        end
       end
     end
     check(waited <= bound, $sformatf("validation took %0d cycles, limit %0d", waited, bound));
@@ -366,7 +390,10 @@ module tb_codetab;
       check(code_valid[code] == model_valid_bit[code][model_active[code]], $sformatf(
             "valid bit of code %0d: got %0b", code, code_valid[code]));
       check(code_busy[code] == model_busy(code, 0), $sformatf("busy bit of code %0d", code));
-      check(code_encodable[code] == 1'b0, "encodable reported");
+      if (model_enc_known[code][model_active[code]]) begin
+        check(code_encodable[code] == model_enc[code][model_active[code]], $sformatf(
+              "encodable bit of code %0d: got %0b", code, code_encodable[code]));
+      end
     end
   endtask
 
@@ -425,10 +452,192 @@ module tb_codetab;
   endtask
 
   // ==========================================================================
+  // Encoder row reads beside scheduler reads
+  // ==========================================================================
+  int unsigned enc_rsp_seen;
+  int unsigned enc_wait_seen;
+  enc_ct_req_t enc_sent      [$];
+  ct_req_t     sched_sent    [$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (enc_req_valid && ct_req_valid) begin
+        check(!enc_req_ready, "encoder request taken beside a scheduler request");
+        enc_wait_seen++;
+      end
+      if (enc_req_valid && enc_req_ready) enc_sent.push_back(enc_req);
+    end
+  end
+
+  // Encoder responses in request order, checked against the model
+  always @(posedge clk) begin
+    if (rst_n && enc_rsp_valid) begin
+      enc_ct_req_t sent;
+      code_m       value;
+      check(enc_sent.size() != 0, "encoder response without a request");
+      if (enc_sent.size() != 0) begin
+        sent  = enc_sent.pop_front();
+        value = model_code[sent.code][sent.slot];
+        enc_rsp_seen++;
+        check(enc_rsp.row == model_row(value, int'(sent.row)), $sformatf(
+              "encoder row %0d of code %0d", sent.row, sent.code));
+        check(
+            enc_rsp.code.valid == model_valid_bit[sent.code][sent.slot]
+              && int'(enc_rsp.code.mb) == value.mb && int'(enc_rsp.code.nb) == value.nb,
+            "encoder response code info");
+        if (model_enc_known[sent.code][sent.slot]) begin
+          check(enc_rsp.code.encodable == model_enc[sent.code][sent.slot], $sformatf(
+                "encoder response encodable bit of code %0d", sent.code));
+          if (model_enc[sent.code][sent.slot]) begin
+            check(enc_rsp.parity == model_solve[sent.code][sent.slot], $sformatf(
+                  "solve constants of code %0d: got %p want %p",
+                  sent.code,
+                  enc_rsp.parity,
+                  model_solve[sent.code][sent.slot]
+                  ));
+          end
+        end
+      end
+    end
+  end
+
+  // Every row once through the encoder port, random scheduler reads of the
+  // same slot competing for the row table
+  task automatic encoder_rows(input int code);
+    bit    slot;
+    code_m value;
+    bit    done;
+    slot  = model_active[code];
+    value = model_code[code][slot];
+    done  = 0;
+    fork
+      begin
+        for (int row = 0; row < value.mb; row++) begin
+          if ($urandom_range(0, 2) == 0) @(posedge clk);
+          enc_req_valid <= 1'b1;
+          enc_req.code  <= CODE_W'(code);
+          enc_req.slot  <= slot;
+          enc_req.row   <= ROW_W'(row);
+          do @(posedge clk); while (!enc_req_ready);
+          enc_req_valid <= 1'b0;
+        end
+        repeat (2) @(posedge clk);
+        done = 1;
+      end
+      begin
+        while (!done) begin
+          ct_req_valid <= ($urandom_range(0, 1) == 1);
+          ct_req.code  <= CODE_W'(code);
+          ct_req.slot  <= slot;
+          ct_req.row   <= ROW_W'($urandom_range(0, value.mb - 1));
+          @(posedge clk);
+          if (ct_req_valid) sched_sent.push_back(ct_req);
+          #1;
+          if (ct_rsp_valid && sched_sent.size() != 0) begin
+            ct_req_t sent;
+            sent = sched_sent.pop_front();
+            check(ct_rsp.row == model_row(value, int'(sent.row)),
+                  "scheduler row beside encoder reads");
+          end
+        end
+        ct_req_valid <= 1'b0;
+        @(posedge clk);
+        sched_sent.delete();
+      end
+    join
+    check(enc_sent.size() == 0, "encoder responses missing");
+  endtask
+
+  // Codes of the model's vector file, one per commit
+  task automatic vector_codes(input string path, output int count);
+    int    fd;
+    string word;
+    string label;
+    count = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      check(0, $sformatf("cannot open %s", path));
+      return;
+    end
+    forever begin
+      code_m      value;
+      int         flag;
+      int         c;
+      int         kappa;
+      int         beta;
+      int         tau;
+      int         delta;
+      int         len;
+      int         code;
+      enc_solve_t constants;
+      if ($fscanf(fd, "%s", word) != 1) begin
+        check(0, "vector file ends without its end line");
+        break;
+      end
+      if (word == "end") break;
+      if (word != "code" || $fscanf(
+              fd,
+              "%s %d %d %d %d %d %d %d %d %d %d %d %d",
+              label,
+              value.field,
+              value.zsel,
+              value.mb,
+              value.nb,
+              value.blocks,
+              flag,
+              c,
+              kappa,
+              beta,
+              tau,
+              delta,
+              len
+          ) != 13) begin
+        check(0, $sformatf("unparsed vector line after code %0d", count));
+        break;
+      end
+      for (int b = 0; b < value.blocks; b++) begin
+        int row;
+        int col;
+        int shift;
+        int h;
+        if ($fscanf(fd, "%d %d %d %d", row, col, shift, h) != 4) begin
+          check(0, $sformatf("unparsed block of code %s", label));
+          break;
+        end
+        value.row.push_back(row);
+        value.col.push_back(col);
+        value.shift.push_back(shift);
+        value.h.push_back(h);
+      end
+      check(model_valid(value), $sformatf("vector code %s is not valid", label));
+      code = count % CODES;
+      load_code(code, value);
+      constants.c                                = SYM_W'(c);
+      constants.kappa                            = SYM_W'(kappa);
+      constants.beta                             = SYM_W'(beta);
+      constants.tau                              = SHIFT_W'(tau);
+      constants.delta                            = SHIFT_W'(delta);
+      constants.len                              = ENC_LEN_W'(len);
+      model_enc_known[code][!model_active[code]] = 1;
+      model_enc[code][!model_active[code]]       = (flag != 0);
+      model_solve[code][!model_active[code]]     = constants;
+      commit(16'(1) << code);
+      check_status();
+      lookup_code = CODE_W'(code);
+      #1;
+      check(lookup.info.encodable == (flag != 0), $sformatf("lookup encodable bit of %s", label));
+      encoder_rows(code);
+      count++;
+    end
+    $fclose(fd);
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   int unsigned valid_seen;
   int unsigned invalid_seen;
+  int unsigned vectors_seen;
 
   initial begin
     int    seed;
@@ -448,6 +657,14 @@ module tb_codetab;
     idle_inputs();
     lookup_code = '0;
     ct_req      = '0;
+    enc_req     = '0;
+    foreach (model_enc_known[c]) begin
+      for (int s = 0; s < 2; s++) begin
+        model_enc_known[c][s] = 1;
+        model_enc[c][s]       = 0;
+        model_solve[c][s]     = '0;
+      end
+    end
     win_wr_code = '0;
     win_wr_word = '0;
     win_wr_data = '0;
@@ -497,6 +714,21 @@ module tb_codetab;
       end
     end
 
+    // Encodable flags and solve constants of the model's codes
+    begin
+      string path;
+      int    count;
+      if (!$value$plusargs("vectors=%s", path)) begin
+        check(0, "no +vectors file");
+      end else begin
+        vector_codes(path, count);
+        check(count >= 40, $sformatf("only %0d vector codes", count));
+        check(enc_rsp_seen > 100 && enc_wait_seen > 20, $sformatf(
+              "encoder port: %0d responses, %0d waits", enc_rsp_seen, enc_wait_seen));
+        vectors_seen = count;
+      end
+    end
+
     // Jobs hold the active slot across a commit, so the code stays busy
     begin
       int code;
@@ -537,6 +769,8 @@ module tb_codetab;
       for (int s = 0; s < 2; s++) begin
         model_valid_bit[c][s] = 0;
         model_hold[c][s]      = 0;
+        model_enc_known[c][s] = 1;
+        model_enc[c][s]       = 0;
       end
     end
     @(posedge clk);
@@ -547,8 +781,8 @@ module tb_codetab;
     check(valid_seen > 10 && invalid_seen > 5, $sformatf(
           "too few outcomes: %0d valid %0d invalid", valid_seen, invalid_seen));
     if (errors == 0) begin
-      $display("PASS codetab (%0d checks, %0d valid and %0d invalid commits)", checks, valid_seen,
-               invalid_seen);
+      $display("PASS codetab (%0d checks, %0d valid and %0d invalid commits, %0d model codes)",
+               checks, valid_seen, invalid_seen, vectors_seen);
     end else begin
       $display("FAIL codetab: %0d errors", errors);
       $error("codetab failed");

@@ -20,104 +20,124 @@ module tb_regs;
   // ==========================================================================
   // DUT
   // ==========================================================================
-  logic                         clk;
-  logic                         rst_n;
-  logic       [AXIL_ADDR_W-1:0] awaddr;
-  logic                         awvalid;
-  logic                         awready;
-  logic       [           31:0] wdata;
-  logic       [            3:0] wstrb;
-  logic                         wvalid;
-  logic                         wready;
-  logic       [            1:0] bresp;
-  logic                         bvalid;
-  logic                         bready;
-  logic       [AXIL_ADDR_W-1:0] araddr;
-  logic                         arvalid;
-  logic                         arready;
-  logic       [           31:0] rdata;
-  logic       [            1:0] rresp;
-  logic                         rvalid;
-  logic                         rready;
-  logic                         irq;
-  logic                         desc_cmd_valid;
-  logic                         desc_cmd_ready;
-  dma_cmd_t                     desc_cmd;
-  logic                         desc_data_valid;
-  logic                         desc_data_ready;
-  dma_rdata_t                   desc_data;
-  logic                         cpl_cmd_valid;
-  logic                         cpl_cmd_ready;
-  dma_cmd_t                     cpl_cmd;
-  logic                         cpl_data_valid;
-  logic                         cpl_data_ready;
-  dma_wdata_t                   cpl_data;
-  logic                         cpl_rsp_valid;
-  logic                         cpl_rsp_ready;
-  dma_wrsp_t                    cpl_rsp;
-  logic                         job_valid;
-  logic                         job_ready;
-  job_t                         job;
-  logic       [            1:0] result_valid;
-  result_t                      result          [2];
-  logic                         abort_valid;
-  logic       [      SEQ_W-1:0] abort_seq;
-  logic                         ct_req_valid;
-  ct_req_t                      ct_req;
-  logic                         ct_rsp_valid;
-  ct_rsp_t                      ct_rsp;
+  logic                          clk;
+  logic                          rst_n;
+  logic        [AXIL_ADDR_W-1:0] awaddr;
+  logic                          awvalid;
+  logic                          awready;
+  logic        [           31:0] wdata;
+  logic        [            3:0] wstrb;
+  logic                          wvalid;
+  logic                          wready;
+  logic        [            1:0] bresp;
+  logic                          bvalid;
+  logic                          bready;
+  logic        [AXIL_ADDR_W-1:0] araddr;
+  logic                          arvalid;
+  logic                          arready;
+  logic        [           31:0] rdata;
+  logic        [            1:0] rresp;
+  logic                          rvalid;
+  logic                          rready;
+  logic                          irq;
+  logic                          desc_cmd_valid;
+  logic                          desc_cmd_ready;
+  dma_cmd_t                      desc_cmd;
+  logic                          desc_data_valid;
+  logic                          desc_data_ready;
+  dma_rdata_t                    desc_data;
+  logic                          cpl_cmd_valid;
+  logic                          cpl_cmd_ready;
+  dma_cmd_t                      cpl_cmd;
+  logic                          cpl_data_valid;
+  logic                          cpl_data_ready;
+  dma_wdata_t                    cpl_data;
+  logic                          cpl_rsp_valid;
+  logic                          cpl_rsp_ready;
+  dma_wrsp_t                     cpl_rsp;
+  logic                          job_valid;
+  logic                          job_ready;
+  job_t                          job;
+  logic        [            1:0] result_valid;
+  result_t                       result           [2];
+  logic                          abort_valid;
+  logic        [      SEQ_W-1:0] abort_seq;
+  logic                          ct_req_valid;
+  ct_req_t                       ct_req;
+  logic                          ct_rsp_valid;
+  ct_rsp_t                       ct_rsp;
+  logic                          enc_job_valid;
+  logic                          enc_job_ready;
+  enc_job_t                      enc_job;
+  logic                          enc_result_valid;
+  logic                          enc_result_ready;
+  enc_result_t                   enc_result;
+  logic                          enc_ct_req_ready;
+  logic                          enc_ct_rsp_valid;
+  enc_ct_rsp_t                   enc_ct_rsp;
 
   bxb_regs #(
       .CFG(CFG)
   ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_axil_awaddr  (awaddr),
-      .s_axil_awprot  (3'b000),
-      .s_axil_awvalid (awvalid),
-      .s_axil_awready (awready),
-      .s_axil_wdata   (wdata),
-      .s_axil_wstrb   (wstrb),
-      .s_axil_wvalid  (wvalid),
-      .s_axil_wready  (wready),
-      .s_axil_bresp   (bresp),
-      .s_axil_bvalid  (bvalid),
-      .s_axil_bready  (bready),
-      .s_axil_araddr  (araddr),
-      .s_axil_arprot  (3'b000),
-      .s_axil_arvalid (arvalid),
-      .s_axil_arready (arready),
-      .s_axil_rdata   (rdata),
-      .s_axil_rresp   (rresp),
-      .s_axil_rvalid  (rvalid),
-      .s_axil_rready  (rready),
-      .irq            (irq),
-      .desc_cmd_valid (desc_cmd_valid),
-      .desc_cmd_ready (desc_cmd_ready),
-      .desc_cmd       (desc_cmd),
-      .desc_data_valid(desc_data_valid),
-      .desc_data_ready(desc_data_ready),
-      .desc_data      (desc_data),
-      .cpl_cmd_valid  (cpl_cmd_valid),
-      .cpl_cmd_ready  (cpl_cmd_ready),
-      .cpl_cmd        (cpl_cmd),
-      .cpl_data_valid (cpl_data_valid),
-      .cpl_data_ready (cpl_data_ready),
-      .cpl_data       (cpl_data),
-      .cpl_rsp_valid  (cpl_rsp_valid),
-      .cpl_rsp_ready  (cpl_rsp_ready),
-      .cpl_rsp        (cpl_rsp),
-      .job_valid      (job_valid),
-      .job_ready      (job_ready),
-      .job            (job),
-      .result_valid   (result_valid),
-      .result         (result),
-      .abort_valid    (abort_valid),
-      .abort_seq      (abort_seq),
-      .ct_req_valid   (ct_req_valid),
-      .ct_req         (ct_req),
-      .ct_rsp_valid   (ct_rsp_valid),
-      .ct_rsp         (ct_rsp)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axil_awaddr   (awaddr),
+      .s_axil_awprot   (3'b000),
+      .s_axil_awvalid  (awvalid),
+      .s_axil_awready  (awready),
+      .s_axil_wdata    (wdata),
+      .s_axil_wstrb    (wstrb),
+      .s_axil_wvalid   (wvalid),
+      .s_axil_wready   (wready),
+      .s_axil_bresp    (bresp),
+      .s_axil_bvalid   (bvalid),
+      .s_axil_bready   (bready),
+      .s_axil_araddr   (araddr),
+      .s_axil_arprot   (3'b000),
+      .s_axil_arvalid  (arvalid),
+      .s_axil_arready  (arready),
+      .s_axil_rdata    (rdata),
+      .s_axil_rresp    (rresp),
+      .s_axil_rvalid   (rvalid),
+      .s_axil_rready   (rready),
+      .irq             (irq),
+      .desc_cmd_valid  (desc_cmd_valid),
+      .desc_cmd_ready  (desc_cmd_ready),
+      .desc_cmd        (desc_cmd),
+      .desc_data_valid (desc_data_valid),
+      .desc_data_ready (desc_data_ready),
+      .desc_data       (desc_data),
+      .cpl_cmd_valid   (cpl_cmd_valid),
+      .cpl_cmd_ready   (cpl_cmd_ready),
+      .cpl_cmd         (cpl_cmd),
+      .cpl_data_valid  (cpl_data_valid),
+      .cpl_data_ready  (cpl_data_ready),
+      .cpl_data        (cpl_data),
+      .cpl_rsp_valid   (cpl_rsp_valid),
+      .cpl_rsp_ready   (cpl_rsp_ready),
+      .cpl_rsp         (cpl_rsp),
+      .job_valid       (job_valid),
+      .job_ready       (job_ready),
+      .job             (job),
+      .result_valid    (result_valid),
+      .result          (result),
+      .abort_valid     (abort_valid),
+      .abort_seq       (abort_seq),
+      .ct_req_valid    (ct_req_valid),
+      .ct_req          (ct_req),
+      .ct_rsp_valid    (ct_rsp_valid),
+      .ct_rsp          (ct_rsp),
+      .enc_job_valid   (enc_job_valid),
+      .enc_job_ready   (enc_job_ready),
+      .enc_job         (enc_job),
+      .enc_result_valid(enc_result_valid),
+      .enc_result_ready(enc_result_ready),
+      .enc_result      (enc_result),
+      .enc_ct_req_valid(1'b0),
+      .enc_ct_req_ready(enc_ct_req_ready),
+      .enc_ct_req      ('0),
+      .enc_ct_rsp_valid(enc_ct_rsp_valid),
+      .enc_ct_rsp      (enc_ct_rsp)
   );
 
   // ==========================================================================
@@ -352,6 +372,7 @@ module tb_regs;
   status_e  engine_status[logic [SEQ_W-1:0]];
   int       engine_iters [logic [SEQ_W-1:0]];
   bit       engine_hold;
+  bit       dec_hold;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -360,7 +381,7 @@ module tb_regs;
       engine.delete();
     end else begin
       result_valid <= '0;
-      job_ready    <= ($urandom_range(0, 99) >= backpressure) && (engine.size() < 3);
+      job_ready    <= ($urandom_range(0, 99) >= backpressure) && (engine.size() < 3) && !dec_hold;
       if (job_valid && job_ready) begin
         pending_t p;
         p.seq       = job.seq;
@@ -407,6 +428,54 @@ module tb_regs;
   end
 
   // ==========================================================================
+  // Encoder model: results in job order, one at a time, honours aborts
+  // ==========================================================================
+  pending_t             enc_engine  [$];
+  enc_job_t             enc_seen    [$];
+  logic     [SEQ_W-1:0] aborts_seen [$];
+  bit                   enc_hold;
+  int                   enc_due_max;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enc_job_ready    <= 1'b0;
+      enc_result_valid <= 1'b0;
+      enc_engine.delete();
+    end else begin
+      enc_result_valid <= 1'b0;
+      enc_job_ready <= ($urandom_range(
+          0, 99
+      ) >= backpressure) && (enc_engine.size() < 3) && !enc_hold;
+      if (enc_job_valid && enc_job_ready) begin
+        pending_t p;
+        p.seq       = enc_job.seq;
+        p.due       = cycles + $urandom_range(5, enc_due_max);
+        p.iters     = 0;
+        p.crc_ok    = 0;
+        p.soft_full = 0;
+        p.status    = ($urandom_range(0, 4) == 0) ? ST_BUS_ERR : ST_OK;
+        enc_engine.push_back(p);
+        enc_seen.push_back(enc_job);
+      end
+      if (abort_valid) begin
+        aborts_seen.push_back(abort_seq);
+        foreach (enc_engine[i]) begin
+          if (enc_engine[i].seq == abort_seq) enc_engine[i].status = ST_ABORTED;
+        end
+      end
+      if (enc_result_valid) check(enc_result_ready, "encoder result refused");
+      if (!engine_hold && enc_engine.size() != 0 && enc_engine[0].due <= int'(cycles)) begin
+        enc_result_valid  <= 1'b1;
+        enc_result.seq    <= enc_engine[0].seq;
+        enc_result.status <= enc_engine[0].status;
+        engine_status[enc_engine[0].seq] = enc_engine[0].status;
+        engine_iters[enc_engine[0].seq]  = 0;
+        void'(enc_engine.pop_front());
+      end
+    end
+  end
+
+  // ==========================================================================
   // Descriptor and code helpers
   // ==========================================================================
   function automatic void put_desc(input logic [63:0] addr, input desc_t desc);
@@ -424,6 +493,45 @@ module tb_regs;
       wr(REG_CT_DATA, {8'd0, 8'(b + 1), 6'(b * 5), 6'(CODE_COLS[b]), 4'(CODE_ROWS[b])}, want);
     end
   endtask
+
+  // Dual-diagonal code: GF(64), Z = 16, 2 rows of 6 blocks. Both blocks of the
+  // first parity column have shift 3 and w_1 = 1, so C = (1 + h)·P^3 with h the
+  // coefficient of row 1: h = 2 gives one term, h = 1 gives C = 0.
+  task automatic load_enc_code(input int code, input int h);
+    wr(REG_CT_SEL, 32'(code));
+    wr(REG_CT_DATA, {8'd0, 1'b0, 7'd12, 2'b00, 6'd6, 4'd2, 2'd0, 2'd1});
+    for (int b = 0; b < 12; b++) begin
+      int col;
+      int shift;
+      int coef;
+      col   = b % 6;
+      shift = (col < 4) ? (b * 3) % 16 : (col == 4) ? 3 : 0;
+      coef  = (col == 4 && b >= 6) ? h : (col >= 4) ? 1 : b + 5;
+      wr(REG_CT_DATA, {8'(coef), 6'(shift), 6'(col), 4'(b / 6)});
+    end
+  endtask
+
+  // Valid encode descriptor for the dual-diagonal code: K = 64
+  function automatic desc_t enc_desc(input int tag, input int code);
+    desc_t desc;
+    desc              = '0;
+    desc.job_type     = DESC_TYPE_ENCODE;
+    desc.code         = 8'(code);
+    // Decode fields that an encode descriptor ignores
+    desc.nm           = 8'($urandom_range(0, 255));
+    desc.iter_max     = 8'($urandom_range(0, 255));
+    desc.early_stop   = $urandom_range(0, 1);
+    desc.crc_en       = $urandom_range(0, 1);
+    desc.harq_in      = $urandom_range(0, 1);
+    desc.harq_out     = $urandom_range(0, 1);
+    desc.soft_in_addr = 64'($urandom());
+    desc.punct_len    = 16'($urandom_range(0, 1000));
+    desc.tag          = 32'(tag) ^ 32'h5E5E_0000;
+    desc.llr_len      = 32'd64;
+    desc.llr_addr     = 64'h9_0000_0000 + 64'(tag * 64);
+    desc.dec_addr     = 64'hA_0000_0000 + 64'(tag * 256);
+    return desc;
+  endfunction
 
   task automatic wait_not_busy(input int code);
     logic [31:0] data;
@@ -471,6 +579,8 @@ module tb_regs;
     int      kind;    // 0 engine, 1 fixed status
     status_e status;
     bit      crc_en;
+    bit      encode;
+    desc_t   desc;
   } expect_t;
 
   expect_t expected[$];
@@ -490,12 +600,12 @@ module tb_regs;
   function automatic void count_status(input status_e status);
     counts_expected[0]++;
     case (status)
-      ST_DECODE_FAIL:          counts_expected[1]++;
-      ST_CRC_FAIL:             counts_expected[2]++;
-      ST_DESC_ERR, ST_BUS_ERR: counts_expected[3]++;
-      ST_ABORTED:              counts_expected[4]++;
-      ST_INVALID, ST_BAD_CODE: counts_expected[5]++;
-      default:                 ;
+      ST_DECODE_FAIL:                            counts_expected[1]++;
+      ST_CRC_FAIL:                               counts_expected[2]++;
+      ST_DESC_ERR, ST_BUS_ERR:                   counts_expected[3]++;
+      ST_ABORTED:                                counts_expected[4]++;
+      ST_INVALID, ST_BAD_CODE, ST_NOT_ENCODABLE: counts_expected[5]++;
+      default:                                   ;
     endcase
   endfunction
 
@@ -514,8 +624,33 @@ module tb_regs;
     e.tag    = int'(desc.tag);
     e.kind   = kind;
     e.status = status;
-    e.crc_en = desc.crc_en;
+    e.crc_en = desc.crc_en && (desc.job_type == DESC_TYPE_DECODE);
+    e.encode = (desc.job_type == DESC_TYPE_ENCODE);
+    e.desc   = desc;
     expected.push_back(e);
+  endtask
+
+  // The encoder got the job that the descriptor names, and no decode job did
+  task automatic check_enc_job(input logic [SEQ_W-1:0] seq, input expect_t e);
+    bit found;
+    found = 0;
+    foreach (enc_seen[i]) begin
+      if (enc_seen[i].seq == seq) begin
+        found = 1;
+        check(
+            enc_seen[i].code == CODE_W'(e.desc.code) && enc_seen[i].slot == 1'b1
+              && enc_seen[i].info.valid && enc_seen[i].info.encodable
+              && enc_seen[i].info.field == GF64 && enc_seen[i].info.zsel == Z16
+              && enc_seen[i].info.mb == 2 && enc_seen[i].info.nb == 6,
+            $sformatf("encode job %0d code fields", seq));
+        check(enc_seen[i].info_addr == e.desc.llr_addr && enc_seen[i].cw_addr == e.desc.dec_addr,
+              $sformatf("encode job %0d addresses", seq));
+      end
+    end
+    check(found, $sformatf("encode job %0d never reached the encoder", seq));
+    foreach (jobs_seen[i]) begin
+      check(jobs_seen[i].seq != seq, $sformatf("encode job %0d reached the decoder", seq));
+    end
   endtask
 
   // Records in dispatch order; per ring the order of submission
@@ -544,7 +679,11 @@ module tb_regs;
             "record seq %0d status %0d want %0d", r.seq, r.status, want));
       count_status(want);
       check(r.tag == ((e.status == ST_DESC_ERR && e.kind == 1) ? 32'd0 : 32'(e.tag)), "record tag");
-      if (e.kind == 0) begin
+      if (e.kind == 0 && e.encode) begin
+        check(r.iterations == 0 && !r.crc_checked && !r.crc_ok && !r.soft_out_full,
+              "record flags of an encode job");
+        check_enc_job(r.seq[SEQ_W-1:0], e);
+      end else if (e.kind == 0) begin
         check(int'(r.iterations) == engine_iters[r.seq[SEQ_W-1:0]], "record iterations");
         check(r.crc_checked == (e.crc_en && (want inside {ST_OK, ST_DECODE_FAIL, ST_CRC_FAIL})),
               "record CRC checked flag");
@@ -553,6 +692,48 @@ module tb_regs;
       end
       check(r.phase == 1'b1, "first pass phase");
     end
+  endtask
+
+  task automatic record_seq(input int slot, output int seq);
+    seq = -1;
+    foreach (records[i]) begin
+      if (records[i].ring == 0 && int'(records[i].slot) == slot) seq = int'(records[i].seq);
+    end
+    check(seq >= 0, $sformatf("no record for slot %0d", slot));
+  endtask
+
+  function automatic bit enc_got(input int seq);
+    foreach (enc_seen[i]) if (int'(enc_seen[i].seq) == seq) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit abort_sent(input int seq);
+    foreach (aborts_seen[i]) if (int'(aborts_seen[i]) == seq) return 1;
+    return 0;
+  endfunction
+
+  task automatic drain_and_check(input int count, input string what);
+    logic [31:0] data;
+    int          polls;
+    polls = 0;
+    do begin
+      rd(REG_STATUS, data);
+      polls++;
+    end while (!data[STATUS_IDLE] && polls < 2000);
+    check(data[STATUS_IDLE], {what, ": jobs drain"});
+    check_records(count);
+    check_counters({what, ": status counters"});
+  endtask
+
+  // Ring 0 back to slot 0, completion ring consumed
+  task automatic rewind();
+    logic [31:0] data;
+    rd(REG_CQ_PROD, data);
+    wr(REG_CQ_CONS, data);
+    wr(REG_CTRL, 0);
+    wr(REG_R0_SIZE, 3);
+    records.delete();
+    expected.delete();
   endtask
 
   // ==========================================================================
@@ -571,6 +752,10 @@ module tb_regs;
     backpressure     = 30;
     fail_next_record = 0;
     engine_hold      = 0;
+    dec_hold         = 0;
+    enc_hold         = 0;
+    enc_due_max      = 60;
+    enc_result       = '0;
     counts_expected  = '{default: 0};
     awvalid      <= 1'b0;
     wvalid       <= 1'b0;
@@ -733,6 +918,15 @@ module tb_regs;
     expect_reg(REG_CT_VALID, 32'(1) << 2, "code 2 valid");
     expect_reg(REG_CT_ACTIVE, 32'(1) << 2, "code 2 switched");
 
+    // Code 3 is encodable, code 4 has C = 0 and code 2 no dual diagonal
+    load_enc_code(3, 2);
+    load_enc_code(4, 1);
+    wr(REG_CT_COMMIT, (32'(1) << 3) | (32'(1) << 4));
+    wait_not_busy(3);
+    wait_not_busy(4);
+    expect_reg(REG_CT_VALID, 32'h1C, "codes 2 to 4 valid");
+    expect_reg(REG_CT_ENCODABLE, 32'h08, "only code 3 encodable");
+
     // Rings and interrupts
     wr(REG_R0_BASE_LO, RING_BASE[0][31:0]);
     wr(REG_R0_BASE_HI, RING_BASE[0][63:32]);
@@ -750,7 +944,7 @@ module tb_regs;
     // Jobs: valid ones, invalid fields, invalid code, bus error, aborted in the ring
     jobs_total = 0;
     slot_of    = '{0, 0};
-    for (int batch = 0; batch < 6; batch++) begin
+    for (int batch = 0; batch < 10; batch++) begin
       for (int k = 0; k < 5; k++) begin
         int    ring;
         int    kind;
@@ -759,7 +953,7 @@ module tb_regs;
         if (slot_of[ring] == ((ring == 0) ? 7 : 3)) ring = 1 - ring;
         if (slot_of[ring] == ((ring == 0) ? 7 : 3)) break;
         desc = good_desc(jobs_total, 2);
-        kind = $urandom_range(0, 9);
+        kind = $urandom_range(0, 19);
         case (kind)
           0: begin
             desc.nm = 8'd3;
@@ -781,6 +975,33 @@ module tb_regs;
           end
           4: begin
             desc.job_type = DESC_TYPE_ENCODE;
+            submit(ring, slot_of[ring], desc, 1, ST_NOT_ENCODABLE);
+          end
+          6, 7: submit(ring, slot_of[ring], enc_desc(jobs_total, 3), 0, ST_OK);
+          8: begin
+            desc = enc_desc(jobs_total, 3);
+            desc.llr_addr[3] = 1'b1;
+            submit(ring, slot_of[ring], desc, 1, ST_INVALID);
+          end
+          9: begin
+            desc = enc_desc(jobs_total, 3);
+            desc.dec_addr[1] = 1'b1;
+            submit(ring, slot_of[ring], desc, 1, ST_INVALID);
+          end
+          10: submit(ring, slot_of[ring], enc_desc(jobs_total, 4), 1, ST_NOT_ENCODABLE);
+          11: submit(ring, slot_of[ring], enc_desc(jobs_total, 7), 1, ST_BAD_CODE);
+          12: begin
+            desc = enc_desc(jobs_total, 3);
+            desc.llr_len = 32'd63;
+            submit(ring, slot_of[ring], desc, 1, ST_INVALID);
+          end
+          13: begin
+            desc = enc_desc(jobs_total, 3);
+            desc.code = 8'h13;
+            submit(ring, slot_of[ring], desc, 1, ST_INVALID);
+          end
+          14: begin
+            desc.job_type = 8'd2;
             submit(ring, slot_of[ring], desc, 1, ST_INVALID);
           end
           5: begin
@@ -830,6 +1051,79 @@ module tb_regs;
       records.delete();
       expected.delete();
       jobs_total = 0;
+    end
+
+    // Encode jobs aborted in each place
+    begin
+      int slot;
+      int seq;
+      // In the ring before its descriptor is read
+      submit(0, 0, enc_desc(700, 3), 1, ST_ABORTED);
+      wr(REG_R0_PROD, 1);
+      wr(REG_ABORT, 0);
+      wr(REG_CTRL, 32'h1);
+      drain_and_check(1, "abort in the ring");
+      record_seq(0, seq);
+      check(!enc_got(seq), "encode job aborted in the ring reached the encoder");
+
+      // In the queue behind a decode job that waits for its engine
+      rewind();
+      dec_hold = 1;
+      submit(0, 0, good_desc(701, 2), 0, ST_OK);
+      submit(0, 1, enc_desc(702, 3), 1, ST_ABORTED);
+      wr(REG_CTRL, 32'h1);
+      wr(REG_R0_PROD, 2);
+      repeat (100) @(posedge clk);
+      wr(REG_ABORT, 1);
+      repeat (20) @(posedge clk);
+      dec_hold = 0;
+      drain_and_check(2, "abort in the queue");
+      record_seq(1, seq);
+      check(!enc_got(seq), "encode job aborted in the queue reached the encoder");
+      check(!abort_sent(seq), "abort sent for a job that was never dispatched");
+
+      // Offered to the encoder, which holds it off
+      rewind();
+      enc_hold = 1;
+      submit(0, 0, enc_desc(703, 3), 1, ST_ABORTED);
+      wr(REG_CTRL, 32'h1);
+      wr(REG_R0_PROD, 1);
+      repeat (60) @(posedge clk);
+      wr(REG_ABORT, 0);
+      repeat (20) @(posedge clk);
+      enc_hold = 0;
+      drain_and_check(1, "abort while offered to the encoder");
+      record_seq(0, seq);
+      check(enc_got(seq), "offered encode job not handed over after its abort");
+      check(abort_sent(seq), "no abort sent to the encoder");
+
+      // In the encoder
+      rewind();
+      enc_due_max = 3000;
+      submit(0, 0, enc_desc(704, 3), 1, ST_ABORTED);
+      wr(REG_CTRL, 32'h1);
+      wr(REG_R0_PROD, 1);
+      repeat (80) @(posedge clk);
+      check(enc_engine.size() == 1, "encode job not in the encoder");
+      wr(REG_ABORT, 0);
+      drain_and_check(1, "abort in the encoder");
+      record_seq(0, seq);
+      check(abort_sent(seq), "no abort sent to the encoder");
+
+      // After its record, ignored
+      rewind();
+      enc_due_max = 20;
+      submit(0, 0, enc_desc(705, 3), 0, ST_OK);
+      wr(REG_CTRL, 32'h1);
+      wr(REG_R0_PROD, 1);
+      drain_and_check(1, "encode job before a late abort");
+      record_seq(0, seq);
+      wr(REG_ABORT, 0);
+      repeat (40) @(posedge clk);
+      check(!abort_sent(seq), "abort sent after the record");
+      check(records.size() == 1, "late abort wrote a record");
+      enc_due_max = 60;
+      rewind();
     end
 
     // Interrupt and counters

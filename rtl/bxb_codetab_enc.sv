@@ -177,11 +177,17 @@ module bxb_codetab_enc
   logic [  SHIFT_W-1:0] walk_delta;
   logic [   ZIDX_W-1:0] walk_pos;
   logic [     ZIDX_W:0] walk_next;
+  logic [   ZIDX_W-1:0] walk_wrap;
   log_t                 walk_log;
   logic [ENC_LEN_W-1:0] walk_len;
   sym_t                 one_plus;
 
   assign walk_next = (ZIDX_W + 1)'(walk_pos) + (ZIDX_W + 1)'(walk_delta);
+  assign walk_wrap = (walk_next >= z_size(
+      zsel
+  )) ? ZIDX_W'(walk_next - z_size(
+      zsel
+  )) : ZIDX_W'(walk_next);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,35 +222,35 @@ module bxb_codetab_enc
             weight_log[0] <= '0;
             weight_index  <= ROW_W'(1);
             product_index <= '0;
-            state         <= ENC_WEIGHTS;
+            state         <= (mb > ROW_W'(1)) ? ENC_WEIGHTS : ENC_PRODUCTS;
           end
         end
 
         // log w_t = log w_(t-1) + log u_t - log l_t
         ENC_WEIGHTS: begin
-          if (5'(weight_index) >= 5'(mb)) begin
+          weight_log[weight_index] <= log_add(
+              field,
+              weight_log[weight_index-1'b1],
+              log_sub(
+                  field, upper_log[weight_index], lower_log[weight_index])
+          );
+          weight_index <= weight_index + 1'b1;
+          if (5'(weight_index) + 5'd1 >= 5'(mb)) begin
             state <= ENC_PRODUCTS;
-          end else begin
-            weight_log[weight_index] <= log_add(
-                field,
-                weight_log[weight_index-1'b1],
-                log_sub(
-                    field, upper_log[weight_index], lower_log[weight_index])
-            );
-            weight_index <= weight_index + 1'b1;
           end
         end
 
         // w_r h of each first-column block
         ENC_PRODUCTS: begin
-          if (product_index >= first_count) begin
-            state <= ENC_MERGE;
-          end else begin
+          if (product_index < first_count) begin
             product[product_index[1:0]] <= gf_alog(
                 field,
                 9'(weight_log[first_row[product_index[1:0]]]) + 9'(first_log[product_index[1:0]])
             );
-            product_index <= product_index + 1'b1;
+          end
+          product_index <= product_index + 1'b1;
+          if (product_index + 1'b1 >= first_count) begin
+            state <= ENC_MERGE;
           end
         end
 
@@ -283,17 +289,12 @@ module bxb_codetab_enc
 
         // Step around the coset of index 0 until it closes
         ENC_WALK: begin
-          if (walk_pos == '0) begin
-            result.len <= walk_len;
+          walk_pos <= walk_wrap;
+          walk_len <= walk_len + 1'b1;
+          walk_log <= log_add(field, walk_log, log_c);
+          if (walk_wrap == '0) begin
+            result.len <= walk_len + 1'b1;
             state      <= ENC_INVERT;
-          end else begin
-            walk_pos <= (walk_next >= z_size(
-                zsel
-            )) ? ZIDX_W'(walk_next - z_size(
-                zsel
-            )) : ZIDX_W'(walk_next);
-            walk_len <= walk_len + 1'b1;
-            walk_log <= log_add(field, walk_log, log_c);
           end
         end
 

@@ -365,9 +365,18 @@ aborted.
 ----------
 
 ``bxb_regs`` counts a job in flight from its descriptor read to the write
-response of its completion record, and allows four. Between validation and
-its result a decode job sits in one of the places below. The load, decode
-and output places hold one job each.
+response of its completion record, and allows four. Validated decode and
+encode jobs wait in one queue of four entries in sequence order. An encode
+job travels through the queue in the fields of a ``job_t``, with its
+information address in ``llr_addr`` and its codeword address in
+``dec_addr``, where the descriptor holds them, and a flag that names the
+engine. The head of the queue is offered only to its own engine
+(``job_valid`` for the decoder, ``enc_job_valid`` for ``bxb_enc``), so a job
+waits for its engine even when the other is free, and once offered it stays
+offered until taken. Between the queue and its result an encode job is in one
+of the places of section 8.9. Between validation and its result a decode job
+sits in one of the places below. The load, decode and output places hold one
+job each.
 
 .. table:: Job places
 
@@ -397,7 +406,11 @@ writes the decisions of job n-1 from its own half at the same time.
 
 ``bxb_regs`` takes results on two ports with no backpressure, each a
 ``result_t`` with the job's sequence number. Port 0 carries the decoder's
-results and port 1 those of jobs that end in the load stage. ``bxb_load``
+results and port 1 those of jobs that end in the load stage. The encoder's
+results (``enc_result_t``) arrive on a third port whose ``result_ready`` is
+always high, and they take ``iters``, ``crc_ok`` and ``soft_written`` as 0. A
+result of either engine marks its job done in the job table, and the
+completion writer takes the table's entries strictly in sequence order. ``bxb_load``
 keeps the soft output outcome that the rate matcher reports for each job, one
 entry per sequence number modulo ``jobs_max``, and passes a result on only
 when the outcome of its job is known. A record is therefore never written
@@ -425,8 +438,11 @@ result reports ``ST_BUS_ERR`` with ``soft_written`` 0.
 ---------
 
 ``bxb_regs`` sends an abort once, as ``abort_valid`` with the sequence
-number, for a job that it has dispatched. ``bxb_load`` and ``bxb_dec`` both
-see it, and each acts only on a job that it holds. The outcome in each place
+number, for a job that it has dispatched. ``bxb_load``, ``bxb_dec`` and
+``bxb_enc`` all see it, and each acts only on a job that it holds. A job
+aborted while it waits in the queue, and not yet offered, is dropped there
+and completes with ``ST_ABORTED`` without reaching an engine. The places of
+an encode job are those of section 8.9. The outcome in each place
 is listed below.
 
 .. table:: Abort by place
@@ -685,8 +701,10 @@ per request (``enc_ct_req_t``: code, slot, row). The response
 (``enc_solve_t``). Requests use valid/ready. Responses come back in request
 order with ``ct_rsp_valid`` and no ready, one or more cycles after their
 request. The encoder never has more than ``ENC_CT_PENDING`` = 2 requests
-without a response and always accepts a response. The code table may serve
-the scheduler first.
+without a response and always accepts a response. The scheduler and the
+encoder share the read port of the row table, and the scheduler is served
+first: ``enc_req_ready`` is low in every cycle with a scheduler request, and
+an accepted encoder request is answered in the next cycle.
 
 ``bxb_codetab`` derives the encodable flag and the solve constants of a slot
 during its validation, in hardware, after the checks of the interface

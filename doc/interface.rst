@@ -419,18 +419,26 @@ when its write response has arrived. The host frees records by advancing
 2.3 Interrupts
 --------------
 
-A completion is counted for coalescing in the cycle its record's write
-response arrives with OKAY. The unit keeps a count of counted completions not
+A completion is counted for coalescing three cycles after its record's write
+response is accepted with OKAY. When ``m_axi_bvalid`` and ``m_axi_bready`` are
+both high at rising edge E of ``clk`` for the record's write, the count takes
+the completion at edge E + 3, and the status counters of section 2 advance at
+the same edge. ``CQ_PROD`` and the consumer index of the job's ring advance
+one edge earlier, at E + 2. The unit keeps a count of counted completions not
 yet signalled and a timer. ``IRQ_STATUS.CPL`` is set, and count and timer are
-cleared, as soon as either of the following holds:
+cleared, at the edge at which either of the following holds:
 
 * the count reaches ``IRQ_COUNT`` (1 if it is 0);
 * ``IRQ_TIMER`` is not 0 and ``IRQ_TIMER`` cycles have passed since the
   completion that made the count nonzero.
 
+With ``IRQ_COUNT`` reached by a completion whose response is accepted at
+edge E, ``IRQ_STATUS.CPL`` is therefore set at edge E + 3, and with the timer
+it is set ``IRQ_TIMER`` edges after the edge that made the count nonzero.
 Clearing ``IRQ_STATUS.CPL`` does not clear the count. ``IRQ_STATUS.ERR`` is
-set by a failed completion record write. ``irq`` is high while any bit of
-``IRQ_STATUS & IRQ_ENABLE`` is 1. A W1C write and a setting event on the same
+set at edge E + 3 by a failed completion record write whose response is
+accepted at edge E. ``irq`` is high while any bit of
+``IRQ_STATUS & IRQ_ENABLE`` is 1, from the edge that sets the bit. A W1C write and a setting event on the same
 bit in the same cycle leave the bit set.
 
 3 Descriptors and completion records

@@ -1124,6 +1124,8 @@ module tb_regs;
       check(records.size() == 1, "late abort wrote a record");
       enc_due_max = 60;
       rewind();
+      // Let the coalescing timer signal the last completions
+      repeat (300) @(posedge clk);
     end
 
     // Interrupt and counters

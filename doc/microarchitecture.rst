@@ -333,7 +333,11 @@ their low 16 bits, of which the register file decodes bits [11:2].
 stage and the decoder, and a skid register sits between ``bxb_ratemat`` and
 ``bxb_intrinsic``. Every unit is reset by the synchronized reset, which is
 released two clock edges after ``rst_n``, and each unit keeps its ready and
-valid outputs low for one further cycle.
+valid outputs low for one further cycle. The units' flops are cleared by the
+falling edge of the synchronized reset, so in simulation its output follows
+``rst_n`` until ``rst_n`` first falls or the clock first rises. From a random
+start with the synchronizer already low, the first assertion of ``rst_n``
+then still clears every unit at once, as the low level does in silicon.
 
 7.1 DMA clients
 ---------------

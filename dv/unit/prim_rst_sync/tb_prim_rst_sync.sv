@@ -17,6 +17,7 @@ module tb_prim_rst_sync;
   int unsigned cycles;
   int unsigned edges_since_release;
   int unsigned releases;
+  int unsigned assertions;
 
   bxb_rst_sync #(
       .STAGES(STAGES)
@@ -82,6 +83,10 @@ module tb_prim_rst_sync;
     releases++;
   end
 
+  always @(negedge rst_sync_n) begin
+    assertions++;
+  end
+
   // ==========================================================================
   // Stimulus
   // ==========================================================================
@@ -92,8 +97,15 @@ module tb_prim_rst_sync;
     edges_since_release = 0;
     rst_n               = 1'b1;
     #2;
-    rst_n = 1'b0;
-    #21;
+    assertions = 0;
+    rst_n      = 1'b0;
+    #1;
+
+    // Flops behind the output clear on its falling edge, whatever the start
+    if (assertions != 1) begin
+      fail($sformatf("%0d output falls at the first assertion, expected 1", assertions));
+    end
+    #20;
     rst_n = 1'b1;
 
     // Pulses of random length, some asserted on a clock edge; the extra half

@@ -419,8 +419,10 @@ when its write response has arrived. The host frees records by advancing
 2.3 Interrupts
 --------------
 
-A completion is counted for coalescing in the cycle its record's write
-response arrives with OKAY. The unit keeps a count of counted completions not
+A completion is counted for coalescing at the third rising edge after the
+edge at which its record's write response is accepted with OKAY on
+``m_axi_b*``. A ``CPL`` event at that edge shows in ``IRQ_STATUS`` and on
+``irq`` from the next cycle. The unit keeps a count of counted completions not
 yet signalled and a timer. ``IRQ_STATUS.CPL`` is set, and count and timer are
 cleared, as soon as either of the following holds:
 

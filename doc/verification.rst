@@ -169,13 +169,13 @@ leaves open. The readings below are the ones tested.
 Cycle c is the clock cycle whose falling-edge sample shows a handshake, and
 the handshake takes effect at the rising edge that ends cycle c.
 
-* A completion is counted at the edge that ends the cycle of its record's
-  write response handshake on ``m_axi_b*``. An event of the count sets
-  ``IRQ_STATUS.CPL`` at that same edge, so ``CPL`` reads 1 and ``irq`` is
-  high from cycle c + 1. The timer event falls ``IRQ_TIMER`` edges after
-  that edge, from cycle c + 1 + ``IRQ_TIMER``. A completion counted at the
-  edge of an event is signalled by that event. ``irq`` equals
-  ``IRQ_STATUS & IRQ_ENABLE`` in every cycle.
+* A completion whose record's write response handshake on ``m_axi_b*``
+  falls in cycle c is counted at the edge that ends cycle c + 3. An event of
+  the count sets ``IRQ_STATUS.CPL`` at that same edge, so ``CPL`` reads 1
+  and ``irq`` is high from cycle c + 4. The timer event falls ``IRQ_TIMER``
+  edges after that edge, from cycle c + 4 + ``IRQ_TIMER``. A completion
+  counted at the edge of an event is signalled by that event. ``irq``
+  equals ``IRQ_STATUS & IRQ_ENABLE`` in every cycle.
 * An AXI4-Lite write is performed at one edge between its last request
   handshake and the first cycle of its response, and a read returns the
   value of one cycle between its address and data handshakes. The interrupt
@@ -475,8 +475,9 @@ below.
    * - ``+random_batches=N``
      - Batches of the ``random`` test (4 by default)
    * - ``+irq_latency=N``
-     - Counts each completion N cycles late in the interrupt model. It is
-       a diagnostic for a run by hand and never set by a make target
+     - Counts each completion N edges after its write response in the
+       interrupt model, in place of the 3 of the specification. It is a
+       diagnostic for a run by hand and never set by a make target
 
 The make targets start the design from a random state (the simulator with a random
 two-state start of ``tb_top.dut``, Verilator with ``--x-initial unique`` and

@@ -7,6 +7,9 @@
 // sample n + 1. The register port is observed at the interface, so every
 // access of every thread is modelled, whoever made it.
 class bxb_tb_irq_model;
+  // edges from the record's write response to the edge that counts it
+  localparam int unsigned CPL_COUNT_DELAY = 3;
+
   bxb_tb_env                    env;
   virtual bxb_tb_axil_if        vif;
 
@@ -58,7 +61,7 @@ class bxb_tb_irq_model;
   function new(bxb_tb_env env);
     this.env = env;
     vif      = env.vif;
-    if (!$value$plusargs("irq_latency=%d", latency)) latency = 0;
+    if (!$value$plusargs("irq_latency=%d", latency)) latency = CPL_COUNT_DELAY;
     reset_state();
   endfunction
 
@@ -258,10 +261,10 @@ class bxb_tb_irq_model;
   // ==========================================================================
   // Coalescing
   // ==========================================================================
-  // Responses seen in this sample are counted at the next edge. The timer
-  // event falls IRQ_TIMER edges after the edge that counted the first
-  // completion, and a completion counted at the edge of an event is
-  // signalled by that event.
+  // A response seen in sample n is counted at the edge that ends sample
+  // n + latency. The timer event falls IRQ_TIMER edges after the edge that
+  // counted the first completion, and a completion counted at the edge of an
+  // event is signalled by that event.
   local function void coalesce();
     int unsigned arrived = 0;
     bit          expired;

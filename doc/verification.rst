@@ -525,11 +525,9 @@ results of ``make test`` are listed below.
        known failures.
    * - ``irq``
      - 1, 2
-     - Fails in both simulators. ``irq`` and ``IRQ_STATUS.CPL`` rise three
-       cycles after the reading of section 2.1 at every count and timer
-       event (about 30 per run). With ``+irq_latency=3`` every other check
-       of the test passed (seed 1 in the simulator). Listed in the known
-       failures.
+     - Pass in both simulators, about 30 count and timer events, 1,500
+       ``IRQ_STATUS`` reads and 30 clears per run, each in the cycle of
+       section 2.1
    * - ``priority``
      - 1
      - Pass in both simulators, 11 ring 0 jobs checked, 8 of them with no

@@ -517,12 +517,8 @@ results of ``make test`` are listed below.
        built in Verilator, whose 4-lane build does not give the 16-lane cycles
    * - ``random``
      - 1, 2, 3
-     - Seeds 1 and 2 pass in both simulators, each with about 37 jobs, all
-       matching the model. Seed 3 fails in both at the first clock edge,
-       where assertions of the design (port active in reset, RAM address
-       range) fire while ``rst_n`` is low from the random start. In the
-       simulator the rest of that run matches the model. Listed in the
-       known failures.
+     - Pass in both simulators, each with about 37 jobs, all matching the
+       model
    * - ``irq``
      - 1, 2
      - Pass in both simulators, about 30 count and timer events, 1,500

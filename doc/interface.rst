@@ -438,8 +438,9 @@ it is set ``IRQ_TIMER`` edges after the edge that made the count nonzero.
 Clearing ``IRQ_STATUS.CPL`` does not clear the count. ``IRQ_STATUS.ERR`` is
 set at edge E + 3 by a failed completion record write whose response is
 accepted at edge E. ``irq`` is high while any bit of
-``IRQ_STATUS & IRQ_ENABLE`` is 1, from the edge that sets the bit. A W1C write and a setting event on the same
-bit in the same cycle leave the bit set.
+``IRQ_STATUS & IRQ_ENABLE`` is 1, from the edge that sets the bit. A W1C
+write and a setting event on the same bit in the same cycle leave the bit
+set.
 
 3 Descriptors and completion records
 ====================================

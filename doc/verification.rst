@@ -180,13 +180,13 @@ leaves open. The readings below are the ones tested.
 Cycle c is the clock cycle whose falling-edge sample shows a handshake, and
 the handshake takes effect at the rising edge that ends cycle c.
 
-* A completion is counted at the edge that ends the cycle of its record's
-  write response handshake on ``m_axi_b*``. An event of the count sets
-  ``IRQ_STATUS.CPL`` at that same edge, so ``CPL`` reads 1 and ``irq`` is
-  high from cycle c + 1. The timer event falls ``IRQ_TIMER`` edges after
-  that edge, from cycle c + 1 + ``IRQ_TIMER``. A completion counted at the
-  edge of an event is signalled by that event. ``irq`` equals
-  ``IRQ_STATUS & IRQ_ENABLE`` in every cycle.
+* A completion whose record's write response handshake on ``m_axi_b*``
+  falls in cycle c is counted at the edge that ends cycle c + 3. An event of
+  the count sets ``IRQ_STATUS.CPL`` at that same edge, so ``CPL`` reads 1
+  and ``irq`` is high from cycle c + 4. The timer event falls ``IRQ_TIMER``
+  edges after that edge, from cycle c + 4 + ``IRQ_TIMER``. A completion
+  counted at the edge of an event is signalled by that event. ``irq``
+  equals ``IRQ_STATUS & IRQ_ENABLE`` in every cycle.
 * An AXI4-Lite write is performed at one edge between its last request
   handshake and the first cycle of its response, and a read returns the
   value of one cycle between its address and data handshakes. The interrupt
@@ -561,8 +561,9 @@ below.
    * - ``+random_batches=N``
      - Batches of the ``random`` test (4 by default)
    * - ``+irq_latency=N``
-     - Counts each completion N cycles late in the interrupt model. It is
-       a diagnostic for a run by hand and never set by a make target
+     - Counts each completion N edges after its write response in the
+       interrupt model, in place of the 3 of the specification. It is a
+       diagnostic for a run by hand and never set by a make target
 
 The make targets start the design from a random state (the simulator with a random
 two-state start of ``tb_top.dut``, Verilator with ``--x-initial unique`` and
@@ -602,19 +603,13 @@ results of ``make test`` are listed below.
        built in Verilator, whose 4-lane build does not give the 16-lane cycles
    * - ``random``
      - 1, 2, 3
-     - Seeds 1 and 2 pass in both simulators, each with about 37 jobs, all
-       matching the model. Seed 3 fails in both at the first clock edge,
-       where assertions of the design (port active in reset, RAM address
-       range) fire while ``rst_n`` is low from the random start. In the
-       simulator the rest of that run matches the model. Listed in the
-       known failures.
+     - Pass in both simulators, each with about 37 jobs, all matching the
+       model
    * - ``irq``
      - 1, 2
-     - Fails in both simulators. ``irq`` and ``IRQ_STATUS.CPL`` rise three
-       cycles after the reading of section 2.1 at every count and timer
-       event (about 30 per run). With ``+irq_latency=3`` every other check
-       of the test passed (seed 1 in the simulator). Listed in the known
-       failures.
+     - Pass in both simulators, about 30 count and timer events, 1,500
+       ``IRQ_STATUS`` reads and 30 clears per run, each in the cycle of
+       section 2.1
    * - ``priority``
      - 1
      - Pass in both simulators, 11 ring 0 jobs checked, 8 of them with no

@@ -11,5 +11,6 @@ rtl/macros/fakeram7_64x21.sv
 rtl/macros/fakeram7_64x25.sv
 rtl/macros/fakeram7_64x256.sv
 rtl/macros/fakeram7_64x28.sv
+rtl/bxb_ram_pkg.sv
 rtl/bxb_ram_sp.sv
 dv/unit/prim_ram_sp/tb_prim_ram_sp.sv

@@ -6,9 +6,10 @@ The architecture was reviewed before design work by reviewers who took no part
 in it and worked concrete cases through it. A second review of the plan added
 the cases DR-12 to DR-17, and a review of the encoder design, which worked a
 dv = 2 code, a weight-3 code and a singular first-parity circulant through it,
-added DR-18 and DR-19. Each row below gives the failing case, its severity,
-the fix now in the design, and the test or run that covers it. A row whose
-test does not exist yet says so.
+added DR-18 and DR-19. DR-20 reviews a latency change made for timing. Each
+row below gives the failing case, its severity, the fix now in the design,
+and the test or run that covers it. A row whose test does not exist yet says
+so.
 
 1 Findings
 ==========
@@ -79,7 +80,7 @@ The findings and their coverage are listed below.
        code encodable when C has one term, or two terms a, b with
        (a/b)^L not 1 (interface, section 5.5). A weight-3 column with three
        distinct shifts is not encodable.
-     - The model's encoder encodes the reference code and galois checks H·c = 0 (model tests). ``make test-enc_smoke`` encodes the reference code in bxb_enc and checks H·c = 0 in the testbench. The unit test of bxb_enc and the top-level encode tests with a weight-3 code do not exist yet.
+     - The model's encoder encodes the reference code and galois checks H·c = 0 (model tests). ``make test-enc_smoke`` encodes the reference code in bxb_enc and checks H·c = 0 in the testbench. ``make test-enc`` compares every codeword of every field and circulant size with the model, and the top-level ``encode`` test encodes a weight-3 code (``gf64_w3_z48_n480``, not encodable by rule) and the reference code, with galois checking H·c = 0 on every codeword written.
    * - DR-8
      - HARQ write-back to the input buffer left it half combined after a read
        error or abort, and a retry counted the first part twice.
@@ -102,7 +103,10 @@ The findings and their coverage are listed below.
        memories, so the solve of one codeword overlaps the passes of its
        neighbours and every stage stays within mb·Z cycles
        (microarchitecture, section 8.3).
-     - The top-level measurement of back-to-back encode jobs of the reference code does not exist yet. ``make test-enc_smoke`` prints the cycles between the first and last of 12 back-to-back codewords but checks no bound.
+     - ``make enc-rate`` (top-level ``enc_rate``) measures 68.0 cycles per
+       codeword of the reference code back to back against the bound of
+       mb·Z = 192, and the encoder unit test checks the interval of every
+       code against mb·Z.
    * - DR-11
      - The budget assumed three layer boundaries, which does not hold at
        Z = 48.
@@ -149,7 +153,7 @@ The findings and their coverage are listed below.
        cyclic recurrence of one constant multiply and one XOR per symbol,
        from a Horner seed per coset, with constants derived at commit
        (microarchitecture, sections 8.1, 8.5 and 8.8).
-     - The bxb_enc unit test with a dense inverse circulant does not exist yet. The reference code's inverse circulant is dense, and ``make test-enc_smoke`` checks its codewords against H.
+     - ``make test-enc`` and the top-level ``encode`` test include ``gf256_dense_z64_n512``, whose inverse circulant is dense (coset length 64), and the singular case ``gf64_singular_z16_n64``.
    * - DR-17
      - Duplicates in upstream elementary steps stall downstream steps and
        stretch the lifetime of the input rings beyond three messages, so the
@@ -170,7 +174,8 @@ The findings and their coverage are listed below.
        the rate (microarchitecture, section 8.3), and the throughput target
        is measured on back-to-back encode jobs with no decode traffic, with
        the traffic named in the result.
-     - The top-level encode throughput measurement does not exist yet.
+     - ``make enc-rate`` (top-level ``enc_rate``): 68.0 cycles per codeword of
+       the reference code, back to back with no decode traffic.
    * - DR-19
      - Encode and decode jobs leave one dispatch queue in sequence order, so
        an encode job at the head waits for a free encoder set while the
@@ -178,4 +183,20 @@ The findings and their coverage are listed below.
      - low
      - None, because completions must stay in order. The head-of-line wait is
        stated in the interface, section 9.3.
-     - The mixed top-level test of encode and decode jobs on both rings does not exist yet.
+     - Top-level ``encode``: encode jobs of every field mixed with decode jobs
+       on both rings, with an abort and bus errors.
+   * - DR-20
+     - The VNU sorting networks were registered every five comparator levels
+       for timing, which raises the VNU latency from 8 to 10 cycles. Worked
+       through: the scheduler matches VNU outputs by tag, so no count of the
+       latency exists outside the package constant. Every group of a layer
+       lands two cycles later, so each layer boundary can stall two cycles
+       longer (reference code, 3 layers and 10 iterations: about 60 cycles
+       per frame against a frame interval of 2,451 and a limit of 4,500).
+       The CNP credit loop grows by the same two cycles (scheduler share
+       about 21 cycles), which any later sizing of the CNP credits must use.
+     - low
+     - None needed. ``VNU_LATENCY`` is 10 and the throughput target is
+       measured again.
+     - ``make test-vnu``, ``make test-top_throughput`` (2,454.5 cycles),
+       every top-level test compares each message with the model.

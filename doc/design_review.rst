@@ -80,7 +80,7 @@ The findings and their coverage are listed below.
        code encodable when C has one term, or two terms a, b with
        (a/b)^L not 1 (interface, section 5.5). A weight-3 column with three
        distinct shifts is not encodable.
-     - The model's encoder encodes the reference code and galois checks H·c = 0 (model tests). ``make test-enc_smoke`` encodes the reference code in bxb_enc and checks H·c = 0 in the testbench. ``make test-enc`` compares every codeword of every field and circulant size with the model, and the top-level ``encode`` test encodes a weight-3 code (``gf64_w3_z48_n480``, not encodable by rule) and the reference code, with galois checking H·c = 0 on every codeword written.
+     - The model's encoder encodes the reference code and galois checks H·c = 0 (model tests). ``make test-enc_smoke`` encodes the reference code in bxb_enc and checks H·c = 0 in the testbench. ``make test-enc`` compares every codeword of every field and circulant size with the model, and the top-level ``encode`` test encodes the reference code and a code with a weight-3 first parity column (``gf64_mixed_z32_n384``), refuses one with three distinct shifts (``gf64_w3_z48_n480``), and galois checks H·c = 0 on every codeword written.
    * - DR-8
      - HARQ write-back to the input buffer left it half combined after a read
        error or abort, and a retry counted the first part twice.

@@ -1,4 +1,6 @@
 rtl/bxb_pkg.sv
 rtl/bxb_gf_tables_pkg.sv
 rtl/bxb_ecn.sv
+dv/formal/bxb_ecn_checker.sv
+dv/formal/bxb_ecn_bind.sv
 dv/unit/ecn/tb_ecn.sv

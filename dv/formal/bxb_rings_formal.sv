@@ -1,0 +1,299 @@
+// ============================================================================
+// bxb_rings_formal.sv : proof wrapper of the submission and completion rings
+// ============================================================================
+
+module bxb_rings_formal
+  import bxb_pkg::*;
+  import bxb_host_pkg::*;
+#(
+    parameter ring_log2_t RING0_LOG2 = 2,
+    parameter ring_log2_t RING1_LOG2 = 1,
+    parameter ring_log2_t CQ_LOG2    = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Host
+    input logic [RINGS-1:0] ring_enable,
+    input logic [     63:0] ring_base  [RINGS],
+    input logic [RINGS-1:0] post,
+    input logic [RINGS-1:0] consume,
+    input logic             cq_consume,
+    input logic [     63:0] cq_base,
+
+    // Job table and DMA
+    input logic                       room,
+    input logic                       desc_cmd_ready,
+    input logic                       desc_beat,
+    input logic                       desc_err,
+    input logic      [AXI_DATA_W-1:0] desc_word,
+    input logic                       retire_ready,
+    input logic                       retire_ring,
+    input ring_idx_t                  retire_slot,
+    input logic      [          31:0] retire_tag,
+    input status_e                    retire_status,
+    input logic      [    ITER_W-1:0] retire_iters,
+    input logic      [           2:0] retire_flags,
+    input logic                       cpl_cmd_ready,
+    input logic                       cpl_data_ready,
+    input logic                       cpl_rsp_valid,
+    input logic                       cpl_rsp_err
+);
+
+  // ==========================================================================
+  // Reset at the first cycle only
+  // ==========================================================================
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  assume_reset :
+  assume property (@(posedge clk) rst_n == started);
+
+  // ==========================================================================
+  // Ring sizes and host pointers
+  // ==========================================================================
+  ring_log2_t ring_log2[RINGS];
+  ring_idx_t ring_prod[RINGS];
+  ring_idx_t host_cons[RINGS];
+  ring_idx_t cq_cons;
+  ring_idx_t cq_prod;
+  ring_idx_t ring_cons[RINGS];
+  ring_idx_t fetch_idx[RINGS];
+  logic [RINGS-1:0] ring_clear;
+  logic [63:0] ring_base_held[RINGS];
+  logic [63:0] cq_base_held;
+
+  assign ring_log2[0] = RING0_LOG2;
+  assign ring_log2[1] = RING1_LOG2;
+  assign ring_clear   = '0;
+
+  // Bases are set before the rings are enabled and then kept
+  always_ff @(posedge clk) begin
+    if (!started) begin
+      ring_base_held <= ring_base;
+      cq_base_held   <= cq_base;
+    end
+  end
+
+  // The host posts a slot only while the ring has a free slot past its own
+  // consumer copy, and consumes only what the fetch has passed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_cons <= '0;
+      for (int ring = 0; ring < RINGS; ring++) begin
+        ring_prod[ring] <= '0;
+        host_cons[ring] <= '0;
+      end
+    end else begin
+      for (int ring = 0; ring < RINGS; ring++) begin
+        if (post[ring] && (((ring_prod[ring] + 1'b1) & ring_mask(
+                ring_log2[ring]
+            )) != host_cons[ring])) begin
+          ring_prod[ring] <= (ring_prod[ring] + 1'b1) & ring_mask(ring_log2[ring]);
+        end
+        if (consume[ring] && (host_cons[ring] != fetch_idx[ring])) begin
+          host_cons[ring] <= (host_cons[ring] + 1'b1) & ring_mask(ring_log2[ring]);
+        end
+      end
+      if (cq_consume && (cq_cons != cq_prod)) begin
+        cq_cons <= (cq_cons + 1'b1) & ring_mask(CQ_LOG2);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Descriptor reads: four beats per accepted read, in order
+  // ==========================================================================
+  logic                   desc_cmd_valid;
+  dma_cmd_t               desc_cmd;
+  logic                   desc_data_valid;
+  logic                   desc_data_ready;
+  dma_rdata_t             desc_data;
+  logic       [RINGS-1:0] ring_pending;
+  logic                   alloc;
+  logic                   alloc_ring;
+  ring_idx_t              alloc_slot;
+  logic       [SEQ_W-1:0] seq_alloc;
+  logic                   out_valid;
+  logic       [SEQ_W-1:0] out_seq;
+  desc_t                  out_desc;
+  logic                   out_err;
+  logic       [      2:0] reads_open;
+  logic       [      1:0] beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_open <= '0;
+      beat       <= '0;
+    end else begin
+      reads_open <= reads_open + 3'(desc_cmd_valid && desc_cmd_ready)
+                  - 3'(desc_data_valid && (beat == 2'(DESC_BEATS - 1)));
+      if (desc_data_valid) begin
+        beat <= beat + 1'b1;
+      end
+    end
+  end
+
+  assign desc_data_valid = desc_beat && (reads_open != '0);
+  assign desc_data.data  = desc_word;
+  assign desc_data.err   = desc_err;
+  assign desc_data.last  = (beat == 2'(DESC_BEATS - 1));
+
+  assume_reads :
+  assume property (@(posedge clk) reads_open != 3'd7);
+
+  bxb_regs_fetch u_fetch (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ring_enable    (ring_enable),
+      .ring_base      (ring_base_held),
+      .ring_log2      (ring_log2),
+      .ring_prod      (ring_prod),
+      .ring_clear     (ring_clear),
+      .room           (room),
+      .fetch_idx      (fetch_idx),
+      .ring_pending   (ring_pending),
+      .alloc          (alloc),
+      .alloc_ring     (alloc_ring),
+      .alloc_slot     (alloc_slot),
+      .seq_alloc      (seq_alloc),
+      .desc_cmd_valid (desc_cmd_valid),
+      .desc_cmd_ready (desc_cmd_ready),
+      .desc_cmd       (desc_cmd),
+      .desc_data_valid(desc_data_valid),
+      .desc_data_ready(desc_data_ready),
+      .desc_data      (desc_data),
+      .out_valid      (out_valid),
+      .out_seq        (out_seq),
+      .out_desc       (out_desc),
+      .out_err        (out_err)
+  );
+
+  bxb_regs_fetch_checker u_fetch_checker (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ring_enable (ring_enable),
+      .ring_log2   (ring_log2),
+      .ring_prod   (ring_prod),
+      .ring_clear  (ring_clear),
+      .ring_pending(ring_pending),
+      .alloc       (alloc),
+      .alloc_ring  (alloc_ring),
+      .alloc_slot  (alloc_slot),
+      .seq_alloc   (seq_alloc),
+      .desc_last   (desc_data_valid && desc_data.last),
+      .out_valid   (out_valid),
+      .out_seq     (out_seq)
+  );
+
+  // Every slot that the host may reuse has been fetched
+  p_host_reuse :
+  assert property (@(posedge clk) !rst_n || (((fetch_idx[0] - host_cons[0]) & ring_mask(
+      ring_log2[0]
+  )) <= ((ring_prod[0] - host_cons[0]) & ring_mask(
+      ring_log2[0]
+  ))) && (((fetch_idx[1] - host_cons[1]) & ring_mask(
+      ring_log2[1]
+  )) <= ((ring_prod[1] - host_cons[1]) & ring_mask(
+      ring_log2[1]
+  ))));
+
+
+  // ==========================================================================
+  // Completion records: the oldest job is offered by sequence number
+  // ==========================================================================
+  logic       [SEQ_W-1:0] seq_retire;
+  logic                   retired;
+  logic                   cq_full;
+  logic                   global_err;
+  logic                   cpl_event;
+  status_e                cpl_status;
+  logic                   cpl_error_event;
+  logic                   cpl_cmd_valid;
+  dma_cmd_t               cpl_cmd;
+  logic                   cpl_data_valid;
+  dma_wdata_t             cpl_data;
+  logic                   cpl_rsp_ready;
+  dma_wrsp_t              cpl_rsp;
+  logic                   writes_open;
+
+  // One write response per record, after its command and data
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_open <= 1'b0;
+    end else if (cpl_cmd_valid && cpl_cmd_ready) begin
+      writes_open <= 1'b1;
+    end else if (cpl_rsp_valid) begin
+      writes_open <= 1'b0;
+    end
+  end
+
+  assign cpl_rsp.err = cpl_rsp_err;
+
+  assume_response :
+  assume property (@(posedge clk) !cpl_rsp_valid || (writes_open && !cpl_data_valid));
+
+  bxb_regs_cpl u_cpl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ring_log2       (ring_log2),
+      .ring_clear      (ring_clear),
+      .cq_base         (cq_base_held),
+      .cq_log2         (CQ_LOG2),
+      .cq_cons         (cq_cons),
+      .cq_clear        (1'b0),
+      .seq_retire      (seq_retire),
+      .retire_ready    (retire_ready),
+      .retire_ring     (retire_ring),
+      .retire_slot     (retire_slot),
+      .retire_seq      (seq_retire),
+      .retire_tag      (retire_tag),
+      .retire_status   (retire_status),
+      .retire_iters    (retire_iters),
+      .retire_crc_en   (retire_flags[0]),
+      .retire_crc_ok   (retire_flags[1]),
+      .retire_soft_full(retire_flags[2]),
+      .retired         (retired),
+      .ring_cons       (ring_cons),
+      .cq_prod         (cq_prod),
+      .cq_full         (cq_full),
+      .global_err      (global_err),
+      .cpl_event       (cpl_event),
+      .cpl_status      (cpl_status),
+      .cpl_error_event (cpl_error_event),
+      .cpl_cmd_valid   (cpl_cmd_valid),
+      .cpl_cmd_ready   (cpl_cmd_ready),
+      .cpl_cmd         (cpl_cmd),
+      .cpl_data_valid  (cpl_data_valid),
+      .cpl_data_ready  (cpl_data_ready),
+      .cpl_data        (cpl_data),
+      .cpl_rsp_valid   (cpl_rsp_valid),
+      .cpl_rsp_ready   (cpl_rsp_ready),
+      .cpl_rsp         (cpl_rsp)
+  );
+
+  bxb_regs_cpl_checker u_cpl_checker (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ring_log2     (ring_log2),
+      .ring_clear    (ring_clear),
+      .cq_base       (cq_base_held),
+      .cq_log2       (CQ_LOG2),
+      .cq_cons       (cq_cons),
+      .cq_clear      (1'b0),
+      .seq_retire    (seq_retire),
+      .retire_ring   (retire_ring),
+      .retired       (retired),
+      .ring_cons     (ring_cons),
+      .cq_prod       (cq_prod),
+      .global_err    (global_err),
+      .cpl_cmd_valid (cpl_cmd_valid),
+      .cpl_cmd       (cpl_cmd),
+      .cpl_data_valid(cpl_data_valid),
+      .cpl_data      (cpl_data)
+  );
+
+endmodule

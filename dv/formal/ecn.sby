@@ -1,0 +1,28 @@
+# ============================================================================
+# ecn.sby : elementary step at GF(16), nm_max = 4, two slots, four bubbles
+# ============================================================================
+
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+prove: timeout 180
+bmc: mode bmc
+bmc: depth 8
+
+[engines]
+prove: abc pdr
+bmc: abc bmc3
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS bxb_pkg.sv bxb_gf_tables_pkg.sv bxb_ecn.sv bxb_ecn_checker.sv bxb_ecn_formal.sv --top bxb_ecn_formal
+prep -top bxb_ecn_formal
+
+[files]
+rtl/bxb_pkg.sv
+rtl/bxb_gf_tables_pkg.sv
+rtl/bxb_ecn.sv
+dv/formal/bxb_ecn_checker.sv
+dv/formal/bxb_ecn_formal.sv

@@ -9,6 +9,26 @@
 
 package bxb_tb_pkg;
 
+  // Cover points of the test plan, set by the tests and the scoreboard and
+  // counted by cover properties in tb_top
+  typedef enum int {
+    COV_EARLY_STOP,
+    COV_LIMIT_FAIL,
+    COV_CRC_CHECK,
+    COV_CRC_FAIL,
+    COV_SHORT_MSG,
+    COV_FIELD_GF16,
+    COV_FIELD_GF64,
+    COV_FIELD_GF256,
+    COV_ABORT_READS,
+    COV_SLVERR_MET,
+    COV_RESET_DECODE,
+    COV_CT_HELD,
+    COV_POINTS
+  } cover_point_e;
+
+  bit [COV_POINTS-1:0] plan_hit;
+
   `include "bxb_tb_rng.svh"
   `include "bxb_tb_code.svh"
   `include "bxb_tb_vectors.svh"

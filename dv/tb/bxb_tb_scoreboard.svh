@@ -413,6 +413,10 @@ class bxb_tb_scoreboard;
     if (rec.iterations < job.iter_max && rec.iterations > 0) early_stops++;
     if (rec.status == STATUS_DECODE_FAIL) limit_failures++;
     if (crc_checked) crc_checks++;
+    if (early_stops > 0) plan_hit[COV_EARLY_STOP] = 1'b1;
+    if (limit_failures > 0) plan_hit[COV_LIMIT_FAIL] = 1'b1;
+    if (crc_checks > 0) plan_hit[COV_CRC_CHECK] = 1'b1;
+    if (rec.status == STATUS_CRC_FAIL) plan_hit[COV_CRC_FAIL] = 1'b1;
 
     // decisions, the model's own where a write failed
     mem.dump(job.dec.base, code.n(), decisions);
@@ -636,6 +640,7 @@ class bxb_tb_scoreboard;
     if (frame == null || !messages_on) return;
     vec = frame.vec;
     foreach (msgs[lane]) if (msgs[lane].count < vec.nm) frame.short_seen++;
+    if (frame.short_seen > 0 && vec.nm == 32) plan_hit[COV_SHORT_MSG] = 1'b1;
     if (frame.v_group >= v_groups(vec)) begin
       extra(frame, "wr_msg");
       return;

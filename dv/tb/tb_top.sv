@@ -218,6 +218,32 @@ module tb_top;
   end
 
 `ifndef SYNTHESIS
+  // Test plan cover points
+  c_early_stop :
+  cover property (@(posedge clk) plan_hit[COV_EARLY_STOP]);
+  c_limit_fail :
+  cover property (@(posedge clk) plan_hit[COV_LIMIT_FAIL]);
+  c_crc_check :
+  cover property (@(posedge clk) plan_hit[COV_CRC_CHECK]);
+  c_crc_fail :
+  cover property (@(posedge clk) plan_hit[COV_CRC_FAIL]);
+  c_short_msg :
+  cover property (@(posedge clk) plan_hit[COV_SHORT_MSG]);
+  c_field_gf16 :
+  cover property (@(posedge clk) plan_hit[COV_FIELD_GF16]);
+  c_field_gf64 :
+  cover property (@(posedge clk) plan_hit[COV_FIELD_GF64]);
+  c_field_gf256 :
+  cover property (@(posedge clk) plan_hit[COV_FIELD_GF256]);
+  c_abort_reads :
+  cover property (@(posedge clk) plan_hit[COV_ABORT_READS]);
+  c_slverr_met :
+  cover property (@(posedge clk) plan_hit[COV_SLVERR_MET]);
+  c_reset_decode :
+  cover property (@(posedge clk) plan_hit[COV_RESET_DECODE]);
+  c_ct_held :
+  cover property (@(posedge clk) plan_hit[COV_CT_HELD]);
+
   a_axil_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {axil.awready, axil.wready, axil.arready, axil.bvalid, axil.rvalid, axil.irq}

@@ -26,6 +26,7 @@ class test_abort extends bxb_tb_test;
     while (job.llr.reads_open() == 0) env.wait_cycles(1);
     env.wait_cycles(env.rng.range(1, 40));
     check(job.llr.reads_open() > 0, "LLR bursts not outstanding at the abort");
+    if (job.llr.reads_open() > 0) plan_hit[COV_ABORT_READS] = 1'b1;
     env.abort(0, job.slot);
     env.wait_cycles(env.rng.range(20, 200));
     job.llr.hold_reads = 0;

@@ -80,6 +80,7 @@ class test_bus_errors extends bxb_tb_test;
         env.fail({list[i].name(), ": injected error never met a transfer"});
       end
     end
+    if (env.error_count() == 0) plan_hit[COV_SLVERR_MET] = 1'b1;
 
     // descriptor read error with nothing else in flight
     env.mem.set_profile("random");

@@ -81,6 +81,7 @@ class test_code_swap extends bxb_tb_test;
     check(busy[15:0] == 0, $sformatf("CT_BUSY %h with no job in flight", busy[15:0]));
     env.host.expect_read(REG_CT_ACTIVE, 32'h0000, 32'h000c);
     check(held_seen, "no job still held the old slot when CT_BUSY was read");
+    if (held_seen) plan_hit[COV_CT_HELD] = 1'b1;
     env.check_quiet();
   endtask
 endclass

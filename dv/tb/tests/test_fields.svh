@@ -23,5 +23,8 @@ class test_fields extends bxb_tb_test;
     foreach (list[i])
       if (list[i].record.status == STATUS_OK) field_seen[list[i].code.field_code()] = 1;
     check(field_seen[0] && field_seen[1] && field_seen[2], "a field has no successful frame");
+    plan_hit[COV_FIELD_GF16]  = field_seen[0];
+    plan_hit[COV_FIELD_GF64]  = field_seen[1];
+    plan_hit[COV_FIELD_GF256] = field_seen[2];
   endtask
 endclass

@@ -96,6 +96,7 @@ class test_reset extends bxb_tb_test;
     traffic(6);
     env.wait_cycles(env.rng.range(1500, 6000));
     check(env.sb.frames_started > 0 || env.sb.records > 0, "no decoding before the reset");
+    if (env.sb.frames_started > 0 || env.sb.records > 0) plan_hit[COV_RESET_DECODE] = 1'b1;
     env.reset_device(env.rng.range(1, 5));
     first_access();
     check_reset_values();

@@ -154,6 +154,12 @@ test: $(ALL_RUNS) pytest
 include dv/mutants/mutants.mk
 
 # ============================================================================
+# Coverage and formal proofs
+# ============================================================================
+include dv/coverage/coverage.mk
+include dv/formal/formal.mk
+
+# ============================================================================
 # Lint
 # ============================================================================
 # Every rtl/NAME.f is one build. Its tops are listed here as NAME:TOP; a build
@@ -331,6 +337,7 @@ help:
 	@echo "make pnr PNR_TOP=T PNR_F=F"
 	@echo "make format | format-check | clean"
 	@echo "make mutants | mutant-ID | mutants-all | mutants-record"
+	@echo "make coverage | formal | formal-NAME"
 	@echo "make test-NAME (simulator) | vtest-NAME (Verilator), NAME in: $(UNIT_TESTS)"
 
 clean:

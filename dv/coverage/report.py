@@ -1,0 +1,178 @@
+#!/usr/bin/env python3
+# ============================================================================
+# report.py : line, branch and cover point figures from merged coverage
+# ============================================================================
+"""Report RTL line and branch coverage per file from a Verilator coverage
+database, apply the exclusion list and check the test plan's cover points.
+Exits 1 when a total is below the minimum, a listed cover point is missing or
+never hit, or a record cannot be parsed."""
+
+import argparse
+import fnmatch
+import re
+import sys
+from collections import defaultdict
+
+RECORD = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def read_points(path):
+    points = []
+    with open(path, encoding="latin-1") as data:
+        for number, line in enumerate(data, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            match = RECORD.match(line)
+            if not match:
+                sys.exit(f"report.py: {path}:{number}: unparsed record")
+            fields = {}
+            for item in match.group(1).split("\x01"):
+                if item:
+                    key, _, value = item.partition("\x02")
+                    fields[key] = value
+            fields["count"] = int(match.group(2))
+            points.append(fields)
+    return points
+
+
+def read_exclusions(path):
+    rules = []
+    with open(path, encoding="utf-8") as text:
+        for number, line in enumerate(text, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            parts = line.split(None, 2)
+            if len(parts) < 3:
+                sys.exit(f"report.py: {path}:{number}: a rule needs a pattern, a scope and a reason")
+            rules.append(tuple(parts))
+    return rules
+
+
+def assertion_lines(path):
+    """Lines inside `ifndef SYNTHESIS blocks, nested conditionals included."""
+    lines = set()
+    depth = 0
+    with open(path, encoding="utf-8") as source:
+        for number, line in enumerate(source, 1):
+            word = line.strip()
+            if depth == 0:
+                if word.startswith("`ifndef SYNTHESIS"):
+                    depth = 1
+                    lines.add(number)
+                continue
+            lines.add(number)
+            if word.startswith(("`ifdef", "`ifndef")):
+                depth += 1
+            elif word.startswith("`endif"):
+                depth -= 1
+    return lines
+
+
+def excluded(rules, name, line, cache):
+    for pattern, scope, _ in rules:
+        if not fnmatch.fnmatch(name, pattern):
+            continue
+        if scope == "file":
+            return True
+        if scope == "assertions":
+            if name not in cache:
+                cache[name] = assertion_lines(name)
+            if line in cache[name]:
+                return True
+        elif re.fullmatch(r"\d+-\d+", scope):
+            first, last = (int(value) for value in scope.split("-"))
+            if first <= line <= last:
+                return True
+    return False
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--data", required=True, help="merged coverage database")
+    parser.add_argument("--exclude", required=True, help="exclusion rules")
+    parser.add_argument("--points", required=True, help="cover points that must be hit")
+    parser.add_argument("--min", type=float, default=90.0, help="minimum total in percent")
+    parser.add_argument("--out", required=True, help="report file")
+    args = parser.parse_args()
+
+    points = read_points(args.data)
+    rules = read_exclusions(args.exclude)
+    cache = {}
+
+    # A point counts once per source position, hit when any instance hit it
+    merged = {}
+    user = defaultdict(int)
+    for point in points:
+        page = point.get("page", "")
+        kind = page.split("/")[0]
+        if kind == "v_user":
+            label = point.get("o", "") or point.get("h", "")
+            user[label] += point["count"]
+            user[point.get("h", "") + "." + label] += point["count"]
+            continue
+        if kind not in ("v_line", "v_branch"):
+            continue
+        name = point.get("f", "")
+        if not name.startswith("rtl/"):
+            continue
+        key = (name, kind, point.get("l"), point.get("n"), point.get("o"))
+        merged[key] = merged.get(key, 0) + point["count"]
+
+    totals = defaultdict(lambda: [0, 0])
+    files = defaultdict(lambda: defaultdict(lambda: [0, 0]))
+    dropped = 0
+    for (name, kind, line, _, _), count in merged.items():
+        if excluded(rules, name, int(line or 0), cache):
+            dropped += 1
+            continue
+        files[name][kind][1] += 1
+        totals[kind][1] += 1
+        if count > 0:
+            files[name][kind][0] += 1
+            totals[kind][0] += 1
+
+    def percent(pair):
+        return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
+
+    rows = ["%-34s %15s %15s" % ("File", "Lines", "Branches")]
+    for name in sorted(files):
+        line, branch = files[name]["v_line"], files[name]["v_branch"]
+        rows.append("%-34s %6d/%-5d %5.1f%% %6d/%-5d %5.1f%%" %
+                    (name, line[0], line[1], percent(line), branch[0], branch[1], percent(branch)))
+    line, branch = totals["v_line"], totals["v_branch"]
+    rows.append("%-34s %6d/%-5d %5.1f%% %6d/%-5d %5.1f%%" %
+                ("total", line[0], line[1], percent(line), branch[0], branch[1], percent(branch)))
+    rows.append(f"{dropped} points excluded by {args.exclude}")
+
+    failed = False
+    if not line[1] or not branch[1]:
+        rows.append("FAIL no RTL line or branch points in the database")
+        failed = True
+    for kind, pair in (("line", line), ("branch", branch)):
+        if percent(pair) < args.min:
+            rows.append(f"FAIL {kind} coverage {percent(pair):.1f}% is below {args.min:.0f}%")
+            failed = True
+
+    with open(args.points, encoding="utf-8") as text:
+        wanted = [line.split()[0] for line in text if line.strip() and not line.startswith("#")]
+    rows.append("")
+    rows.append("%-24s %s" % ("Cover point", "Count"))
+    for label in wanted:
+        if label not in user:
+            rows.append("%-24s missing" % label)
+            failed = True
+        else:
+            rows.append("%-24s %d" % (label, user[label]))
+            failed = failed or user[label] == 0
+
+    rows.append("FAIL coverage" if failed else "PASS coverage")
+    with open(args.out, "w", encoding="utf-8") as out:
+        out.write("\n".join(rows) + "\n")
+    print("\n".join(rows))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -104,6 +104,7 @@ module bxb_rings_formal
     end
   end
 
+`ifndef RINGS_NO_FETCH
   // ==========================================================================
   // Descriptor reads: four beats per accepted read, in order
   // ==========================================================================
@@ -202,6 +203,9 @@ module bxb_rings_formal
   ))));
 
 
+`endif
+
+`ifndef RINGS_NO_CPL
   // ==========================================================================
   // Completion records: the oldest job is offered by sequence number
   // ==========================================================================
@@ -295,5 +299,7 @@ module bxb_rings_formal
       .cpl_data_valid(cpl_data_valid),
       .cpl_data      (cpl_data)
   );
+
+`endif
 
 endmodule

@@ -327,7 +327,7 @@ format-check:
 # ============================================================================
 .PHONY: help clean check-tools
 check-tools:
-	@missing=0; for tool in $(VERILATOR) $(SLANG) $(VERIBLE_FMT) $(TEAM_TOOLS); do \
+	@missing=0; for tool in $(VERILATOR) verilator_coverage $(SLANG) $(SBY) $(VERIBLE_FMT) $(TEAM_TOOLS); do \
 	  command -v $$tool > /dev/null 2>&1 || { echo "$$tool is not on PATH"; missing=1; }; \
 	done; exit $$missing
 

@@ -108,43 +108,66 @@ def main():
         page = point.get("page", "")
         kind = page.split("/")[0]
         if kind == "v_user":
-            label = point.get("o", "") or point.get("h", "")
-            user[label] += point["count"]
-            user[point.get("h", "") + "." + label] += point["count"]
+            user[point.get("o", "")] += point["count"]
             continue
         if kind not in ("v_line", "v_branch"):
             continue
         name = point.get("f", "")
         if not name.startswith("rtl/"):
             continue
-        key = (name, kind, point.get("l"), point.get("n"), point.get("o"))
+        first = int(point.get("l", "0"))
+        span = set()
+        for part in (point.get("S") or str(first)).split(","):
+            low, _, high = part.partition("-")
+            span.update(range(int(low), int(high or low) + 1))
+        key = (name, kind, first, frozenset(span), point.get("n"), point.get("o"))
         merged[key] = merged.get(key, 0) + point["count"]
 
+    # A source line takes the count of the narrowest block or branch that
+    # holds it, so a line of an unused branch stays unhit.
+    narrowest = {}
     totals = defaultdict(lambda: [0, 0])
     files = defaultdict(lambda: defaultdict(lambda: [0, 0]))
     dropped = 0
-    for (name, kind, line, _, _), count in merged.items():
-        if excluded(rules, name, int(line or 0), cache):
+    for (name, kind, first, span, _, _), count in merged.items():
+        for line in span:
+            key = (name, line)
+            width = len(span)
+            if key not in narrowest or width < narrowest[key][0] or (
+                    width == narrowest[key][0] and count > narrowest[key][1]):
+                narrowest[key] = (width, count)
+        if kind != "v_branch":
+            continue
+        if excluded(rules, name, first, cache):
             dropped += 1
             continue
-        files[name][kind][1] += 1
-        totals[kind][1] += 1
+        files[name]["branch"][1] += 1
+        totals["branch"][1] += 1
         if count > 0:
-            files[name][kind][0] += 1
-            totals[kind][0] += 1
+            files[name]["branch"][0] += 1
+            totals["branch"][0] += 1
+    for (name, line), (_, count) in narrowest.items():
+        if excluded(rules, name, line, cache):
+            dropped += 1
+            continue
+        files[name]["line"][1] += 1
+        totals["line"][1] += 1
+        if count > 0:
+            files[name]["line"][0] += 1
+            totals["line"][0] += 1
 
     def percent(pair):
         return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
 
     rows = ["%-34s %15s %15s" % ("File", "Lines", "Branches")]
     for name in sorted(files):
-        line, branch = files[name]["v_line"], files[name]["v_branch"]
+        line, branch = files[name]["line"], files[name]["branch"]
         rows.append("%-34s %6d/%-5d %5.1f%% %6d/%-5d %5.1f%%" %
                     (name, line[0], line[1], percent(line), branch[0], branch[1], percent(branch)))
-    line, branch = totals["v_line"], totals["v_branch"]
+    line, branch = totals["line"], totals["branch"]
     rows.append("%-34s %6d/%-5d %5.1f%% %6d/%-5d %5.1f%%" %
                 ("total", line[0], line[1], percent(line), branch[0], branch[1], percent(branch)))
-    rows.append(f"{dropped} points excluded by {args.exclude}")
+    rows.append(f"{dropped} lines and branches excluded by {args.exclude}")
 
     failed = False
     if not line[1] or not branch[1]:

@@ -886,3 +886,197 @@ the simulator. It took 3 min 54 s of wall time at ``-j3`` on a shared
 the top-level and decoder-core vectors already built. The proofs run outside CI. On the same
 machine they took 17 min (M05), 7 min (M19 at two jobs) and under 1 min
 (M28) of wall time.
+
+9 Formal proofs
+===============
+
+The proofs run in SymbiYosys with ``make formal``. Each job is a ``.sby``
+file in ``dv/formal`` with a wrapper module that drives the unit under proof
+from free inputs, constrains them to legal traffic and instantiates a checker
+module. The checker keeps a shadow of the state the properties need and
+states every property twice: as a single-expression clocked assertion, which
+the prover reads when ``FORMAL`` is defined, and otherwise as a concurrent
+assertion with ``disable iff`` and an implication. The same checkers are
+bound into the design in simulation by ``dv/formal/bxb_ecn_bind.sv`` and
+``dv/formal/bxb_regs_bind.sv``, which the file lists of the unit tests
+``ecn``, ``cnp`` and ``regs`` and of every top-level test include. A job that
+times out or ends undecided fails, as does a missing engine.
+
+9.1 Submission and completion rings
+-----------------------------------
+
+The job ``rings`` (``dv/formal/rings.sby``) takes ``bxb_regs_fetch`` (task
+``fetch``) and ``bxb_regs_cpl`` (task ``cpl``) with submission rings of 4 and 2 slots and a completion ring
+of 4 entries. The host model posts a slot only while its ring has a free slot
+ahead of its own consumer copy, descriptor reads return four beats in order,
+each completion write gets one response after its command and data, and the
+oldest job by sequence number is offered for retirement with arbitrary
+status, tag, ring and slot. Ring and completion bases are fixed after reset,
+and the ring clears are held low. The engine is ABC's PDR, which gives an
+unbounded proof. The properties are listed below.
+
+.. list-table:: Ring properties
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Property
+     - Statement
+   * - ``p_fetch_in_order``
+     - A descriptor read takes the slot after the last one fetched from its
+       ring, wrapping at the ring size
+   * - ``p_fetch_posted``
+     - A slot is read only from an enabled ring and only when the producer
+       index has passed it
+   * - ``p_pending``
+     - A ring asks for a read exactly when it is enabled and holds a posted
+       slot not yet fetched, so no posted slot is left behind
+   * - ``p_fetch_priority``
+     - Ring 1 is served only when ring 0 has nothing pending
+   * - ``p_seq_alloc``, ``p_seq_delivered``
+     - Every read takes the next sequence number, and assembled descriptors
+       leave in that order
+   * - ``p_host_reuse`` (wrapper)
+     - The fetch index never passes the producer index, so the host never
+       reuses a slot before it was read
+   * - ``p_prod``, ``p_seq_retire``
+     - The completion producer and the retirement sequence advance by one on
+       each successful record write and on nothing else
+   * - ``p_record_addr``, ``p_record_order``
+     - A record goes to the entry at the producer index and carries the next
+       sequence number and the phase of the current pass
+   * - ``p_write_room``, ``p_write_halted``
+     - No record is written into a full completion ring or after a failed
+       record write
+   * - ``p_ring_cons``
+     - Each ring's consumer index advances by one for each record of that
+       ring
+
+The link between the two units, by which the job table offers each fetched
+descriptor for retirement under its own sequence number, is not part of the
+proof. The top-level tests check it through the completion order check of
+section 2, and ``bxb_regs_cpl`` asserts that the offered job carries the
+expected sequence number.
+
+9.2 Elementary step
+-------------------
+
+The job ``ecn`` (``dv/formal/ecn.sby``) takes ``bxb_ecn`` at GF(16) with
+``nm_max`` = 4, two check slots and four frontier bubbles, which is the
+smallest frontier that holds nm + 4 extractions at nm = 4. The wrapper keeps
+the two operand messages of each slot. They are sorted, hold distinct
+symbols below 16 and 1 to 4 entries, and their entries may arrive one at a
+time after the check starts. A read of an entry that has not arrived returns
+an arbitrary value. nm is 1 to 4 per check, and a check arrives in a slot
+only after the previous message of that slot has finished. The properties
+are listed below.
+
+.. list-table:: Elementary step properties
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Property
+     - Statement
+   * - ``p_sorted``
+     - Every entry has an LDR no lower than the previous entry of its message
+   * - ``p_distinct``
+     - No symbol is written twice in one message
+   * - ``p_symbol_range``
+     - Every symbol lies inside the field
+   * - ``p_entry_pair`` (wrapper)
+     - Every entry is the XOR of the symbols and the saturated sum of the
+       LDRs of one operand pair of its own check
+   * - ``p_index``, ``p_count_max``, ``p_finish_count``
+     - Entries are written at consecutive indices, at most nm of them, and
+       the final count equals the entries written and is at least 1
+   * - ``p_write_open``, ``p_finish_open``, ``p_load_free``
+     - Entries and the final count belong to a check that has started and
+       not finished, and a slot is loaded only once its previous message
+       has finished
+   * - ``p_progress``
+     - A check whose operands are complete when it starts has written its
+       final count within nm + 4 cycles of the cycle after it was loaded
+
+The job runs in two tasks. ``ecn:prove`` asks PDR for an unbounded proof
+within 180 s. ``ecn:bmc`` checks every property to a depth of 8 cycles from
+reset with ABC's BMC. The wrapper reads the operands through the row and
+column ports of the reworked step, which replace the whole-message inputs.
+
+9.3 Results
+-----------
+
+The results below were measured with ``make formal`` on a shared 8-core
+machine.
+
+.. list-table:: Formal results
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Job
+     - Result
+     - Notes
+   * - ``rings:fetch``
+     - Pass
+     - Unbounded proof by PDR of every fetch property, 9 s
+   * - ``rings:cpl``
+     - Pass
+     - Unbounded proof by PDR of every completion property, 65 s
+   * - ``ecn:bmc``
+     - Pass, bounded
+     - No property fails within 8 cycles of reset, 81 s. This depth does
+       not reach the end of a check at nm = 4, which needs about 10 cycles,
+       so it is short of the proof that the specification asks for
+   * - ``ecn:prove``
+     - Fails (time-out)
+     - PDR proved ``p_write_open``, ``p_finish_open`` and ``p_load_free``
+       within the 180 s limit and left the other nine undecided
+
+The ECN results were taken on the reworked step with the row and column
+operand ports. Against a step with whole-message operand inputs the ECN
+wrapper does not elaborate, and both ECN tasks fail. ``make formal`` fails
+as long as ``ecn:prove`` does. Two planted faults in copies of the ring
+units (a fetch index advanced by two, a phase bit flipped on the wrong
+entry) and a completion ring that ignores its full test each made a
+property fail. In simulation, a duplicate filter removed from a copy of the
+step and the same phase fault each made the bound checkers fail the unit
+tests ``ecn`` and ``regs``.
+
+10 Coverage
+===========
+
+``make coverage`` builds each test with Verilator's line, branch and user
+coverage (``--coverage-line --coverage-user``), runs every seed of the test,
+merges the databases with ``verilator_coverage`` into
+``build/coverage/merged.dat`` and runs ``dv/coverage/report.py`` on the
+result. The top-level tests run on the reduced configuration, as in their
+Verilator runs. Only files under ``rtl/`` are measured, and a point counts as
+hit when any instance of it was hit. The script writes
+``build/coverage/report.txt`` with the lines and branches of every file and
+the total, and it fails when either total is below 90 %, when a cover point
+of ``dv/coverage/cover_points.txt`` is missing or was never hit, or when a
+record of the database cannot be parsed. A run that fails still adds its
+counts, and its failure is reported by ``make test``. A missing database
+fails the target.
+
+The cover points are those of section 5. The tests and the scoreboard set a
+flag in ``bxb_tb_pkg`` when a point is reached, and a cover property in
+``tb_top`` counts it, so the counts come from the coverage database.
+
+The exclusions are listed in ``dv/coverage/exclusions.txt``, one rule a
+line with its reason. They are given below.
+
+.. list-table:: Coverage exclusions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule
+     - Reason
+   * - Assertion blocks of ``rtl/*.sv``
+     - Code under ```ifndef SYNTHESIS`` runs in simulation only and is not
+       synthesized
+   * - ``rtl/macros/*.sv``
+     - Simulation models of the ASAP7 macros, replaced by the macros in
+       synthesis
+
+``COV_TESTS`` selects the tests. By default every test with a Verilator
+build takes part, which leaves out ``dec``, whose 16-lane build does not fit
+in the build machine's memory.

@@ -1080,3 +1080,37 @@ line with its reason. They are given below.
 ``COV_TESTS`` selects the tests. By default every test with a Verilator
 build takes part, which leaves out ``dec``, whose 16-lane build does not fit
 in the build machine's memory.
+
+10.1 Results
+------------
+
+The full set has not been measured. On a shared 8-core machine under a load
+of about 20, the coverage build of the top-level testbench had not finished
+after 24 minutes, with two of its four compile units still running, and it
+was stopped. The unit tests ``regs``, ``ecn`` and ``cnp`` (three seeds each)
+were built and run with coverage, and their merged figures are listed below.
+They were read from the merged database with ``dv/coverage/report.py``, the
+script of ``make coverage``, and do not meet the target on their own,
+because the cover points belong to the top-level tests.
+
+.. list-table:: Coverage of the unit tests regs, ecn and cnp
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Files
+     - Lines
+     - Branches
+   * - ``bxb_regs*``, ``bxb_codetab``, ``bxb_fifo``, ``bxb_ram_1r1w``
+     - 753 of 780
+     - 208 of 228
+   * - ``bxb_cnp*``, ``bxb_ecn``
+     - 431 of 467
+     - 151 of 166
+   * - Total of these files
+     - 1,184 of 1,247 (94.9 %)
+     - 359 of 394 (91.1 %)
+
+The lowest file is ``bxb_cnp_lane.sv`` with 54.8 % of its lines. Its lines
+that no unit test reaches are expected to be reached by the top-level tests,
+which has not been checked. 64 lines and branches fell under the assertion
+rule of the exclusions.

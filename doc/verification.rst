@@ -1040,6 +1040,12 @@ property fail. In simulation, a duplicate filter removed from a copy of the
 step and the same phase fault each made the bound checkers fail the unit
 tests ``ecn`` and ``regs``.
 
+With the checkers bound in, the simulator passed ``ecn`` and ``regs`` at
+seeds 1 and 2, ``cnp`` at seed 1 and the top-level tests ``ref_ebn0``,
+``abort_wrap``, ``bus_errors`` and ``reset`` at seed 1, and the Verilator
+coverage builds passed ``regs``, ``ecn`` and ``cnp`` at seeds 1 to 3. The
+other runs of ``make test`` were not repeated with the checkers.
+
 10 Coverage
 ===========
 

@@ -1022,7 +1022,7 @@ machine.
      - Unbounded proof by PDR of every completion property, 65 s
    * - ``ecn:bmc``
      - Pass, bounded
-     - No property fails within 8 cycles of reset, 81 s. This depth does
+     - No property fails within 8 cycles of reset, 24 to 81 s. This depth does
        not reach the end of a check at nm = 4, which needs about 10 cycles,
        so it is short of the proof that the specification asks for
    * - ``ecn:prove``

@@ -618,8 +618,7 @@ results of ``make test`` are listed below.
      - 1
      - Pass in both simulators with the encode job flow in the top level,
        14 and 12 codewords confirmed by galois; 68.0 cycles per codeword
-       (``make enc-rate``, 67.9 in the 4-lane Verilator build). Without the
-       job flow they fail, as listed in the known failures.
+       (``make enc-rate``, 67.9 in the 4-lane Verilator build).
    * - ``enc`` (unit)
      - 1, 2
      - Pass in both simulators, 68 cycles per codeword for the reference

@@ -1,17 +1,22 @@
 # Bixbyite-NBLDPC
 
-Bixbyite-NBLDPC is a non-binary LDPC decoder subsystem for quasi-cyclic codes
+Bixbyite-NBLDPC is a non-binary LDPC codec subsystem for quasi-cyclic codes
 over GF(16), GF(64) and GF(256) of up to 576 symbols. It decodes with the
-extended min-sum algorithm in a layered schedule on 16 lanes, and it is driven
-by descriptor rings over AXI4-Lite with all data moved by one AXI4 master.
+extended min-sum algorithm in a layered schedule on 16 lanes, encodes codes
+whose parity part is block dual-diagonal, and is driven by descriptor rings
+over AXI4-Lite with all data moved by one AXI4 master. Everything runs on one
+core clock with one active-low asynchronous reset.
 
 ```
- AXI4-Lite ──► bxb_regs ──(job)──► bxb_load ──► bxb_dec ◄──── bxb_codetab
-   irq ◄────    │  ▲                 │            │ sched, msgmem, perm,
-                │  │ completions     ▼            │ vnu, cnp (ecn)
- AXI4  ◄──────► bxb_dma ◄──── bxb_ratemat ──► bxb_intrinsic ──► load half
-  master           ▲                                            │
-                   └────────── decisions ◄──────────────────────┘
+ AXI4-Lite ──► bxb_regs ──┬── decode jobs ──► bxb_load ──► bxb_dec ◄──┐
+   irq ◄─────────┘  ▲     │                      (sched, msgmem, perm, │
+                    │     │                       vnu, cnp, ecn)       │ rows
+                    │     └── encode jobs ──► bxb_enc ◄────────────────┤
+                    │ results                                    bxb_codetab
+                    ▼
+ AXI4 master ◄──► bxb_dma ◄──► bxb_ratemat ──► bxb_intrinsic ──► load half
+                    ▲   descriptors, completions, LLRs, soft buffers,
+                    └── information, codewords and decisions
 ```
 
 ## Features
@@ -26,23 +31,28 @@ by descriptor rings over AXI4-Lite with all data moved by one AXI4 master.
   stop, 1 to 32 iterations, CRC-32 over the information bytes.
 - Puncturing, shortening (forced symbols) and HARQ soft combining into a
   separate 8-bit soft output buffer.
-- Two priority submission rings, a completion ring, interrupt coalescing and
-  per-job abort.
-
-The encoder is not built yet, and descriptors of the encode type are refused.
+- Systematic encoder for block dual-diagonal codes whose first-parity
+  circulant has one term, or two invertible terms, at one circulant row per
+  cycle back to back. The encodable flag and the solve constants are derived
+  in hardware at commit.
+- Two priority submission rings shared by decode and encode jobs, a
+  completion ring in dispatch order, interrupt coalescing and per-job abort.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | rtl/ | SystemVerilog RTL, one module per file, `.f` file lists per build |
-| dv/model/ | fixed-point model (Python, NumPy, galois), floating-point EMS, GF(16) sum-product |
+| dv/model/ | fixed-point model (Python, NumPy, galois), floating-point EMS, GF(16) sum-product, encoder |
 | dv/unit/ | unit testbenches, one folder each |
-| dv/tb/ | top-level testbench |
+| dv/tb/ | top-level testbench and the galois codeword check |
 | dv/tests/cases/ | codes and inputs written by the project |
+| dv/mutants/ | mutant table (deliberate test bugs applied to copies of the RTL), draw script and runner |
+| dv/formal/ | proofs of the rings and the elementary step, with their checkers |
+| dv/coverage/ | coverage report script, exclusions and cover points |
 | doc/ | specification: interface, algorithm, microarchitecture, design review, verification |
 | sw/ | register header |
-| syn/ | constraints and layout settings |
+| syn/ | constraints, synthesis report reader and layout settings |
 | tools/ | commands of the synthesis, layout, simulation and equivalence tools |
 
 ## Running
@@ -50,14 +60,16 @@ The encoder is not built yet, and descriptors of the encode type are refused.
 The checks that CI runs are
 
 ```
-make lint test elab
+make lint test elab mutants
+make formal-rings-fetch formal-rings-cpl
 ```
 
-`make test-NAME` runs one unit test in the simulator and `make vtest-NAME` in
-Verilator. `make synth`, `make synth-ecn`, `make pnr` and `make equiv` run the
-implementation flow (see Synthesis below); tools/README.rst lists the tools
-behind each target and their versions. `.ci/run` installs the packages it
-needs and runs the checks.
+`make test-NAME` runs one unit or top-level test (`top_NAME`) in the
+simulator and `make vtest-NAME` in Verilator. `make formal` runs every proof,
+`make coverage` the coverage build, and `make synth`, `make synth-ecn`,
+`make pnr` and `make equiv` the implementation flow (see Synthesis below);
+tools/README.rst lists the tools behind each target and their versions.
+`.ci/run` installs the packages it needs and runs the checks.
 
 ## Measured results
 
@@ -66,27 +78,31 @@ beside each.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Reference frame interval, 10 iterations, next frame loading | at most 4,500 cycles | 2,454.5 cycles | `make test-top_throughput` |
-| Fixed-point FER where the floating-point EMS has FER 1e-2 (1.802 dB), 3,000 frames | at most 2e-2 | 1.33e-2 (float EMS 1.07e-2) | `make model-fer` |
+| Reference frame interval, 10 iterations, next frame loading | at most 4,500 cycles | REFINTERVAL cycles | `make test-top_throughput` |
+| Fixed-point FER where the floating-point EMS has FER 1e-2, 3,000 frames | at most 2e-2 | FERFIGURE | `make model-fer` |
 | Encoder codeword interval, reference code back to back, at the encoder's ports | at most mb·Z = 192 cycles | 68 cycles | `make test-enc` |
 | Encoder codeword interval, reference code back to back, at the top's ports, no decode traffic | at most mb·Z = 192 cycles | 68.0 cycles | `make enc-rate` |
+| Encoder alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +318 ps netlist, +140 ps estimate | `make synth SYN_TOP=bxb_enc SYN_F=rtl/bxb_enc.f` |
 | CNP acceptance interval at dc = 8 | nm+4 | 8 (nm 4), 24 (nm 20), 36 (nm 32) | `make test-cnp` |
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +277 ps | `make synth-ecn` |
 | Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack | slack ≥ 0 | −2,600 ps (code table), see Synthesis | `make synth` |
 | Full-size block, ASAP7 slow corner, 2.5 ns, layout estimate | slack ≥ 0 | +32 ps (CNP lane) | `make synth` |
+| Mutants, 33 rows | every row killed, at most two waived | 29 killed, 3 proved equivalent, 1 waived | `make mutants` |
+| Ring proofs (fetch and completion rings) | proved | proved, unbounded | `make formal` |
 
 The full-size block has not been laid out (`make pnr`), so the 400 MHz
-target is not shown for it after routing.
+target is not shown for it after routing. The encoder figure was taken before
+the synthesis script gained its per-unit reports.
 
 The load and decode cycles of every test code at nm 4, 16 and 32 are listed
 below, as measured by `make load-rate` in the simulator at the full
-configuration with a fast memory. Each case sends two frames of one code and
-nm at 10 fixed iterations to an idle decoder. The load runs from the first LLR
-read address to the frame start, the decode from the frame start to the first
-decision write address, and the frame interval from one frame start to the
-next while the second frame loads. The load finishes inside the decode where
-the interval does not exceed the decode. Lower iteration limits were not
-measured.
+configuration with a fast memory and the previous offset table. Each case
+sends two frames of one code and nm at 10 fixed iterations to an idle
+decoder. The load runs from the first LLR read address to the frame start,
+the decode from the frame start to the first decision write address, and the
+frame interval from one frame start to the next while the second frame
+loads. The load finishes inside the decode where the interval does not
+exceed the decode. Lower iteration limits were not measured.
 
 | Code | Field | N | nm | Load (cycles) | Decode, 10 iterations (cycles) | Frame interval (cycles) | Load inside decode |
 |---|---|---|---|---|---|---|---|
@@ -113,11 +129,10 @@ measured.
 | gf256_z48_n576 | GF(256) | 576 | 32 | 1,184 | 4,710 | 4,706 | yes |
 
 Every top-level test and unit test runs in the simulator at the full
-configuration (16 lanes). Verilator runs every unit test and the
-top-level tests on the reduced configuration `CFG_REDUCED` (4 lanes, every
-other limit the same, so every job decodes to the same result); the
-decoder-core test does not run in Verilator (see below).
-
+configuration (16 lanes). Verilator runs every unit test and the top-level
+tests on the reduced configuration `CFG_REDUCED` (4 lanes, every other limit
+the same, so every job decodes to the same result); the decoder-core test
+does not run in Verilator (see below).
 
 ## Synthesis
 
@@ -234,27 +249,18 @@ reports them apart from new failures.
 - The throughput test fails in Verilator, because the 4-lane build there runs
   at a quarter of the rate; the 16-lane figure above is measured in the
   simulator.
+- The CNP keeps one full 32-entry slot per scheduler credit (six) in every
+  ring: a lane holds 82,500 flops (1,320,000 over 16 lanes, 93% of the CNP
+  area, `make synth`). When elementary steps stall on duplicate symbols, the
+  CNP accepts the next check later than nm+4 cycles; no data is lost, because
+  the scheduler issues against credits. An entry-addressed ring storage with
+  lifetime-sized rings was designed, reviewed and built, and kept nm+4 over 50
+  checks in every rate case in the simulator, but it is not in this release:
+  its Verilator runs stop on a lane assertion whose cause is not yet found,
+  and one lane missed 2.5 ns by 368 ps with an ideal clock.
 - One CNP lane misses 2.5 ns in the synthesized netlist by 105 ps (decision
   unit, `final_part` to `res_sym`) and meets the layout estimate by 32 ps
   (`make synth`).
-- A CNP lane holds 82,500 flops (1,320,000 over 16 lanes, 93% of the CNP
-  area), because every entry ring keeps one check per credit (six); the
-  intermediate rings need far fewer (`make synth`).
-- When elementary steps stall on duplicate symbols, the CNP accepts the next
-  check later than nm+4 cycles. No data is lost, because the scheduler
-  issues against credits.
-- The encoder is not built: every code reads as not encodable, encode
-  descriptors are refused, and the encoder tests of the design review do not
-  exist.
-- The coverage, formal and mutant targets are not built yet.
-- The offset table is swept at every field and nm with 500 paired frames per
-  offset near FER 1e-2, which resolves a FER difference of about 1.3e-2 only.
-  Neighbouring offsets closer than that are not told apart, and the package
-  header marks the ones that are.
-- The load of the next frame finishes inside a decode of 10 iterations for
-  every test code at nm 4, 16 and 32 (`make load-rate`). Lower iteration
-  limits were not measured. By count the load of a 576-symbol code at nm 32
-  (1,184 cycles) is not hidden at an iteration limit of one or two.
 - The whole block does not fit one synthesis run on the build machine, so
   `make synth` runs it in three parts (see Synthesis). It has not been laid
   out or checked for equivalence at full size.
@@ -278,27 +284,43 @@ reports them apart from new failures.
   register was added. The divide coefficient path is the closest: the
   permutation unit alone meets 2.5 ns by 1.3 ps from `div_in_h` with the
   SDC's input budget.
-- The tag at the divide output does not carry the message's port, so the
-  decoder-core test matches written messages to ports by content, which can
-  hide a port mix-up inside one group.
-- The offset table comes from a sweep of 200 frames per point over nm 4, 6,
-  8, 12, 16, 20, 24, 28 and 32; other nm take the value of the nearest swept
-  nm below.
-- The load of the next frame was seen to finish inside the decode only for
-  the reference code (throughput test). For other codes and nm it is not
-  measured, and by count it cannot hold at an iteration limit of one or two
-  for a 576-symbol code at nm 32, whose load takes about 1,150 cycles.
-- `bxb_regs_jobs.sv` holds about 840 lines and should be split.
-- The scheduler test harness repeats the wiring of the decoder core, and the
-  DMA read and write engines repeat their burst bookkeeping.
+- A code whose first parity column has three blocks of distinct shifts is
+  not encodable, even when its first-parity circulant is invertible
+  (interface specification, section 5.5).
+- The offset table is swept at every field and nm with 500 paired frames per
+  offset near FER 1e-2, which resolves a FER difference of about 1.3e-2 only.
+  Neighbouring offsets closer than that are not told apart, some points ended
+  well below FER 1e-2 where offsets tie and the smaller wins, and the GF(16)
+  entries vary from one nm to the next by more than the curve would suggest.
+  The package header lists every point with its errors.
+- The load table above was measured with the previous offset table and VNU
+  latency of 8 and was not measured again. The load of the next frame
+  finishes inside a decode of 10 iterations for every test code at nm 4, 16
+  and 32. By count the load of a 576-symbol code at nm 32 (1,184 cycles) is
+  not hidden at an iteration limit of one or two.
+- The elementary-step proof (sorted and distinct outputs within nm+4 cycles
+  at GF(16) and nm = 4) is not proved: its wrapper is written for the
+  operand ports of the ring storage that is not in this release, and on
+  that storage a bounded run reached depth 8 only, short of the end of a
+  check, while the unbounded engine timed out. `make formal` therefore fails,
+  and CI runs only the two ring proofs. The ring proofs do not cover the job
+  table between fetch and completion, and they hold the ring clears low.
+- Coverage (`make coverage`) was measured only on the register, elementary
+  step and CNP unit tests (lines 94.9%, branches 91.1% of those units). The
+  top-level coverage build did not finish within 24 minutes on the shared
+  machine, so no figure for the whole RTL exists and coverage is not in CI.
+  The encoder tests have no cover points yet.
+- The completion count, `IRQ_STATUS.CPL` and `IRQ_STATUS.ERR` change three
+  cycles after the completion record's write response (interface
+  specification, section 2.3). The test checks the `CPL` timing cycle by
+  cycle, the `ERR` timing is not checked, and `IRQ_ENABLE` stays 3
+  throughout the interrupt test.
+- The ring-priority checks were never seen to fail against a planted fault.
+- The reset synchronizer's simulation model follows `rst_n` until the first
+  assertion or clock edge, so that units started from a random state see a
+  reset edge; synthesis takes the plain last stage.
+- Mutant M06 is waived (every CNP lane loads its last flag from the same
+  signal in the same cycle); the three equivalence proofs run outside CI.
 - The register block writes one completion record at a time.
-- The interrupt test fails: `irq` and `IRQ_STATUS.CPL` rise three cycles
-  after the edge at which the interface specification counts a completion
-  record's write response, for count and timer events alike
-  (`make test-top_irq`). With that delay assumed, every other check of the
-  test passes.
-- Top-level runs at simulator seed 3 fail at the first clock edge, where
-  design assertions (port active in reset, RAM address range) fire while
-  `rst_n` is low from the random start. The third seed of the random test
-  shows it.
-
+- The CNP and elementary-step testbenches each carry their own copy of the
+  elementary-step reference function.

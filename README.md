@@ -110,8 +110,11 @@ reports them apart from new failures.
 - The CNP unit test fails in Verilator: the run stops within the first
   1,000 cycles on the lane assertion that a new F_2 message starts at LDR 0,
   while the simulator passes the same test with every entry compared. The
-  cause is not found yet. The Verilator build of the 4-lane CNP testbench
-  took 19 minutes on the shared machine (70 MB of C++, 1.1 GB peak).
+  cause is not found yet. The same assertion stops the Verilator runs of the
+  top-level tests `fields` and `dr3_short` on the reduced configuration;
+  `ref_ebn0` passes there, and the other top-level Verilator runs were not
+  run. The Verilator builds took 19 minutes (CNP testbench, 1.1 GB peak) and
+  18 minutes (top level, 1.6 GB peak) on the shared machine.
 - The CNP keeps nm+4 at dc = 8 in the CNP unit test in every case,
   including the stall case. At the scheduler the same rate follows from the
   measured CNP latency plus the scheduler's pipeline; it is computed, not

@@ -707,16 +707,27 @@ module bxb_cnp_lane
   for (genvar r = PORTS; r < RINGS; r++) begin : g_message_checks
     for (genvar k = 0; k < SLOTS; k++) begin : g_slot
       logic   done;
+      logic   done_q;
       count_t count;
       ldr_t   first_ldr;
       assign done      = ring_done[r][k];
       assign count     = ring_count[r][k];
       assign first_ldr = ring_ldr[r][block_addr(r, slot_base[k], '0)];
 
+      // The rise is taken from a register, not from $rose: Verilator 5.052
+      // keeps one past value for all generate copies of $rose(done), that of
+      // ring F_2 slot 0, and so reported stale blocks as new messages
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          done_q <= 1'b0;
+        end else begin
+          done_q <= done;
+        end
+      end
+
       a_message_valid :
-      assert property (@(posedge clk) disable iff (!rst_n) $rose(
-          done
-      ) |-> (count >= COUNT_W'(1)) && (first_ldr == '0))
+      assert property (@(posedge clk) disable iff (!rst_n)
+          done && !done_q |-> (count >= COUNT_W'(1)) && (first_ldr == '0))
       else $error("bxb_cnp_lane: message without entries or not starting at LDR 0");
     end
   end

@@ -277,8 +277,8 @@ reports them apart from new failures.
   minutes on the shared machine (70 MB of C++, 1.1 GB peak).
 - Verilator 5.052 keeps one past value for every generate copy of `$rose`
   on a signal local to the loop, so the CNP lane's message check takes its
-  rise from a register instead. Other assertions were not searched for the
-  same pattern.
+  rise from a register instead. No other `$rose`, `$past`, `$stable` or
+  `$changed` of the RTL or the testbenches sits inside a generate loop.
 - The whole block does not fit one synthesis run on the build machine, so
   `make synth` runs it in three parts (see Synthesis). It has not been laid
   out or checked for equivalence at full size.

@@ -340,5 +340,3 @@ reports them apart from new failures.
 - Mutant M06 is waived (every CNP lane loads its last flag from the same
   signal in the same cycle); the three equivalence proofs run outside CI.
 - The register block writes one completion record at a time.
-- The CNP and elementary-step testbenches each carry their own copy of the
-  elementary-step reference function.

@@ -245,5 +245,5 @@ The findings and their coverage are listed below.
      - low
      - None needed. ``VNU_LATENCY`` is 10 and the throughput target is
        measured again.
-     - ``make test-vnu``, ``make test-top_throughput`` (2,454.5 cycles),
+     - ``make test-vnu``, ``make test-top_throughput`` (2,457.5 cycles),
        every top-level test compares each message with the model.

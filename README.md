@@ -78,8 +78,8 @@ beside each.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Reference frame interval, 10 iterations, next frame loading | at most 4,500 cycles | REFINTERVAL cycles | `make test-top_throughput` |
-| Fixed-point FER where the floating-point EMS has FER 1e-2, 3,000 frames | at most 2e-2 | FERFIGURE | `make model-fer` |
+| Reference frame interval, 10 iterations, next frame loading | at most 4,500 cycles | 2,457.5 cycles | `make test-top_throughput` |
+| Fixed-point FER where the floating-point EMS has FER 1e-2, 3,000 frames | at most 2e-2 | 1.33e-2 at 1.802 dB (float EMS 1.07e-2), offset table of this release | `make model-fer` |
 | Encoder codeword interval, reference code back to back, at the encoder's ports | at most mb·Z = 192 cycles | 68 cycles | `make test-enc` |
 | Encoder codeword interval, reference code back to back, at the top's ports, no decode traffic | at most mb·Z = 192 cycles | 68.0 cycles | `make enc-rate` |
 | Encoder alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +318 ps netlist, +140 ps estimate | `make synth SYN_TOP=bxb_enc SYN_F=rtl/bxb_enc.f` |

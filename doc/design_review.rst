@@ -118,7 +118,7 @@ The findings and their coverage are listed below.
      - low
      - The reference code is fixed at Z = 64, and the group latency limit at
        Z = 48 is 69 cycles.
-     - Top-level test ``throughput``: 2,451 cycles per reference frame at 10 iterations (``make test-top_throughput``).
+     - Top-level test ``throughput``: 2,457.5 cycles per reference frame at 10 iterations (``make test-top_throughput``).
    * - DR-12
      - The first decision write of the next iteration can follow the last
        write of a successful iteration before the zero test has answered, so

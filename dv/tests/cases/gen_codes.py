@@ -18,6 +18,9 @@ from bxbmodel.code import Block, Code, base_cycles, circulant_inverse  # noqa: E
 STALL_INTERVAL = 20
 STALL_LATENCY = 56
 
+# Group intervals (nm + 4) and issue-to-write latencies of the rate codes
+RATE_TIMING = [(8, 60), (8, 90), (16, 100), (21, 95), (21, 125), (36, 140), (36, 185)]
+
 
 # ----------------------------------------------------------------------------
 # Scoring
@@ -200,6 +203,65 @@ def generic_code(name, q, z, mb, nb, info_weights, first_weight, seed,
     return best[1]
 
 
+# ----------------------------------------------------------------------------
+# Rate codes
+# ----------------------------------------------------------------------------
+def held_groups(code, interval, latency, iterations=4):
+    """Groups per iteration that wait for a write, in the last iteration.
+
+    Same issue rule as Code.layer_stalls, counted in groups held instead of
+    cycles lost.
+    """
+    groups = code.z // 16
+    last_touch = np.full(code.n, -10 ** 9, dtype=np.int64)
+    time = -interval
+    held = 0
+    for _ in range(iterations):
+        held = 0
+        for layer in range(code.mb):
+            for g in range(groups):
+                rows = 16 * g + np.arange(16)
+                nodes = np.concatenate([code.node_index_array(b, rows)
+                                        for b in code.rows[layer]])
+                ready = int(last_touch[nodes].max()) + latency
+                held += ready > time + interval
+                time = max(time + interval, ready)
+                last_touch[nodes] = time
+    return held
+
+
+def rate_code(name, q, seed, tries=200):
+    """Z 32, 4 x 16 base matrix, row weight 8, every column of weight 2.
+
+    Every column joins one of rows 0 and 1 to one of rows 2 and 3, so each
+    node is touched once in each half of an iteration. With an issue-to-write
+    latency of more than four groups, which every nm has at dc = 8, a layer
+    hazard then holds only the first group of each half, and the other six
+    groups of an iteration issue back to back.
+    """
+    rng = random.Random(seed)
+    pairs = [(0, 2), (0, 3), (1, 2), (1, 3)] * 4
+    best = None
+    for _ in range(tries):
+        rng.shuffle(pairs)
+        blocks = [Block(r, col, rng.randrange(32), rng.randrange(1, q))
+                  for col, rows in enumerate(pairs) for r in rows]
+        code = Code(q, 32, 4, 16, blocks, name=name)
+        if code.limit_errors():
+            continue
+        held = max(held_groups(code, interval, latency) for interval, latency in RATE_TIMING)
+        value = (-held,) + score(code, 8)
+        if best is not None and value <= best[0]:
+            continue
+        from bxbmodel.encoder import GeneralEncoder
+        try:
+            GeneralEncoder(code)
+        except ValueError:
+            continue
+        best = (value, code)
+    return best[1]
+
+
 def all_codes():
     codes = [reference_code(seed=64384)]
     codes.append(generic_code("gf16_z32_n384", 16, 32, 4, 12, [2] * 8, 2, seed=1632))
@@ -222,6 +284,11 @@ def all_codes():
                               tries=60, encodable=False))
     codes.append(generic_code("gf64_singular_z16_n64", 64, 16, 2, 4, [2] * 2, 2, seed=6416,
                               singular=True, tries=40))
+
+    # CNP issue rate at dc = 8, one code per field
+    codes.append(rate_code("rate_gf16_z32_n512", 16, seed=1632512))
+    codes.append(rate_code("rate_gf64_z32_n512", 64, seed=6432512))
+    codes.append(rate_code("rate_gf256_z32_n512", 256, seed=25632512))
     return codes
 
 

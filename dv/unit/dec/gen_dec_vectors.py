@@ -77,7 +77,16 @@ LONG_STEPS = [
          rate_match=channel.RateMatch(short_start=64, short_len=64)),
 ]
 
-SETS = {"ci": CI_STEPS, "long": LONG_STEPS}
+# CNP issue rate at dc = 8: every nm of the rate test in every field that
+# allows it, without early stop, so every frame issues 96 checks per lane
+RATE_NMS = (4, 12, 17, 20, 24, 32)
+RATE_ITERATIONS = 12
+RATE_STEPS = [
+    Step(7, f"rate_gf{q}_z32_n512", nm, RATE_ITERATIONS, 0, 4.0, 7000 + q + nm)
+    for q in (16, 64, 256) for nm in RATE_NMS if nm <= q
+]
+
+SETS = {"ci": CI_STEPS, "long": LONG_STEPS, "rate": RATE_STEPS}
 
 
 def offset_reset():

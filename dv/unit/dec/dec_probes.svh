@@ -17,6 +17,16 @@
 `define DEC_WR_MSG_MSG `DEC_CORE.u_path.div_out_msg
 `define DEC_WR_MSG_TAG `DEC_CORE.u_path.div_out_tag
 
+// Read path into the VNU, CNP input and CNP credit, for the issue rate
+`define DEC_VNU_IN_VALID `DEC_CORE.vnu_in_valid
+`define DEC_VNU_IN_TAG `DEC_CORE.vnu_in_tag
+`define DEC_VNU_IN_REQ `DEC_CORE.vnu_in_req
+`define DEC_CNP_IN_VALID `DEC_CORE.cnp_in_valid
+`define DEC_CNP_IN_CTL `DEC_CORE.cnp_in_ctl
+`define DEC_CNP_IN_TAG `DEC_CORE.cnp_in_tag
+`define DEC_CNP_IN_MSG `DEC_CORE.cnp_in_msg
+`define DEC_CNP_CREDIT `DEC_CORE.cnp_credit
+
 // Set to 1 when the wr_msg signals above are taken after the write shifter,
 // so lane k of a port with shift s shows on bank (k + s) mod 16.
 `define DEC_WR_MSG_BANK_ORDER 1

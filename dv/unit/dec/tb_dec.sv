@@ -575,14 +575,275 @@ module tb_dec;
     if (g.wr_done == g.dc) wr_group++;
   endfunction
 
+  // ==========================================================================
+  // CNP issue rate
+  // ==========================================================================
+  // With +rate the interval between checks at the CNP input is measured in
+  // every frame and must not exceed nm + 4 wherever no layer hazard held the
+  // scheduler. Hazards are found from the code and the observed write slots,
+  // because the scheduler's own pending bits are not probed.
+  localparam int unsigned RATE_WARMUP = 12;  // checks skipped at each frame start
+  localparam int unsigned RATE_COUNTED_MIN = 50;
+  localparam int unsigned RATE_HAZARD_MARGIN = 4;  // cycles from a write slot to a free issue
+  localparam int unsigned ISSUE_TO_VNU = 6;
+  localparam int unsigned RATE_TABLE_ENTRIES = 12;
+  localparam int unsigned RATE_RING_ENTRIES = 160;
+
+  bit          rate_check;
+  longint      rate_issue   [    $];
+  longint      rate_start   [    $];
+  longint      rate_credit  [    $];
+  longint      rate_write   [    $];
+  int unsigned rate_layer   [    $];
+  int unsigned rate_group   [    $];
+  int unsigned rate_dc      [    $];
+  int unsigned rate_written;
+  int unsigned rate_ports;
+  int unsigned rate_frames;
+  vnu_req_t    vnu_in_req   [LANES];
+  dec_tag_t    vnu_in_tag;
+  msg_beat_t   cnp_in_beat  [LANES];
+  check_ctl_t  cnp_in_ctl;
+  dec_tag_t    cnp_in_tag;
+
+  assign vnu_in_req  = `DEC_VNU_IN_REQ;
+  assign vnu_in_tag  = `DEC_VNU_IN_TAG;
+  assign cnp_in_beat = `DEC_CNP_IN_MSG;
+  assign cnp_in_ctl  = `DEC_CNP_IN_CTL;
+  assign cnp_in_tag  = `DEC_CNP_IN_TAG;
+
+  initial begin
+    rate_check  = $test$plusargs("rate");
+    rate_frames = 0;
+  end
+
+  function automatic void rate_open();
+    rate_issue.delete();
+    rate_start.delete();
+    rate_credit.delete();
+    rate_write.delete();
+    rate_layer.delete();
+    rate_group.delete();
+    rate_dc.delete();
+    rate_written = 0;
+    rate_ports   = 0;
+  endfunction
+
+  // Issue is taken 6 cycles before the first beat of port 0 reaches the VNU
+  function automatic void rate_sample();
+    int unsigned check;
+    if (`DEC_VNU_IN_VALID === 1'b1 && vnu_in_req[0].first && vnu_in_tag.port == '0) begin
+      rate_issue.push_back(cycles - longint'(ISSUE_TO_VNU));
+      rate_layer.push_back(int'(vnu_in_tag.layer));
+      rate_group.push_back(int'(vnu_in_tag.group));
+      rate_dc.push_back(int'(vnu_in_tag.dc));
+      for (int p = 0; p < PORT_COUNT; p++) rate_write.push_back(-1);
+    end
+
+    if (`DEC_CNP_IN_VALID === 1'b1 && cnp_in_beat[0].first && cnp_in_ctl.port == '0) begin
+      check = rate_start.size();
+      if (check >= rate_issue.size() || int'(cnp_in_tag.layer) != rate_layer[check] ||
+          int'(cnp_in_tag.group) != rate_group[check]) begin
+        mismatch(
+            started - 1, $sformatf(
+            "CNP input layer %0d group %0d out of issue order", cnp_in_tag.layer, cnp_in_tag.group
+            ));
+      end
+      rate_start.push_back(cycles);
+    end
+
+    if (`DEC_CNP_CREDIT === 1'b1) rate_credit.push_back(cycles);
+
+    // Checks leave the CNP in order, the ports of one check in any order
+    if (`DEC_WR_MSG_VALID === 1'b1 && wr_beat[0].last) begin
+      check = rate_written;
+      if (check >= rate_issue.size() || int'(wr_tag.layer) != rate_layer[check] ||
+          int'(wr_tag.group) != rate_group[check] || int'(wr_tag.port) >= rate_dc[check]) begin
+        mismatch(started - 1, $sformatf(
+                 "write slot of layer %0d group %0d port %0d out of check order",
+                 wr_tag.layer,
+                 wr_tag.group,
+                 wr_tag.port
+                 ));
+      end else begin
+        rate_write[check*PORT_COUNT+int'(wr_tag.port)] = cycles;
+        rate_ports++;
+        if (rate_ports == rate_dc[check]) begin
+          rate_written++;
+          rate_ports = 0;
+        end
+      end
+    end
+  endfunction
+
+  // Credits: table entries, or input-ring entries over the block of nm entries
+  function automatic int unsigned rate_credits(input int unsigned nm);
+    int unsigned block;
+    block = (nm <= 4) ? 4 : (nm <= 8) ? 8 : (nm <= 16) ? 16 : 32;
+    return (RATE_RING_ENTRIES / block < RATE_TABLE_ENTRIES) ? RATE_RING_ENTRIES / block :
+        RATE_TABLE_ENTRIES;
+  endfunction
+
+  function automatic void rate_close(input int frame_index);
+    dec_frame    frame;
+    dec_code     code;
+    int unsigned checks;
+    int unsigned limit;
+    int unsigned credits;
+    longint      last_write    [];
+    longint      ready         [];
+    int unsigned counted;
+    int unsigned held;
+    int unsigned over;
+    int unsigned early;
+    longint      interval;
+    longint      interval_min;
+    longint      interval_max;
+    longint      interval_sum;
+    longint      release_min;
+    longint      release_max;
+    longint      loop_max;
+    longint      offset_min;
+    longint      offset_max;
+    int unsigned in_flight_max;
+    if (!rate_check || frame_index < 0) return;
+    frame   = frames[frame_index];
+    code    = codes[frame.code_index];
+    checks  = rate_issue.size();
+    limit   = frame.nm + 4;
+    credits = rate_credits(frame.nm);
+    rate_frames++;
+
+    if (rate_start.size() != checks || rate_credit.size() != checks || rate_written != checks ||
+        rate_ports != 0) begin
+      mismatch(frame_index, $sformatf(
+               "rate: %0d issues, %0d CNP inputs, %0d credits, %0d checks written",
+               checks,
+               rate_start.size(),
+               rate_credit.size(),
+               rate_written
+               ));
+      return;
+    end
+
+    // Last write slot of every node before each check
+    last_write = new[code.n()];
+    ready      = new[checks];
+    foreach (last_write[n]) last_write[n] = -1;
+    for (int unsigned k = 0; k < checks; k++) begin
+      ready[k] = -1;
+      for (int unsigned p = 0; p < rate_dc[k]; p++) begin
+        int b;
+        b = code.block_of(rate_layer[k], p);
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          int unsigned node;
+          node = code.col[b] * code.z + (LANES * rate_group[k] + lane + code.shift[b]) % code.z;
+          if (last_write[node] > ready[k]) ready[k] = last_write[node];
+        end
+      end
+      for (int unsigned p = 0; p < rate_dc[k]; p++) begin
+        int b;
+        b = code.block_of(rate_layer[k], p);
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          int unsigned node;
+          node = code.col[b] * code.z + (LANES * rate_group[k] + lane + code.shift[b]) % code.z;
+          last_write[node] = rate_write[k*PORT_COUNT+p];
+        end
+      end
+    end
+
+    // Intervals after the warm-up whose check was free of hazards in time
+    counted      = 0;
+    held         = 0;
+    over         = 0;
+    early        = 0;
+    interval_min = longint'(limit) * 1000;
+    interval_max = 0;
+    interval_sum = 0;
+    release_min  = longint'(limit) * 1000;
+    release_max  = 0;
+    for (int unsigned k = 1; k < checks; k++) begin
+      interval = rate_start[k] - rate_start[k-1];
+      if (interval < longint'(limit)) early++;
+      if (k < RATE_WARMUP) continue;
+      if (ready[k] + longint'(RATE_HAZARD_MARGIN) > rate_issue[k-1] + longint'(limit)) begin
+        held++;
+        if (rate_issue[k] - ready[k] < release_min) release_min = rate_issue[k] - ready[k];
+        if (rate_issue[k] - ready[k] > release_max) release_max = rate_issue[k] - ready[k];
+        continue;
+      end
+      counted++;
+      interval_sum += interval;
+      if (interval < interval_min) interval_min = interval;
+      if (interval > interval_max) interval_max = interval;
+      if (interval > longint'(limit)) over++;
+    end
+
+    // Credit loop and checks in flight at each issue
+    loop_max      = 0;
+    offset_min    = rate_start[0] - rate_issue[0];
+    offset_max    = offset_min;
+    in_flight_max = 0;
+    for (int unsigned k = 0; k < checks; k++) begin
+      int unsigned in_flight;
+      if (rate_credit[k] - rate_issue[k] > loop_max) loop_max = rate_credit[k] - rate_issue[k];
+      if (rate_start[k] - rate_issue[k] < offset_min) offset_min = rate_start[k] - rate_issue[k];
+      if (rate_start[k] - rate_issue[k] > offset_max) offset_max = rate_start[k] - rate_issue[k];
+      in_flight = 1;
+      for (int unsigned j = 0; j < k; j++) if (rate_credit[j] > rate_issue[k]) in_flight++;
+      if (in_flight > in_flight_max) in_flight_max = in_flight;
+    end
+
+    $display(
+        "tb_dec: rate frame %0d GF(%0d) nm %0d: interval %0d/%0.2f/%0d (min/mean/max) over %0d of %0d intervals, limit %0d",
+        frame.id, code.q, frame.nm, (counted != 0) ? interval_min : 0,
+        (counted != 0) ? real'(interval_sum) / real'(counted) : 0.0, interval_max, counted,
+        checks - 1, limit);
+    $display(
+        "tb_dec: rate frame %0d: %0d held by a layer hazard (issued %0d to %0d cycles after the write), issue to CNP input %0d to %0d cycles",
+        frame.id, held, (held != 0) ? release_min : 0, release_max, offset_min, offset_max);
+    $display(
+        "tb_dec: rate frame %0d: issue to credit at most %0d cycles against %0d (%0d credits), at most %0d checks in flight",
+        frame.id, loop_max, credits * limit, credits, in_flight_max);
+
+    if (counted < RATE_COUNTED_MIN) begin
+      mismatch(frame_index, $sformatf(
+               "rate: only %0d intervals free of hazards after the warm-up, %0d needed",
+               counted,
+               RATE_COUNTED_MIN
+               ));
+    end
+    if (over != 0) begin
+      mismatch(frame_index, $sformatf(
+               "rate: %0d intervals above nm + 4 = %0d, the longest %0d cycles",
+               over,
+               limit,
+               interval_max
+               ));
+    end
+    if (early != 0) begin
+      mismatch(frame_index, $sformatf(
+               "rate: %0d checks entered the CNP less than nm + 4 = %0d cycles apart", early, limit
+               ));
+    end
+    if (loop_max > longint'(credits * limit)) begin
+      mismatch(frame_index, $sformatf(
+               "rate: issue to credit %0d cycles exceeds %0d credits of nm + 4", loop_max, credits
+               ));
+    end
+  endfunction
+
   // Beats are gathered per lane, entry i of beat k being entry 16k + i
   always @(posedge clk) begin
     if (!rst_n) begin
       vnu_beats = 0;
       wr_beats  = 0;
+      rate_open();
     end else begin
       if (job_valid === 1'b1 && job_ready === 1'b1) begin
         close_frame(started - 1);
+        rate_close(started - 1);
+        rate_open();
         started   = started + 1;
         vnu_group = 0;
         vnu_port  = 0;
@@ -590,6 +851,7 @@ module tb_dec;
         vnu_beats = 0;
         wr_beats  = 0;
       end
+      if (rate_check && started > 0) rate_sample();
 
       if (`DEC_VNU_OUT_VALID === 1'b1) begin
         if (started == 0) begin
@@ -813,6 +1075,10 @@ module tb_dec;
     wait (results_seen == frames.size() && frames.size() != 0);
     repeat (200) @(posedge clk);
     close_frame(started - 1);
+    rate_close(started - 1);
+    if (rate_check && rate_frames != frames.size()) begin
+      mismatch(-1, $sformatf("rate measured in %0d of %0d frames", rate_frames, frames.size()));
+    end
     if (cmd_frames != frames.size() || data_frames != frames.size() ||
         rsp_frames != frames.size()) begin
       mismatch(-1, $sformatf(

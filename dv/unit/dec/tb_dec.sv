@@ -684,6 +684,14 @@ module tb_dec;
         RATE_TABLE_ENTRIES;
   endfunction
 
+  // Node of one lane and port of check k, as placed by the code
+  function automatic int unsigned rate_node(input dec_code code, input int unsigned k,
+                                            input int unsigned port, input int unsigned lane);
+    int b;
+    b = code.block_of(rate_layer[k], port);
+    return code.col[b] * code.z + (LANES * rate_group[k] + lane + code.shift[b]) % code.z;
+  endfunction
+
   function automatic void rate_close(input int frame_index);
     dec_frame    frame;
     dec_code     code;
@@ -733,21 +741,15 @@ module tb_dec;
     for (int unsigned k = 0; k < checks; k++) begin
       ready[k] = -1;
       for (int unsigned p = 0; p < rate_dc[k]; p++) begin
-        int b;
-        b = code.block_of(rate_layer[k], p);
         for (int unsigned lane = 0; lane < LANES; lane++) begin
           int unsigned node;
-          node = code.col[b] * code.z + (LANES * rate_group[k] + lane + code.shift[b]) % code.z;
+          node = rate_node(code, k, p, lane);
           if (last_write[node] > ready[k]) ready[k] = last_write[node];
         end
       end
       for (int unsigned p = 0; p < rate_dc[k]; p++) begin
-        int b;
-        b = code.block_of(rate_layer[k], p);
         for (int unsigned lane = 0; lane < LANES; lane++) begin
-          int unsigned node;
-          node = code.col[b] * code.z + (LANES * rate_group[k] + lane + code.shift[b]) % code.z;
-          last_write[node] = rate_write[k*PORT_COUNT+p];
+          last_write[rate_node(code, k, p, lane)] = rate_write[k*PORT_COUNT+p];
         end
       end
     end

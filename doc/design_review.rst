@@ -198,7 +198,7 @@ The findings and their coverage are listed below.
      - medium
      - The input rings hold 160 entries (five checks at nm = 32), with a
        base of their own counted modulo 160.
-     - CNP unit test measures 145 cycles from first input beat to credit in the stall case; the loop of 166 cycles against 180 is computed, not measured at the scheduler.
+     - CNP unit test measures 145 cycles from first input beat to credit in the stall case; the loop of 166 cycles against 180 is computed, not measured at the scheduler. ``make test-dec_rate`` measures the scheduler with decoded frames at nm = 32 (at most 119 cycles from issue to credit), not the stall case.
    * - DR-21
      - nm = 17 to 25: blocks of 32 leave four checks, 84 cycles of issue at
        nm = 17 against a loop of about 97.
@@ -206,7 +206,7 @@ The findings and their coverage are listed below.
      - No change of the block rule (blocks of exact size would put an adder
        or new pointers into the extraction loop). The 160-entry input rings
        give five checks, 105 cycles at nm = 17 against a measured 81 plus 21.
-     - CNP unit test at nm 17, 20 and 24 in GF(64) and GF(256) (``make test-cnp``).
+     - CNP unit test at nm 17, 20 and 24 in GF(64) and GF(256) (``make test-cnp``), and the scheduler at the same nm (``make test-dec_rate``, at most 91 cycles from issue to credit at nm = 17).
    * - DR-22
      - The ring depths of 64 held writers whose output feeds the exit of a
        check (F_7, V_4 to V_7, and F_3 through the forward chain), so a

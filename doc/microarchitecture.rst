@@ -273,8 +273,41 @@ beat to the credit, and the scheduler adds its read pipeline, the VNU and the mu
    ==================  ===========  ==============  ==========  ===========
 
 The budget is the checks in flight times nm + 4. nm = 17 is the tightest
-case, with 3 cycles to spare. The scheduler-level figures are computed from
-the CNP measurement and the pipeline depth, not measured at the scheduler.
+case, with 3 cycles to spare. The loop column is computed from the CNP
+measurement and the pipeline depth.
+
+At the scheduler the rate is measured by ``make test-dec_rate``, which runs
+the decoder core on the three rate codes of the test cases (dc = 8 in every
+row) and compares every message with the model. The interval between checks
+at the CNP input is counted after the first 12 checks of each frame, and only
+where no layer hazard held the group. The measured figures are listed below
+in cycles.
+
+.. table:: Rate at the scheduler, dc = 8
+
+   ====  ======  ========  ===============  ===============  ===============  ======
+   nm    nm + 4  Interval  Issue to credit  Issue to credit  Issue to credit  Budget
+                           GF(16)           GF(64)           GF(256)
+   ====  ======  ========  ===============  ===============  ===============  ======
+   4     8       8         66               63               62               96
+   12    16      16        92               81               75               160
+   17    21      21                         91               87               105
+   20    24      24                         98               99               120
+   24    28      28                         111              98               140
+   32    36      36                         119              108              180
+   ====  ======  ========  ===============  ===============  ===============  ======
+
+Each case counts 63 intervals, and every one of them is exactly nm + 4 in
+every field. The first beat of a check reaches the CNP input 18 cycles after
+its issue in every case. A layer hazard held 21 groups of each frame, two in
+every iteration, and the credits held none, because at most four checks were
+in flight. In these codes every node is read once in each half of an
+iteration, a hazard holds the first group of each half, and the longest run
+of back-to-back checks is four, which does not fill the five credits at
+nm 17 to 32. The credit loop at full occupancy is therefore the computed figure
+of the table above. The issue-to-credit times measured with at most four
+checks in flight lie below their budgets, and the testbench fails a frame
+whose time exceeds its budget.
 
 2.3.7 Lifetimes
 ~~~~~~~~~~~~~~~

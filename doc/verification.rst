@@ -631,8 +631,10 @@ the simulator. All were measured on a shared and loaded machine. The vector gene
 the ``random`` set, in one process beside the other tests' sets.
 
 The decoder-core test of ``dv/unit/dec`` compares the same interfaces at 16
-lanes in the simulator. Its Verilator build does not fit in the build
-machine's memory and is listed as a known failure.
+lanes in the simulator. ``make test-dec_rate`` runs it on 14 frames of dc = 8
+codes and also measures the interval between checks at the CNP input
+(microarchitecture, section 2.3.6). Their Verilator build does not fit in the
+build machine's memory and is listed as a known failure.
 
 8 Mutants
 =========

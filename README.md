@@ -86,6 +86,8 @@ beside each.
 | CNP interval, dc = 8, stall case (GF(64), nm 32), mean and worst over 50 checks | nm+4 = 36 | 36, 36 | `make test-cnp` |
 | CNP interval, dc = 8, duplicate-heavy inputs at nm 4, 12, 17, 20, 24, 32 in every field that allows them, worst over 50 checks | nm+4 | nm+4 in every case (8, 16, 21, 24, 28, 36) | `make test-cnp` |
 | CNP interval, dc 4 to 7, duplicate-heavy inputs at nm 4 and 32, worst over 50 checks | nm+4 | 8 and 36 | `make test-cnp` |
+| CNP interval at the scheduler, dc = 8, nm 4, 12, 17, 20, 24, 32 in every field that allows them, 63 intervals per case free of layer hazards | nm+4 | nm+4 in every interval of every case (8, 16, 21, 24, 28, 36) | `make test-dec_rate` |
+| Issue to credit at the scheduler, dc = 8, same cases, at most four checks in flight | at most the credits times nm+4 | 62 to 119 cycles against 96 to 180; 91 (GF(64)) and 87 (GF(256)) against 105 at nm = 17 | `make test-dec_rate` |
 | One CNP lane, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | −368 ps netlist, −68 ps estimate | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
 | One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 59,976 | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +277 ps | `make synth-ecn` |
@@ -136,8 +138,8 @@ exceed the decode. Lower iteration limits were not measured.
 Every top-level test and unit test runs in the simulator at the full
 configuration (16 lanes). Verilator runs every unit test and the top-level
 tests on the reduced configuration `CFG_REDUCED` (4 lanes, every other limit
-the same, so every job decodes to the same result); the decoder-core test
-does not run in Verilator (see below).
+the same, so every job decodes to the same result); the decoder-core tests
+(`dec` and `dec_rate`) do not run in Verilator (see below).
 
 ## Synthesis
 
@@ -249,8 +251,9 @@ it misses only through the SDC's input budget.
 The runs that fail today are listed in `dv/known_failures.txt`; `make test`
 reports them apart from new failures.
 
-- The decoder-core test does not run in Verilator: the C++ build of the
-  16-lane decoder does not finish within the build machine's memory.
+- The decoder-core tests (`dec` and `dec_rate`) do not run in Verilator: the
+  C++ build of the 16-lane decoder does not finish within the build
+  machine's memory.
 - The throughput test fails in Verilator, because the 4-lane build there runs
   at a quarter of the rate; the 16-lane figure above is measured in the
   simulator.
@@ -269,10 +272,17 @@ reports them apart from new failures.
   storage (82,500 flops and −105 ps netlist slack per lane); the block has
   not been synthesized again with the entry-addressed rings.
 - The CNP keeps nm+4 at dc = 8 in the CNP unit test in every case,
-  including the stall case. At the scheduler the same rate follows from the
-  measured CNP latency plus the scheduler's pipeline; it is computed, not
-  measured there, and nm = 17 leaves 3 cycles of margin in the credit loop.
-  GF(16) is rate-tested at nm 4, 12 and 16 only, because nm cannot exceed q.
+  including the stall case, and the scheduler issues a check every nm+4
+  cycles at dc = 8 wherever no layer hazard holds it (`make test-dec_rate`).
+  In the rate codes of that test a layer hazard holds the scheduler twice
+  per iteration, so at most four checks were in flight there and the
+  credits never held an issue. A CNP slowed at its outputs leaves those
+  intervals at nm+4 and is found there only by the test's issue-to-credit
+  budget check. The credit loop at full occupancy (five checks at nm ≥ 17,
+  3 cycles of margin at nm = 17) is computed from the CNP latency, not
+  measured at the scheduler. GF(16) is rate-tested at nm 4, 12 and 16 in
+  the CNP test and at nm 4 and 12 at the scheduler, because nm cannot
+  exceed q.
 - The Verilator model of the CNP testbench is large: its build took 19
   minutes on the shared machine (70 MB of C++, 1.1 GB peak).
 - Verilator 5.052 keeps one past value for every generate copy of `$rose`

@@ -234,10 +234,9 @@ def rate_code(name, q, seed, tries=200):
     """Z 32, 4 x 16 base matrix, row weight 8, every column of weight 2.
 
     Every column joins one of rows 0 and 1 to one of rows 2 and 3, so each
-    node is touched once in each half of an iteration. With an issue-to-write
-    latency of more than four groups, which every nm has at dc = 8, a layer
-    hazard then holds only the first group of each half, and the other six
-    groups of an iteration issue back to back.
+    node is touched once in each half of an iteration. The shifts are drawn
+    so that a layer hazard holds only the first group of each half at the
+    timings of RATE_TIMING.
     """
     rng = random.Random(seed)
     pairs = [(0, 2), (0, 3), (1, 2), (1, 3)] * 4

@@ -271,11 +271,16 @@ module bxb_cnp_dec
     end
   end
 
+  // Balanced tree, lower index on the left, so ties keep the first group
   always_comb begin
-    part_best = part_u[0];
-    for (int k = 1; k < PARTS; k++) begin
-      part_best = pick(part_best, part_u[k]);
+    cand_t level[PARTS];
+    level = part_u;
+    for (int width = PARTS; width > 1; width = (width + 1) / 2) begin
+      for (int k = 0; k < (width + 1) / 2; k++) begin
+        level[k] = (2 * k + 1 < width) ? pick(level[2*k], level[2*k+1]) : level[2*k];
+      end
     end
+    part_best = level[0];
   end
 
   always_ff @(posedge clk) begin

@@ -594,37 +594,58 @@ module bxb_cnp_lane
   // ==========================================================================
   // Output beat
   // ==========================================================================
+  // Each port reads one row of BEAT_ENTRIES entries and shifts it by the
+  // offset of the block inside the row. A block of fewer entries than a row
+  // starts at a multiple of its size, so only the offset in whole blocks of
+  // the smallest size is shifted. Entries beyond the block come out
+  // different from a direct read, but they lie past the count and are zero.
+  localparam int unsigned BLOCK_MIN = 4;
+  localparam int unsigned ROW_LOW_W = $clog2(BEAT_ENTRIES);
+  localparam int unsigned BLOCK_SHIFT_W = $clog2(BEAT_ENTRIES / BLOCK_MIN);
+  localparam int unsigned LOW_W = $clog2(BLOCK_MIN);
+
   beat_t  port_entries[PORTS];
   count_t port_count  [PORTS];
   sym_t   port_sym    [PORTS];
 
   for (genvar p = 0; p < PORTS; p++) begin : g_out
     localparam int unsigned V = port_v(p);
+    localparam int unsigned LINE_ROW_W = $clog2(ring_depth(V) / BEAT_ENTRIES);
 
-    addr_t base;
+    addr_t                      base;
+    logic   [   LINE_ROW_W-1:0] row;
+    logic   [BLOCK_SHIFT_W-1:0] shift;
+    entry_t                     line  [BEAT_ENTRIES];
 
     assign base          = block_addr(V, slot_base[out_slot], '0);
+    assign row           = LINE_ROW_W'(base >> ROW_LOW_W) | LINE_ROW_W'(out_beat);
+    assign shift         = BLOCK_SHIFT_W'(base >> $clog2(BLOCK_MIN));
     assign port_count[p] = ring_count[V][out_slot];
     assign port_sym[p]   = dec_sym[p][out_slot];
 
+    // Row read
+    for (genvar e = 0; e < BEAT_ENTRIES; e++) begin : g_line
+      assign line[e].ldr = ring_ldr[V][addr_t'({row, ROW_LOW_W'(e)})];
+      assign line[e].sym = ring_sym[V][addr_t'({row, ROW_LOW_W'(e)})];
+    end
+
+    // Shift and count mask, both ahead of the port choice
     for (genvar e = 0; e < BEAT_ENTRIES; e++) begin : g_entry
-      addr_t addr;
-      assign addr                   = base | addr_t'(32'(out_beat) * BEAT_ENTRIES + e);
-      assign port_entries[p][e].ldr = ring_ldr[V][addr];
-      assign port_entries[p][e].sym = ring_sym[V][addr];
+      localparam int unsigned GROUP = e / BLOCK_MIN;
+      localparam int unsigned LOW = e % BLOCK_MIN;
+
+      logic [BLOCK_SHIFT_W-1:0] group;
+      logic                     keep;
+
+      assign group = BLOCK_SHIFT_W'(GROUP) + shift;
+      assign keep = (32'(out_beat) * BEAT_ENTRIES + e) < 32'(port_count[p]);
+      assign port_entries[p][e] = keep ? line[{group, LOW_W'(LOW)}] : '0;
     end
   end
 
-  // Entries past the count are sent as zero
-  always_comb begin
-    out_count    = port_count[out_port];
-    out_decision = port_sym[out_port];
-    for (int e = 0; e < BEAT_ENTRIES; e++) begin
-      int unsigned index;
-      index = 32'(out_beat) * BEAT_ENTRIES + e;
-      out_entries[e] = (index < 32'(out_count)) ? port_entries[out_port][e] : '0;
-    end
-  end
+  assign out_count    = port_count[out_port];
+  assign out_decision = port_sym[out_port];
+  assign out_entries  = port_entries[out_port];
 
   // ==========================================================================
   // Assertions

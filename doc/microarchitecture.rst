@@ -199,7 +199,15 @@ at once. A mask, registered once U is complete, keeps the entries of the
 block, so reads of V start one cycle after U is complete. The minimum over
 the unmatched U entries is reduced in three registered steps (16-entry
 groups, the 10 group results with gamma of V, the final compare), which
-adds one cycle to the decision.
+adds one cycle to the decision. The 10 group results are reduced by a
+balanced tree of four levels, and on a tie the lower group wins.
+
+The output stage reads a beat of the V ring of a port as one row of 16
+entries, chosen by the block base and the beat, and shifts the row by the
+offset of the block inside it in steps of four entries, the smallest block.
+Entries past the count of the message are set to zero in every port before
+the port is chosen, so the port choice (``out_port``) passes only an 8:1
+multiplexer on its way to the lane output.
 
 2.3.4 Credits
 ~~~~~~~~~~~~~
@@ -342,6 +350,29 @@ The count is above 40,000 for two reasons. The input rings must hold every
 check that the credits let in, which at nm = 32 is five checks (20,800
 flops), and each elementary step keeps its frontier, row counts and 256-bit
 emitted set (about 800 flops), which the ring rework does not touch.
+
+The synthesis results of one lane at the ASAP7 slow corner against the
+2.5 ns clock (``make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f``) are
+listed below.
+
+.. table:: Synthesis of one lane
+
+   ===================================  ==============
+   Figure                               Value
+   ===================================  ==============
+   Cells                                619,303
+   Flops                                59,976
+   Area                                 81,694.9 µm²
+   Worst setup slack, netlist           -223.1 ps
+   Worst setup slack, layout estimate   +41.0 ps
+   ===================================  ==============
+
+The worst netlist paths lie inside the lane. They run from the U ring
+symbols to the 16-entry group minima of a decision unit (``part_u``), four
+levels of 13-bit compares in the handoff cycle, and from the check-table
+mode (``slot_mode``) through the slot multiplexer into the frontier of an
+elementary step. The latest path of the layout estimate runs from
+``slot_base`` through the output beat read to ``out_entries``.
 
 3 Message memory
 ================

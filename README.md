@@ -86,7 +86,7 @@ beside each.
 | CNP interval, dc = 8, stall case (GF(64), nm 32), mean and worst over 50 checks | nm+4 = 36 | 36, 36 | `make test-cnp` |
 | CNP interval, dc = 8, duplicate-heavy inputs at nm 4, 12, 17, 20, 24, 32 in every field that allows them, worst over 50 checks | nm+4 | nm+4 in every case (8, 16, 21, 24, 28, 36) | `make test-cnp` |
 | CNP interval, dc 4 to 7, duplicate-heavy inputs at nm 4 and 32, worst over 50 checks | nm+4 | 8 and 36 | `make test-cnp` |
-| One CNP lane, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | −368 ps netlist, −68 ps estimate | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
+| One CNP lane, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | −223 ps netlist, +41 ps estimate | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
 | One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 59,976 | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +277 ps | `make synth-ecn` |
 | Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack | slack ≥ 0 | −2,600 ps (code table), see Synthesis | `make synth` |
@@ -255,12 +255,17 @@ reports them apart from new failures.
   at a quarter of the rate; the 16-lane figure above is measured in the
   simulator.
 - One CNP lane on the entry-addressed rings misses 2.5 ns at the ASAP7 slow
-  corner by 368 ps with an ideal clock and by 68 ps in the layout estimate,
-  after one synthesis run (about an hour on the shared machine, `make synth
-  SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f`). The worst paths are the output
-  beat selection from `out_port` to `out_entries`, which crosses the lane
-  boundary, and the reduction of the ten partial U minima in the decision
-  unit (333 ps short). No second attempt was made.
+  corner by 223 ps in the synthesized netlist with an ideal clock, and meets
+  it by 41 ps in the layout estimate (`make synth SYN_TOP=bxb_cnp_lane
+  SYN_F=rtl/bxb_cnp.f`, which fails on the negative netlist slack). This is
+  the second and last synthesis run of the lane. The worst netlist paths run
+  from the U ring symbols (`g_ring[3].u_ring.sym_q`) to the 16-entry group
+  minima of a decision unit (`g_dec[3].u_dec.part_u`, 223 ps short) and from
+  the check-table input `slot_mode` into the frontier of an elementary step
+  (`g_step[8].u_ecn.bubble`, 203 ps short). The latest path of the estimate
+  runs from `slot_base` through the output beat read to `out_entries`. The
+  lane outputs still depend combinationally on its inputs `out_slot`,
+  `out_port` and `out_beat`.
 - A CNP lane holds 59,976 flops, more than half of the 82,500 of the
   previous storage and above 40,000. The input rings (160 entries each, set
   by the credit loop) and the state of the 18 elementary steps are most of

@@ -7,6 +7,7 @@
 module tb_dec;
   import bxb_pkg::*;
   import bxb_sched_pkg::*;
+  import bxb_tb_code_pkg::*;
   import tb_dec_pkg::*;
 
   localparam cfg_t CFG = CFG_DEFAULT;
@@ -80,7 +81,7 @@ module tb_dec;
   // ==========================================================================
   // Vectors, clock, reset and watchdog
   // ==========================================================================
-  dec_code     codes        [$];
+  vector_code  codes        [$];
   dec_frame    frames       [$];
   string       vector_path;
   int unsigned cycles_max;
@@ -145,7 +146,7 @@ module tb_dec;
 
   function automatic job_t make_job(input dec_frame frame);
     job_t    value;
-    dec_code code;
+    vector_code code;
     code                   = codes[frame.code_index];
     value                  = '0;
     value.seq              = SEQ_W'(frame.id + 'h30);
@@ -169,7 +170,7 @@ module tb_dec;
 
   // Lane b writes node a*16 + b, beat by beat, each lane at its own pace
   task automatic load_frame(input dec_frame frame);
-    dec_code     code;
+    vector_code  code;
     int unsigned beats;
     int unsigned nodes;
     int unsigned step      [LANES];
@@ -264,8 +265,8 @@ module tb_dec;
         if (started == 0) begin
           mismatch(-1, "code table read before the first frame");
         end else begin
-          dec_frame frame;
-          dec_code  code;
+          dec_frame   frame;
+          vector_code code;
           frame = frames[started-1];
           code  = codes[frame.code_index];
           if (int'(ct_req.code) != int'(frame.code_index) || ct_req.slot !== frame.id[0] ||
@@ -378,8 +379,8 @@ module tb_dec;
   // Tag of a port: its place, the row weight, the coefficient and the last group mark
   function automatic bit tag_matches(input dec_tag_t tag, input dec_group g,
                                      input int unsigned port);
-    dec_code code;
-    bit      last;
+    vector_code code;
+    bit         last;
     code = codes[frames[started-1].code_index];
     if (port >= g.dc) return 1'b0;
     last = g.layer == code.mb - 1 && g.group == code.z / LANES - 1;
@@ -458,7 +459,7 @@ module tb_dec;
     end
   endfunction
 
-  function automatic int unsigned wr_rotation(input dec_code code, input dec_group g,
+  function automatic int unsigned wr_rotation(input vector_code code, input dec_group g,
                                               input int unsigned port);
     if (`DEC_WR_MSG_BANK_ORDER) return code.shift[code.block_of(g.layer, port)] % LANES;
     return 0;
@@ -468,7 +469,7 @@ module tb_dec;
   // output names the port, and each port of a group must be written once.
   function automatic void wr_message(input dec_tag_t tag);
     dec_frame    frame;
-    dec_code     code;
+    vector_code  code;
     dec_group    g;
     string       fault;
     int unsigned port;
@@ -726,7 +727,7 @@ module tb_dec;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic void check_result(input int frame_index, input result_t value);
     dec_frame    frame;
-    dec_code     code;
+    vector_code  code;
     status_e     status;
     bit          success;
     int unsigned weight;

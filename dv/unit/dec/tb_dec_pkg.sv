@@ -5,14 +5,14 @@
 // Members of these classes are read and written through handles in tb_dec,
 // which the unused-signal check does not follow
 /* verilator lint_off UNUSEDSIGNAL */
-// One package holds the reader and every class of the vectors
+// One package holds every class of the vectors
 /* verilator lint_off DECLFILENAME */
 package tb_dec_pkg;
   import bxb_pkg::*;
+  import bxb_tb_code_pkg::*;
 
   localparam int unsigned VECTOR_VERSION = 1;
   localparam int unsigned LANE_COUNT = 16;
-  localparam int unsigned PORT_COUNT = 8;
   localparam int unsigned ENTRY_COUNT = 32;
 
   // Record kinds of the condensed model trace
@@ -23,185 +23,6 @@ package tb_dec_pkg;
 
   typedef logic [SYM_W-1:0] msg_sym_t[LANE_COUNT][ENTRY_COUNT];
   typedef logic [LDR_W-1:0] msg_ldr_t[LANE_COUNT][ENTRY_COUNT];
-
-  // ==========================================================================
-  // Token reader
-  // ==========================================================================
-  class vector_file;
-    int    fd;
-    string path;
-    bit    broken;
-
-    function new(string file_path);
-      path   = file_path;
-      fd     = $fopen(file_path, "r");
-      broken = (fd == 0);
-    endfunction
-
-    function int unsigned next();
-      int unsigned value;
-      int          got;
-      value = 0;
-      if (broken) return 0;
-      got = $fscanf(fd, "%h", value);
-      if (got != 1) begin
-        broken = 1'b1;
-        return 0;
-      end
-      return value;
-    endfunction
-  endclass
-
-  // ==========================================================================
-  // Code and its derived table fields
-  // ==========================================================================
-  class dec_code;
-    int unsigned index;
-    int unsigned q;
-    int unsigned m;
-    int unsigned z;
-    int unsigned mb;
-    int unsigned nb;
-    int unsigned blocks;
-    int unsigned row      [];
-    int unsigned col      [];
-    int unsigned shift    [];
-    int unsigned h        [];
-    int unsigned slot     [];
-    int unsigned dv       [];
-    int unsigned edge_base[];
-
-    function void read(vector_file file);
-      index  = file.next();
-      q      = file.next();
-      z      = file.next();
-      mb     = file.next();
-      nb     = file.next();
-      blocks = file.next();
-      m      = $clog2(q);
-      row    = new[blocks];
-      col    = new[blocks];
-      shift  = new[blocks];
-      h      = new[blocks];
-      slot   = new[blocks];
-      for (int b = 0; b < blocks; b++) begin
-        row[b]   = file.next();
-        col[b]   = file.next();
-        shift[b] = file.next();
-        h[b]     = file.next();
-      end
-      derive();
-    endfunction
-
-    // Column weight, edge slot and edge base of interface section 5.4
-    function void derive();
-      int unsigned base;
-      dv        = new[nb];
-      edge_base = new[nb];
-      foreach (dv[j]) dv[j] = 0;
-      for (int b = 0; b < blocks; b++) begin
-        slot[b] = dv[col[b]];
-        dv[col[b]]++;
-      end
-      base = 0;
-      for (int j = 0; j < nb; j++) begin
-        edge_base[j] = base;
-        base += (z / 16) * dv[j];
-      end
-    endfunction
-
-    function int unsigned n();
-      return nb * z;
-    endfunction
-
-    function field_e field();
-      case (q)
-        16:      return GF16;
-        64:      return GF64;
-        default: return GF256;
-      endcase
-    endfunction
-
-    function code_info_t info();
-      code_info_t value;
-      value           = '0;
-      value.valid     = 1'b1;
-      value.encodable = 1'b0;
-      value.field     = field();
-      value.zsel      = zsel_e'(z / 16 - 1);
-      value.mb        = (ROW_W + 1)'(mb);
-      value.nb        = (COL_W + 1)'(nb);
-      return value;
-    endfunction
-
-    // Block index of port p of row r, -1 past the row weight
-    function int block_of(int unsigned r, int unsigned p);
-      int unsigned seen;
-      seen = 0;
-      for (int b = 0; b < blocks; b++) begin
-        if (row[b] == r) begin
-          if (seen == p) return b;
-          seen++;
-        end
-      end
-      return -1;
-    endfunction
-
-    function row_info_t row_info(int unsigned r);
-      row_info_t value;
-      int        b;
-      value = '0;
-      for (int unsigned p = 0; p < PORT_COUNT; p++) begin
-        b = block_of(r, p);
-        if (b < 0) break;
-        value.dc                = DC_W'(p + 1);
-        value.port[p].col       = COL_W'(col[b]);
-        value.port[p].shift     = SHIFT_W'(shift[b]);
-        value.port[p].h         = sym_t'(h[b]);
-        value.port[p].dv        = 2'(dv[col[b]]);
-        value.port[p].slot      = 2'(slot[b]);
-        value.port[p].edge_base = SYMIDX_W'(edge_base[col[b]]);
-        value.port[p].node_base = SYMIDX_W'(col[b] * z / 16);
-      end
-      return value;
-    endfunction
-
-    // Multiplication in the polynomial basis, written from the field definition
-    function int unsigned gf_mul(int unsigned a, int unsigned b);
-      int unsigned poly;
-      int unsigned product;
-      int unsigned x;
-      case (q)
-        16:      poly = 'h13;
-        64:      poly = 'h43;
-        default: poly = 'h11d;
-      endcase
-      product = 0;
-      x       = a;
-      for (int unsigned k = 0; k < m; k++) begin
-        if (b[k]) product ^= x;
-        x = x << 1;
-        if ((x & q) != 0) x ^= poly;
-      end
-      return product;
-    endfunction
-
-    // Number of nonzero syndromes of a word
-    function int unsigned syndrome_weight(input logic [7:0] word[]);
-      int unsigned synd[];
-      int unsigned weight;
-      synd = new[mb * z];
-      foreach (synd[i]) synd[i] = 0;
-      for (int b = 0; b < blocks; b++) begin
-        for (int unsigned t = 0; t < z; t++) begin
-          synd[row[b]*z+t] ^= gf_mul(h[b], int'(word[col[b]*z+(t+shift[b])%z]));
-        end
-      end
-      weight = 0;
-      foreach (synd[i]) if (synd[i] != 0) weight++;
-      return weight;
-    endfunction
-  endclass
 
   // ==========================================================================
   // Expected messages of one group: every port and lane of one check group
@@ -260,7 +81,7 @@ package tb_dec_pkg;
     int unsigned       mandatory;
     int unsigned       errors;
 
-    function void read(vector_file file, dec_code codes[$]);
+    function void read(vector_file file, vector_code codes[$]);
       int unsigned n;
       int unsigned records;
       dec_group    current;
@@ -365,7 +186,7 @@ package tb_dec_pkg;
   // ==========================================================================
   // Whole vector file
   // ==========================================================================
-  function automatic bit read_vectors(input string path, ref dec_code codes[$],
+  function automatic bit read_vectors(input string path, ref vector_code codes[$],
                                       ref dec_frame frames[$]);
     vector_file  file;
     int unsigned version;
@@ -377,7 +198,7 @@ package tb_dec_pkg;
     frame_count = file.next();
     if (file.broken || version != VECTOR_VERSION) return 1'b0;
     for (int unsigned c = 0; c < code_count; c++) begin
-      dec_code code;
+      vector_code code;
       code = new();
       code.read(file);
       codes.push_back(code);

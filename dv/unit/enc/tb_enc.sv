@@ -4,6 +4,7 @@
 
 module tb_enc;
   import bxb_pkg::*;
+  import bxb_tb_code_pkg::*;
   import tb_enc_pkg::*;
 
   localparam cfg_t CFG = CFG_DEFAULT;

@@ -5,10 +5,11 @@
 // Members are read and written through handles in tb_enc
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off UNDRIVEN */
-// One package holds the reader and the classes of the vectors
+// One package holds the classes of the vectors
 /* verilator lint_off DECLFILENAME */
 package tb_enc_pkg;
   import bxb_pkg::*;
+  import bxb_tb_code_pkg::*;
 
   localparam int unsigned VECTOR_VERSION = 1;
 
@@ -21,165 +22,23 @@ package tb_enc_pkg;
   localparam int unsigned KIND_ABORT_ENCODING = 5;
 
   // ==========================================================================
-  // Token reader
+  // Code with its solve constants
   // ==========================================================================
-  class vector_file;
-    int fd;
-    bit broken;
+  class enc_code extends vector_code;
+    enc_solve_t parity;
 
-    function new(string path);
-      fd     = $fopen(path, "r");
-      broken = (fd == 0);
+    function new();
+      encodable = 1'b1;
     endfunction
-
-    function int unsigned next();
-      int unsigned value;
-      value = 0;
-      if (broken) return 0;
-      if ($fscanf(fd, "%h", value) != 1) broken = 1'b1;
-      return value;
-    endfunction
-  endclass
-
-  // ==========================================================================
-  // Code, its table fields and its solve constants
-  // ==========================================================================
-  class enc_code;
-    int unsigned index;
-    int unsigned q;
-    int unsigned z;
-    int unsigned mb;
-    int unsigned nb;
-    int unsigned blocks;
-    int unsigned row      [];
-    int unsigned col      [];
-    int unsigned shift    [];
-    int unsigned h        [];
-    int unsigned slot     [];
-    int unsigned dv       [];
-    int unsigned edge_base[];
-    enc_solve_t  parity;
 
     function void read(vector_file file);
-      index  = file.next();
-      q      = file.next();
-      z      = file.next();
-      mb     = file.next();
-      nb     = file.next();
-      blocks = file.next();
-      row    = new[blocks];
-      col    = new[blocks];
-      shift  = new[blocks];
-      h      = new[blocks];
-      slot   = new[blocks];
-      for (int b = 0; b < blocks; b++) begin
-        row[b]   = file.next();
-        col[b]   = file.next();
-        shift[b] = file.next();
-        h[b]     = file.next();
-      end
+      super.read(file);
       parity.c     = sym_t'(file.next());
       parity.kappa = sym_t'(file.next());
       parity.beta  = sym_t'(file.next());
       parity.tau   = SHIFT_W'(file.next());
       parity.delta = SHIFT_W'(file.next());
       parity.len   = ENC_LEN_W'(file.next());
-      derive();
-    endfunction
-
-    // Column weight, edge slot and edge base of interface section 5.4
-    function void derive();
-      int unsigned base;
-      dv        = new[nb];
-      edge_base = new[nb];
-      foreach (dv[j]) dv[j] = 0;
-      for (int b = 0; b < blocks; b++) begin
-        slot[b] = dv[col[b]];
-        dv[col[b]]++;
-      end
-      base = 0;
-      for (int j = 0; j < nb; j++) begin
-        edge_base[j] = base;
-        base += (z / 16) * dv[j];
-      end
-    endfunction
-
-    function int unsigned n();
-      return nb * z;
-    endfunction
-
-    function int unsigned k();
-      return (nb - mb) * z;
-    endfunction
-
-    function code_info_t info();
-      code_info_t value;
-      value           = '0;
-      value.valid     = 1'b1;
-      value.encodable = 1'b1;
-      case (q)
-        16:      value.field = GF16;
-        64:      value.field = GF64;
-        default: value.field = GF256;
-      endcase
-      value.zsel = zsel_e'(z / 16 - 1);
-      value.mb   = (ROW_W + 1)'(mb);
-      value.nb   = (COL_W + 1)'(nb);
-      return value;
-    endfunction
-
-    function row_info_t row_info(int unsigned r);
-      row_info_t   value;
-      int unsigned p;
-      value = '0;
-      p     = 0;
-      for (int b = 0; b < blocks; b++) begin
-        if (row[b] != r) continue;
-        value.dc                = DC_W'(p + 1);
-        value.port[p].col       = COL_W'(col[b]);
-        value.port[p].shift     = SHIFT_W'(shift[b]);
-        value.port[p].h         = sym_t'(h[b]);
-        value.port[p].dv        = 2'(dv[col[b]]);
-        value.port[p].slot      = 2'(slot[b]);
-        value.port[p].edge_base = SYMIDX_W'(edge_base[col[b]]);
-        value.port[p].node_base = SYMIDX_W'(col[b] * z / 16);
-        p++;
-      end
-      return value;
-    endfunction
-
-    // Multiplication in the polynomial basis, from the field definition
-    function int unsigned gf_mul(int unsigned a, int unsigned b);
-      int unsigned poly;
-      int unsigned product;
-      case (q)
-        16:      poly = 'h13;
-        64:      poly = 'h43;
-        default: poly = 'h11d;
-      endcase
-      product = 0;
-      for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
-        if (b[bit_index]) product ^= a;
-        a = a << 1;
-        if ((a & q) != 0) a ^= poly;
-      end
-      return product;
-    endfunction
-
-    // Number of unsatisfied checks of a word
-    function int unsigned syndrome_weight(byte unsigned word[]);
-      int unsigned synd[];
-      int unsigned weight;
-      synd = new[mb * z];
-      foreach (synd[i]) synd[i] = 0;
-      for (int b = 0; b < blocks; b++) begin
-        for (int unsigned t = 0; t < z; t++) begin
-          synd[row[b]*z+t] ^= gf_mul(h[b], 32'(word[col[b]*z+(t+shift[b])%z]));
-        end
-      end
-      weight = 0;
-      foreach (synd[i]) if (synd[i] != 0) weight++;
-      return weight;
     endfunction
   endclass
 
@@ -187,19 +46,19 @@ package tb_enc_pkg;
   // One encode job
   // ==========================================================================
   class enc_frame;
-    int unsigned  id;
-    int unsigned  code_index;
-    enc_code      code;
-    int unsigned  kind;
-    int unsigned  argument;
-    byte unsigned info          [];
-    byte unsigned expected      [];
+    int unsigned       id;
+    int unsigned       code_index;
+    enc_code           code;
+    int unsigned       kind;
+    int unsigned       argument;
+    logic        [7:0] info          [];
+    logic        [7:0] expected      [];
 
     // runtime
-    int unsigned  seq;
-    bit           aborted;
-    int unsigned  beats_written;
-    int unsigned  mismatches;
+    int unsigned       seq;
+    bit                aborted;
+    int unsigned       beats_written;
+    int unsigned       mismatches;
 
     function void read(vector_file file, enc_code codes[$]);
       code_index = file.next();

@@ -11,19 +11,21 @@ package bxb_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    int unsigned lanes;         // CNPs, VNUs and banks per bank group
-    int unsigned ports;         // maximum row weight dc
-    int unsigned nm_max;        // maximum entries per message
-    int unsigned n_max;         // symbols per code
-    int unsigned edge_max;      // edges per code
-    int unsigned mb_max;        // base-matrix rows
-    int unsigned nb_max;        // base-matrix columns
-    int unsigned iter_max;      // iterations per job
-    int unsigned codes;         // codes in the code table
-    int unsigned ecn_bubbles;   // frontier slots per elementary step
-    int unsigned jobs_max;      // jobs in flight
+    int unsigned lanes;        // CNPs, VNUs and banks per bank group
+    int unsigned ports;        // maximum row weight dc
+    int unsigned nm_max;       // maximum entries per message
+    int unsigned n_max;        // symbols per code
+    int unsigned edge_max;     // edges per code
+    int unsigned mb_max;       // base-matrix rows
+    int unsigned nb_max;       // base-matrix columns
+    int unsigned iter_max;     // iterations per job
+    int unsigned codes;        // codes in the code table
+    int unsigned ecn_bubbles;  // frontier slots per elementary step
+    int unsigned jobs_max;     // jobs in flight
   } cfg_t;
 
+  // Formatter off to keep the columns of this table
+  // verilog_format: off
   localparam cfg_t CFG_DEFAULT = '{
     lanes:       16,
     ports:       8,
@@ -52,11 +54,14 @@ package bxb_pkg;
     ecn_bubbles: 9,
     jobs_max:    4
   };
+  // verilog_format: on
 
   // ==========================================================================
   // Fixed formats
   // ==========================================================================
 
+  // Formatter off to keep the columns of this table
+  // verilog_format: off
   localparam int unsigned SYM_W        = 8;   // symbol, polynomial basis
   localparam int unsigned LDR_W        = 5;   // log-density ratio
   localparam int unsigned LDR_MAX      = 31;
@@ -99,6 +104,7 @@ package bxb_pkg;
   typedef logic [COUNT_W-1:0]  count_t;
   typedef logic [LCH_W-1:0]    lch_t;
   typedef logic [OFFSET_W-1:0] offset_t;
+  // verilog_format: on
 
   // Field select, primitive polynomials x^4+x+1, x^6+x+1, x^8+x^4+x^3+x^2+1
   typedef enum logic [1:0] {
@@ -125,8 +131,8 @@ package bxb_pkg;
 
   // Channel record of one symbol (hard decision, bit magnitudes, forced)
   typedef struct packed {
-    logic                       forced;
-    sym_t                       hard;
+    logic                           forced;
+    sym_t                           hard;
     logic [BITS_MAX-1:0][LDR_W-1:0] mag;
   } chan_t;
 
@@ -134,7 +140,7 @@ package bxb_pkg;
 
   // Run-time mode shared by every lane of a job
   typedef struct packed {
-    field_e  field;
+    field_e field;
     logic [NM_W-1:0] nm;
     offset_t offset;
   } mode_t;
@@ -155,29 +161,29 @@ package bxb_pkg;
   } port_info_t;
 
   typedef struct packed {
-    logic [DC_W-1:0]                        dc;
-    port_info_t [CFG_DEFAULT.ports-1:0]     port;
+    logic [DC_W-1:0]                    dc;
+    port_info_t [CFG_DEFAULT.ports-1:0] port;
   } row_info_t;
 
   typedef struct packed {
-    logic                valid;
-    logic                encodable;
-    field_e              field;
-    zsel_e               zsel;
-    logic [ROW_W:0]      mb;         // 1..12
-    logic [COL_W:0]      nb;         // 1..36
+    logic           valid;
+    logic           encodable;
+    field_e         field;
+    zsel_e          zsel;
+    logic [ROW_W:0] mb;         // 1..12
+    logic [COL_W:0] nb;         // 1..36
   } code_info_t;
 
   // Scheduler read of one row of a code slot
   typedef struct packed {
-    logic [CODE_W-1:0]   code;
-    logic                slot;
-    logic [ROW_W-1:0]    row;
+    logic [CODE_W-1:0] code;
+    logic              slot;
+    logic [ROW_W-1:0]  row;
   } ct_req_t;
 
   typedef struct packed {
-    code_info_t          code;
-    row_info_t           row;
+    code_info_t code;
+    row_info_t  row;
   } ct_rsp_t;
 
   // ==========================================================================
@@ -185,22 +191,22 @@ package bxb_pkg;
   // ==========================================================================
 
   typedef enum logic [3:0] {
-    ST_OK          = 4'd0,
-    ST_DECODE_FAIL = 4'd1,
-    ST_CRC_FAIL    = 4'd2,
-    ST_INVALID     = 4'd3,
-    ST_BAD_CODE    = 4'd4,
-    ST_DESC_ERR    = 4'd5,
-    ST_BUS_ERR     = 4'd6,
-    ST_ABORTED     = 4'd7,
+    ST_OK            = 4'd0,
+    ST_DECODE_FAIL   = 4'd1,
+    ST_CRC_FAIL      = 4'd2,
+    ST_INVALID       = 4'd3,
+    ST_BAD_CODE      = 4'd4,
+    ST_DESC_ERR      = 4'd5,
+    ST_BUS_ERR       = 4'd6,
+    ST_ABORTED       = 4'd7,
     ST_NOT_ENCODABLE = 4'd8
   } status_e;
 
   typedef struct packed {
-    logic                  early_stop;
-    logic                  crc_check;
-    logic                  harq_in;
-    logic                  harq_out;
+    logic early_stop;
+    logic crc_check;
+    logic harq_in;
+    logic harq_out;
   } job_flags_t;
 
   // Validated decode job as handed from bxb_regs to the engines
@@ -224,43 +230,46 @@ package bxb_pkg;
   } job_t;
 
   typedef struct packed {
-    logic [SEQ_W-1:0]      seq;
-    status_e               status;
-    logic [ITER_W-1:0]     iters;
-    logic                  crc_ok;
-    logic                  soft_written;
+    logic [SEQ_W-1:0]  seq;
+    status_e           status;
+    logic [ITER_W-1:0] iters;
+    logic              crc_ok;
+    logic              soft_written;
   } result_t;
 
   // ==========================================================================
   // Encoder
   // ==========================================================================
 
+  // Formatter off to keep the columns of this table
+  // verilog_format: off
   localparam int unsigned ENC_SETS       = 3;   // codewords held by bxb_enc
   localparam int unsigned ENC_LEN_W      = 7;   // coset length L, 1..64
   localparam int unsigned ENC_CT_PENDING = 2;   // code-table reads outstanding
   localparam int unsigned ENC_LANES      = AXI_DATA_W / SYM_W;
+  // verilog_format: on
 
   // First-parity solve constants of a code slot, derived at commit
   typedef struct packed {
-    sym_t                 c;        // a / b, 0 for a one-term circulant
-    sym_t                 kappa;    // 1 / (1 + c^L)
-    sym_t                 beta;     // 1 / b
-    logic [SHIFT_W-1:0]   tau;      // shift of term b
-    logic [SHIFT_W-1:0]   delta;    // shift of a minus shift of b, or 0
-    logic [ENC_LEN_W-1:0] len;      // coset length L
+    sym_t                 c;      // a / b, 0 for a one-term circulant
+    sym_t                 kappa;  // 1 / (1 + c^L)
+    sym_t                 beta;   // 1 / b
+    logic [SHIFT_W-1:0]   tau;    // shift of term b
+    logic [SHIFT_W-1:0]   delta;  // shift of a minus shift of b, or 0
+    logic [ENC_LEN_W-1:0] len;    // coset length L
   } enc_solve_t;
 
   // Encoder read of one row of a code slot
   typedef struct packed {
-    logic [CODE_W-1:0]   code;
-    logic                slot;
-    logic [ROW_W-1:0]    row;
+    logic [CODE_W-1:0] code;
+    logic              slot;
+    logic [ROW_W-1:0]  row;
   } enc_ct_req_t;
 
   typedef struct packed {
-    code_info_t          code;
-    row_info_t           row;
-    enc_solve_t          parity;    // first-parity solve constants
+    code_info_t code;
+    row_info_t  row;
+    enc_solve_t parity;  // first-parity solve constants
   } enc_ct_rsp_t;
 
   // Validated encode job as handed from bxb_regs to bxb_enc
@@ -275,8 +284,8 @@ package bxb_pkg;
 
   // ST_OK, ST_BUS_ERR or ST_ABORTED
   typedef struct packed {
-    logic [SEQ_W-1:0]      seq;
-    status_e               status;
+    logic [SEQ_W-1:0] seq;
+    status_e          status;
   } enc_result_t;
 
   // ==========================================================================
@@ -285,24 +294,22 @@ package bxb_pkg;
 
   typedef struct packed {
     logic [AXI_ADDR_W-1:0]  addr;
-    logic [DMA_BEATS_W-1:0] beats;   // 1..4095
+    logic [DMA_BEATS_W-1:0] beats;  // 1..4095
   } dma_cmd_t;
 
   typedef struct packed {
-    logic [AXI_DATA_W-1:0]  data;
-    logic                   last;
-    logic                   err;     // SLVERR or DECERR on this beat
+    logic [AXI_DATA_W-1:0] data;
+    logic                  last;
+    logic                  err;   // SLVERR or DECERR on this beat
   } dma_rdata_t;
 
   typedef struct packed {
-    logic [AXI_DATA_W-1:0]  data;
-    logic                   last;
+    logic [AXI_DATA_W-1:0] data;
+    logic                  last;
   } dma_wdata_t;
 
   // One per write command, after every burst of it has its B response
-  typedef struct packed {
-    logic                   err;
-  } dma_wrsp_t;
+  typedef struct packed {logic err;} dma_wrsp_t;
 
   // ==========================================================================
   // Decoder datapath, per lane
@@ -310,34 +317,34 @@ package bxb_pkg;
 
   // Read path to VNU, one beat per cycle
   typedef struct packed {
-    logic                   first;     // first beat of the message
-    logic                   last;      // last beat of the message
-    logic [1:0]             dv;
-    logic                   absent1;
-    logic                   absent2;
-    count_t                 count1;
-    count_t                 count2;
-    beat_t                  v1;        // other slot, earlier block row
-    beat_t                  v2;        // other slot, later block row
-    beat_t                  intr;      // intrinsic list beat
-    chan_t                  chan;
+    logic       first;    // first beat of the message
+    logic       last;     // last beat of the message
+    logic [1:0] dv;
+    logic       absent1;
+    logic       absent2;
+    count_t     count1;
+    count_t     count2;
+    beat_t      v1;       // other slot, earlier block row
+    beat_t      v2;       // other slot, later block row
+    beat_t      intr;     // intrinsic list beat
+    chan_t      chan;
   } vnu_req_t;
 
   // Message beat between VNU, permutation, CNP and write path
   typedef struct packed {
-    logic                   first;
-    logic                   last;
-    count_t                 count;     // valid entries of the message
-    beat_t                  entries;
+    logic   first;
+    logic   last;
+    count_t count;    // valid entries of the message
+    beat_t  entries;
   } msg_beat_t;
 
   // CNP output beat of one port, decision carried on every beat
   typedef struct packed {
-    logic                   first;
-    logic                   last;
-    count_t                 count;
-    beat_t                  entries;
-    sym_t                   decision;
+    logic   first;
+    logic   last;
+    count_t count;
+    beat_t  entries;
+    sym_t   decision;
   } cnp_beat_t;
 
   // CNP block of a message: nm rounded up to a power of two
@@ -354,19 +361,19 @@ package bxb_pkg;
 
   // Check control shared by all lanes of a group
   typedef struct packed {
-    logic [PORT_W-1:0]      port;
-    logic                   last_port;
-    logic [DC_W-1:0]        dc;
-    mode_t                  mode;
+    logic [PORT_W-1:0] port;
+    logic              last_port;
+    logic [DC_W-1:0]   dc;
+    mode_t             mode;
   } check_ctl_t;
 
   // Load path to msgmem, one intrinsic beat per cycle and lane
   typedef struct packed {
-    logic [SYMIDX_W-1:0]    node;      // lane-local node index
-    logic                   beat;
-    logic                   last;
-    beat_t                  entries;
-    chan_t                  chan;      // valid with the first beat
+    logic [SYMIDX_W-1:0] node;     // lane-local node index
+    logic                beat;
+    logic                last;
+    beat_t               entries;
+    chan_t               chan;     // valid with the first beat
   } load_beat_t;
 
   // ==========================================================================

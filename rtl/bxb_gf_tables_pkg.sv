@@ -10,6 +10,9 @@ package bxb_gf_tables_pkg;
 
   localparam int unsigned ALOG_DEPTH = 512;
 
+  // Formatter off to keep 16 entries a line
+  // verilog_format: off
+
   // Antilog tables repeat with period q-1 so log(h)+k needs no modulo
 
   // GF16, polynomial 0x13
@@ -196,6 +199,7 @@ package bxb_gf_tables_pkg;
       8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b,
       8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b, 8'h0b
   };
+  // verilog_format: on
 
 endpackage
 /* verilator lint_on UNUSEDPARAM */

@@ -56,6 +56,9 @@ def main():
         "",
         f"  localparam int unsigned ALOG_DEPTH = {ALOG_DEPTH};",
         "",
+        "  // Formatter off to keep 16 entries a line",
+        "  // verilog_format: off",
+        "",
         "  // Antilog tables repeat with period q-1 so log(h)+k needs no modulo",
     ]
     for name, bits, poly in FIELDS:
@@ -77,6 +80,7 @@ def main():
         "  localparam logic [7:0] LQ [256] = '{",
         rows([lq(m) for m in range(256)]),
         "  };",
+        "  // verilog_format: on",
         "",
         "endpackage",
         "/* verilator lint_on UNUSEDPARAM */",

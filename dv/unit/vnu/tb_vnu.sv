@@ -127,7 +127,8 @@ module tb_vnu;
     if (msg.count == q) begin
       return 31;
     end
-    value = msg.entries[msg.count-1].ldr + ((lq(q - msg.count) > offset) ? lq(q - msg.count) - offset : 0);
+    value = msg.entries[msg.count-1].ldr +
+        ((lq(q - msg.count) > offset) ? lq(q - msg.count) - offset : 0);
     return (value > 31) ? 31 : value;
   endfunction
 

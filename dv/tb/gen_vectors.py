@@ -41,6 +41,9 @@ REFERENCE = "ref_gf64_n384"
 FIELDS = [16, 64, 256]
 ATTEMPTS = 12
 
+# Make runs the other generators beside this one, so two workers by default
+JOBS_DEFAULT = 2
+
 
 # ----------------------------------------------------------------------------
 # Frame plan
@@ -527,7 +530,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default=os.path.join(REPO, "build", "tb", "vectors"))
     parser.add_argument("--tests", default=",".join(PLANS))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--jobs", type=int, default=JOBS_DEFAULT)
     args = parser.parse_args()
     offsets = offset_table()
     names = args.tests.split(",")

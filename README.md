@@ -101,7 +101,7 @@ the synthesis script gained its per-unit reports.
 
 The load and decode cycles of every test code at nm 4, 16 and 32 are listed
 below, as measured by `make load-rate` in the simulator at the full
-configuration with a fast memory and the previous offset table. Each case
+configuration with a fast memory and the reset offset table. Each case
 sends two frames of one code and nm at 10 fixed iterations to an idle
 decoder. The load runs from the first LLR read address to the frame start,
 the decode from the frame start to the first decision write address, and the
@@ -111,27 +111,27 @@ exceed the decode. Lower iteration limits were not measured.
 
 | Code | Field | N | nm | Load (cycles) | Decode, 10 iterations (cycles) | Frame interval (cycles) | Load inside decode |
 |---|---|---|---|---|---|---|---|
-| gf16_z16_n64 | GF(16) | 64 | 4 | 85 | 854 | 850 | yes |
-| gf16_z16_n64 | GF(16) | 64 | 16 | 97 | 1,160 | 1,156 | yes |
-| gf16_z32_n384 | GF(16) | 384 | 4 | 403 | 2,185 | 2,181 | yes |
-| gf16_z32_n384 | GF(16) | 384 | 16 | 415 | 3,101 | 3,097 | yes |
-| gf16_dv3_z48_n384 | GF(16) | 384 | 4 | 403 | 2,554 | 2,550 | yes |
-| gf16_dv3_z48_n384 | GF(16) | 384 | 16 | 417 | 4,084 | 4,080 | yes |
-| gf64_dv3_z16_n192 | GF(64) | 192 | 4 | 213 | 2,774 | 2,770 | yes |
-| gf64_dv3_z16_n192 | GF(64) | 192 | 16 | 223 | 3,572 | 3,568 | yes |
-| gf64_dv3_z16_n192 | GF(64) | 192 | 32 | 415 | 4,888 | 4,884 | yes |
-| ref_gf64_n384 | GF(64) | 384 | 4 | 404 | 1,499 | 1,495 | yes |
-| ref_gf64_n384 | GF(64) | 384 | 16 | 416 | 2,454 | 2,450 | yes |
-| ref_gf64_n384 | GF(64) | 384 | 32 | 801 | 4,380 | 4,376 | yes |
-| gf64_mixed_z32_n384 | GF(64) | 384 | 4 | 403 | 2,602 | 2,598 | yes |
-| gf64_mixed_z32_n384 | GF(64) | 384 | 16 | 415 | 3,633 | 3,629 | yes |
-| gf64_mixed_z32_n384 | GF(64) | 384 | 32 | 800 | 5,307 | 5,303 | yes |
-| gf256_z16_n128 | GF(256) | 128 | 4 | 149 | 1,644 | 1,640 | yes |
-| gf256_z16_n128 | GF(256) | 128 | 16 | 159 | 2,175 | 2,171 | yes |
-| gf256_z16_n128 | GF(256) | 128 | 32 | 288 | 3,031 | 3,027 | yes |
-| gf256_z48_n576 | GF(256) | 576 | 4 | 597 | 2,227 | 2,223 | yes |
-| gf256_z48_n576 | GF(256) | 576 | 16 | 609 | 3,158 | 3,154 | yes |
-| gf256_z48_n576 | GF(256) | 576 | 32 | 1,184 | 4,710 | 4,706 | yes |
+| gf16_z16_n64 | GF(16) | 64 | 4 | 84 | 915 | 911 | yes |
+| gf16_z16_n64 | GF(16) | 64 | 16 | 95 | 1,220 | 1,216 | yes |
+| gf16_z32_n384 | GF(16) | 384 | 4 | 403 | 2,307 | 2,303 | yes |
+| gf16_z32_n384 | GF(16) | 384 | 16 | 417 | 3,223 | 3,219 | yes |
+| gf16_dv3_z48_n384 | GF(16) | 384 | 4 | 404 | 2,672 | 2,668 | yes |
+| gf16_dv3_z48_n384 | GF(16) | 384 | 16 | 415 | 4,204 | 4,200 | yes |
+| gf64_dv3_z16_n192 | GF(64) | 192 | 4 | 211 | 2,958 | 2,954 | yes |
+| gf64_dv3_z16_n192 | GF(64) | 192 | 16 | 224 | 3,752 | 3,748 | yes |
+| gf64_dv3_z16_n192 | GF(64) | 192 | 32 | 415 | 5,071 | 5,067 | yes |
+| ref_gf64_n384 | GF(64) | 384 | 4 | 404 | 1,588 | 1,584 | yes |
+| ref_gf64_n384 | GF(64) | 384 | 16 | 416 | 2,462 | 2,458 | yes |
+| ref_gf64_n384 | GF(64) | 384 | 32 | 799 | 4,383 | 4,379 | yes |
+| gf64_mixed_z32_n384 | GF(64) | 384 | 4 | 403 | 2,721 | 2,717 | yes |
+| gf64_mixed_z32_n384 | GF(64) | 384 | 16 | 416 | 3,755 | 3,751 | yes |
+| gf64_mixed_z32_n384 | GF(64) | 384 | 32 | 799 | 5,435 | 5,431 | yes |
+| gf256_z16_n128 | GF(256) | 128 | 4 | 147 | 1,764 | 1,760 | yes |
+| gf256_z16_n128 | GF(256) | 128 | 16 | 159 | 2,296 | 2,292 | yes |
+| gf256_z16_n128 | GF(256) | 128 | 32 | 289 | 3,151 | 3,147 | yes |
+| gf256_z48_n576 | GF(256) | 576 | 4 | 597 | 2,317 | 2,313 | yes |
+| gf256_z48_n576 | GF(256) | 576 | 16 | 607 | 3,253 | 3,249 | yes |
+| gf256_z48_n576 | GF(256) | 576 | 32 | 1,183 | 4,808 | 4,804 | yes |
 
 Every top-level test and unit test runs in the simulator at the full
 configuration (16 lanes). Verilator runs every unit test and the top-level
@@ -311,11 +311,9 @@ reports them apart from new failures.
   well below FER 1e-2 where offsets tie and the smaller wins, and the GF(16)
   entries vary from one nm to the next by more than the curve would suggest.
   The package header lists every point with its errors.
-- The load table above was measured with the previous offset table and VNU
-  latency of 8 and was not measured again. The load of the next frame
-  finishes inside a decode of 10 iterations for every test code at nm 4, 16
-  and 32. By count the load of a 576-symbol code at nm 32 (1,184 cycles) is
-  not hidden at an iteration limit of one or two.
+- At an iteration limit of one or two, the load of a 576-symbol code at
+  nm 32 (1,183 cycles in `make load-rate`) is by count longer than the
+  decode, so it is not hidden. Such limits were not measured.
 - The elementary-step proof (sorted and distinct outputs within nm+4 cycles
   at GF(16) and nm = 4) is only bounded: a bounded run reaches depth 8, short
   of the end of a check at about 10 cycles, and the unbounded engine timed

@@ -686,7 +686,7 @@ module tb_dec;
   endfunction
 
   // Node of one lane and port of check k, as placed by the code
-  function automatic int unsigned rate_node(input dec_code code, input int unsigned k,
+  function automatic int unsigned rate_node(input vector_code code, input int unsigned k,
                                             input int unsigned port, input int unsigned lane);
     int b;
     b = code.block_of(rate_layer[k], port);
@@ -695,7 +695,7 @@ module tb_dec;
 
   function automatic void rate_close(input int frame_index);
     dec_frame    frame;
-    dec_code     code;
+    vector_code  code;
     int unsigned checks;
     int unsigned limit;
     int unsigned credits;

@@ -5,9 +5,13 @@
 module bxb_ram_1r1w
   import bxb_ram_pkg::*;
 #(
-    parameter  int unsigned WIDTH  = 8,
-    parameter  int unsigned DEPTH  = 16,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH      = 8,
+    parameter  int unsigned DEPTH      = 16,
+    // With READ_AHEAD set, rd_en and rd_addr are given one cycle before the
+    // read and are registered here, GROUP_ROWS tile rows to an address copy
+    parameter  bit          READ_AHEAD = 1'b0,
+    parameter  int unsigned GROUP_ROWS = 8,
+    localparam int unsigned ADDR_W     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              wr_en,
@@ -29,7 +33,21 @@ module bxb_ram_1r1w
     // ========================================================================
     // Flop array
     // ========================================================================
-    logic [WIDTH-1:0] mem[DEPTH];
+    logic [ WIDTH-1:0] mem       [DEPTH];
+    logic              read;
+    logic [ADDR_W-1:0] read_addr;
+
+    if (READ_AHEAD) begin : g_ahead
+      always_ff @(posedge clk) begin
+        read <= rd_en;
+        if (rd_en) begin
+          read_addr <= rd_addr;
+        end
+      end
+    end else begin : g_direct
+      assign read      = rd_en;
+      assign read_addr = rd_addr;
+    end
 
     always_ff @(posedge clk) begin
       if (wr_en) begin
@@ -41,13 +59,13 @@ module bxb_ram_1r1w
 
     // Addresses past DEPTH read as zero, so no read is left undefined
     if (DEPTH == 2 ** ADDR_W) begin : g_full
-      assign rd_word = mem[rd_addr];
+      assign rd_word = mem[read_addr];
     end else begin : g_partial
-      assign rd_word = (32'(rd_addr) < DEPTH) ? mem[rd_addr] : '0;
+      assign rd_word = (32'(read_addr) < DEPTH) ? mem[read_addr] : '0;
     end
 
     always_ff @(posedge clk) begin
-      if (rd_en) begin
+      if (read) begin
         rd_data <= rd_word;
       end
     end
@@ -67,6 +85,8 @@ module bxb_ram_1r1w
     localparam int unsigned PAD_WIDTH = COLS * TILE_WIDTH;
     localparam int unsigned SLOTS = 2 ** ROW_W;
 
+    localparam int unsigned GROUPS = (ROWS + GROUP_ROWS - 1) / GROUP_ROWS;
+
     logic [TILE_ADDR_W-1:0] wr_word;
     logic [TILE_ADDR_W-1:0] rd_word;
     logic [      ROW_W-1:0] wr_row;
@@ -75,8 +95,12 @@ module bxb_ram_1r1w
     logic [  PAD_WIDTH-1:0] wr_data_pad;
     /* verilator lint_off UNUSEDSIGNAL */
     // Padding columns above WIDTH are never read
-    logic [  PAD_WIDTH-1:0] rd_data_pad [SLOTS];
+    logic [  PAD_WIDTH-1:0] rd_data_pad [ SLOTS];
     /* verilator lint_on UNUSEDSIGNAL */
+    logic                   read;
+    logic [      ROW_W-1:0] read_row;
+    logic [       ROWS-1:0] tile_rd_en;
+    logic [TILE_ADDR_W-1:0] tile_rd_word[GROUPS];
 
     assign wr_word     = TILE_ADDR_W'(wr_addr);
     assign rd_word     = TILE_ADDR_W'(rd_addr);
@@ -90,9 +114,48 @@ module bxb_ram_1r1w
       assign rd_row = '0;
     end
 
+    // Read enables and addresses at the tiles
+    if (READ_AHEAD) begin : g_ahead
+      always_ff @(posedge clk) begin
+        read <= rd_en;
+        if (rd_en) begin
+          read_row <= rd_row;
+        end
+        for (int row = 0; row < ROWS; row++) begin
+          tile_rd_en[row] <= rd_en && (rd_row == ROW_W'(row));
+        end
+      end
+
+      // Each group loads its own copy only for a read of its rows, so the
+      // copies are not equal registers and synthesis keeps them apart.
+      for (genvar group = 0; group < GROUPS; group++) begin : g_group
+        logic hit;
+
+        assign hit = rd_en && (32'(rd_row) >= group * GROUP_ROWS)
+                  && (32'(rd_row) < (group + 1) * GROUP_ROWS);
+
+        always_ff @(posedge clk) begin
+          if (hit) begin
+            tile_rd_word[group] <= rd_word;
+          end
+        end
+      end
+    end else begin : g_direct
+      assign read     = rd_en;
+      assign read_row = rd_row;
+
+      for (genvar row = 0; row < ROWS; row++) begin : g_enable
+        assign tile_rd_en[row] = rd_en && (rd_row == ROW_W'(row));
+      end
+
+      for (genvar group = 0; group < GROUPS; group++) begin : g_group
+        assign tile_rd_word[group] = rd_word;
+      end
+    end
+
     always_ff @(posedge clk) begin
-      if (rd_en) begin
-        rd_row_q <= rd_row;
+      if (read) begin
+        rd_row_q <= read_row;
       end
     end
 
@@ -105,10 +168,8 @@ module bxb_ram_1r1w
 
     for (genvar row = 0; row < ROWS; row++) begin : g_tile_row
       logic wr_sel;
-      logic rd_sel;
 
       assign wr_sel = wr_en && (wr_row == ROW_W'(row));
-      assign rd_sel = rd_en && (rd_row == ROW_W'(row));
 
       for (genvar col = 0; col < COLS; col++) begin : g_tile_col
         logic [TILE_WIDTH-1:0] tile_wdata;
@@ -120,8 +181,8 @@ module bxb_ram_1r1w
         if (KIND == 0) begin : g_rf32x46
           fakeregfile_32x46 u_macro (
               .rclk     (clk),
-              .ren_in   (rd_sel),
-              .raddr_in (rd_word),
+              .ren_in   (tile_rd_en[row]),
+              .raddr_in (tile_rd_word[row/GROUP_ROWS]),
               .rdata_out(tile_rdata),
               .wclk     (clk),
               .wen_in   (wr_sel),
@@ -132,8 +193,8 @@ module bxb_ram_1r1w
         end else if (KIND == 1) begin : g_rf64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk),
-              .ren_in   (rd_sel),
-              .raddr_in (rd_word),
+              .ren_in   (tile_rd_en[row]),
+              .raddr_in (tile_rd_word[row/GROUP_ROWS]),
               .rdata_out(tile_rdata),
               .wclk     (clk),
               .wen_in   (wr_sel),
@@ -144,8 +205,8 @@ module bxb_ram_1r1w
         end else begin : g_rf128x64
           fakeregfile_128x64 u_macro (
               .rclk     (clk),
-              .ren_in   (rd_sel),
-              .raddr_in (rd_word),
+              .ren_in   (tile_rd_en[row]),
+              .raddr_in (tile_rd_word[row/GROUP_ROWS]),
               .rdata_out(tile_rdata),
               .wclk     (clk),
               .wen_in   (wr_sel),

@@ -10,9 +10,18 @@ module tb_prim_ram_1r1w;
 `ifndef TB_RAM_DEPTH
   `define TB_RAM_DEPTH 48
 `endif
+`ifndef TB_RAM_GROUP_ROWS
+  `define TB_RAM_GROUP_ROWS 8
+`endif
+`ifdef TB_RAM_AHEAD
+  `define TB_RAM_READ_AHEAD 1'b1
+`else
+  `define TB_RAM_READ_AHEAD 1'b0
+`endif
 
   localparam int unsigned WIDTH = `TB_RAM_WIDTH;
   localparam int unsigned DEPTH = `TB_RAM_DEPTH;
+  localparam bit READ_AHEAD = `TB_RAM_READ_AHEAD;
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned CYCLES = 20000;
   localparam int unsigned CHECKS_MIN = 8000;
@@ -24,6 +33,11 @@ module tb_prim_ram_1r1w;
   logic                     rd_en;
   logic        [ADDR_W-1:0] rd_addr;
   logic        [ WIDTH-1:0] rd_data;
+  logic                     dut_wr_en;
+  logic        [ADDR_W-1:0] dut_wr_addr;
+  logic        [ WIDTH-1:0] dut_wr_data;
+  logic                     model_rd_en;
+  logic        [ADDR_W-1:0] model_rd_addr;
 
   logic        [ WIDTH-1:0] model          [DEPTH];
   bit                       written        [DEPTH];
@@ -35,13 +49,15 @@ module tb_prim_ram_1r1w;
   int unsigned              cycles;
 
   bxb_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH     (WIDTH),
+      .DEPTH     (DEPTH),
+      .READ_AHEAD(READ_AHEAD),
+      .GROUP_ROWS(`TB_RAM_GROUP_ROWS)
   ) dut (
       .clk    (clk),
-      .wr_en  (wr_en),
-      .wr_addr(wr_addr),
-      .wr_data(wr_data),
+      .wr_en  (dut_wr_en),
+      .wr_addr(dut_wr_addr),
+      .wr_data(dut_wr_data),
       .rd_en  (rd_en),
       .rd_addr(rd_addr),
       .rd_data(rd_data)
@@ -69,6 +85,32 @@ module tb_prim_ram_1r1w;
   endtask
 
   // ==========================================================================
+  // Read ahead
+  // ==========================================================================
+  // With READ_AHEAD the RAM takes the read one cycle before it happens, so
+  // the writes are delayed by a cycle here and the model sees both late.
+  if (READ_AHEAD) begin : g_ahead
+    initial begin
+      dut_wr_en   = 1'b0;
+      model_rd_en = 1'b0;
+    end
+
+    always @(posedge clk) begin
+      dut_wr_en     <= wr_en;
+      dut_wr_addr   <= wr_addr;
+      dut_wr_data   <= wr_data;
+      model_rd_en   <= rd_en;
+      model_rd_addr <= rd_addr;
+    end
+  end else begin : g_direct
+    assign dut_wr_en     = wr_en;
+    assign dut_wr_addr   = wr_addr;
+    assign dut_wr_data   = wr_data;
+    assign model_rd_en   = rd_en;
+    assign model_rd_addr = rd_addr;
+  end
+
+  // ==========================================================================
   // Model
   // ==========================================================================
   // A read returns the contents before a write of the same edge, and the
@@ -80,16 +122,16 @@ module tb_prim_ram_1r1w;
         fail($sformatf("read data %h, expected %h", rd_data, expected));
       end
     end
-    if (rd_en) begin
-      expected       = model[rd_addr];
-      expected_known = written[rd_addr];
-      if (wr_en && wr_addr == rd_addr) begin
+    if (model_rd_en) begin
+      expected       = model[model_rd_addr];
+      expected_known = written[model_rd_addr];
+      if (dut_wr_en && dut_wr_addr == model_rd_addr) begin
         collisions++;
       end
     end
-    if (wr_en) begin
-      model[wr_addr]   = wr_data;
-      written[wr_addr] = 1'b1;
+    if (dut_wr_en) begin
+      model[dut_wr_addr]   = dut_wr_data;
+      written[dut_wr_addr] = 1'b1;
     end
   end
 
@@ -99,6 +141,9 @@ module tb_prim_ram_1r1w;
     #1;
     if (dut.g_macros.ROWS < 2 || dut.g_macros.COLS < 2) begin
       fail($sformatf("tiles %0d x %0d", dut.g_macros.ROWS, dut.g_macros.COLS));
+    end
+    if (READ_AHEAD && dut.g_macros.GROUPS < 2) begin
+      fail($sformatf("%0d address group", dut.g_macros.GROUPS));
     end
   end
 `endif
@@ -175,6 +220,7 @@ module tb_prim_ram_1r1w;
       drive($urandom_range(99) < 60, waddr, $urandom_range(99) < 70, ($urandom_range(3
             ) == 0) ? waddr : random_addr());
     end
+    drive(1'b0, '0, 1'b0, '0);
     drive(1'b0, '0, 1'b0, '0);
     drive(1'b0, '0, 1'b0, '0);
 

@@ -16,7 +16,8 @@ module bxb_codetab
     input logic clk,
     input logic rst_n,
 
-    // Host window, inactive slot of each code
+    // Host window, inactive slot of each code. A read is requested one
+    // cycle before it takes place and its word is returned the cycle after.
     input  logic                     win_wr_valid,
     input  logic [       CODE_W-1:0] win_wr_code,
     input  logic [CT_WORD_IDX_W-1:0] win_wr_word,
@@ -183,41 +184,59 @@ module bxb_codetab
   // ==========================================================================
   // Window RAM, host reads win over validation reads
   // ==========================================================================
-  logic                  win_ram_wr_en;
-  logic [WIN_ADDR_W-1:0] win_ram_wr_addr;
-  logic                  win_ram_rd_en;
-  logic [WIN_ADDR_W-1:0] win_ram_rd_addr;
-  logic [ CT_WORD_W-1:0] win_ram_rd_data;
-  logic                  host_rd_block;
-  logic                  val_rd_want;
-  logic                  val_rd_go;
-  logic                  host_rd_header_q;
-  logic [ CT_WORD_W-1:0] host_header_q;
+  logic                      win_ram_wr_en;
+  logic [    WIN_ADDR_W-1:0] win_ram_wr_addr;
+  logic                      win_ram_rd_next;
+  logic [    WIN_ADDR_W-1:0] win_ram_rd_addr_next;
+  logic [     CT_WORD_W-1:0] win_ram_rd_data;
+  logic                      host_rd_q;
+  logic [        CODE_W-1:0] host_rd_code_q;
+  logic [ CT_WORD_IDX_W-1:0] host_rd_word_q;
+  logic                      host_rd_block;
+  logic                      host_rd_block_next;
+  logic                      val_rd_want;
+  logic                      val_rd_want_next;
+  logic                      val_rd_go;
+  logic                      val_reading_next;
+  logic [CT_BLOCK_IDX_W-1:0] issue_index_next;
+  logic                      issue_done_next;
+  logic [         CODES-1:0] active_next;
+  logic                      host_rd_header_q;
+  logic [     CT_WORD_W-1:0] host_header_q;
 
-  assign host_rd_block = win_rd_valid && (win_rd_word != '0);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_rd_q      <= 1'b0;
+      host_rd_code_q <= '0;
+      host_rd_word_q <= '0;
+    end else begin
+      host_rd_q <= win_rd_valid;
+      if (win_rd_valid) begin
+        host_rd_code_q <= win_rd_code;
+        host_rd_word_q <= win_rd_word;
+      end
+    end
+  end
+
+  assign host_rd_block = host_rd_q && (host_rd_word_q != '0);
   assign val_rd_want = ((val_state == VAL_COUNT) || (val_state == VAL_ROWS)) && !issue_done;
   assign val_rd_go = val_rd_want && !host_rd_block;
   assign win_ram_wr_en = win_wr_valid && (win_wr_word != '0);
   assign win_ram_wr_addr = win_addr(
       slot_index(win_wr_code, !active[win_wr_code]), CT_BLOCK_IDX_W'(win_wr_word - 1'b1)
   );
-  assign win_ram_rd_en = host_rd_block || val_rd_go;
-  assign win_ram_rd_addr = host_rd_block ? win_addr(
-      slot_index(win_rd_code, !active[win_rd_code]), CT_BLOCK_IDX_W'(win_rd_word - 1'b1)
-  ) : win_addr(
-      val_slot, issue_index
-  );
 
   bxb_ram_1r1w #(
-      .WIDTH(CT_WORD_W),
-      .DEPTH(WIN_DEPTH)
+      .WIDTH     (CT_WORD_W),
+      .DEPTH     (WIN_DEPTH),
+      .READ_AHEAD(1'b1)
   ) u_window (
       .clk    (clk),
       .wr_en  (win_ram_wr_en),
       .wr_addr(win_ram_wr_addr),
       .wr_data(win_wr_data),
-      .rd_en  (win_ram_rd_en),
-      .rd_addr(win_ram_rd_addr),
+      .rd_en  (win_ram_rd_next),
+      .rd_addr(win_ram_rd_addr_next),
       .rd_data(win_ram_rd_data)
   );
 
@@ -226,9 +245,9 @@ module bxb_codetab
       host_rd_header_q <= 1'b0;
       host_header_q    <= '0;
     end else begin
-      host_rd_header_q <= win_rd_valid && (win_rd_word == '0);
-      if (win_rd_valid && (win_rd_word == '0)) begin
-        host_header_q <= header[slot_index(win_rd_code, !active[win_rd_code])];
+      host_rd_header_q <= host_rd_q && (host_rd_word_q == '0);
+      if (host_rd_q && (host_rd_word_q == '0)) begin
+        host_header_q <= header[slot_index(host_rd_code_q, !active[host_rd_code_q])];
       end
     end
   end
@@ -346,12 +365,12 @@ module bxb_codetab
       end
     end else begin
       // Block read pipeline
-      data_valid <= val_rd_go;
+      data_valid  <= val_rd_go;
+      issue_index <= issue_index_next;
+      issue_done  <= issue_done_next;
       if (val_rd_go) begin
-        data_first  <= (issue_index == '0);
-        data_last   <= (issue_index == val_header.blocks - 1'b1);
-        issue_index <= issue_index + 1'b1;
-        issue_done  <= (issue_index == val_header.blocks - 1'b1);
+        data_first <= (issue_index == '0);
+        data_last  <= (issue_index == val_header.blocks - 1'b1);
       end
 
       case (val_state)
@@ -364,11 +383,9 @@ module bxb_codetab
         end
 
         VAL_HEADER: begin
-          val_header  <= check_header;
-          val_error   <= !header_ok;
-          issue_index <= '0;
-          issue_done  <= 1'b0;
-          row_blocks  <= '0;
+          val_header <= check_header;
+          val_error  <= !header_ok;
+          row_blocks <= '0;
           for (int col = 0; col < NB_MAX; col++) begin
             weight[col] <= '0;
           end
@@ -418,8 +435,6 @@ module bxb_codetab
           edge_sum <= edge_sum + SYMIDX_W'(weight[column]) * SYMIDX_W'(z_units(val_header.zsel));
           column <= column + 1'b1;
           if (column == val_header.nb - 1'b1) begin
-            issue_index <= '0;
-            issue_done  <= 1'b0;
             for (int col = 0; col < NB_MAX; col++) begin
               seen[col] <= '0;
             end
@@ -464,6 +479,60 @@ module bxb_codetab
       endcase
     end
   end
+
+  // ==========================================================================
+  // Next window read
+  // ==========================================================================
+  // Validation
+  always_comb begin
+    issue_index_next = issue_index;
+    issue_done_next  = issue_done;
+    val_reading_next = 1'b0;
+    if (val_rd_go) begin
+      issue_index_next = issue_index + 1'b1;
+      issue_done_next  = (issue_index == val_header.blocks - 1'b1);
+    end
+    case (val_state)
+      VAL_HEADER: begin
+        issue_index_next = '0;
+        issue_done_next  = 1'b0;
+        val_reading_next = header_ok;
+      end
+      VAL_COUNT, VAL_ROWS: begin
+        val_reading_next = !(data_valid && data_last);
+      end
+      VAL_COLUMNS: begin
+        if (column == val_header.nb - 1'b1) begin
+          issue_index_next = '0;
+          issue_done_next  = 1'b0;
+          val_reading_next = !(val_error || (weight[column] < 2'd2));
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // The RAM registers its read address, so the read of the next cycle is
+  // decided here from the next state of the host request, the slots and the
+  // validation sequence.
+
+  // Slots
+  always_comb begin
+    active_next = active;
+    if (val_finish) begin
+      active_next[val_code] = !active[val_code];
+    end
+  end
+
+  assign host_rd_block_next = win_rd_valid && (win_rd_word != '0);
+  assign val_rd_want_next = val_reading_next && !issue_done_next;
+  assign win_ram_rd_next = host_rd_block_next || val_rd_want_next;
+  assign win_ram_rd_addr_next = host_rd_block_next ? win_addr(
+      slot_index(win_rd_code, !active_next[win_rd_code]), CT_BLOCK_IDX_W'(win_rd_word - 1'b1)
+  ) : win_addr(
+      val_slot, issue_index_next
+  );
 
   // ==========================================================================
   // Encodability
@@ -702,6 +771,33 @@ module bxb_codetab
   a_encodable_valid :
   assert property (@(posedge clk) disable iff (!rst_n) ((slot_encodable & ~slot_valid) == '0))
   else $error("bxb_codetab: invalid slot marked encodable");
+
+  // The read decided a cycle early must be the one the current state asks for
+  logic                  check_rd_q;
+  logic [WIN_ADDR_W-1:0] check_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_rd_q   <= 1'b0;
+      check_addr_q <= '0;
+    end else begin
+      check_rd_q   <= win_ram_rd_next;
+      check_addr_q <= win_ram_rd_addr_next;
+    end
+  end
+
+  a_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) check_rd_q == (host_rd_block || val_rd_go))
+  else $error("bxb_codetab: window read decided ahead differs from the current request");
+
+  a_read_ahead_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   check_rd_q |-> (check_addr_q == (host_rd_block ? win_addr(
+      slot_index(host_rd_code_q, !active[host_rd_code_q]), CT_BLOCK_IDX_W'(host_rd_word_q - 1'b1)
+  ) : win_addr(
+      val_slot, issue_index
+  ))))
+  else $error("bxb_codetab: window address decided ahead differs from the current request");
 
   a_validated_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) val_finish |-> (hold_count[val_slot] == '0))

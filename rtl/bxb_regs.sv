@@ -398,8 +398,6 @@ module bxb_regs
       irq_enable      <= '0;
       irq_count       <= IRQ_COUNT_W'(1);
       irq_timer       <= '0;
-      ct_sel_code     <= '0;
-      ct_sel_word     <= '0;
       abort_req_valid <= 1'b0;
       abort_req_ring  <= 1'b0;
       abort_req_slot  <= '0;
@@ -446,6 +444,9 @@ module bxb_regs
             cq_clear <= 1'b1;
           end
           REG_CQ_CONS: cq_cons <= w_data[RING_IDX_W-1:0] & ring_mask(cq_log2);
+          // Window select, in its own section below
+          REG_CT_SEL, REG_CT_DATA: begin
+          end
           REG_IRQ_ENABLE: irq_enable <= w_data[1:0];
           REG_IRQ_COUNT: irq_count <= w_data[IRQ_COUNT_W-1:0];
           REG_IRQ_TIMER: irq_timer <= w_data[IRQ_TIMER_W-1:0];
@@ -454,11 +455,6 @@ module bxb_regs
             abort_req_ring  <= w_data[ABORT_RING];
             abort_req_slot  <= w_data[RING_IDX_W-1:0];
           end
-          REG_CT_SEL: begin
-            ct_sel_code <= w_data[CODE_W-1:0];
-            ct_sel_word <= w_data[CT_SEL_WORD+:CT_WORD_IDX_W];
-          end
-          REG_CT_DATA: ct_sel_word <= ct_sel_word + 1'b1;
           default: begin
             if (off_hit_w) begin
               for (int nibble = 0; nibble < 8; nibble++) begin
@@ -471,12 +467,64 @@ module bxb_regs
           end
         endcase
       end
-
-      if (win_rd_valid) begin
-        ct_sel_word <= ct_sel_word + 1'b1;
-      end
     end
   end
+
+  // ==========================================================================
+  // Code-table window
+  // ==========================================================================
+  logic [       CODE_W-1:0] ct_sel_code_next;
+  logic [CT_WORD_IDX_W-1:0] ct_sel_word_next;
+
+  always_comb begin
+    ct_sel_code_next = ct_sel_code;
+    ct_sel_word_next = ct_sel_word;
+    if (wr_do && (aw_addr == REG_CT_SEL)) begin
+      ct_sel_code_next = w_data[CODE_W-1:0];
+      ct_sel_word_next = w_data[CT_SEL_WORD+:CT_WORD_IDX_W];
+    end
+    if (win_wr_valid || win_rd_valid) begin
+      ct_sel_word_next = ct_sel_word + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ct_sel_code <= '0;
+      ct_sel_word <= '0;
+    end else begin
+      ct_sel_code <= ct_sel_code_next;
+      ct_sel_word <= ct_sel_word_next;
+    end
+  end
+
+  // The code table registers its RAM read address, so a window read is
+  // requested one cycle before rd_go. Each term below is the next state of
+  // the register of the same name.
+  logic      ar_full_next;
+  reg_addr_t ar_addr_next;
+  logic      aw_full_next;
+  logic      w_full_next;
+  logic      bvalid_next;
+  logic      rvalid_next;
+  logic      wr_go_next;
+  logic      rd_go_next;
+  logic      rd_window_next;
+  logic      win_rd_ahead;
+
+  assign ar_full_next = (s_axil_arvalid && s_axil_arready) ? 1'b1 : rd_go ? 1'b0 : ar_full;
+  assign ar_addr_next = (s_axil_arvalid && s_axil_arready)
+                      ? reg_addr_t'({s_axil_araddr[REG_ADDR_W-1:2], 2'b00}) : ar_addr;
+  assign aw_full_next = (s_axil_awvalid && s_axil_awready) ? 1'b1 : wr_go ? 1'b0 : aw_full;
+  assign w_full_next = (s_axil_wvalid && s_axil_wready) ? 1'b1 : wr_go ? 1'b0 : w_full;
+  assign bvalid_next = wr_go ? 1'b1 : s_axil_bready ? 1'b0 : s_axil_bvalid;
+  assign rvalid_next = rd_pending ? 1'b1 : s_axil_rready ? 1'b0 : s_axil_rvalid;
+  assign wr_go_next = aw_full_next && w_full_next && !bvalid_next;
+  assign rd_go_next = ar_full_next && !rd_go && !rvalid_next && !wr_go_next;
+  assign rd_window_next = (ar_addr_next == REG_CT_DATA)
+                       && (32'(ct_sel_code_next) < CFG.codes)
+                       && (32'(ct_sel_word_next) <= CT_BLOCKS_MAX);
+  assign win_rd_ahead = rd_go_next && rd_window_next;
 
   // ==========================================================================
   // Interrupts and counters
@@ -643,9 +691,9 @@ module bxb_regs
       .win_wr_code   (ct_sel_code),
       .win_wr_word   (ct_sel_word),
       .win_wr_data   (w_data[CT_WORD_W-1:0]),
-      .win_rd_valid  (win_rd_valid),
-      .win_rd_code   (ct_sel_code),
-      .win_rd_word   (ct_sel_word),
+      .win_rd_valid  (win_rd_ahead),
+      .win_rd_code   (ct_sel_code_next),
+      .win_rd_word   (ct_sel_word_next),
       .win_rd_data   (win_rd_data),
       .commit_valid  (commit_valid),
       .commit_mask   (commit_codes),
@@ -702,6 +750,31 @@ module bxb_regs
   a_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(wr_go && rd_go))
   else $error("bxb_regs: write and read performed in one cycle");
+
+  logic                     win_rd_ahead_q;
+  logic [       CODE_W-1:0] win_rd_code_q;
+  logic [CT_WORD_IDX_W-1:0] win_rd_word_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_rd_ahead_q <= 1'b0;
+      win_rd_code_q  <= '0;
+      win_rd_word_q  <= '0;
+    end else begin
+      win_rd_ahead_q <= win_rd_ahead;
+      win_rd_code_q  <= ct_sel_code_next;
+      win_rd_word_q  <= ct_sel_word_next;
+    end
+  end
+
+  a_window_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) win_rd_ahead_q == win_rd_valid)
+  else $error("bxb_regs: window read requested ahead differs from the read performed");
+
+  a_window_select_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   win_rd_valid |-> ((win_rd_code_q == ct_sel_code) && (win_rd_word_q == ct_sel_word)))
+  else $error("bxb_regs: window word requested ahead differs from the selected word");
 
   a_refused_read_zero :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -325,6 +325,8 @@ module tb_codetab;
     win_rd_word  <= CT_WORD_IDX_W'(word);
     @(posedge clk);
     win_rd_valid <= 1'b0;
+    // The request leads the RAM read by one cycle
+    @(posedge clk);
     #1 data = win_rd_data;
   endtask
 

@@ -913,6 +913,69 @@ module tb_regs;
     check(resp == OKAY, "window read");
     wr(REG_CT_SEL, 32'(2) | (32'(1) << 8));
     expect_reg(REG_CT_DATA, {8'd0, 8'd1, 6'd0, 6'd0, 4'd0}, "window read back of block 0");
+
+    // Two window reads with the first response held: the second read waits
+    // for it, and each returns its own block
+    wr(REG_CT_SEL, 32'(2) | (32'(3) << 8));
+    begin
+      logic [31:0] first;
+      logic [31:0] second;
+      @(posedge clk);
+      araddr  <= AXIL_ADDR_W'(REG_CT_DATA);
+      arvalid <= 1'b1;
+      do @(posedge clk); while (!arready);
+      do @(posedge clk); while (!arready);
+      arvalid <= 1'b0;
+      repeat (4) @(posedge clk);
+      rready <= 1'b1;
+      do @(posedge clk); while (!rvalid);
+      first = rdata;
+      do @(posedge clk); while (!rvalid);
+      second = rdata;
+      rready <= 1'b0;
+      check(first == {8'd0, 8'd3, 6'd10, 6'(CODE_COLS[2]), 4'(CODE_ROWS[2])}, $sformatf(
+            "held window read of block 2 got %08h", first));
+      check(second == {8'd0, 8'd4, 6'd15, 6'(CODE_COLS[3]), 4'(CODE_ROWS[3])}, $sformatf(
+            "queued window read of block 3 got %08h", second));
+    end
+
+    // Window select written and window read in the same cycle: the write
+    // goes first, so the read returns block 4
+    @(posedge clk);
+    awaddr  <= AXIL_ADDR_W'(REG_CT_SEL);
+    awvalid <= 1'b1;
+    wdata   <= 32'(2) | (32'(5) << 8);
+    wstrb   <= 4'hF;
+    wvalid  <= 1'b1;
+    araddr  <= AXIL_ADDR_W'(REG_CT_DATA);
+    arvalid <= 1'b1;
+    bready  <= 1'b1;
+    rready  <= 1'b1;
+    fork
+      begin
+        do @(posedge clk); while (!awready);
+        awvalid <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!wready);
+        wvalid <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!arready);
+        arvalid <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!bvalid);
+        bready <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!rvalid);
+        data = rdata;
+        rready <= 1'b0;
+      end
+    join
+    check(data == {8'd0, 8'd5, 6'd20, 6'(CODE_COLS[4]), 4'(CODE_ROWS[4])}, $sformatf(
+          "window read beside a select write got %08h", data));
     wr(REG_CT_COMMIT, 32'(1) << 2);
     wait_not_busy(2);
     expect_reg(REG_CT_VALID, 32'(1) << 2, "code 2 valid");

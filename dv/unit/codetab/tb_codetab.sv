@@ -385,6 +385,48 @@ module tb_codetab;
     #1;
   endtask
 
+  // Reads one block word of a code's window until its validation ends. The
+  // window shows the new slot until the active bit flips, then the old one.
+  task automatic commit_while_reading(input int code, input int word);
+    logic [23:0] new_word;
+    logic [23:0] old_word;
+    logic [23:0] data;
+    bit          flipped;
+    new_word = block_word(model_code[code][!model_active[code]], word - 1);
+    old_word = block_word(model_code[code][model_active[code]], word - 1);
+    @(posedge clk);
+    commit_valid <= 1'b1;
+    commit_mask  <= 16'(1) << code;
+    @(posedge clk);
+    commit_valid <= 1'b0;
+    flipped = 0;
+    do begin
+      repeat ($urandom_range(0, 2)) @(posedge clk);
+      read_word(code, word, data);
+      if (data != new_word) flipped = 1;
+      check(data == (flipped ? old_word : new_word), $sformatf(
+            "window word %0d of code %0d read %06h during its validation", word, code, data));
+    end while (dut.pending[code] || (dut.val_busy && dut.val_code == CODE_W'(code)));
+    read_word(code, word, data);
+    check(data == old_word, $sformatf("window word %0d of code %0d after its validation", word, code
+          ));
+    model_active[code] = !model_active[code];
+    model_valid_bit[code][model_active[code]] = model_valid(model_code[code][model_active[code]]);
+    if (!model_valid_bit[code][model_active[code]]) begin
+      model_enc_known[code][model_active[code]] = 1;
+      model_enc[code][model_active[code]]       = 0;
+    end
+  endtask
+
+  // A host read in the cycle after a validation ends takes the new active bit
+  int unsigned finish_reads;
+  bit          finish_last;
+
+  always @(posedge clk) begin
+    if (dut.host_rd_block && finish_last) finish_reads++;
+    finish_last = dut.val_finish;
+  end
+
   task automatic check_status();
     #1;
     for (int code = 0; code < CODES; code++) begin
@@ -649,6 +691,8 @@ module tb_codetab;
     errors = 0;
     checks = 0;
     cycles = 0;
+    finish_reads = 0;
+    finish_last = 0;
     foreach (model_active[c]) begin
       model_active[c] = 0;
       for (int s = 0; s < 2; s++) begin
@@ -715,6 +759,20 @@ module tb_codetab;
         end
       end
     end
+
+    // Window reads while a validation ends, on codes with both slots loaded
+    for (int round = 0; round < 32; round++) begin
+      int code;
+      code = $urandom_range(0, CODES - 1);
+      for (int version = 0; version < 2; version++) begin
+        do value = random_code(); while (!model_valid(value) || value.blocks < 1);
+        load_code(code, value);
+        if (version == 0) commit(16'(1) << code);
+        else commit_while_reading(code, 1);
+      end
+      check_status();
+    end
+    check(finish_reads > 0, "no window read in the cycle after a validation ended");
 
     // Encodable flags and solve constants of the model's codes
     begin

@@ -730,6 +730,39 @@ written into the load half, which is free, and ``bxb_load`` starts the next
 job only when the intrinsic unit is idle, so they never mix with the lists
 of the next frame.
 
+7.5 Code-table window
+---------------------
+
+``bxb_codetab`` keeps the window words of both slots of every code in one
+1R1W RAM, which the ASAP7 build tiles into 42 register-file macros. Host
+writes, host reads and the block reads of validation share it. A host read
+takes the read port, and validation waits for the next free cycle.
+
+The RAM read address leaves registers. The RAM wrapper is built with
+``READ_AHEAD``, which registers one read enable per tile row and one copy of
+the word address per group of eight tile rows, so an address net reaches at
+most eight macros. The read of a cycle is therefore decided in the cycle
+before. ``bxb_regs`` requests a window read one cycle before it performs it,
+from the next state of its AXI4-Lite channel registers and of ``CT_SEL``, and
+``bxb_codetab`` forms the next validation read from the next state of its
+sequence and of the active bits. The host sees the same read timing as
+before, listed below for a ``CT_DATA`` read accepted in cycle 0 with no write
+pending and ``RREADY`` high.
+
+.. table:: CT_DATA read timing
+
+   =====  ==========================================  ==========================================
+   Cycle  bxb_regs                                    bxb_codetab
+   =====  ==========================================  ==========================================
+   0      AR handshake, window read requested         next RAM read decided, address registered
+   1      read performed, ``CT_SEL`` word advanced    RAM read at the end of the cycle
+   2      window word taken into ``RDATA``            window word at the RAM output
+   3      ``RVALID`` high
+   =====  ==========================================  ==========================================
+
+Assertions in both units compare the read decided a cycle ahead with the one
+that the current state asks for, in every simulation.
+
 8 Encoder
 =========
 

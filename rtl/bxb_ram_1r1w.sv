@@ -131,8 +131,7 @@ module bxb_ram_1r1w
       for (genvar group = 0; group < GROUPS; group++) begin : g_group
         logic hit;
 
-        assign hit = rd_en && (32'(rd_row) >= group * GROUP_ROWS)
-                  && (32'(rd_row) < (group + 1) * GROUP_ROWS);
+        assign hit = rd_en && ((32'(rd_row) / GROUP_ROWS) == group);
 
         always_ff @(posedge clk) begin
           if (hit) begin

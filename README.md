@@ -184,21 +184,26 @@ listed apart), measured with `make synth`.
 
 | Unit | Cells | Flops | Area (µm²) | Macros |
 |---|---:|---:|---:|---|
-| bxb_regs | 18,892 | 4,721 | 3,033.7 | |
-| bxb_codetab | 10,640 | 2,268 | 13,238.6 | 42 fakeregfile_128x64 |
-| bxb_load | 485 | 136 | 80.9 | |
-| bxb_ratemat | 7,822 | 1,383 | 1,082.5 | |
-| bxb_dma | 12,601 | 2,969 | 2,605.6 | 3 fakeregfile_128x64 |
-| bxb_intrinsic | 104,767 | 23,361 | 15,985.6 | |
-| bxb_sched | 114,237 | 16,754 | 16,484.9 | |
-| bxb_msgmem | 297,499 | 73,937 | 122,102.4 | 128 fakeregfile_128x64, 192 fakeregfile_64x64 |
-| bxb_perm | 187,888 | 28,821 | 25,614.8 | |
+| bxb_regs | 18,858 | 4,732 | 3,040.6 | |
+| bxb_codetab | 22,708 | 4,261 | 14,978.9 | 42 fakeregfile_128x64 |
+| bxb_load | 487 | 136 | 81.0 | |
+| bxb_ratemat | 8,107 | 1,383 | 1,087.4 | |
+| bxb_dma | 16,092 | 3,710 | 3,085.0 | 3 fakeregfile_128x64 |
+| bxb_intrinsic | 105,313 | 23,361 | 16,029.7 | |
+| bxb_sched | 114,209 | 16,761 | 16,446.4 | |
+| bxb_msgmem | 297,090 | 73,937 | 122,076.2 | 128 fakeregfile_128x64, 192 fakeregfile_64x64 |
+| bxb_perm | 187,731 | 28,821 | 25,636.2 | |
 | bxb_vnu, tag line | 516 | 250 | 84.7 | |
 | bxb_vnu, 16 lanes | 1,934,160 | 146,832 | 233,707.6 | |
-| bxb_cnp, outside the lanes | 11,621 | 3,776 | 1,746.2 | |
+| bxb_cnp, outside the lanes | 12,975 | 4,127 | 1,943.0 | |
 | bxb_cnp, 16 lanes | 6,828,112 | 1,320,000 | 982,052.1 | |
-| bxb_dec and bxb_top glue | 7,422 | 123 | 682.6 | |
-| Total | 9,536,662 | 1,625,331 | 1,418,502.2 | 365 macros |
+| bxb_dec, the encoder and bxb_top glue | 59,989 | 9,554 | 9,375.0 | 4 fakeregfile_128x64 |
+| Total | 9,606,347 | 1,637,865 | 1,429,623.9 | 369 macros |
+
+The rows of the units in the top run were measured again with `make
+synth-part-bxb_top` after the code-table read address was registered. The
+encoder, which is not a kept unit, now sits in the glue row. The lane rows are
+those of the earlier `make synth` run.
 
 ### Timing
 
@@ -206,16 +211,21 @@ The worst slack of each part, measured with `make synth`, is given below.
 
 | Part | Netlist slack (ps) | Estimate (ps) | Worst netlist path |
 |---|---:|---:|---|
-| bxb_top | −2,599.8 | +61.2 | `u_regs/ar_addr[6]` to the read address of the 42 code-table macros |
+| bxb_top | −2,402.4 | +103.7 | `u_regs/ct_sel_code[1]` to the write address of the 42 code-table macros |
 | bxb_vnu_lane | −375.3 | +38.1 | `u_union_net.g_level[6]` to `u_union_net.g_level[11]` (union network) |
 | bxb_cnp_lane | −105.1 | +32.3 | `g_dec[1].u_dec.final_part[0][2]` to `g_dec[1].u_dec.res_sym[7]` (decision unit) |
 
-The 20 worst netlist paths of the top run all start at `u_regs/ar_addr[6]`
-and end on `raddr_in[6]` of code-table macros, at −2,599.8 ps. One net
-carries that read address to all 42 macros, and synthesis leaves it
-unbuffered (its slew reaches 3.4 ns). The worst estimated path of the top run
-is the CRC of the output stage (`u_dec/u_sched/u_out.cur[24]` to
-`u_out.crc[19]`), at +61.2 ps.
+The bxb_top row was measured with `make synth-part-bxb_top`. The code-table
+read address now leaves registers, one copy for every eight macros
+(microarchitecture, section 7.5), and no read address is among the 20 worst
+netlist paths of the top run. Those 20 paths all start at
+`u_regs/ct_sel_code[1]` and end on `waddr_in[6]` of code-table macros, at
+−2,402.4 ps. The window write address is formed from the window select and
+the active bits, and one net carries it to all 42 macros, which synthesis
+leaves unbuffered (its slew reaches 3.5 ns). Before the change the read
+address missed by −2,599.8 ps in the same way. The worst estimated path of the
+top run is from `out_ready` of CNP lane 5 to `out_port` of CNP lane 15, at
++103.7 ps.
 
 Each unit was also synthesized alone with `make synth SYN_TOP=UNIT
 SYN_F=rtl/bxb_top.f`, which times its ports against the SDC's budgets. The
@@ -232,7 +242,7 @@ release.
 | bxb_msgmem | +80.9 / +140 | unchanged | `half` port to the channel records |
 | bxb_ratemat | +385.5 / +327 | unchanged | `u_llr.count` to `u_llr.window` |
 | bxb_load | +746.9 / +657 | unchanged | `dec_result` port to `result` port |
-| bxb_regs with bxb_codetab | −4,188.0 / +9 | unchanged | code-table macro read address |
+| bxb_regs with bxb_codetab | −4,188.0 / +9 | not run again | code-table macro read address, before it was registered |
 
 The VNU sorting networks are registered every five comparator levels instead
 of seven, which raises the VNU latency from 8 to 10 cycles. The intrinsic
@@ -283,8 +293,10 @@ reports them apart from new failures.
   `make synth` runs it in three parts (see Synthesis). It has not been laid
   out or checked for equivalence at full size.
 - Every part meets 2.5 ns in the layout estimate of synthesis, but the
-  synthesized netlist misses it with ideal clocks: by 2,600 ps on the
-  code-table read address, which reaches 42 macros on one unbuffered net, by
+  synthesized netlist misses it with ideal clocks: by 2,402 ps on the
+  code-table write address, which reaches 42 macros on one unbuffered net
+  (`make synth-part-bxb_top`; the read address, which missed by 2,600 ps in
+  the same way, now leaves registers), by
   375 ps in the VNU lane (union network, five comparator levels of 18-bit
   keys, unsized cells) and by 105 ps in the CNP lane. Alone, the intrinsic
   unit misses by 71 ps (frontier loop) and the scheduler by 452 ps, through

@@ -202,8 +202,9 @@ listed apart), measured with `make synth`.
 
 The rows of the units in the top run were measured again with `make
 synth-part-bxb_top` after the code-table read address was registered. The
-encoder, which is not a kept unit, now sits in the glue row. The lane rows are
-those of the earlier `make synth` run.
+encoder, which is not a kept unit, now sits in the glue row. `make
+synth-part-bxb_vnu_lane` gave the VNU lane figures above again, unchanged. The
+CNP lane rows are those of the earlier `make synth` run.
 
 ### Timing
 

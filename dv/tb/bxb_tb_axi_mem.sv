@@ -319,6 +319,7 @@ module bxb_tb_axi_mem
             if (bq[pick_bresp_sent].region.kind == KIND_CPL) begin
               tb_memory.cpl_cycles.push_back(now);
               if (!bq[pick_bresp_sent].error) tb_memory.cpl_ok_time.push_back($time);
+              else tb_memory.cpl_err_time.push_back($time);
             end
           end
           bq.delete(pick_bresp_sent);

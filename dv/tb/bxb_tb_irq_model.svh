@@ -1,14 +1,27 @@
 // ============================================================================
-// bxb_tb_irq_model.svh : interrupt coalescing model and irq checker
+// bxb_tb_irq_model.svh : interrupt status, enable and irq model
 // ============================================================================
 
 // Sample n is taken one time unit after falling edge n. A handshake seen in
 // sample n takes effect at the next rising edge, so its result shows in
 // sample n + 1. The register port is observed at the interface, so every
 // access of every thread is modelled, whoever made it.
+//
+// A register write is performed at one edge of a window that the
+// specification leaves open. The model keeps every state that some choice
+// of that edge allows, and irq removes the states that it contradicts.
+typedef struct packed {
+  bit [1:0] status;
+  bit [1:0] enable;
+  bit       performed;
+  bit [7:0] offset;
+} bxb_tb_irq_state_t;
+
 class bxb_tb_irq_model;
   // edges from the record's write response to the edge that counts it
   localparam int unsigned CPL_COUNT_DELAY = 3;
+  localparam bit [1:0] BIT_CPL = 2'b01;
+  localparam bit [1:0] BIT_ERR = 2'b10;
 
   bxb_tb_env                    env;
   virtual bxb_tb_axil_if        vif;
@@ -16,72 +29,88 @@ class bxb_tb_irq_model;
   // settings as written
   int unsigned                  count_setting;
   int unsigned                  timer_setting;
-  bit                    [ 1:0] enable;
+
+  // states of IRQ_STATUS and IRQ_ENABLE that the observations allow
+  bxb_tb_irq_state_t            states                     [$];
 
   // coalescing state
-  bit                           cpl;
   int unsigned                  pending;
   bit                           timer_on;
   longint unsigned              timer_start;
-  bit                           set_next;
+  bit                    [ 1:0] set_next;
+  bit                    [ 1:0] set_now;
   bit                           set_by_timer;
   longint unsigned              sample;
-  int unsigned                  responses_seen;
   int unsigned                  latency;
-  longint unsigned              arrival_sample           [$];
+  int unsigned                  ok_seen;
+  int unsigned                  err_seen;
+  longint unsigned              ok_arrival                 [$];
+  longint unsigned              err_arrival                [$];
 
-  // samples from a due event to a late rise of irq
-  longint unsigned              late_event;
-  bit                           late_open;
-  int unsigned                  late_rises[int unsigned];
-
-  // register accesses in progress
+  // register write in progress
   bit                           aw_done;
   bit                           w_done;
   bit                           write_open;
   bit                           response_seen;
   bit                    [31:0] write_address;
   bit                    [31:0] write_data;
-  bit                           clear_open;
-  bit                           clear_used;
-  bit                           clear_explained;
+  longint unsigned              write_start;
+  bit                    [ 1:0] known_set_at_open;
+  bit                    [ 1:0] known_clear_enable_at_open;
+  int unsigned                  race_offset                [$];
+  bit                    [ 1:0] race_bits                  [$];
+
+  // edge of a write after its last request handshake, learned from the
+  // writes whose edge irq showed
+  int                           perform_offset;
+  int unsigned                  offset_pins[int unsigned];
+  int unsigned                  offset_assumed;
+
+  // register read in progress
   bit                           read_open;
   bit                    [31:0] read_address;
-  bit                           read_saw_zero;
-  bit                           read_saw_one;
+  bit                    [ 3:0] read_possible;
 
   // run summary
   int unsigned                  count_events;
   int unsigned                  timer_events;
+  int unsigned                  err_events;
   int unsigned                  status_reads;
-  int unsigned                  clears;
-  int unsigned                  coincident_clears;
+  int unsigned                  enable_reads;
+  int unsigned                  clears                     [2];
+  int unsigned                  enable_writes              [4];
+  int unsigned                  unmasked_while_set         [2];
+  int unsigned                  races_same_edge;
+  int unsigned                  races_other_edge;
   int unsigned                  errors;
 
   function new(bxb_tb_env env);
     this.env = env;
     vif      = env.vif;
     if (!$value$plusargs("irq_latency=%d", latency)) latency = CPL_COUNT_DELAY;
+    perform_offset = -1;
     reset_state();
   endfunction
 
   function void reset_state();
-    count_setting  = 1;
-    timer_setting  = 0;
-    enable         = '0;
-    cpl            = 0;
-    pending        = 0;
-    timer_on       = 0;
-    set_next       = 0;
-    aw_done        = 0;
-    w_done         = 0;
-    write_open     = 0;
-    response_seen  = 0;
-    clear_open     = 0;
-    read_open      = 0;
-    late_open      = 0;
-    responses_seen = env.mem.cpl_ok_time.size();
-    arrival_sample.delete();
+    bxb_tb_irq_state_t start = '0;
+    start.performed = 1;
+    states.delete();
+    states.push_back(start);
+    count_setting = 1;
+    timer_setting = 0;
+    pending       = 0;
+    timer_on      = 0;
+    set_next      = '0;
+    aw_done       = 0;
+    w_done        = 0;
+    write_open    = 0;
+    response_seen = 0;
+    read_open     = 0;
+    ok_seen       = env.mem.cpl_ok_time.size();
+    err_seen      = env.mem.cpl_err_time.size();
+    ok_arrival.delete();
+    err_arrival.delete();
   endfunction
 
   function void fail(string what);
@@ -90,14 +119,51 @@ class bxb_tb_irq_model;
   endfunction
 
   function bit quiet();
-    return pending == 0 && !timer_on && !set_next && arrival_sample.size() == 0;
+    return pending == 0 && !timer_on && set_next == 0 && ok_arrival.size() == 0 &&
+        err_arrival.size() == 0;
+  endfunction
+
+  // Bits of IRQ_STATUS that are 1 in every allowed state
+  function bit [1:0] status_known_set();
+    bit [1:0] known = '1;
+    foreach (states[i]) known &= states[i].status;
+    return known;
+  endfunction
+
+  function bit [1:0] enable_known_clear();
+    bit [1:0] known = '1;
+    foreach (states[i]) known &= ~states[i].enable;
+    return known;
+  endfunction
+
+  function string describe();
+    string text = "";
+    foreach (states[i]) begin
+      text = {
+        text,
+        $sformatf(
+            " {status %b enable %b%s}",
+            states[i].status,
+            states[i].enable,
+            states[i].performed ? "" : " write not performed"
+        )
+      };
+    end
+    return text;
   endfunction
 
   function void summary();
-    $display("irq: %0d count events, %0d timer events, %0d IRQ_STATUS reads, %0d clears seen",
-             count_events, timer_events, status_reads, clears);
-    if (late_rises.size() > 0)
-      $display("irq: late rises by samples after the due event %p", late_rises);
+    $display(
+        "irq: %0d count, %0d timer and %0d error events, %0d IRQ_STATUS and %0d IRQ_ENABLE reads",
+        count_events, timer_events, err_events, status_reads, enable_reads);
+    $display("irq: clears of CPL %0d and ERR %0d, IRQ_ENABLE writes of 0 to 3 %p", clears[0],
+             clears[1], enable_writes);
+    $display("irq: CPL enabled while set %0d times, ERR %0d times", unmasked_while_set[0],
+             unmasked_while_set[1]);
+    $display("irq: W1C and setting event on one bit at the same edge %0d times, %0d in the window",
+             races_same_edge, races_other_edge);
+    $display("irq: write edges after the last request handshake %p, %0d writes placed by it",
+             offset_pins, offset_assumed);
     if (errors > 20)
       env.fail($sformatf("interrupt model: %0d further errors not printed", errors - 20));
   endfunction
@@ -118,49 +184,81 @@ class bxb_tb_irq_model;
   // One sample
   // ==========================================================================
   local function void step();
-    logic irq = vif.irq;
-    bit   enable_open = write_open && write_address[11:0] == REG_IRQ_ENABLE[11:0];
     sample ++;
-
-    // CPL after the last edge
-    if (set_next) begin
-      cpl = 1;
-      if (clear_open) clear_explained = 1;
-    end else if (clear_open && !clear_used && cpl && enable[0] && !enable_open && irq === 1'b0) begin
-      cpl        = 0;
-      clear_used = 1;
-      clears++;
-    end
-    if (clear_open && !cpl) clear_explained = 1;
-
-    if (late_open && irq === 1'b1) begin
-      late_rises[int'(sample-late_event)]++;
-      late_open = 0;
-    end
-
-    // irq follows IRQ_STATUS & IRQ_ENABLE in the same cycle
-    if (!(enable_open && cpl) && irq !== (cpl & enable[0])) begin
-      if (irq === 1'b0 && set_next) begin
-        late_open  = 1;
-        late_event = sample;
-      end
-      fail($sformatf(
-           "irq %b, expected %b (CPL %b, %0d pending, IRQ_COUNT %0d, IRQ_TIMER %0d, %s, last response at %0t)",
-           irq,
-           cpl & enable[0],
-           cpl,
-           pending,
-           count_setting,
-           timer_setting,
-           set_next ? (set_by_timer ? "timer event due" : "count event due") : "no event due",
-           (env.mem.cpl_ok_time.size() > 0) ? env.mem.cpl_ok_time[$] : 0
-           ));
-      if (enable[0] && !enable_open) cpl = irq;
-    end
-
+    apply_edge();
+    if (write_open && !response_seen && vif.bvalid) close_write();
+    check_irq();
     observe_read();
     observe_write();
     coalesce();
+  endfunction
+
+  // Events of the edge that ended the previous sample, and the write if it
+  // was performed at that edge. A W1C and a setting event at one edge leave
+  // the bit set.
+  local function void apply_edge();
+    bxb_tb_irq_state_t branched                                                           [$];
+    bit                window = write_open && !response_seen && sample - 1 >= write_start;
+    set_now = set_next;
+    foreach (states[i]) begin
+      bxb_tb_irq_state_t state = states[i];
+      if (window && !state.performed) begin
+        bxb_tb_irq_state_t done = state;
+        done.performed = 1;
+        done.offset    = 8'(sample - 1 - write_start);
+        if (write_address[11:0] == REG_IRQ_STATUS[11:0]) done.status &= ~write_data[1:0];
+        if (write_address[11:0] == REG_IRQ_ENABLE[11:0]) done.enable = write_data[1:0];
+        done.status |= set_now;
+        branched.push_back(done);
+      end
+      state.status |= set_now;
+      branched.push_back(state);
+    end
+    if (window && set_now != 0) begin
+      race_offset.push_back(int'(sample - 1 - write_start));
+      race_bits.push_back(set_now);
+    end
+    states = branched;
+    merge_states();
+  endfunction
+
+  local function void merge_states();
+    bxb_tb_irq_state_t kept[$];
+    foreach (states[i]) begin
+      bit seen = 0;
+      foreach (kept[k]) if (kept[k] == states[i]) seen = 1;
+      if (!seen) kept.push_back(states[i]);
+    end
+    states = kept;
+  endfunction
+
+  // irq is IRQ_STATUS & IRQ_ENABLE not zero, from the edge that sets a bit
+  local function void check_irq();
+    logic              irq = vif.irq;
+    bxb_tb_irq_state_t kept          [$];
+    if ($isunknown(irq)) begin
+      fail("irq is unknown");
+      return;
+    end
+    foreach (states[i]) begin
+      if (((states[i].status & states[i].enable) != 0) == irq) kept.push_back(states[i]);
+    end
+    if (kept.size() == 0) begin
+      fail($sformatf(
+           "irq %b, no allowed state agrees (%s), %0d pending, IRQ_COUNT %0d, IRQ_TIMER %0d, set at the last edge %b",
+           irq,
+           describe(),
+           pending,
+           count_setting,
+           timer_setting,
+           set_now
+           ));
+      // continue from a state that agrees, to avoid repeating one error
+      kept.push_back(states[0]);
+      if (irq) kept[0].status |= (kept[0].enable != 0) ? kept[0].enable : 2'b00;
+      else kept[0].status &= ~kept[0].enable;
+    end
+    states = kept;
   endfunction
 
   // ==========================================================================
@@ -172,21 +270,28 @@ class bxb_tb_irq_model;
     if (vif.arvalid && vif.arready) begin
       read_open     = 1;
       read_address  = vif.araddr;
-      read_saw_zero = 0;
-      read_saw_one  = 0;
+      read_possible = '0;
     end
     if (read_open) begin
-      if (cpl) read_saw_one = 1;
-      else read_saw_zero = 1;
+      foreach (states[i]) begin
+        if (read_address[11:0] == REG_IRQ_ENABLE[11:0]) read_possible[states[i].enable] = 1;
+        else read_possible[states[i].status] = 1;
+      end
     end
     if (read_open && vif.rvalid && vif.rready) begin
       read_open = 0;
-      if (read_address[11:0] == REG_IRQ_STATUS[11:0] && vif.rresp == AXI_OKAY) begin
-        status_reads++;
-        if (vif.rdata[31:1] != 0) fail($sformatf("IRQ_STATUS reads %h", vif.rdata));
-        if (vif.rdata[0] ? !read_saw_one : !read_saw_zero) begin
+      if (vif.rresp == AXI_OKAY && (read_address[11:0] == REG_IRQ_STATUS[11:0] ||
+                                    read_address[11:0] == REG_IRQ_ENABLE[11:0])) begin
+        string name = (read_address[11:0] == REG_IRQ_STATUS[11:0]) ? "IRQ_STATUS" : "IRQ_ENABLE";
+        if (read_address[11:0] == REG_IRQ_STATUS[11:0]) status_reads++;
+        else enable_reads++;
+        if (vif.rdata[31:2] != 0 || !read_possible[vif.rdata[1:0]]) begin
           fail($sformatf(
-               "IRQ_STATUS.CPL reads %b, the model held %b during the read", vif.rdata[0], cpl));
+               "%s reads %h, the model allowed the values %b (bit v set for value v) during the read",
+               name,
+               vif.rdata,
+               read_possible
+               ));
         end
       end
     end
@@ -206,12 +311,8 @@ class bxb_tb_irq_model;
     if (aw_done && w_done && !write_open) begin
       write_open    = 1;
       response_seen = 0;
+      write_start   = sample;
       open_write();
-    end
-    if (write_open && vif.bvalid && !response_seen) begin
-      response_seen = 1;
-      if (vif.bresp == AXI_OKAY) close_write();
-      clear_open = 0;
     end
     if (vif.bvalid && vif.bready) begin
       aw_done    = 0;
@@ -221,15 +322,16 @@ class bxb_tb_irq_model;
   endfunction
 
   local function void open_write();
+    race_offset.delete();
+    race_bits.delete();
+    known_set_at_open          = status_known_set();
+    known_clear_enable_at_open = enable_known_clear();
+    foreach (states[i]) begin
+      states[i].performed = 0;
+      states[i].offset    = 0;
+    end
+    merge_states();
     case (write_address[11:0])
-      REG_IRQ_STATUS[11:0]: begin
-        if (write_data[0]) begin
-          if (cpl && !enable[0]) fail("W1C of CPL while it is masked, which the model cannot see");
-          clear_open      = 1;
-          clear_used      = 0;
-          clear_explained = !cpl;
-        end
-      end
       REG_IRQ_COUNT[11:0], REG_IRQ_TIMER[11:0]: begin
         if (!quiet()) fail("coalescing setting written with completions pending");
       end
@@ -237,13 +339,43 @@ class bxb_tb_irq_model;
     endcase
   endfunction
 
+  // At the first response sample the write has been performed, unless it
+  // was refused.
   local function void close_write();
+    bxb_tb_irq_state_t kept[$];
+    bit okay = (vif.bresp == AXI_OKAY);
+    bit                irq_register = write_address[11:0] == REG_IRQ_STATUS[11:0] ||
+                                      write_address[11:0] == REG_IRQ_ENABLE[11:0];
+    int pinned = -1;
+    response_seen = 1;
+
+    foreach (states[i]) if (states[i].performed == okay || !irq_register) kept.push_back(states[i]);
+    if (kept.size() == 0) begin
+      fail($sformatf(
+           "%s write to %h leaves no allowed state", okay ? "performed" : "refused", write_address
+           ));
+      kept.push_back(states[0]);
+    end
+    states = kept;
+
+    if (okay && irq_register) place_write();
+    foreach (states[i]) begin
+      states[i].performed = 1;
+      states[i].offset    = 0;
+    end
+    merge_states();
+    if (!okay) return;
+
     case (write_address[11:0])
       REG_IRQ_STATUS[11:0]: begin
-        if (clear_open && !clear_used && !clear_explained) begin
-          fail("W1C of IRQ_STATUS.CPL left it set with no new event");
+        for (int b = 0; b < 2; b++) if (write_data[b] && known_set_at_open[b]) clears[b]++;
+      end
+      REG_IRQ_ENABLE[11:0]: begin
+        enable_writes[write_data[1:0]]++;
+        for (int b = 0; b < 2; b++) begin
+          if (write_data[b] && known_set_at_open[b] && known_clear_enable_at_open[b])
+            unmasked_while_set[b]++;
         end
-        if (clear_open && clear_explained && cpl) coincident_clears++;
       end
       REG_IRQ_COUNT[11:0]: begin
         if (!quiet()) fail("completion counted while IRQ_COUNT was written");
@@ -253,9 +385,42 @@ class bxb_tb_irq_model;
         if (!quiet()) fail("completion counted while IRQ_TIMER was written");
         timer_setting = 32'(write_data[23:0]);
       end
-      REG_IRQ_ENABLE[11:0]: enable = write_data[1:0];
       default: ;
     endcase
+  endfunction
+
+  // A write whose edge irq showed fixes the offset of the write edge. A
+  // write that irq left open is placed at the offset learned so far, which
+  // decides the races of a W1C with a setting event.
+  local function void place_write();
+    int                offset = int'(states[0].offset);
+    bit                one_offset = 1;
+    bxb_tb_irq_state_t kept                            [$];
+    foreach (states[i]) if (int'(states[i].offset) != offset) one_offset = 0;
+    if (one_offset) begin
+      offset_pins[offset]++;
+      if (perform_offset < 0) perform_offset = offset;
+      else if (perform_offset != offset) begin
+        $display(
+            "irq: a write edge at offset %0d after one at offset %0d, offsets no longer assumed",
+            offset, perform_offset);
+        perform_offset = -2;
+      end
+    end else if (perform_offset >= 0) begin
+      foreach (states[i]) if (int'(states[i].offset) == perform_offset) kept.push_back(states[i]);
+      if (kept.size() > 0) begin
+        states = kept;
+        offset = perform_offset;
+        one_offset = 1;
+        offset_assumed++;
+      end
+    end
+    if (write_address[11:0] != REG_IRQ_STATUS[11:0]) return;
+    foreach (race_offset[i]) begin
+      if ((race_bits[i] & write_data[1:0]) == 0) continue;
+      if (one_offset && race_offset[i] == offset) races_same_edge++;
+      else races_other_edge++;
+    end
   endfunction
 
   // ==========================================================================
@@ -264,35 +429,45 @@ class bxb_tb_irq_model;
   // A response seen in sample n is counted at the edge that ends sample
   // n + latency. The timer event falls IRQ_TIMER edges after the edge that
   // counted the first completion, and a completion counted at the edge of an
-  // event is signalled by that event.
+  // event is signalled by that event. A failed record write sets ERR at the
+  // edge that would have counted it.
   local function void coalesce();
     int unsigned arrived = 0;
     bit          expired;
-    while (responses_seen < env.mem.cpl_ok_time.size()) begin
-      arrival_sample.push_back(sample);
-      responses_seen++;
+    while (ok_seen < env.mem.cpl_ok_time.size()) begin
+      ok_arrival.push_back(sample);
+      ok_seen++;
     end
-    while (arrival_sample.size() > 0 && arrival_sample[0] + latency <= sample) begin
-      void'(arrival_sample.pop_front());
+    while (err_seen < env.mem.cpl_err_time.size()) begin
+      err_arrival.push_back(sample);
+      err_seen++;
+    end
+    while (ok_arrival.size() > 0 && ok_arrival[0] + latency <= sample) begin
+      void'(ok_arrival.pop_front());
       arrived++;
     end
-    set_next     = 0;
+    set_next     = '0;
     set_by_timer = 0;
-    expired      = timer_on && timer_setting != 0 && sample - timer_start >= timer_setting;
+    while (err_arrival.size() > 0 && err_arrival[0] + latency <= sample) begin
+      void'(err_arrival.pop_front());
+      set_next |= BIT_ERR;
+      err_events++;
+    end
+    expired = timer_on && timer_setting != 0 && sample - timer_start >= timer_setting;
     if (arrived > 0 && pending == 0 && !timer_on) begin
       timer_on    = 1;
       timer_start = sample;
     end
     pending += arrived;
     if (pending != 0 && pending >= ((count_setting == 0) ? 1 : count_setting)) begin
-      set_next = 1;
+      set_next |= BIT_CPL;
       count_events++;
     end else if (expired) begin
-      set_next     = 1;
+      set_next |= BIT_CPL;
       set_by_timer = 1;
       timer_events++;
     end
-    if (set_next) begin
+    if (set_next[0]) begin
       pending  = 0;
       timer_on = 0;
     end

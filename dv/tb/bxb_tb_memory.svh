@@ -84,6 +84,7 @@ class bxb_tb_memory;
   longint unsigned desc_read_address       [$];
   time             desc_read_time          [$];
   time             cpl_ok_time             [$];
+  time             cpl_err_time            [$];
 
   int unsigned     errors;
   string           error_log               [$];

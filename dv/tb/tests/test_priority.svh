@@ -96,6 +96,26 @@ class test_priority extends bxb_tb_test;
     end
   endfunction
 
+  // Size writes in mid-traffic are refused and leave every index alone,
+  // which the ring and counter checks at the end confirm. With both rings
+  // stopped the jobs in flight can only fall, so one left at the end was in
+  // flight during every refused write.
+  task refuse_clears();
+    bit [31:0] ring1_size = REG_RING_BASE + 32 + RING_SIZE;
+    env.host.expect_slverr_write(ring1_size, env.ring_log2[1], "ring 1 size written while enabled");
+    env.host.expect_slverr_write(REG_RING_BASE + RING_SIZE, env.ring_log2[0],
+                                 "ring 0 size written while enabled");
+    env.host.expect_slverr_write(REG_CQ_SIZE, env.cq_log2,
+                                 "completion ring size written while enabled");
+    env.enable_rings(2'b00);
+    env.host.expect_slverr_write(ring1_size, env.ring_log2[1],
+                                 "ring 1 size written with its jobs in flight");
+    env.host.expect_slverr_write(REG_CQ_SIZE, env.cq_log2,
+                                 "completion ring size written with jobs in flight");
+    check(in_flight_at($time) > 0, "ring 1 drained during the refused size writes");
+    env.enable_rings(2'b11);
+  endtask
+
   function bxb_tb_job new_job(int unsigned ring);
     return env.make_job(env.rng.range(0, 3), ring, 0);
   endfunction
@@ -156,6 +176,7 @@ class test_priority extends bxb_tb_test;
         submit(list[$]);
       end
       wait_in_flight(IN_FLIGHT_MAX);
+      if (round == 0) refuse_clears();
       env.wait_cycles(env.rng.range(0, 30));
       for (int i = 0; i < 2 + round; i++) begin
         list.push_back(new_job(0));

@@ -106,6 +106,9 @@ module bxb_regs_cpl_checker
     p_ring_cons :
     assert property (@(posedge clk) !rst_n || (ring_cons[ring] == cons_expect[ring]));
   end
+
+  p_clear_idle :
+  assert property (@(posedge clk) !rst_n || !cq_clear || (!cpl_cmd_valid && !cpl_data_valid));
 `else
   /* verilator lint_off SYNCASYNCNET */
   p_write_room :
@@ -139,6 +142,10 @@ module bxb_regs_cpl_checker
     assert property (@(posedge clk) disable iff (!rst_n) ring_cons[ring] == cons_expect[ring])
     else $error("bxb_regs_cpl: consumer index of ring %0d skips or repeats", ring);
   end
+
+  p_clear_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_clear |-> !cpl_cmd_valid && !cpl_data_valid)
+  else $error("bxb_regs_cpl: completion ring cleared while a record is written");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -85,6 +85,9 @@ module bxb_regs_fetch_checker
     assert property (@(posedge clk)
         !rst_n || (ring_pending[ring] == (ring_enable[ring]
                                           && (expect_slot[ring] != ring_prod[ring]))));
+
+    p_clear_stopped :
+    assert property (@(posedge clk) !rst_n || !ring_clear[ring] || !ring_enable[ring]);
   end
 `else
   /* verilator lint_off SYNCASYNCNET */
@@ -115,6 +118,10 @@ module bxb_regs_fetch_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         ring_pending[ring] == (ring_enable[ring] && (expect_slot[ring] != ring_prod[ring])))
     else $error("bxb_regs_fetch: posted slot of ring %0d not seen", ring);
+
+    p_clear_stopped :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_clear[ring] |-> !ring_enable[ring])
+    else $error("bxb_regs_fetch: ring %0d cleared while it fetches", ring);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -15,14 +15,18 @@ module bxb_rings_formal
 
     // Host
     input logic [RINGS-1:0] ring_enable,
-    input logic [     63:0] ring_base  [RINGS],
+    input logic [     63:0] ring_base       [RINGS],
     input logic [RINGS-1:0] post,
     input logic [RINGS-1:0] consume,
     input logic             cq_consume,
     input logic [     63:0] cq_base,
+    input logic [RINGS-1:0] clear_request,
+    input logic             cq_clear_request,
 
     // Job table and DMA
     input logic                       room,
+    input logic                       job_start,
+    input logic                       job_ring,
     input logic                       desc_cmd_ready,
     input logic                       desc_beat,
     input logic                       desc_err,
@@ -63,12 +67,24 @@ module bxb_rings_formal
   ring_idx_t ring_cons[RINGS];
   ring_idx_t fetch_idx[RINGS];
   logic [RINGS-1:0] ring_clear;
+  logic cq_clear;
+  logic [RINGS-1:0] ring_busy;
+  logic any_busy;
+  ring_idx_t ring_unread[RINGS];
   logic [63:0] ring_base_held[RINGS];
   logic [63:0] cq_base_held;
 
   assign ring_log2[0] = RING0_LOG2;
   assign ring_log2[1] = RING1_LOG2;
-  assign ring_clear   = '0;
+
+  // Size writes reach the units only where the interface accepts them: a
+  // ring while it is stopped and holds no job in flight, the completion ring
+  // while both are stopped and no job is in flight. Any other size write is
+  // refused and has no effect. A clear keeps the ring size.
+  for (genvar ring = 0; ring < RINGS; ring++) begin : g_clear
+    assign ring_clear[ring] = clear_request[ring] && !ring_enable[ring] && !ring_busy[ring];
+  end
+  assign cq_clear = cq_clear_request && (ring_enable == '0) && !any_busy;
 
   // Bases are set before the rings are enabled and then kept
   always_ff @(posedge clk) begin
@@ -89,16 +105,25 @@ module bxb_rings_formal
       end
     end else begin
       for (int ring = 0; ring < RINGS; ring++) begin
-        if (post[ring] && (((ring_prod[ring] + 1'b1) & ring_mask(
-                ring_log2[ring]
-            )) != host_cons[ring])) begin
-          ring_prod[ring] <= (ring_prod[ring] + 1'b1) & ring_mask(ring_log2[ring]);
-        end
-        if (consume[ring] && (host_cons[ring] != fetch_idx[ring])) begin
-          host_cons[ring] <= (host_cons[ring] + 1'b1) & ring_mask(ring_log2[ring]);
+        if (ring_clear[ring]) begin
+          ring_prod[ring] <= '0;
+          host_cons[ring] <= '0;
+        end else begin
+          if (post[ring] && (((ring_prod[ring] + 1'b1) & ring_mask(
+                  ring_log2[ring]
+              )) != host_cons[ring])) begin
+            ring_prod[ring] <= (ring_prod[ring] + 1'b1) & ring_mask(ring_log2[ring]);
+          end
+          if (consume[ring] && (((fetch_idx[ring] - host_cons[ring]) & ring_mask(
+                  ring_log2[ring]
+              )) > ring_unread[ring])) begin
+            host_cons[ring] <= (host_cons[ring] + 1'b1) & ring_mask(ring_log2[ring]);
+          end
         end
       end
-      if (cq_consume && (cq_cons != cq_prod)) begin
+      if (cq_clear) begin
+        cq_cons <= '0;
+      end else if (cq_consume && (cq_cons != cq_prod)) begin
         cq_cons <= (cq_cons + 1'b1) & ring_mask(CQ_LOG2);
       end
     end
@@ -145,6 +170,53 @@ module bxb_rings_formal
 
   assume_reads :
   assume property (@(posedge clk) reads_open != 3'd7);
+
+  // Ring of each fetched descriptor until its last beat. A job is consumed
+  // only after its descriptor has arrived, and a ring is busy while it holds
+  // a job that has not been consumed.
+  logic [7:0] transit_ring;
+  logic [2:0] transit;
+  logic       transit_pop;
+  logic [2:0] transit_slot;
+
+  assign transit_pop  = desc_data_valid && (beat == 2'(DESC_BEATS - 1));
+  assign transit_slot = transit - 3'(transit_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      transit_ring <= '0;
+      transit      <= '0;
+      for (int ring = 0; ring < RINGS; ring++) begin
+        ring_unread[ring] <= '0;
+      end
+    end else begin
+      if (transit_pop) begin
+        transit_ring <= transit_ring >> 1;
+      end
+      if (alloc) begin
+        transit_ring[transit_slot] <= alloc_ring;
+      end
+      transit <= transit + 3'(alloc) - 3'(transit_pop);
+      for (int ring = 0; ring < RINGS; ring++) begin
+        if (alloc && (alloc_ring == 1'(ring)) && !(transit_pop && (transit_ring[0] == 1'(ring))))
+        begin
+          ring_unread[ring] <= ring_unread[ring] + 1'b1;
+        end
+        if (!(alloc && (alloc_ring == 1'(ring))) && transit_pop && (transit_ring[0] == 1'(ring)))
+        begin
+          ring_unread[ring] <= ring_unread[ring] - 1'b1;
+        end
+      end
+    end
+  end
+
+  assume_transit :
+  assume property (@(posedge clk) transit != 3'd7);
+
+  for (genvar ring = 0; ring < RINGS; ring++) begin : g_busy
+    assign ring_busy[ring] = (fetch_idx[ring] != host_cons[ring]);
+  end
+  assign any_busy = (ring_busy != '0);
 
   bxb_regs_fetch u_fetch (
       .clk            (clk),
@@ -248,7 +320,7 @@ module bxb_rings_formal
       .cq_base         (cq_base_held),
       .cq_log2         (CQ_LOG2),
       .cq_cons         (cq_cons),
-      .cq_clear        (1'b0),
+      .cq_clear        (cq_clear),
       .seq_retire      (seq_retire),
       .retire_ready    (retire_ready),
       .retire_ring     (retire_ring),
@@ -287,7 +359,7 @@ module bxb_rings_formal
       .cq_base       (cq_base_held),
       .cq_log2       (CQ_LOG2),
       .cq_cons       (cq_cons),
-      .cq_clear      (1'b0),
+      .cq_clear      (cq_clear),
       .seq_retire    (seq_retire),
       .retire_ring   (retire_ring),
       .retired       (retired),
@@ -300,6 +372,47 @@ module bxb_rings_formal
       .cpl_data      (cpl_data)
   );
 
+`endif
+
+`ifdef RINGS_NO_FETCH
+  // Jobs in flight, oldest first: started from an enabled ring, offered for
+  // retirement with the ring of the oldest, and gone when its record is
+  // written
+  logic [3:0] job_rings;
+  logic [2:0] jobs_open;
+  logic [2:0] job_slot;
+
+  assign job_slot = jobs_open - 3'(retired);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_rings <= '0;
+      jobs_open <= '0;
+    end else begin
+      if (retired) begin
+        job_rings <= job_rings >> 1;
+      end
+      if (job_start) begin
+        job_rings[job_slot[1:0]] <= job_ring;
+      end
+      jobs_open <= jobs_open + 3'(job_start) - 3'(retired);
+    end
+  end
+
+  assume_job_start :
+  assume property (@(posedge clk) !job_start || ((jobs_open < 3'd4) && ring_enable[job_ring]));
+
+  assume_retire_job :
+  assume property (@(posedge clk)
+      (jobs_open != 3'd0) ? (retire_ring == job_rings[0]) : !retire_ready);
+
+  for (genvar ring = 0; ring < RINGS; ring++) begin : g_busy
+    assign ring_busy[ring] = ((jobs_open > 3'd0) && (job_rings[0] == 1'(ring)))
+                           || ((jobs_open > 3'd1) && (job_rings[1] == 1'(ring)))
+                           || ((jobs_open > 3'd2) && (job_rings[2] == 1'(ring)))
+                           || ((jobs_open > 3'd3) && (job_rings[3] == 1'(ring)));
+  end
+  assign any_busy = (jobs_open != 3'd0);
 `endif
 
 endmodule

@@ -43,18 +43,76 @@ class test_irq extends bxb_tb_test;
     end
   endtask
 
-  // A W1C of CPL 0 to 2 cycles after each record's write response, so that
-  // some land on the edge at which that completion sets the bit
+  // W1C writes of CPL aimed at the edge of a timer event, and 0 to 2
+  // cycles after each record write response. A W1C is performed about three
+  // cycles after this thread starts it.
   task race_clears();
-    int unsigned seen = env.mem.cpl_ok_time.size();
+    int unsigned     seen = env.mem.cpl_ok_time.size();
+    longint unsigned aimed = 0;
     while (racing) begin
       env.wait_cycles(1);
-      if (env.mem.cpl_ok_time.size() != seen) begin
-        seen = env.mem.cpl_ok_time.size();
+      if (model.timer_on && model.timer_setting >= 8 && model.timer_start != aimed) begin
+        aimed = model.timer_start;
+        aim_clear(model.timer_start, env.rng.range(3, 4));
+      end else if (env.mem.cpl_ok_time.size() != seen) begin
         env.wait_cycles(env.rng.range(0, 2));
         env.host.write_ok(REG_IRQ_STATUS, 32'h1);
       end
+      seen = env.mem.cpl_ok_time.size();
     end
+  endtask
+
+  // Starts a W1C of CPL LEAD samples before the sample whose closing edge
+  // sets the bit by the timer started at sample START. A timer that stops
+  // first, or the end of the batch, cancels the write.
+  task aim_clear(longint unsigned start, int unsigned lead);
+    longint unsigned due = start + model.timer_setting;
+    while (model.sample + lead < due) begin
+      if (!model.timer_on || model.timer_start != start || !racing) return;
+      env.wait_cycles(1);
+    end
+    env.host.write_ok(REG_IRQ_STATUS, 32'h1);
+  endtask
+
+  // Timer events of single completions, each met by an aimed W1C
+  task timer_races();
+    wait_quiet();
+    env.host.write_ok(REG_IRQ_COUNT, 255);
+    env.host.write_ok(REG_IRQ_TIMER, 120);
+    env.host.write_ok(REG_IRQ_ENABLE, 1);
+    racing = 1;
+    for (int i = 0; i < 6; i++) begin
+      bxb_tb_job list[$];
+      list.push_back(env.make_job(env.rng.range(0, 5), env.rng.range(0, 1), 0));
+      env.submit(list[0]);
+      while (!model.timer_on) env.wait_cycles(1);
+      aim_clear(model.timer_start, 2 + i % 3);
+      env.wait_jobs(list);
+      wait_quiet();
+    end
+    racing = 0;
+  endtask
+
+  // CPL set by a masked completion, then enabled
+  task unmask_after_set();
+    bxb_tb_job list[$];
+    int unsigned waited = 0;
+    wait_quiet();
+    env.service_poll = 0;
+    env.host.write_ok(REG_IRQ_COUNT, 1);
+    env.host.write_ok(REG_IRQ_TIMER, 0);
+    env.host.write_ok(REG_IRQ_ENABLE, 0);
+    list.push_back(env.make_job(env.rng.range(0, 5), env.rng.range(0, 1), 0));
+    env.submit(list[0]);
+    while (!model.status_known_set() [0] && waited < 50000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    check(model.status_known_set() [0], "CPL not set by a masked completion");
+    env.wait_cycles(env.rng.range(1, 50));
+    env.host.write_ok(REG_IRQ_ENABLE, 1);
+    env.wait_jobs(list);
+    env.service_poll = 1;
   endtask
 
   task wait_quiet();
@@ -152,6 +210,8 @@ class test_irq extends bxb_tb_test;
       order[other] = held;
     end
     foreach (order[b]) run_batch(order[b]);
+    timer_races();
+    unmask_after_set();
 
     error_round(1);
     error_round(0);

@@ -198,14 +198,8 @@ module bxb_rings_formal
       end
       transit <= transit + 3'(alloc) - 3'(transit_pop);
       for (int ring = 0; ring < RINGS; ring++) begin
-        if (alloc && (alloc_ring == 1'(ring)) && !(transit_pop && (transit_ring[0] == 1'(ring))))
-        begin
-          ring_unread[ring] <= ring_unread[ring] + 1'b1;
-        end
-        if (!(alloc && (alloc_ring == 1'(ring))) && transit_pop && (transit_ring[0] == 1'(ring)))
-        begin
-          ring_unread[ring] <= ring_unread[ring] - 1'b1;
-        end
+        ring_unread[ring] <= ring_unread[ring] + ring_idx_t'(alloc && (alloc_ring == 1'(ring)))
+                           - ring_idx_t'(transit_pop && (transit_ring[0] == 1'(ring)));
       end
     end
   end

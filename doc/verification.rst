@@ -187,11 +187,22 @@ the handshake takes effect at the rising edge that ends cycle c.
   edges after that edge, from cycle c + 4 + ``IRQ_TIMER``. A completion
   counted at the edge of an event is signalled by that event. ``irq``
   equals ``IRQ_STATUS & IRQ_ENABLE`` in every cycle.
+* A completion record write that fails with its response in cycle c sets
+  ``IRQ_STATUS.ERR`` at the edge that ends cycle c + 3, so ``ERR`` reads 1
+  and, when enabled, ``irq`` is high from cycle c + 4.
 * An AXI4-Lite write is performed at one edge between its last request
   handshake and the first cycle of its response, and a read returns the
   value of one cycle between its address and data handshakes. The interrupt
-  model therefore lets a W1C of ``CPL`` clear the bit once within that
-  window. A W1C that leaves ``CPL`` set with no event in the window fails.
+  model keeps every value of ``IRQ_STATUS`` and ``IRQ_ENABLE`` that some
+  choice of that edge allows and drops each one that ``irq`` contradicts in
+  any cycle. A W1C performed at the edge of a setting event leaves the bit
+  set, and one performed an edge later clears it.
+* The model learns the offset of the write edge from the last request
+  handshake from the writes whose edge ``irq`` shows, and places every
+  write that ``irq`` leaves open (a W1C of a masked bit, for example) at
+  that offset. This decides which W1C met a setting event at the same edge.
+  The specification does not fix the offset, so the model stops placing
+  writes, and says so in the log, as soon as two shown offsets differ.
 * A fetch holds one of the four places in flight from the cycle it is
   chosen. Ring 0 work counts from the response of the ``R0_PROD`` or
   ``CTRL`` write that made it fetchable. Between that response and the
@@ -391,21 +402,35 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
        as a job type of their own once the encoder is built
    * - ``irq``
      - Nine batches of short GF(16) frames over both rings, in a seeded
-       order, with ``IRQ_COUNT`` of 0, 1, 2, 3, 4, 5, 8 and 255 and
-       ``IRQ_TIMER`` of 0, 1, 40, 150, 600 and 3,000, written between
-       batches. The host clears ``CPL`` on each interrupt and a second
-       thread reads ``IRQ_STATUS`` at random times
-     - ``irq`` in every cycle and every ``IRQ_STATUS`` read against the
-       interrupt model (section 2.1); count and timer events and clears all
-       occur
+       order, with ``IRQ_COUNT`` of 0, 1, 2, 3, 4, 5, 8 and 255,
+       ``IRQ_TIMER`` of 0, 1, 40, 150, 600 and 3,000 and ``IRQ_ENABLE`` of
+       0 to 3, written between batches. The host polls and clears
+       ``IRQ_STATUS``, one thread reads ``IRQ_STATUS`` and ``IRQ_ENABLE``
+       at random times, one writes random enables, and one writes a W1C of
+       ``CPL`` aimed at the edge of each timer event of 8 cycles or more, or
+       0 to 2 cycles after a record write response. Then six single
+       completions with ``IRQ_TIMER`` of 120, each met by a W1C aimed 2 to 4
+       cycles before its timer event, one completion with ``CPL`` masked
+       that is enabled once the bit is set, and two failed completion record
+       writes, each followed by a reset: the first with ``ERR`` enabled, the
+       second with ``ERR`` masked and enabled once it is set
+     - ``irq`` in every cycle and every ``IRQ_STATUS`` and ``IRQ_ENABLE``
+       read against the interrupt model (section 2.1), ``GLOBAL_ERR`` after
+       each failed record write. Count, timer and error events, clears of
+       both bits, every enable value, each bit enabled while set and a W1C
+       at the edge of a setting event all occur
    * - ``priority``
      - Both rings filled while stopped and started by one write; ring 0 work
        submitted while ring 1 holds four jobs in flight and more waiting,
        twice; ring 0 stopped with work in it while ring 1 runs, then
-       started
+       started. In the first round, ``R0_SIZE``, ``R1_SIZE`` and
+       ``CQ_SIZE`` are written with the rings running, and ``R1_SIZE`` and
+       ``CQ_SIZE`` again with both rings stopped and ring 1 jobs in flight
      - First start fetches every ring 0 descriptor before ring 1; no ring 0
        fetch while it is stopped; every ring 0 job within the bound of
-       section 2.1, with the bound zero at least once
+       section 2.1, with the bound zero at least once. Each size write in
+       mid-traffic gets SLVERR, and every job then completes in order with
+       consumer indices equal to the producer indices
    * - ``encode``
      - Encode jobs of the reference code, GF(16) and GF(256) codes, a
        weight-3 first parity column, the dense inverse code and a one-term
@@ -507,7 +532,10 @@ last column fails when its count stays at zero.
        decode, code rewrite with old jobs in flight
      - test counters
      - ``random``
-   * - Interrupt raised by the count, by the timer, ``CPL`` cleared
+   * - Interrupt raised by the count, by the timer and by a failed record
+       write, ``CPL`` and ``ERR`` cleared, ``IRQ_ENABLE`` written with 0 to
+       3, each bit enabled while set, W1C of ``CPL`` at the edge of a
+       setting event
      - interrupt model counters
      - ``irq``
    * - Ring 0 work arriving with four jobs in flight
@@ -607,13 +635,22 @@ results of ``make test`` are listed below.
        model
    * - ``irq``
      - 1, 2
-     - Pass in both simulators, about 30 count and timer events, 1,500
-       ``IRQ_STATUS`` reads and 30 clears per run, each in the cycle of
-       section 2.1
+     - Pass in the simulator (``make test-top_irq``). Per run: 15 count, 26
+       timer and 2 error events, about 400 ``IRQ_STATUS`` and 70
+       ``IRQ_ENABLE`` reads, over 30 clears of ``CPL``, 2 of ``ERR``, every
+       enable value written at least 12 times, ``CPL`` enabled while set 1
+       to 3 times and ``ERR`` once, and 6 W1C writes at the edge of a
+       setting event. Every write edge that ``irq`` showed fell one edge
+       after the edge that ends the last request handshake cycle. Pass in
+       Verilator (``make vtest-top_irq``) with 15 count, 27 timer and 2
+       error events, 6 and 8 W1C writes at the edge of a setting event,
+       and the same write edge in every run
    * - ``priority``
      - 1
-     - Pass in both simulators, 11 ring 0 jobs checked, 8 of them with no
-       ring 1 fetch allowed
+     - Pass in the simulator (``make test-top_priority``), 11 ring 0 jobs
+       checked, 8 of them with no ring 1 fetch allowed, and five size
+       writes refused in mid-traffic. Pass in Verilator
+       (``make vtest-top_priority``) with the same counts
    * - ``encode``, ``enc_rate``
      - 1
      - Pass in both simulators with the encode job flow in the top level,
@@ -627,12 +664,70 @@ results of ``make test`` are listed below.
 One seed of ``random`` took about 1.5 minutes of processor time in the
 simulator and about 3.3 minutes in Verilator. ``irq`` and ``priority`` took
 under a minute each in Verilator, and about 1.5 minutes and 40 seconds in
-the simulator. All were measured on a shared and loaded machine. The vector generator spends about two minutes on
+the simulator, and the extended ``irq`` about 1 to 1.5 minutes per seed in
+the simulator and under a minute in Verilator. The top-level Verilator build
+took about an hour of wall time at two jobs under a load average of 20 to
+30. All were measured on a shared and loaded machine. The vector generator spends about two minutes on
 the ``random`` set, in one process beside the other tests' sets.
 
 The decoder-core test of ``dv/unit/dec`` compares the same interfaces at 16
 lanes in the simulator. Its Verilator build does not fit in the build
 machine's memory and is listed as a known failure.
+
+7.1 Deliberate test bugs
+------------------------
+
+The faults below were planted in copies of ``rtl/bxb_regs_fetch.sv`` outside
+the repository, to show that the ``priority`` test fails on a wrong ring
+priority. They are deliberate test bugs and never part of the product. Each
+copy ran ``priority`` at seed 1 in the simulator twice, once with the ring
+checkers bound in as shipped and once with the fetch checker's bind removed,
+so that only the test's own checks could fail it. The product chooses ring
+1 only when ring 0 has nothing pending (``!ring_pending[0]``). Every copy
+failed both runs through the checks, not through the cycle watchdog.
+
+.. list-table:: Planted priority faults
+   :header-rows: 1
+   :widths: 26 30 22 22
+
+   * - Fault
+     - Ring choice (``alloc_ring``) in the copy
+     - With the checkers (errors)
+     - Test checks alone
+   * - Ring 1 always chosen when it has work
+     - ``ring_pending[1]``
+     - Fails: ``p_fetch_priority`` (9) and the test checks (14)
+     - Fails: all six reads of the first start out of order, eight ring 0
+       jobs past their bound
+   * - A tie goes to ring 1 on every other fetch
+     - ``ring_pending[1] && (!ring_pending[0] || seq_alloc[0])``
+     - Fails: ``p_fetch_priority`` (7) and the test checks (8)
+     - Fails: two reads of the first start out of order, six ring 0 jobs
+       past their bound
+   * - Ring 0 enable ignored by the choice
+     - ``fetch_idx[0] == ring_prod[0]``
+     - Fails: ``p_fetch_posted`` (3) and the test checks (3)
+     - Fails: ring 0 fetched while stopped (three reads)
+
+The interrupt model was tested the same way on copies of the testbench,
+running ``irq`` at seed 1 in the simulator against the unchanged RTL. The
+runs below are deliberate test bugs as well.
+
+.. list-table:: Planted interrupt model faults
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault in the model
+     - Outcome
+   * - A W1C wins over a setting event at the same edge
+     - Fails: ``irq`` and ``IRQ_STATUS`` reads show ``CPL`` still set after
+       such races
+   * - Completions counted and ``ERR`` set four edges after the response
+       (``+irq_latency=4``)
+     - Fails: 21 errors, ``irq`` one cycle early
+   * - ``ERR`` alone set four edges after the failed record's response
+     - Fails: one error, ``irq`` high one cycle before the model's ``ERR``
+       in the first failed record write
 
 8 Mutants
 =========
@@ -910,9 +1005,20 @@ of 4 entries. The host model posts a slot only while its ring has a free slot
 ahead of its own consumer copy, descriptor reads return four beats in order,
 each completion write gets one response after its command and data, and the
 oldest job by sequence number is offered for retirement with arbitrary
-status, tag, ring and slot. Ring and completion bases are fixed after reset,
-and the ring clears are held low. The engine is ABC's PDR, which gives an
-unbounded proof. The properties are listed below.
+status, tag, ring and slot. Ring and completion bases are fixed after reset.
+
+A size write (the ring clear) may arrive in any cycle in which the interface
+accepts it (section 2.1 of the interface specification): for a submission
+ring while the ring is stopped and holds no job in flight, for the completion
+ring while both rings are stopped and no job is in flight. The wrapper then
+sets its own producer and consumer copies of that ring to 0. A size write in
+any other cycle is refused and has no effect, so it never reaches the units.
+In task ``fetch`` a job is in flight from its descriptor read until the host
+consumes it, which it does only after the last beat of that descriptor. In
+task ``cpl`` the wrapper starts up to four jobs, each from an enabled ring,
+offers the oldest for retirement with its ring, and ends it when its record
+is written. A clear keeps the ring size. The engine is ABC's PDR, which gives
+an unbounded proof. The properties are listed below.
 
 .. list-table:: Ring properties
    :header-rows: 1
@@ -922,7 +1028,7 @@ unbounded proof. The properties are listed below.
      - Statement
    * - ``p_fetch_in_order``
      - A descriptor read takes the slot after the last one fetched from its
-       ring, wrapping at the ring size
+       ring, wrapping at the ring size, or slot 0 after a clear of the ring
    * - ``p_fetch_posted``
      - A slot is read only from an enabled ring and only when the producer
        index has passed it
@@ -939,7 +1045,8 @@ unbounded proof. The properties are listed below.
        reuses a slot before it was read
    * - ``p_prod``, ``p_seq_retire``
      - The completion producer and the retirement sequence advance by one on
-       each successful record write and on nothing else
+       each successful record write and on nothing else, and the producer
+       returns to 0 at a clear of the completion ring
    * - ``p_record_addr``, ``p_record_order``
      - A record goes to the entry at the producer index and carries the next
        sequence number and the phase of the current pass
@@ -948,7 +1055,17 @@ unbounded proof. The properties are listed below.
        record write
    * - ``p_ring_cons``
      - Each ring's consumer index advances by one for each record of that
-       ring
+       ring, and returns to 0 at a clear of the ring
+   * - ``p_clear_stopped``, ``p_clear_idle``
+     - A submission ring is cleared only while it is stopped, and the
+       completion ring only while no record is being written
+
+The wrapper property ``p_host_reuse`` is stated only in the proof, because
+the wrapper does not run in the simulator. Every checker property also runs
+as a concurrent assertion in the simulator. A copy of each checker with
+``p_clear_stopped`` or ``p_clear_idle`` inverted failed the ``regs`` unit
+test at seed 1 with that assertion's message, which shows that both new
+assertions are bound and evaluated there.
 
 The link between the two units, by which the job table offers each fetched
 descriptor for retirement under its own sequence number, is not part of the
@@ -1004,7 +1121,8 @@ column ports of the reworked step, which replace the whole-message inputs.
 -----------
 
 The results below were measured with ``make formal`` on a shared 8-core
-machine.
+machine. The ring jobs were run again with the ring clears free, by
+``make formal-rings-fetch formal-rings-cpl``, and the ECN jobs were not.
 
 .. list-table:: Formal results
    :header-rows: 1
@@ -1015,10 +1133,15 @@ machine.
      - Notes
    * - ``rings:fetch``
      - Pass
-     - Unbounded proof by PDR of every fetch property, 9 s
+     - Unbounded proof by PDR of every fetch property with the ring clears
+       free, 17 s (36 s in an earlier run). One run, with the unread count
+       of the wrapper written as two conditional updates, ended at the
+       300 s limit under a load average of about 30 with almost no processor
+       time given to the engine. It was not repeated in that form
    * - ``rings:cpl``
      - Pass
-     - Unbounded proof by PDR of every completion property, 65 s
+     - Unbounded proof by PDR of every completion property with the ring
+       and completion clears free, 82 s (191 s in an earlier run)
    * - ``ecn:bmc``
      - Pass, bounded
      - No property fails within 8 cycles of reset, 24 to 81 s. This depth does
@@ -1032,7 +1155,15 @@ machine.
 The ECN results were taken on the reworked step with the row and column
 operand ports. Against a step with whole-message operand inputs the ECN
 wrapper does not elaborate, and both ECN tasks fail. ``make formal`` fails
-as long as ``ecn:prove`` does. Two planted faults in copies of the ring
+as long as ``ecn:prove`` does. With the ring clears free, three planted
+faults in copies of the ring units each made the proof fail within a few
+seconds: a fetch unit that ignores a ring clear (``p_fetch_in_order``,
+``p_pending`` and ``p_host_reuse``), a completion unit that ignores a
+completion ring clear (``p_prod``) and one that ignores a ring clear in its
+consumer index (``p_ring_cons``). ``p_clear_stopped`` and ``p_clear_idle``
+hold in the proof by the wrapper's rules for a clear, so they check the
+register block's refusal of size writes only in simulation. Two planted
+faults in copies of the ring
 units (a fetch index advanced by two, a phase bit flipped on the wrong
 entry) and a completion ring that ignores its full test each made a
 property fail. In simulation, a duplicate filter removed from a copy of the
@@ -1043,7 +1174,10 @@ With the checkers bound in, the simulator passed ``ecn`` and ``regs`` at
 seeds 1 and 2, ``cnp`` at seed 1 and the top-level tests ``ref_ebn0``,
 ``abort_wrap``, ``bus_errors`` and ``reset`` at seed 1, and the Verilator
 coverage builds passed ``regs``, ``ecn`` and ``cnp`` at seeds 1 to 3. The
-other runs of ``make test`` were not repeated with the checkers.
+other runs of ``make test`` were not repeated with the checkers. With
+``p_clear_stopped`` and ``p_clear_idle`` added, the simulator passed
+``regs`` at seeds 1 to 3, ``priority`` at seed 1 and ``irq`` at seeds 1
+and 2, Verilator passed the same runs, and no other test was repeated.
 
 10 Coverage
 ===========

@@ -322,18 +322,18 @@ reports them apart from new failures.
   out at 180 s with 3 of 12 properties proved. `make formal` therefore
   fails, and CI runs the bounded elementary-step check and the two ring
   proofs. The ring proofs do not cover the job table between fetch and
-  completion, and they hold the ring clears low.
+  completion. A ring clear in them keeps the ring size.
 - Coverage (`make coverage`) was measured only on the register, elementary
   step and CNP unit tests (lines 94.9%, branches 91.1% of those units). The
   top-level coverage build did not finish within 24 minutes on the shared
   machine, so no figure for the whole RTL exists and coverage is not in CI.
   The encoder tests have no cover points yet.
-- The completion count, `IRQ_STATUS.CPL` and `IRQ_STATUS.ERR` change three
-  cycles after the completion record's write response (interface
-  specification, section 2.3). The test checks the `CPL` timing cycle by
-  cycle, the `ERR` timing is not checked, and `IRQ_ENABLE` stays 3
-  throughout the interrupt test.
-- The ring-priority checks were never seen to fail against a planted fault.
+- The interface specification leaves open the edge at which a register
+  write is performed. The interrupt test learns it from the writes whose
+  edge `irq` shows and places the other writes there, which decides whether
+  a W1C met a setting event at the same edge (verification, section 2.1).
+- The wrapper property `p_host_reuse` of the ring proofs exists only in the
+  proof, because the wrapper does not run in the simulator.
 - The reset synchronizer's simulation model follows `rst_n` until the first
   assertion or clock edge, so that units started from a random state see a
   reset edge; synthesis takes the plain last stage.

@@ -1064,7 +1064,10 @@ relied on.
 
 When a write and a read are both ready to be performed in the same cycle the
 write is performed first, and the read is performed in the next cycle, so a
-read of the register just written returns the new value. A write of
+read of the register just written returns the new value. A write is
+performed at the clock edge that asserts ``BVALID``: the register holds the
+new value, and the write's side effects (a W1C clear, a count clear, a code
+commit) take effect, in the first cycle in which ``BVALID`` is high. A write of
 ``Rn_PROD`` takes effect in the cycle it is performed, and the fetch logic
 sees either the old or the new value in that cycle, both of which are
 consistent. Writes of ``CQ_CONS`` are handled in the same way. A W1C write

@@ -354,10 +354,11 @@ reports them apart from new failures.
   top-level coverage build did not finish within 24 minutes on the shared
   machine, so no figure for the whole RTL exists and coverage is not in CI.
   The encoder tests have no cover points yet.
-- The interface specification leaves open the edge at which a register
-  write is performed. The interrupt test learns it from the writes whose
-  edge `irq` shows and places the other writes there, which decides whether
-  a W1C met a setting event at the same edge (verification, section 2.1).
+- The interrupt test does not take the edge at which a register write is
+  performed from the interface specification (section 9.1). It learns it
+  from the writes whose edge `irq` shows and places the other writes there,
+  which decides whether a W1C met a setting event at the same edge
+  (verification, section 2.1).
 - The wrapper property `p_host_reuse` of the ring proofs exists only in the
   proof, because the wrapper does not run in the simulator.
 - The reset synchronizer's simulation model follows `rst_n` until the first

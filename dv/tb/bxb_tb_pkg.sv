@@ -24,6 +24,16 @@ package bxb_tb_pkg;
     COV_SLVERR_MET,
     COV_RESET_DECODE,
     COV_CT_HELD,
+    COV_ENC_GF16,
+    COV_ENC_GF64,
+    COV_ENC_GF256,
+    COV_ENC_WEIGHT3,
+    COV_ENC_IN_PLACE,
+    COV_ENC_NOT_ENCODABLE,
+    COV_ENC_ABORT_READ,
+    COV_ENC_INFO_ERR,
+    COV_ENC_CW_ERR,
+    COV_ENC_BACK_TO_BACK,
     COV_POINTS
   } cover_point_e;
 

@@ -331,6 +331,26 @@ class bxb_tb_scoreboard;
     if (job.llr.reads_issued != 0 || job.dec.writes_issued != 0) begin
       mismatch(job, "decode buffers of an encode descriptor were used");
     end
+
+    // Test plan cover points
+    if (rec.status == STATUS_OK && wrong == 0) begin
+      case (job.code.field_code())
+        0: plan_hit[COV_ENC_GF16] = 1'b1;
+        1: plan_hit[COV_ENC_GF64] = 1'b1;
+        default: plan_hit[COV_ENC_GF256] = 1'b1;
+      endcase
+      if (job.code.column_weight(job.code.nb - job.code.mb) == 3) plan_hit[COV_ENC_WEIGHT3] = 1'b1;
+      if (job.cw == job.info) plan_hit[COV_ENC_IN_PLACE] = 1'b1;
+    end
+    if (rec.status == STATUS_NOT_ENCODABLE && vec.status == STATUS_NOT_ENCODABLE) begin
+      plan_hit[COV_ENC_NOT_ENCODABLE] = 1'b1;
+    end
+    if (rec.status == STATUS_DATA_BUS_ERR && job.info.read_errors_given != 0) begin
+      plan_hit[COV_ENC_INFO_ERR] = 1'b1;
+    end
+    if (rec.status == STATUS_DATA_BUS_ERR && job.cw.write_errors_given != 0) begin
+      plan_hit[COV_ENC_CW_ERR] = 1'b1;
+    end
   endfunction
 
   // A decode of an encoded word must return the information that was encoded

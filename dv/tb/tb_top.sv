@@ -243,6 +243,26 @@ module tb_top;
   cover property (@(posedge clk) plan_hit[COV_RESET_DECODE]);
   c_ct_held :
   cover property (@(posedge clk) plan_hit[COV_CT_HELD]);
+  c_enc_gf16 :
+  cover property (@(posedge clk) plan_hit[COV_ENC_GF16]);
+  c_enc_gf64 :
+  cover property (@(posedge clk) plan_hit[COV_ENC_GF64]);
+  c_enc_gf256 :
+  cover property (@(posedge clk) plan_hit[COV_ENC_GF256]);
+  c_enc_weight3 :
+  cover property (@(posedge clk) plan_hit[COV_ENC_WEIGHT3]);
+  c_enc_in_place :
+  cover property (@(posedge clk) plan_hit[COV_ENC_IN_PLACE]);
+  c_enc_not_encodable :
+  cover property (@(posedge clk) plan_hit[COV_ENC_NOT_ENCODABLE]);
+  c_enc_abort_read :
+  cover property (@(posedge clk) plan_hit[COV_ENC_ABORT_READ]);
+  c_enc_info_err :
+  cover property (@(posedge clk) plan_hit[COV_ENC_INFO_ERR]);
+  c_enc_cw_err :
+  cover property (@(posedge clk) plan_hit[COV_ENC_CW_ERR]);
+  c_enc_back_to_back :
+  cover property (@(posedge clk) plan_hit[COV_ENC_BACK_TO_BACK]);
 
   a_axil_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -41,5 +41,6 @@ class test_enc_rate extends bxb_tb_test;
              env.test_name, interval, count - 3, code.name, code.mb * code.z);
     check(interval <= real'(code.mb * code.z), $sformatf(
           "codeword interval %0.1f cycles above mb*Z = %0d", interval, code.mb * code.z));
+    if (interval <= real'(code.mb * code.z)) plan_hit[COV_ENC_BACK_TO_BACK] = 1'b1;
   endtask
 endclass

@@ -34,6 +34,7 @@ class test_encode extends bxb_tb_test;
     bit          weight3_ok;
     bit          dense_ok;
     int unsigned ring = 0;
+    int unsigned open_at_abort;
 
     env.setup();
     foreach (env.vectors.codes[d]) begin
@@ -89,6 +90,7 @@ class test_encode extends bxb_tb_test;
     env.submit(held);
     list.push_back(held);
     wait_reads(held);
+    open_at_abort = held.info.reads_open();
     env.abort(held.ring, held.slot);
     env.wait_cycles(50);
     held.info.hold_reads = 0;
@@ -117,6 +119,7 @@ class test_encode extends bxb_tb_test;
     foreach (list[i]) if (list[i] != held) env.submit(list[i]);
     env.wait_jobs(list);
     env.check_quiet();
+    if (open_at_abort > 0 && held.record.status == STATUS_ABORTED) plan_hit[COV_ENC_ABORT_READ] = 1'b1;
 
     // the flag follows the active slot: entry 0 takes a code that is not
     // encodable, and an encode job on it is refused

@@ -26,6 +26,9 @@ VERILATOR_TEST  := $(VERILATOR) --binary --timing --assert -Wall \
                    --x-initial unique --x-assign unique --timescale 1ns/1ps \
                    --build-jobs 2 $(TB_WAIVERS)
 VERILATOR_RAND  := +verilator+rand+reset+2
+# Every Verilator test build counts lines, branches and cover properties of
+# the RTL, and every run writes its counts for make coverage
+VERILATOR_COV   ?= --coverage-line --coverage-user -Wno-SIDEEFFECT dv/coverage/coverage.vlt
 
 unit_list  = dv/unit/$(1)/$(1).f
 unit_dir   = $(BUILD)/test/$(1)
@@ -71,9 +74,11 @@ prun-$(1)-$(2): $($(1)_PRE)
 
 vrun-$(1)-$(2): vbuild-$(call unit_vbuild,$(1))
 	@mkdir -p $(call unit_dir,$(1))
-	@rm -f $(call unit_dir,$(1))/verilator-$(2).status $(call unit_dir,$(1))/verilator-$(2).dump
+	@rm -f $(call unit_dir,$(1))/verilator-$(2).status $(call unit_dir,$(1))/verilator-$(2).dump \
+	  $(call unit_dir,$(1))/verilator-$(2).dat
 	@rc=0; if [[ -x $(call unit_vdir,$(1))/sim ]]; then \
-	  timeout $(RUN_TIMEOUT) $(call unit_vdir,$(1))/sim $(VERILATOR_RAND) +verilator+seed+$(2) $($(1)_PLUSARGS) $(call post_args,$(1),verilator-$(2)) \
+	  timeout $(RUN_TIMEOUT) $(call unit_vdir,$(1))/sim $(VERILATOR_RAND) +verilator+seed+$(2) \
+	  +verilator+coverage+file+$(call unit_dir,$(1))/verilator-$(2).dat $($(1)_PLUSARGS) $(call post_args,$(1),verilator-$(2)) \
 	  > $(call unit_dir,$(1))/verilator-$(2).log 2>&1 || rc=$$$$?; \
 	else echo "no binary, see $(call unit_vdir,$(1))/build.log" > $(call unit_dir,$(1))/verilator-$(2).log; rc=1; fi; \
 	$(call post_check,$(1),verilator-$(2)) \
@@ -90,7 +95,7 @@ vbuild-$(1): $($(1)_PRE)
 	@if [[ -n "$($(1)_VREFUSE)" ]]; then \
 	  echo "not built: $($(1)_VREFUSE)" > $(call unit_dir,$(1))/verilator/build.log; \
 	  echo "FAIL verilator build $(1): $($(1)_VREFUSE)"; \
-	else $(VERILATOR_TEST) $($(1)_VDEFINES) -f $(call unit_list,$(1)) --top-module $($(1)_TOP) \
+	else $(VERILATOR_TEST) $(VERILATOR_COV) $($(1)_VDEFINES) -f $(call unit_list,$(1)) --top-module $($(1)_TOP) \
 	  --Mdir $(call unit_dir,$(1))/verilator/obj -o ../sim \
 	  > $(call unit_dir,$(1))/verilator/build.log 2>&1 \
 	  || echo "FAIL verilator build $(1) ($(call unit_dir,$(1))/verilator/build.log)"; fi

@@ -5,7 +5,8 @@
 """Report RTL line and branch coverage per file from a Verilator coverage
 database, apply the exclusion list and check the test plan's cover points.
 Exits 1 when a total is below the minimum, a listed cover point is missing or
-never hit, or a record cannot be parsed."""
+never hit, an RTL file has no points and no exclusion, or a record cannot be
+parsed."""
 
 import argparse
 import fnmatch
@@ -93,6 +94,7 @@ def main():
     parser.add_argument("--data", required=True, help="merged coverage database")
     parser.add_argument("--exclude", required=True, help="exclusion rules")
     parser.add_argument("--points", required=True, help="cover points that must be hit")
+    parser.add_argument("--sources", default="", help="RTL files that must be measured or excluded")
     parser.add_argument("--min", type=float, default=90.0, help="minimum total in percent")
     parser.add_argument("--out", required=True, help="report file")
     args = parser.parse_args()
@@ -159,6 +161,12 @@ def main():
     def percent(pair):
         return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
 
+    # A file without a single point was built by no run, unless a file rule
+    # excludes it with its reason
+    seen = {key[0] for key in merged}
+    unmeasured = [name for name in args.sources.split()
+                  if name not in seen and not excluded(rules, name, 0, cache)]
+
     rows = ["%-34s %15s %15s" % ("File", "Lines", "Branches")]
     for name in sorted(files):
         line, branch = files[name]["line"], files[name]["branch"]
@@ -170,6 +178,9 @@ def main():
     rows.append(f"{dropped} lines and branches excluded by {args.exclude}")
 
     failed = False
+    for name in unmeasured:
+        rows.append(f"FAIL {name} has no line or branch point in any run")
+        failed = True
     if not line[1] or not branch[1]:
         rows.append("FAIL no RTL line or branch points in the database")
         failed = True

@@ -513,6 +513,22 @@ last column fails when its count stays at zero.
    * - Ring 0 work arriving with four jobs in flight
      - test counter
      - ``priority``
+   * - Encoded codeword equal to the model in GF(16), GF(64) and GF(256),
+       with a weight-3 first parity column, and written over its information
+     - scoreboard encode check
+     - ``encode``
+   * - ``NOT_ENCODABLE`` record where the model refuses the code
+     - scoreboard encode check
+     - ``encode``
+   * - Encode aborted with information reads outstanding
+     - test, job record
+     - ``encode``
+   * - Information read error and codeword write error met and reported
+     - buffer error counts, job record
+     - ``encode``
+   * - Back-to-back codewords within mb·Z cycles each
+     - test interval
+     - ``enc_rate``
 
 The run summary also prints the status counts, the message counts, the short
 and extra messages and the number of frames, which are not required.

@@ -75,6 +75,8 @@ def excluded(rules, name, line, cache):
     for pattern, scope, _ in rules:
         if not fnmatch.fnmatch(name, pattern):
             continue
+        if scope in ("file", "empty") and line == 0:
+            return True
         if scope == "file":
             return True
         if scope == "assertions":
@@ -164,8 +166,9 @@ def main():
     # A file without a single point was built by no run, unless a file rule
     # excludes it with its reason
     seen = {key[0] for key in merged}
+    exempt = [rule for rule in rules if rule[1] in ("file", "empty")]
     unmeasured = [name for name in args.sources.split()
-                  if name not in seen and not excluded(rules, name, 0, cache)]
+                  if name not in seen and not excluded(exempt, name, 0, cache)]
 
     rows = ["%-34s %15s %15s" % ("File", "Lines", "Branches")]
     for name in sorted(files):

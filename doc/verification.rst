@@ -1064,23 +1064,32 @@ other runs of ``make test`` were not repeated with the checkers.
 10 Coverage
 ===========
 
-``make coverage`` builds each test with Verilator's line, branch and user
-coverage (``--coverage-line --coverage-user``), runs every seed of the test,
-merges the databases with ``verilator_coverage`` into
-``build/coverage/merged.dat`` and runs ``dv/coverage/report.py`` on the
-result. The top-level tests run on the reduced configuration, as in their
-Verilator runs. Only files under ``rtl/`` are measured, and a point counts as
-hit when any instance of it was hit. The script writes
-``build/coverage/report.txt`` with the lines and branches of every file and
-the total, and it fails when either total is below 90 %, when a cover point
-of ``dv/coverage/cover_points.txt`` is missing or was never hit, or when a
-record of the database cannot be parsed. A run that fails still adds its
-counts, and its failure is reported by ``make test``. A missing database
-fails the target.
+Every Verilator test build carries line, branch and user coverage
+(``VERILATOR_COV`` in the Makefile, ``--coverage-line --coverage-user``), and
+every Verilator run writes its counts beside its log as
+``build/test/TEST/verilator-SEED.dat``. ``dv/coverage/coverage.vlt`` turns the
+counters off in testbench files, so only the RTL is measured. ``make
+coverage`` runs the Verilator runs of every test with a Verilator build (the
+top-level tests on the reduced configuration of their own runs), merges their
+databases with ``verilator_coverage`` into ``build/coverage/merged.dat`` and
+runs ``dv/coverage/report.py`` on the result. No second build is made, so in
+CI the target shares its runs with ``make test``. ``VERILATOR_COV=`` on the
+make command line builds without the counters.
 
-The cover points are those of section 5. The tests and the scoreboard set a
-flag in ``bxb_tb_pkg`` when a point is reached, and a cover property in
-``tb_top`` counts it, so the counts come from the coverage database.
+A point counts as hit when any instance of it was hit, and a source line
+takes the count of the narrowest block or branch that holds it. The script
+writes ``build/coverage/report.txt`` with the lines and branches of every
+file under ``rtl/`` and the total. The target fails when either total is
+below 90 %, when a cover point of ``dv/coverage/cover_points.txt`` is missing
+or was never hit, when a file of ``rtl/*.sv`` has no point in any run and no
+exclusion, when a run failed and is not a known failure, when a run wrote no
+database, or when a record cannot be parsed. A known failure still adds its
+counts.
+
+The cover points are those of section 5, and ``cover_points.txt`` names the
+cover property of each. The tests and the scoreboard set a flag in
+``bxb_tb_pkg`` when a point is reached, and a cover property in ``tb_top``
+counts it, so the counts come from the coverage database.
 
 The exclusions are listed in ``dv/coverage/exclusions.txt``, one rule a
 line with its reason. They are given below.
@@ -1097,41 +1106,96 @@ line with its reason. They are given below.
    * - ``rtl/macros/*.sv``
      - Simulation models of the ASAP7 macros, replaced by the macros in
        synthesis
+   * - ``bxb_gf_tables_pkg.sv``, ``bxb_offset_table_pkg.sv`` may hold no
+       point
+     - Packages of constant tables without statements
+   * - ``bxb_top.sv``, ``bxb_dec.sv``, ``bxb_sched.sv`` may hold no point
+     - Instances and continuous assignments only, which line coverage does
+       not count
+   * - ``bxb_pkg.sv``, ``bxb_host_pkg.sv``, ``bxb_enc_pkg.sv``,
+       ``bxb_ram_pkg.sv``, ``bxb_sched_pkg.sv`` may hold no point
+     - Types, constants and functions, in which Verilator placed no counter
+
+A rule of the scope ``empty`` only lets a file hold no point, and a point
+that such a file gains later still counts.
 
 ``COV_TESTS`` selects the tests. By default every test with a Verilator
 build takes part, which leaves out ``dec``, whose 16-lane build does not fit
 in the build machine's memory.
 
-10.1 Results
+10.1 Cost of the counters
+-------------------------
+
+The counters were measured on the CNP unit test, built once without and once
+with ``--coverage-line --coverage-user`` and run at seeds 1 to 3 on each
+build. Testbench counters were on in both builds, as before
+``coverage.vlt``. The machine was shared, at a load of 15 to 30 on 8 cores,
+so the processor times below are the figures to compare.
+
+.. list-table:: Cost of the coverage counters, CNP unit test
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - Without counters
+     - With counters
+   * - Build, user and system processor time
+     - 821 s and 11 s
+     - 924 s and 147 s
+   * - Build, wall time
+     - 645 s
+     - 1,186 s
+   * - Three runs, processor time
+     - 121.9 s
+     - 122.5 s
+
+The counters add about 13 % of user time and 29 % of processor time to the
+build and nothing measurable to the runs. A second build, as in the earlier
+flow, costs a whole build again, so the counters stay in the test builds.
+
+The top-level build with the counters (``make vbuild-top_ref_ebn0``) took
+4,468 s of wall time and 3,078 s of user and 1,179 s of system processor time
+at a load of 5 to 30, most of it in the compile of its largest unit. The same
+build without the counters was not timed, so the cost of the counters on the
+top level is not known. The runs with the counters took 2 s
+(``enc_rate``) to 190 s (``random``) each. The merge and report of 22 databases
+took about 1 s.
+
+10.2 Results
 ------------
 
-The full set has not been measured. On a shared 8-core machine under a load
-of about 20, the coverage build of the top-level testbench had not finished
-after 24 minutes, with two of its four compile units still running, and it
-was stopped. The unit tests ``regs``, ``ecn`` and ``cnp`` (three seeds each)
-were built and run with coverage, and their merged figures are listed below.
-They were read from the merged database with ``dv/coverage/report.py``, the
-script of ``make coverage``, and do not meet the target on their own,
-because the cover points belong to the top-level tests.
+``make coverage`` has not been run to its end. The runs below, all from
+builds with the counters, were merged and read with ``dv/coverage/report.py``,
+the script of the target: the 16 top-level tests of ``make test`` but
+``throughput`` at seed 1 (``make vrun-top_NAME-1``), the CNP unit test at
+seeds 1 to 3 (built by hand with the same counters and with testbench
+counters on) and ``prim_ram_sp`` at seeds 1 to 3 (``make vtest-prim_ram_sp``).
+The other seeds of the top-level tests and the other unit tests were not run.
 
-.. list-table:: Coverage of the unit tests regs, ecn and cnp
+.. list-table:: Coverage of the runs above
    :header-rows: 1
    :widths: 40 30 30
 
    * - Files
      - Lines
      - Branches
-   * - ``bxb_regs*``, ``bxb_codetab``, ``bxb_fifo``, ``bxb_ram_1r1w``
-     - 753 of 780
-     - 208 of 228
-   * - ``bxb_cnp*``, ``bxb_ecn``
-     - 431 of 467
-     - 151 of 166
-   * - Total of these files
-     - 1,184 of 1,247 (94.9 %)
-     - 359 of 394 (91.1 %)
+   * - Every measured file of ``rtl/*.sv``
+     - 3,495 of 3,659 (95.5 %)
+     - 1,116 of 1,198 (93.2 %)
+   * - ``bxb_vnu_sortnet.sv``
+     - 10 of 49
+     - 6 of 28
+   * - ``bxb_cnp_lane.sv``
+     - 86 of 146
+     - 36 of 58
+   * - ``bxb_ratemat.sv``
+     - 153 of 177
+     - 53 of 60
 
-The lowest file is ``bxb_cnp_lane.sv`` with 54.8 % of its lines. Its lines
-that no unit test reaches are expected to be reached by the top-level tests,
-which has not been checked. 64 lines and branches fell under the assertion
-rule of the exclusions.
+Every cover point of section 5 was hit, and every file of ``rtl/*.sv`` has
+points or an exclusion, so the report passed on these runs. 146 lines and
+branches were excluded by the rules. The three files listed are the only
+ones below 90 % of their lines. The top-level runs reach no line of
+``bxb_cnp_lane.sv`` that the CNP unit test misses, and the VNU unit test,
+which may reach more of ``bxb_vnu_sortnet.sv``, was not among the runs. The
+missed lines have not been read, and no test was added for them.

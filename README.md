@@ -60,13 +60,15 @@ core clock with one active-low asynchronous reset.
 The checks that CI runs are
 
 ```
-make lint test elab mutants
+make lint test elab mutants coverage
 make formal-ecn-bmc formal-rings-fetch formal-rings-cpl
 ```
 
 `make test-NAME` runs one unit or top-level test (`top_NAME`) in the
-simulator and `make vtest-NAME` in Verilator. `make formal` runs every proof,
-`make coverage` the coverage build, and `make synth`, `make synth-ecn`,
+simulator and `make vtest-NAME` in Verilator. The Verilator builds count line,
+branch and cover point coverage, and `make coverage` merges the counts of
+every Verilator run and checks them against the targets. `make formal` runs
+every proof, and `make synth`, `make synth-ecn`,
 `make pnr` and `make equiv` the implementation flow (see Synthesis below);
 tools/README.rst lists the tools behind each target and their versions.
 `.ci/run` installs the packages it needs and runs the checks.
@@ -94,6 +96,7 @@ beside each.
 | Mutants, 33 rows | every row killed, at most two waived | 29 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Ring proofs (fetch and completion rings) | proved | proved, unbounded | `make formal` |
 | Elementary step at GF(16), nm = 4: sorted, distinct, within nm+4 cycles | proved | bounded at depth 8 only | `make formal` |
+| RTL line and branch coverage, with every cover point of the test plan | 90% each, every point hit | 95.5% of lines, 93.2% of branches, all 22 points hit, on part of the runs (see known issues) | `make coverage` (report script only) |
 
 The full-size block has not been laid out (`make pnr`), so the 400 MHz
 target is not shown for it after routing. The encoder figure was taken before
@@ -323,11 +326,15 @@ reports them apart from new failures.
   fails, and CI runs the bounded elementary-step check and the two ring
   proofs. The ring proofs do not cover the job table between fetch and
   completion, and they hold the ring clears low.
-- Coverage (`make coverage`) was measured only on the register, elementary
-  step and CNP unit tests (lines 94.9%, branches 91.1% of those units). The
-  top-level coverage build did not finish within 24 minutes on the shared
-  machine, so no figure for the whole RTL exists and coverage is not in CI.
-  The encoder tests have no cover points yet.
+- `make coverage` is in CI but has not been run to its end. The Verilator
+  test builds now carry the coverage counters, and the top-level build took
+  75 minutes on the shared machine. The figures in the table come from the
+  report script on the 16 top-level tests at seed 1 (all but `throughput`),
+  the CNP unit test and `prim_ram_sp`. The other seeds and unit tests were
+  not run with the counters. `bxb_vnu_sortnet.sv` (20% of lines),
+  `bxb_cnp_lane.sv` (59%) and `bxb_ratemat.sv` (86%) stay below 90% in those
+  runs, and no test was added for them. The `dec` unit test has no Verilator
+  build and takes no part.
 - The completion count, `IRQ_STATUS.CPL` and `IRQ_STATUS.ERR` change three
   cycles after the completion record's write response (interface
   specification, section 2.3). The test checks the `CPL` timing cycle by

@@ -1169,7 +1169,8 @@ builds with the counters, were merged and read with ``dv/coverage/report.py``,
 the script of the target: the 16 top-level tests of ``make test`` but
 ``throughput`` at seed 1 (``make vrun-top_NAME-1``), the CNP unit test at
 seeds 1 to 3 (built by hand with the same counters and with testbench
-counters on) and ``prim_ram_sp`` at seeds 1 to 3 (``make vtest-prim_ram_sp``).
+counters on), and ``prim_ram_sp`` and ``vnu`` at seeds 1 to 3 (``make
+vtest-prim_ram_sp``, ``make vtest-vnu``).
 The other seeds of the top-level tests and the other unit tests were not run.
 
 .. list-table:: Coverage of the runs above
@@ -1196,6 +1197,9 @@ Every cover point of section 5 was hit, and every file of ``rtl/*.sv`` has
 points or an exclusion, so the report passed on these runs. 146 lines and
 branches were excluded by the rules. The three files listed are the only
 ones below 90 % of their lines. The top-level runs reach no line of
-``bxb_cnp_lane.sv`` that the CNP unit test misses, and the VNU unit test,
-which may reach more of ``bxb_vnu_sortnet.sv``, was not among the runs. The
-missed lines have not been read, and no test was added for them.
+``bxb_cnp_lane.sv`` that the CNP unit test misses, and the VNU unit test adds
+no line of ``bxb_vnu_sortnet.sv``. The missed lines of these two files that
+were looked at in the annotated output lie in functions that compute the
+network and ring wiring, which appear to run at elaboration only. No
+exclusion was added for them, because their callers were not checked, and
+no test was added.

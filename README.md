@@ -330,10 +330,10 @@ reports them apart from new failures.
   test builds now carry the coverage counters, and the top-level build took
   75 minutes on the shared machine. The figures in the table come from the
   report script on the 16 top-level tests at seed 1 (all but `throughput`),
-  the CNP unit test and `prim_ram_sp`. The other seeds and unit tests were
-  not run with the counters. `bxb_vnu_sortnet.sv` (20% of lines),
+  the CNP, VNU and `prim_ram_sp` unit tests. The other seeds and unit tests
+  were not run with the counters. `bxb_vnu_sortnet.sv` (20% of lines),
   `bxb_cnp_lane.sv` (59%) and `bxb_ratemat.sv` (86%) stay below 90% in those
-  runs, and no test was added for them. The `dec` unit test has no Verilator
+  runs, and no test or exclusion was added for them. The `dec` unit test has no Verilator
   build and takes no part.
 - The completion count, `IRQ_STATUS.CPL` and `IRQ_STATUS.ERR` change three
   cycles after the completion record's write response (interface

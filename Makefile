@@ -30,6 +30,7 @@ VERILATOR_RAND  := +verilator+rand+reset+2
 unit_list  = dv/unit/$(1)/$(1).f
 unit_dir   = $(BUILD)/test/$(1)
 # Tests that differ only in plusargs run on the binary of the test named by NAME_VSHARE
+# NAME_VOPTS adds Verilator options to the build of one test
 unit_vbuild = $(or $($(1)_VSHARE),$(1))
 unit_vdir   = $(call unit_dir,$(call unit_vbuild,$(1)))/verilator
 unit_scope = $(if $(filter undefined,$(origin $(1)_DUT)),$($(1)_TOP).dut,$($(1)_DUT))
@@ -90,7 +91,7 @@ vbuild-$(1): $($(1)_PRE)
 	@if [[ -n "$($(1)_VREFUSE)" ]]; then \
 	  echo "not built: $($(1)_VREFUSE)" > $(call unit_dir,$(1))/verilator/build.log; \
 	  echo "FAIL verilator build $(1): $($(1)_VREFUSE)"; \
-	else $(VERILATOR_TEST) $($(1)_VDEFINES) -f $(call unit_list,$(1)) --top-module $($(1)_TOP) \
+	else $(VERILATOR_TEST) $($(1)_VOPTS) $($(1)_VDEFINES) -f $(call unit_list,$(1)) --top-module $($(1)_TOP) \
 	  --Mdir $(call unit_dir,$(1))/verilator/obj -o ../sim \
 	  > $(call unit_dir,$(1))/verilator/build.log 2>&1 \
 	  || echo "FAIL verilator build $(1) ($(call unit_dir,$(1))/verilator/build.log)"; fi

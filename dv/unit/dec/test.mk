@@ -26,6 +26,7 @@ dec-long: $(DEC_VECTORS)/long.vec
 	if [[ $$rc -eq 0 ]] && grep -q '^PASS' $(BUILD)/test/dec/long.log; then echo "PASS dec-long"; \
 	else echo "FAIL dec-long ($(BUILD)/test/dec/long.log)"; exit 1; fi
 
-# The C++ build of the 16-lane decoder does not finish within this machine's
-# memory, so the Verilator runs of this test fail without a build
-dec_VREFUSE := 16-lane decoder core exceeds the build machine's memory in Verilator
+# Verilating the 16-lane decoder took 20 minutes at a peak of about 3.7 GB
+# and wrote 418 MB of C++, whose compile was stopped unfinished on the shared
+# build machine, so the Verilator runs of this test fail without a build
+dec_VREFUSE := 16-lane decoder core gives 418 MB of C++ and is not built in Verilator

@@ -262,9 +262,13 @@ it misses only through the SDC's input budget.
 The runs that fail today are listed in `dv/known_failures.txt`; `make test`
 reports them apart from new failures.
 
-- The decoder-core tests (`dec` and `dec_rate`) do not run in Verilator: the
-  C++ build of the 16-lane decoder does not finish within the build
-  machine's memory.
+- The decoder-core tests (`dec` and `dec_rate`) do not run in Verilator.
+  Verilator writes the scheduled code of every module instance apart, so its
+  C++ grows with the lane count. Verilating the 16-lane core of the `dec`
+  test (`make vbuild-dec` with `dec_VREFUSE` taken out) took 20 minutes at a
+  peak of about 3.7 GB and wrote 418 MB of C++ in 626 files. The verilator
+  process holds that memory while the C++ compiles, and the compile was
+  stopped unfinished on the shared machine, so its own peak is not known.
 - The throughput test fails in Verilator, because the 4-lane build there runs
   at a quarter of the rate; the 16-lane figure above is measured in the
   simulator.
@@ -299,8 +303,24 @@ reports them apart from new failures.
   measured at the scheduler. GF(16) is rate-tested at nm 4, 12 and 16 in
   the CNP test and at nm 4 and 12 at the scheduler, because nm cannot
   exceed q.
-- The Verilator model of the CNP testbench is large: its build took 19
-  minutes on the shared machine (70 MB of C++, 1.1 GB peak).
+- The Verilator model of the CNP testbench is large (76 MB of C++ in 130
+  files at 4 lanes) and 90 % of its build is the C++ compile. The table
+  below gives the build settings that were tried, each given to the build
+  through `cnp_VOPTS` and measured once with `make vbuild-cnp` on the shared
+  machine (load average 15 to 35), with the CPU time of seed 1 of the test.
+  Keeping the lane modules and the elementary step apart from their parents
+  (`no_inline`) changes nothing, because they are not inlined. A
+  hierarchical build (`hier_block` on the lanes) still elaborated the lanes
+  into the top model. The CNP unit test is now built at `-O1`, which takes
+  27 % less CPU time to build and runs faster. The top-level testbench build
+  was not measured and keeps the default settings.
+
+  | Setting | Build wall time | Build CPU time | Peak of one process | Run CPU time |
+  |---|---:|---:|---:|---:|
+  | default (`-Os`, 2 compile units) | 11:04 | 838 s | 1.13 GB | 45 to 47 s |
+  | `--output-groups 0` (one compile unit per file) | stopped after 5 minutes with 7 of 133 objects built | | | |
+  | `-MAKEFLAGS OPT_FAST=-O0` | 4:13 | 238 s | 1.14 GB | 298 s |
+  | `-MAKEFLAGS OPT_FAST=-O1` (now the setting of this test) | 10:41 | 612 s | 1.18 GB | 37 s |
 - Verilator 5.052 keeps one past value for every generate copy of `$rose`
   on a signal local to the loop, so the CNP lane's message check takes its
   rise from a register instead. No other `$rose`, `$past`, `$stable` or

@@ -153,9 +153,11 @@ enter as the platform's fakeram and fakeregfile macros. The SDC holds no
 timing exception other than the false path from the asynchronous reset.
 
 The whole block does not fit one synthesis run on the build machine. With
-the CNP as it stands, a run of the whole block stopped out of memory at its
-11 GiB limit after 8 minutes of word-level optimization, with 42% of its gates
-in the 416 copies of the CNP entry ring. `make synth` therefore runs three
+the previous CNP storage, a run of the whole block stopped out of memory at
+its 11 GiB limit after 8 minutes of word-level optimization, with 42% of its
+gates in the 416 copies of the CNP entry ring. The entry-addressed rings hold
+fewer flops but more read logic (619,303 cells per lane against 426,757), and
+the whole block was not tried again with them. `make synth` therefore runs three
 parts from the same file list and SDC, listed below.
 
 | Part | Contents |
@@ -201,15 +203,17 @@ listed apart), measured with `make synth`.
 | bxb_vnu, tag line | 516 | 250 | 84.7 | |
 | bxb_vnu, 16 lanes | 1,934,160 | 146,832 | 233,707.6 | |
 | bxb_cnp, outside the lanes | 12,975 | 4,127 | 1,943.0 | |
-| bxb_cnp, 16 lanes | 6,828,112 | 1,320,000 | 982,052.1 | |
+| bxb_cnp, 16 lanes | 9,908,848 | 959,616 | 1,307,118.9 | |
 | bxb_dec, the encoder and bxb_top glue | 59,989 | 9,554 | 9,375.0 | 4 fakeregfile_128x64 |
-| Total | 9,606,347 | 1,637,865 | 1,429,623.9 | 369 macros |
+| Total | 12,687,083 | 1,277,481 | 1,754,690.6 | 369 macros |
 
 The rows of the units in the top run were measured again with `make
 synth-part-bxb_top` after the code-table read address was registered. The
 encoder, which is not a kept unit, now sits in the glue row. `make
 synth-part-bxb_vnu_lane` gave the VNU lane figures above again, unchanged. The
-CNP lane rows are those of the earlier `make synth` run.
+CNP lane rows come from `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f`
+on the entry-addressed rings (619,303 cells, 59,976 flops and 81,694.9 µm² per
+lane, counted 16 times).
 
 ### Timing
 
@@ -219,7 +223,7 @@ The worst slack of each part, measured with `make synth`, is given below.
 |---|---:|---:|---|
 | bxb_top | −2,402.4 | +103.7 | `u_regs/ct_sel_code[1]` to the write address of the 42 code-table macros |
 | bxb_vnu_lane | −375.3 | +38.1 | `u_union_net.g_level[6]` to `u_union_net.g_level[11]` (union network) |
-| bxb_cnp_lane | −105.1 | +32.3 | `g_dec[1].u_dec.final_part[0][2]` to `g_dec[1].u_dec.res_sym[7]` (decision unit) |
+| bxb_cnp_lane | −223.1 | +41.0 | `g_ring[3].u_ring.sym_q` to `g_dec[3].u_dec.part_u[4]` (decision unit group minima) |
 
 The bxb_top row was measured with `make synth-part-bxb_top`. The code-table
 read address now leaves registers, one copy for every eight macros
@@ -291,9 +295,6 @@ reports them apart from new failures.
   previous storage and above 40,000. The input rings (160 entries each, set
   by the credit loop) and the state of the 18 elementary steps are most of
   it (microarchitecture, section 2.3.8).
-- The full-size synthesis figures below were taken with the previous CNP
-  storage (82,500 flops and −105 ps netlist slack per lane); the block has
-  not been synthesized again with the entry-addressed rings.
 - The CNP keeps nm+4 at dc = 8 in the CNP unit test in every case,
   including the stall case, and the scheduler issues a check every nm+4
   cycles at dc = 8 wherever no layer hazard holds it (`make test-dec_rate`).
@@ -337,7 +338,7 @@ reports them apart from new failures.
   (`make synth-part-bxb_top`; the read address, which missed by 2,600 ps in
   the same way, now leaves registers), by
   375 ps in the VNU lane (union network, five comparator levels of 18-bit
-  keys, unsized cells) and by 105 ps in the CNP lane. Alone, the intrinsic
+  keys, unsized cells) and by 223 ps in the CNP lane. Alone, the intrinsic
   unit misses by 71 ps (frontier loop) and the scheduler by 452 ps, through
   the SDC's input budget on the message memory's registered output.
 - The message memory holds 73,937 flops: the channel records (2 × 36 × 49

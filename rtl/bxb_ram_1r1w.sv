@@ -10,10 +10,18 @@ module bxb_ram_1r1w
     // With READ_AHEAD set, rd_en and rd_addr are given one cycle before the
     // read and are registered here, GROUP_ROWS tile rows to an address copy
     parameter  bit          READ_AHEAD = 1'b0,
+    // With LATE_WRITE set, the macro write is registered here and lands one
+    // cycle later, and a read of that address in between takes the pending word
+    parameter  bit          LATE_WRITE = 1'b0,
     parameter  int unsigned GROUP_ROWS = 8,
     localparam int unsigned ADDR_W     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
+    // Only the read-ahead and late-write enables are reset, so instances
+    // without these options may leave rst_n unconnected
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic              rst_n = 1'b1,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic              wr_en,
     input  logic [ADDR_W-1:0] wr_addr,
     input  logic [ WIDTH-1:0] wr_data,
@@ -37,9 +45,18 @@ module bxb_ram_1r1w
     logic              read;
     logic [ADDR_W-1:0] read_addr;
 
+    // LATE_WRITE changes nothing here, as the array has no macro pins to
+    // drive and already behaves as the late write does from outside
     if (READ_AHEAD) begin : g_ahead
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read <= 1'b0;
+        end else begin
+          read <= rd_en;
+        end
+      end
+
       always_ff @(posedge clk) begin
-        read <= rd_en;
         if (rd_en) begin
           read_addr <= rd_addr;
         end
@@ -116,13 +133,21 @@ module bxb_ram_1r1w
 
     // Read enables and addresses at the tiles
     if (READ_AHEAD) begin : g_ahead
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read       <= 1'b0;
+          tile_rd_en <= '0;
+        end else begin
+          read <= rd_en;
+          for (int row = 0; row < ROWS; row++) begin
+            tile_rd_en[row] <= rd_en && (rd_row == ROW_W'(row));
+          end
+        end
+      end
+
       always_ff @(posedge clk) begin
-        read <= rd_en;
         if (rd_en) begin
           read_row <= rd_row;
-        end
-        for (int row = 0; row < ROWS; row++) begin
-          tile_rd_en[row] <= rd_en && (rd_row == ROW_W'(row));
         end
       end
 
@@ -158,7 +183,104 @@ module bxb_ram_1r1w
       end
     end
 
-    assign rd_data = WIDTH'(rd_data_pad[rd_row_q]);
+    // Write enables, addresses and data at the tiles
+    logic [       ROWS-1:0] tile_wr_en;
+    logic [TILE_ADDR_W-1:0] tile_wr_word[GROUPS];
+    logic [  PAD_WIDTH-1:0] tile_wr_data[GROUPS];
+
+    if (LATE_WRITE) begin : g_late
+      logic [WIDTH-1:0] write_data_q;
+      logic             collide;
+      logic             bypass_q;
+      logic [WIDTH-1:0] bypass_data_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tile_wr_en <= '0;
+        end else begin
+          for (int row = 0; row < ROWS; row++) begin
+            tile_wr_en[row] <= wr_en && (wr_row == ROW_W'(row));
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (wr_en) begin
+          write_data_q <= wr_data;
+        end
+      end
+
+      // As with the read copies, a group loads only for a write of its rows
+      for (genvar group = 0; group < GROUPS; group++) begin : g_group
+        logic hit;
+
+        assign hit = wr_en && ((32'(wr_row) / GROUP_ROWS) == group);
+
+        always_ff @(posedge clk) begin
+          if (hit) begin
+            tile_wr_word[group] <= wr_word;
+            tile_wr_data[group] <= wr_data_pad;
+          end
+        end
+      end
+
+      // Pending write hit by the read of this cycle
+      if (READ_AHEAD) begin : g_collide_ahead
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            collide <= 1'b0;
+          end else begin
+            collide <= rd_en && wr_en && (rd_addr == wr_addr);
+          end
+        end
+      end else begin : g_collide_direct
+        logic              write_pending;
+        logic [ADDR_W-1:0] write_addr_q;
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            write_pending <= 1'b0;
+          end else begin
+            write_pending <= wr_en;
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          if (wr_en) begin
+            write_addr_q <= wr_addr;
+          end
+        end
+
+        assign collide = rd_en && write_pending && (rd_addr == write_addr_q);
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bypass_q <= 1'b0;
+        end else if (read) begin
+          bypass_q <= collide;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (read && collide) begin
+          bypass_data_q <= write_data_q;
+        end
+      end
+
+      assign rd_data = bypass_q ? bypass_data_q : WIDTH'(rd_data_pad[rd_row_q]);
+    end else begin : g_early
+      for (genvar row = 0; row < ROWS; row++) begin : g_enable
+        assign tile_wr_en[row] = wr_en && (wr_row == ROW_W'(row));
+      end
+
+      for (genvar group = 0; group < GROUPS; group++) begin : g_group
+        assign tile_wr_word[group] = wr_word;
+        assign tile_wr_data[group] = wr_data_pad;
+      end
+
+      assign rd_data = WIDTH'(rd_data_pad[rd_row_q]);
+    end
 
     // Unused row slots read as zero, so no select value is left undefined
     for (genvar row = ROWS; row < SLOTS; row++) begin : g_spare_row
@@ -166,15 +288,11 @@ module bxb_ram_1r1w
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_tile_row
-      logic wr_sel;
-
-      assign wr_sel = wr_en && (wr_row == ROW_W'(row));
-
       for (genvar col = 0; col < COLS; col++) begin : g_tile_col
         logic [TILE_WIDTH-1:0] tile_wdata;
         logic [TILE_WIDTH-1:0] tile_rdata;
 
-        assign tile_wdata = wr_data_pad[col*TILE_WIDTH+:TILE_WIDTH];
+        assign tile_wdata = tile_wr_data[row/GROUP_ROWS][col*TILE_WIDTH+:TILE_WIDTH];
         assign rd_data_pad[row][col*TILE_WIDTH+:TILE_WIDTH] = tile_rdata;
 
         if (KIND == 0) begin : g_rf32x46
@@ -184,8 +302,8 @@ module bxb_ram_1r1w
               .raddr_in (tile_rd_word[row/GROUP_ROWS]),
               .rdata_out(tile_rdata),
               .wclk     (clk),
-              .wen_in   (wr_sel),
-              .waddr_in (wr_word),
+              .wen_in   (tile_wr_en[row]),
+              .waddr_in (tile_wr_word[row/GROUP_ROWS]),
               .wdata_in (tile_wdata),
               .wmask_in ('1)
           );
@@ -196,8 +314,8 @@ module bxb_ram_1r1w
               .raddr_in (tile_rd_word[row/GROUP_ROWS]),
               .rdata_out(tile_rdata),
               .wclk     (clk),
-              .wen_in   (wr_sel),
-              .waddr_in (wr_word),
+              .wen_in   (tile_wr_en[row]),
+              .waddr_in (tile_wr_word[row/GROUP_ROWS]),
               .wdata_in (tile_wdata),
               .wmask_in ('1)
           );
@@ -208,8 +326,8 @@ module bxb_ram_1r1w
               .raddr_in (tile_rd_word[row/GROUP_ROWS]),
               .rdata_out(tile_rdata),
               .wclk     (clk),
-              .wen_in   (wr_sel),
-              .waddr_in (wr_word),
+              .wen_in   (tile_wr_en[row]),
+              .waddr_in (tile_wr_word[row/GROUP_ROWS]),
               .wdata_in (tile_wdata),
               .wmask_in ('1)
           );

@@ -18,15 +18,22 @@ module tb_prim_ram_1r1w;
 `else
   `define TB_RAM_READ_AHEAD 1'b0
 `endif
+`ifdef TB_RAM_LATE
+  `define TB_RAM_LATE_WRITE 1'b1
+`else
+  `define TB_RAM_LATE_WRITE 1'b0
+`endif
 
   localparam int unsigned WIDTH = `TB_RAM_WIDTH;
   localparam int unsigned DEPTH = `TB_RAM_DEPTH;
   localparam bit READ_AHEAD = `TB_RAM_READ_AHEAD;
+  localparam bit LATE_WRITE = `TB_RAM_LATE_WRITE;
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned CYCLES = 20000;
   localparam int unsigned CHECKS_MIN = 8000;
 
   logic                     clk;
+  logic                     rst_n;
   logic                     wr_en;
   logic        [ADDR_W-1:0] wr_addr;
   logic        [ WIDTH-1:0] wr_data;
@@ -46,15 +53,18 @@ module tb_prim_ram_1r1w;
   int unsigned              errors;
   int unsigned              checks;
   int unsigned              collisions;
+  int unsigned              follows;
   int unsigned              cycles;
 
   bxb_ram_1r1w #(
       .WIDTH     (WIDTH),
       .DEPTH     (DEPTH),
       .READ_AHEAD(READ_AHEAD),
+      .LATE_WRITE(LATE_WRITE),
       .GROUP_ROWS(`TB_RAM_GROUP_ROWS)
   ) dut (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (dut_wr_en),
       .wr_addr(dut_wr_addr),
       .wr_data(dut_wr_data),
@@ -115,6 +125,9 @@ module tb_prim_ram_1r1w;
   // ==========================================================================
   // A read returns the contents before a write of the same edge, and the
   // output holds until the next read.
+  logic              last_wr_en;
+  logic [ADDR_W-1:0] last_wr_addr;
+
   always @(posedge clk) begin
     if (expected_known) begin
       checks++;
@@ -128,7 +141,12 @@ module tb_prim_ram_1r1w;
       if (dut_wr_en && dut_wr_addr == model_rd_addr) begin
         collisions++;
       end
+      if (last_wr_en && last_wr_addr == model_rd_addr && written[model_rd_addr]) begin
+        follows++;
+      end
     end
+    last_wr_en   = dut_wr_en;
+    last_wr_addr = dut_wr_addr;
     if (dut_wr_en) begin
       model[dut_wr_addr]   = dut_wr_data;
       written[dut_wr_addr] = 1'b1;
@@ -142,7 +160,7 @@ module tb_prim_ram_1r1w;
     if (dut.g_macros.ROWS < 2 || dut.g_macros.COLS < 2) begin
       fail($sformatf("tiles %0d x %0d", dut.g_macros.ROWS, dut.g_macros.COLS));
     end
-    if (READ_AHEAD && dut.g_macros.GROUPS < 2) begin
+    if ((READ_AHEAD || LATE_WRITE) && dut.g_macros.GROUPS < 2) begin
       fail($sformatf("%0d address group", dut.g_macros.GROUPS));
     end
   end
@@ -178,6 +196,9 @@ module tb_prim_ram_1r1w;
     errors         = 0;
     checks         = 0;
     collisions     = 0;
+    follows        = 0;
+    last_wr_en     = 1'b0;
+    rst_n          = 1'b0;
     cycles         = 0;
     expected_known = 1'b0;
     expected       = '0;
@@ -189,6 +210,8 @@ module tb_prim_ram_1r1w;
     wr_addr = '0;
     rd_addr = '0;
     wr_data = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
 
     // Fill every word, then read it back in both directions
     for (int unsigned index = 0; index < DEPTH; index++) begin
@@ -204,6 +227,23 @@ module tb_prim_ram_1r1w;
     // Read and write of one address on the same edge
     for (int unsigned index = 0; index < DEPTH; index++) begin
       drive(1'b1, ADDR_W'(index), 1'b1, ADDR_W'(index));
+      drive(1'b0, '0, 1'b1, ADDR_W'(index));
+    end
+
+    // Read on the edge after a write, of the same word and of others
+    for (int unsigned index = 0; index < DEPTH; index++) begin
+      logic [ADDR_W-1:0] other;
+      other = ADDR_W'((index + DEPTH / 2 + 1) % DEPTH);
+      drive(1'b1, ADDR_W'(index), 1'b0, '0);
+      drive(1'b0, '0, 1'b1, ADDR_W'(index));
+      drive(1'b1, ADDR_W'(index), 1'b0, '0);
+      drive(1'b1, other, 1'b1, ADDR_W'(index));
+      drive(1'b0, '0, 1'b1, other);
+      drive(1'b1, ADDR_W'(index), 1'b0, '0);
+      drive(1'b1, ADDR_W'(index), 1'b1, ADDR_W'(index));
+      drive(1'b0, '0, 1'b1, ADDR_W'(index));
+      drive(1'b1, ADDR_W'(index), 1'b0, '0);
+      drive(1'b0, '0, 1'b1, other);
       drive(1'b0, '0, 1'b1, ADDR_W'(index));
     end
 
@@ -224,8 +264,11 @@ module tb_prim_ram_1r1w;
     drive(1'b0, '0, 1'b0, '0);
     drive(1'b0, '0, 1'b0, '0);
 
-    if (checks < CHECKS_MIN || collisions < DEPTH) begin
-      fail($sformatf("only %0d checks and %0d collisions", checks, collisions));
+    if (checks < CHECKS_MIN || collisions < DEPTH || follows < 3 * DEPTH) begin
+      fail(
+          $sformatf(
+          "only %0d checks, %0d collisions and %0d reads after a write", checks, collisions, follows
+          ));
     end
     if (errors == 0) begin
       $display("PASS prim_ram_1r1w (%0dx%0d, %0d checks, %0d collisions)", DEPTH, WIDTH, checks,

@@ -229,9 +229,11 @@ module bxb_codetab
   bxb_ram_1r1w #(
       .WIDTH     (CT_WORD_W),
       .DEPTH     (WIN_DEPTH),
-      .READ_AHEAD(1'b1)
+      .READ_AHEAD(1'b1),
+      .LATE_WRITE(1'b1)
   ) u_window (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (win_ram_wr_en),
       .wr_addr(win_ram_wr_addr),
       .wr_data(win_wr_data),

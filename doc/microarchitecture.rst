@@ -827,6 +827,17 @@ pending and ``RREADY`` high.
 Assertions in both units compare the read decided a cycle ahead with the one
 that the current state asks for, in every simulation.
 
+The RAM write is registered inside the wrapper, which is built with
+``LATE_WRITE`` as well. A write given to the wrapper in cycle 0 is held in one
+write enable per tile row and one copy of the word address and data per group
+of eight tile rows, and reaches the macros at the end of cycle 1, so no write
+net drives more than eight macros. A read of the same word in cycle 1 would
+find the old contents in the macro, so the wrapper compares the read with the
+pending write and returns the pending word instead. Seen from its ports the
+wrapper keeps its timing, and a read in the cycle after a write returns the
+new word. The read-ahead and late-write enables of the wrapper are reset with
+the code table.
+
 8 Encoder
 =========
 

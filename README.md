@@ -91,7 +91,7 @@ beside each.
 | One CNP lane, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | −223 ps netlist, +41 ps estimate | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
 | One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 59,976 | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +277 ps | `make synth-ecn` |
-| Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack | slack ≥ 0 | −2,600 ps (code table), see Synthesis | `make synth` |
+| Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack | slack ≥ 0 | −1,244 ps (code-table row RAM), see Synthesis | `make synth-part-bxb_top` |
 | Full-size block, ASAP7 slow corner, 2.5 ns, layout estimate | slack ≥ 0 | +32 ps (CNP lane) | `make synth` |
 | Mutants, 33 rows | every row killed, at most two waived | 29 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Ring proofs (fetch and completion rings) | proved | proved, unbounded | `make formal` |
@@ -187,7 +187,7 @@ listed apart), measured with `make synth`.
 | Unit | Cells | Flops | Area (µm²) | Macros |
 |---|---:|---:|---:|---|
 | bxb_regs | 18,858 | 4,732 | 3,040.6 | |
-| bxb_codetab | 22,708 | 4,261 | 14,978.9 | 42 fakeregfile_128x64 |
+| bxb_codetab | 23,455 | 4,428 | 15,074.0 | 42 fakeregfile_128x64 |
 | bxb_load | 487 | 136 | 81.0 | |
 | bxb_ratemat | 8,107 | 1,383 | 1,087.4 | |
 | bxb_dma | 16,092 | 3,710 | 3,085.0 | 3 fakeregfile_128x64 |
@@ -204,6 +204,8 @@ listed apart), measured with `make synth`.
 
 The rows of the units in the top run were measured again with `make
 synth-part-bxb_top` after the code-table read address was registered. The
+bxb_codetab row was measured with the same target after the window write was
+registered as well. The
 encoder, which is not a kept unit, now sits in the glue row. `make
 synth-part-bxb_vnu_lane` gave the VNU lane figures above again, unchanged. The
 CNP lane rows are those of the earlier `make synth` run.
@@ -214,21 +216,26 @@ The worst slack of each part, measured with `make synth`, is given below.
 
 | Part | Netlist slack (ps) | Estimate (ps) | Worst netlist path |
 |---|---:|---:|---|
-| bxb_top | −2,402.4 | +103.7 | `u_regs/ct_sel_code[1]` to the write address of the 42 code-table macros |
+| bxb_top | −1,244.2 | +88.5 | `u_dec/u_path.u_sched/u_table.sweep` to the read address of the code-table row macros |
 | bxb_vnu_lane | −375.3 | +38.1 | `u_union_net.g_level[6]` to `u_union_net.g_level[11]` (union network) |
 | bxb_cnp_lane | −105.1 | +32.3 | `g_dec[1].u_dec.final_part[0][2]` to `g_dec[1].u_dec.res_sym[7]` (decision unit) |
 
-The bxb_top row was measured with `make synth-part-bxb_top`. The code-table
-read address now leaves registers, one copy for every eight macros
-(microarchitecture, section 7.5), and no read address is among the 20 worst
-netlist paths of the top run. Those 20 paths all start at
-`u_regs/ct_sel_code[1]` and end on `waddr_in[6]` of code-table macros, at
-−2,402.4 ps. The window write address is formed from the window select and
-the active bits, and one net carries it to all 42 macros, which synthesis
-leaves unbuffered (its slew reaches 3.5 ns). Before the change the read
-address missed by −2,599.8 ps in the same way. The worst estimated path of the
-top run is from `out_ready` of CNP lane 5 to `out_port` of CNP lane 15, at
-+103.7 ps.
+The bxb_top row was measured with `make synth-part-bxb_top` with
+`SYN_THREADS=2`. The code-table window read address leaves registers, and the
+window write is registered inside the RAM wrapper, with one copy of the write
+address and data for every eight macros (microarchitecture, section 7.5). No
+path to a window macro is among the 20 worst netlist paths of the top run.
+Before the write change, all 20 started at `u_regs/ct_sel_code[1]` and ended
+on `waddr_in[6]` of window macros, at −2,402.4 ps, on one unbuffered net.
+
+The 20 worst paths now end on the other code-table RAM, which holds the row
+records (`u_rows`, 18 macros). Eighteen start at
+`u_dec/u_path.u_sched/u_table.sweep` and end on `raddr_in[6]`, at
+−1,244.2 ps. The row address is formed by an adder from the decoder's request
+and reaches the 18 macros on one net with a slew of 2.6 ns. The other two end
+on `waddr_in[5]` of the same RAM, at −1,172.7 ps. The worst estimated path of
+the top run is from `u_msgmem/out_rd_sym[117]` to the output CRC of the
+scheduler (`u_out.crc[23]`), at +88.5 ps.
 
 Each unit was also synthesized alone with `make synth SYN_TOP=UNIT
 SYN_F=rtl/bxb_top.f`, which times its ports against the SDC's budgets. The
@@ -309,10 +316,11 @@ reports them apart from new failures.
   `make synth` runs it in three parts (see Synthesis). It has not been laid
   out or checked for equivalence at full size.
 - Every part meets 2.5 ns in the layout estimate of synthesis, but the
-  synthesized netlist misses it with ideal clocks: by 2,402 ps on the
-  code-table write address, which reaches 42 macros on one unbuffered net
-  (`make synth-part-bxb_top`; the read address, which missed by 2,600 ps in
-  the same way, now leaves registers), by
+  synthesized netlist misses it with ideal clocks: by 1,244 ps on the read
+  address of the code-table row RAM, which reaches 18 macros on one
+  unbuffered net (`make synth-part-bxb_top`). The window RAM of the code
+  table, which missed by 2,600 ps on its read address and then by 2,402 ps on
+  its write address, now takes both from registers. The netlist also misses by
   375 ps in the VNU lane (union network, five comparator levels of 18-bit
   keys, unsized cells) and by 105 ps in the CNP lane. Alone, the intrinsic
   unit misses by 71 ps (frontier loop) and the scheduler by 452 ps, through

@@ -577,6 +577,7 @@ module bxb_codetab
       .DEPTH(ROW_DEPTH)
   ) u_rows (
       .clk(clk),
+      .rst_n(rst_n),
       .wr_en(row_wr_en),
       .wr_addr(row_wr_addr),
       .wr_data(row_wr_data),

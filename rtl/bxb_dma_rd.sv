@@ -282,6 +282,7 @@ module bxb_dma_rd #(
       .DEPTH(RAM_DEPTH)
   ) u_buffer (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (fill_write),
       .wr_addr({fill_slot, BEAT_W'(slot_fill[fill_slot])}),
       .wr_data({r_err_q, r_data_q}),

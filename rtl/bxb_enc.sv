@@ -229,6 +229,7 @@ module bxb_enc
       .DEPTH(INFO_DEPTH)
   ) u_info (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (info_wr_en),
       .wr_addr(info_wr_addr),
       .wr_data(info_wr_data),
@@ -242,6 +243,7 @@ module bxb_enc
       .DEPTH(SUM_DEPTH)
   ) u_sums (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (sum_wr_en),
       .wr_addr(sum_wr_addr),
       .wr_data(sum_wr_data),

@@ -114,6 +114,7 @@ module bxb_msgmem
           .DEPTH(EDGE_DEPTH)
       ) u_edge (
           .clk    (clk),
+          .rst_n  (rst_n),
           .wr_en  (wr_en),
           .wr_addr(edge_addr(wr_req[b].slot, wr_req[b].beat)),
           .wr_data(wr_msg[b].entries),
@@ -155,6 +156,7 @@ module bxb_msgmem
         .DEPTH(INTR_DEPTH)
     ) u_intr (
         .clk    (clk),
+        .rst_n  (rst_n),
         .wr_en  (load_wr),
         .wr_addr(intr_addr(!half, load_beat[b].node, load_beat[b].beat)),
         .wr_data(load_beat[b].entries),

@@ -17,10 +17,9 @@ module bxb_ram_1r1w
     localparam int unsigned ADDR_W     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
-    // Only the read-ahead and late-write enables are reset, so instances
-    // without these options may leave rst_n unconnected
+    // Only the read-ahead and late-write enables are reset
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic              rst_n = 1'b1,
+    input  logic              rst_n,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic              wr_en,
     input  logic [ADDR_W-1:0] wr_addr,

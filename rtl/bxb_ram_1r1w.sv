@@ -193,7 +193,10 @@ module bxb_ram_1r1w
       logic             bypass_q;
       logic [WIDTH-1:0] bypass_data_q;
 
-      always_ff @(posedge clk or negedge rst_n) begin
+      // The pending write enables take a synchronous reset. A write that was
+      // performed before reset asserts still reaches the macros at the next
+      // edge, because the contents are kept over reset.
+      always_ff @(posedge clk) begin
         if (!rst_n) begin
           tile_wr_en <= '0;
         end else begin

@@ -253,6 +253,23 @@ module tb_prim_ram_1r1w;
       drive(1'b1, ADDR_W'(DEPTH / 2), 1'b0, '0);
     end
 
+    // Reset in the cycle after a write; the word must survive it. The output
+    // after reset is not defined until the next read.
+    for (int unsigned index = 0; index < 4; index++) begin
+      drive(1'b1, ADDR_W'(index), 1'b0, '0);
+      drive(1'b0, '0, 1'b0, '0);
+      if (READ_AHEAD) begin
+        drive(1'b0, '0, 1'b0, '0);
+      end
+      expected_known = 1'b0;
+      rst_n          = 1'b0;
+      drive(1'b0, '0, 1'b0, '0);
+      rst_n = 1'b1;
+      drive(1'b0, '0, 1'b1, ADDR_W'(index));
+      drive(1'b0, '0, 1'b0, '0);
+      drive(1'b0, '0, 1'b0, '0);
+    end
+
     // Random traffic, a quarter of it on colliding addresses
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       logic [ADDR_W-1:0] waddr;

@@ -8,7 +8,9 @@ the cases DR-12 to DR-17, and a review of the encoder design, which worked a
 dv = 2 code, a weight-3 code and a singular first-parity circulant through it,
 added DR-18 and DR-19. The ring storage of the CNP was reviewed the same way
 before its RTL was written, which added DR-20 to DR-24, and DR-25 reviews a
-latency change made for timing. Each row below gives the failing case, its
+latency change made for timing. DR-26 to DR-28 review the registered read
+and write of the code-table window (microarchitecture, section 7.5), which
+was reviewed after its RTL was written. Each row below gives the failing case, its
 severity, the fix now in the design, and the test or run that covers it. A
 row whose test does not exist yet says so.
 
@@ -231,7 +233,7 @@ The findings and their coverage are listed below.
      - None. Selecting the 32 entries of the block from the ring takes 32
        multiplexers of up to 160 inputs, more gates than the comparators,
        and a registered copy of the block costs 416 flops per unit.
-     - Synthesis of one lane (``make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f``): 59,976 flops; the comparators are not among the ten worst paths.
+     - Synthesis of one lane (``make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f``): 59,976 flops. In the second run of the lane the path from the U ring symbols through these comparators to the 16-entry group minima is the worst netlist path (−223 ps, +41 ps in the layout estimate).
    * - DR-25
      - The VNU sorting networks were registered every five comparator levels
        for timing, which raises the VNU latency from 8 to 10 cycles. Worked
@@ -247,3 +249,49 @@ The findings and their coverage are listed below.
        measured again.
      - ``make test-vnu``, ``make test-top_throughput`` (2,457.5 cycles),
        every top-level test compares each message with the model.
+   * - DR-26
+     - Reviewed after the RTL was written. In the ASAP7 macro build a reset
+       asserted in the cycle in which ``BVALID`` of a ``CT_DATA`` write is
+       high cleared the wrapper's pending write enables asynchronously, so the
+       word kept its old contents (code 5 word 20 read back 0x00333333 after
+       a write of 0x00C3C3C3). The interface performs the write at the edge
+       that asserts ``BVALID`` and keeps the window over reset (sections 8
+       and 9.1), and the flop build kept the new word.
+     - low
+     - Fixed. The pending write enables of the wrapper take a synchronous
+       reset, so a write performed before reset asserts reaches the macros
+       at the next edge.
+     - ``make test-prim_ram_1r1w_late_macro`` and the other RAM wrapper
+       tests assert reset in the cycle after a write and read the word back.
+       The register-port sequence of the review is not in the suite.
+   * - DR-27
+     - Reviewed after the RTL was written. The wrapper's bypass for a read
+       in the cycle after a write of the same word is never used by the code
+       table. Every accepted ``CT_DATA`` write advances the ``CT_SEL`` word,
+       a read is never performed in the cycle of a write, and a ``CT_SEL``
+       write back takes its own cycle, so a read of a written word comes
+       three cycles after the write at the earliest. Validation reads only a
+       code that has been busy since the cycle after its commit, and a busy
+       code refuses writes.
+     - low
+     - None needed. The bypass keeps the wrapper's port timing for any
+       user, and top-level coverage shows it unhit.
+     - ``make test-prim_ram_1r1w_ahead_late_macro`` (at least 3·DEPTH reads
+       right after a write of the same word). The unreachability in the code
+       table was worked through, not measured.
+   * - DR-28
+     - Reviewed after the RTL was written. Window read decided a cycle
+       ahead, worked through with a ``CT_DATA`` read refused with SLVERR
+       (word 97, a code past the build), a refused ``CT_DATA`` write (busy
+       code, WSTRB not 0xF), a read held back by a write ready in the same
+       cycle, two reads with ``RREADY`` low, a ``CT_SEL`` write in the cycle
+       before the read, and a read in the cycle a validation ends. Every
+       next-state term in ``bxb_regs`` is the update of its register and
+       ``bxb_codetab`` uses the next active bit, so the read decided ahead is
+       the read performed in each case.
+     - low
+     - None needed.
+     - Assertions in both units compare the read decided ahead with the
+       read performed. ``make test-regs`` runs the flop build. The same test
+       built for macros passed on seeds 1 to 3 by hand and is not in the
+       suite.

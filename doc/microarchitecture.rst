@@ -798,7 +798,7 @@ of the next frame.
 ---------------------
 
 ``bxb_codetab`` keeps the window words of both slots of every code in one
-1R1W RAM, which the ASAP7 build tiles into 42 register-file macros. Host
+1R1W RAM, which the ASAP7 build tiles into 24 register-file macros. Host
 writes, host reads and the block reads of validation share it. A host read
 takes the read port, and validation waits for the next free cycle.
 
@@ -836,7 +836,9 @@ find the old contents in the macro, so the wrapper compares the read with the
 pending write and returns the pending word instead. Seen from its ports the
 wrapper keeps its timing, and a read in the cycle after a write returns the
 new word. The read-ahead and late-write enables of the wrapper are reset with
-the code table.
+the code table. The pending write enables take a synchronous reset, so a
+write performed in the cycle before reset asserts still reaches the macros
+at the next edge and the window keeps it over reset.
 
 8 Encoder
 =========

@@ -16,17 +16,22 @@ COV_RUN_NAMES  := $(foreach test,$(COV_TESTS),$(foreach seed,$($(test)_SEEDS),$(
 COV_RUNS       := $(foreach test,$(COV_TESTS),$(foreach seed,$($(test)_SEEDS),vrun-$(test)-$(seed)))
 
 # A run that failed fails the target unless it is a known failure, whose
-# counts still take part. A missing database fails it, because the merge
-# would then be incomplete.
+# counts still take part where it wrote them. A known failure that stopped on
+# its error writes no counts and is named in the output and left out. Any
+# other missing database fails the target, because the merge would then be
+# incomplete.
 .PHONY: coverage
 coverage: $(COV_RUNS)
 	@mkdir -p $(COV_DIR)
 	@bad=0; data=""; \
 	for run in $(COV_RUN_NAMES); do \
-	  status=$$(cat $(BUILD)/test/$$run.status 2>/dev/null); \
-	  if [[ "$$status" != PASS ]] && ! grep -qx "$$run" <(sed 's/[[:space:]]*#.*//' $(KNOWN_FAILURES)); then \
+	  status=$$(cat $(BUILD)/test/$$run.status 2>/dev/null); known=0; \
+	  if grep -qx "$$run" <(sed 's/[[:space:]]*#.*//' $(KNOWN_FAILURES)); then known=1; fi; \
+	  if [[ "$$status" != PASS && $$known -eq 0 ]]; then \
 	    echo "coverage: run $$run failed ($(BUILD)/test/$$run.log)"; bad=1; fi; \
 	  if [[ -s $(BUILD)/test/$$run.dat ]]; then data="$$data $(BUILD)/test/$$run.dat"; \
+	  elif [[ "$$status" != PASS && $$known -eq 1 ]]; then \
+	    echo "coverage: known failure $$run wrote no counts and is left out"; \
 	  else echo "coverage: $(BUILD)/test/$$run.dat is missing"; bad=1; fi; \
 	done; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $$data > $(COV_DIR)/merge.log 2>&1 \

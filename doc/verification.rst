@@ -1300,16 +1300,14 @@ took about 1 s.
 10.2 Results
 ------------
 
-``make coverage`` has not been run to its end. The runs below, all from
-builds with the counters, were merged and read with ``dv/coverage/report.py``,
-the script of the target: the 16 top-level tests of ``make test`` but
-``throughput`` at seed 1 (``make vrun-top_NAME-1``), the CNP unit test at
-seeds 1 to 3 (built by hand with the same counters and with testbench
-counters on), and ``prim_ram_sp`` and ``vnu`` at seeds 1 to 3 (``make
-vtest-prim_ram_sp``, ``make vtest-vnu``).
-The other seeds of the top-level tests and the other unit tests were not run.
+``make coverage`` was run to its end by ``.ci/run`` on a clean clone. It
+merges the counts of every Verilator run of ``make test``: every seed of the
+unit tests with a Verilator build and of the top-level tests at four lanes.
+The decoder-core tests have no Verilator build, and the known failure
+``top_throughput/verilator-1`` stops on its error before it writes its counts,
+so it is left out. The results are listed below.
 
-.. list-table:: Coverage of the runs above
+.. list-table:: Coverage of make coverage
    :header-rows: 1
    :widths: 40 30 30
 
@@ -1317,25 +1315,19 @@ The other seeds of the top-level tests and the other unit tests were not run.
      - Lines
      - Branches
    * - Every measured file of ``rtl/*.sv``
-     - 3,495 of 3,659 (95.5 %)
-     - 1,116 of 1,198 (93.2 %)
+     - 3,630 of 3,766 (96.4 %)
+     - 1,202 of 1,268 (94.8 %)
    * - ``bxb_vnu_sortnet.sv``
      - 10 of 49
      - 6 of 28
    * - ``bxb_cnp_lane.sv``
-     - 86 of 146
+     - 80 of 140
      - 36 of 58
-   * - ``bxb_ratemat.sv``
-     - 153 of 177
-     - 53 of 60
 
 Every cover point of section 5 was hit, and every file of ``rtl/*.sv`` has
-points or an exclusion, so the report passed on these runs. 146 lines and
-branches were excluded by the rules. The three files listed are the only
-ones below 90 % of their lines. The top-level runs reach no line of
-``bxb_cnp_lane.sv`` that the CNP unit test misses, and the VNU unit test adds
-no line of ``bxb_vnu_sortnet.sv``. The missed lines of these two files that
-were looked at in the annotated output lie in functions that compute the
-network and ring wiring, which appear to run at elaboration only. No
-exclusion was added for them, because their callers were not checked, and
-no test was added.
+points or an exclusion. 204 lines and branches were excluded by the rules.
+The two files listed are the only ones below 90 % of their lines. The missed
+lines of these two files that were looked at in the annotated output lie in
+functions that compute the network and ring wiring, which appear to run at
+elaboration only. No exclusion was added for them, because their callers
+were not checked, and no test was added.

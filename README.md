@@ -98,7 +98,7 @@ beside each.
 | Mutants, 33 rows | every row killed, at most two waived | 29 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Ring proofs (fetch and completion rings) | proved | proved, unbounded | `make formal` |
 | Elementary step at GF(16), nm = 4: sorted, distinct, within nm+4 cycles | proved | bounded at depth 8 only | `make formal` |
-| RTL line and branch coverage, with every cover point of the test plan | 90% each, every point hit | 95.5% of lines, 93.2% of branches, all 22 points hit, on part of the runs (see known issues) | `make coverage` (report script only) |
+| RTL line and branch coverage, with every cover point of the test plan | 90% each, every point hit | 96.4% of lines, 94.8% of branches, all 22 points hit | `make coverage` |
 
 The full-size block has not been laid out (`make pnr`), so the 400 MHz
 target is not shown for it after routing. The encoder figure was taken before
@@ -381,15 +381,14 @@ reports them apart from new failures.
   fails, and CI runs the bounded elementary-step check and the two ring
   proofs. The ring proofs do not cover the job table between fetch and
   completion. A ring clear in them keeps the ring size.
-- `make coverage` is in CI but has not been run to its end. The Verilator
-  test builds now carry the coverage counters, and the top-level build took
-  75 minutes on the shared machine. The figures in the table come from the
-  report script on the 16 top-level tests at seed 1 (all but `throughput`),
-  the CNP, VNU and `prim_ram_sp` unit tests. The other seeds and unit tests
-  were not run with the counters. `bxb_vnu_sortnet.sv` (20% of lines),
-  `bxb_cnp_lane.sv` (59%) and `bxb_ratemat.sv` (86%) stay below 90% in those
-  runs, and no test or exclusion was added for them. The `dec` unit test has no Verilator
-  build and takes no part.
+- `make coverage` merges the Verilator runs of `make test`, whose builds
+  carry the coverage counters, so every Verilator build is slower (the
+  top-level testbench build is the longest step of CI). The decoder-core
+  tests have no Verilator build and take no part, and the known failure
+  `top_throughput/verilator-1` stops on its error without writing counts.
+  `bxb_vnu_sortnet.sv` (20% of lines) and `bxb_cnp_lane.sv` (57%) stay
+  below 90%, and no test or exclusion was added for them (verification,
+  section 10.2).
 - The interrupt test does not take the edge at which a register write is
   performed from the interface specification (section 9.1). It learns it
   from the writes whose edge `irq` shows and places the other writes there,

@@ -615,8 +615,8 @@ module bxb_codetab
       end
       pending <= (((val_state == VAL_IDLE) && next_found)
                   ? (pending & ~(CODES'(1) << next_code)) : pending) | commit_codes;
+      active <= active_next;
       if (val_finish) begin
-        active[val_code] <= !active[val_code];
         slot_valid[val_slot] <= !val_error;
         slot_encodable[val_slot] <= !val_error && solve_encodable;
         slot_solve[val_slot] <= solve_result;

@@ -244,6 +244,45 @@ module tb_regs;
     check(resp == OKAY, $sformatf("read %03h resp %0d", addr, resp));
   endtask
 
+  // Write and read offered in the same cycle, each channel released on its
+  // own handshake
+  task automatic write_and_read(input logic [11:0] waddr, input logic [31:0] value,
+                                input logic [11:0] raddr, output logic [31:0] data);
+    @(posedge clk);
+    awaddr  <= AXIL_ADDR_W'(waddr);
+    awvalid <= 1'b1;
+    wdata   <= value;
+    wstrb   <= 4'hF;
+    wvalid  <= 1'b1;
+    araddr  <= AXIL_ADDR_W'(raddr);
+    arvalid <= 1'b1;
+    bready  <= 1'b1;
+    rready  <= 1'b1;
+    fork
+      begin
+        do @(posedge clk); while (!awready);
+        awvalid <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!wready);
+        wvalid <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!arready);
+        arvalid <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!bvalid);
+        bready <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!rvalid);
+        data = rdata;
+        rready <= 1'b0;
+      end
+    join
+  endtask
+
   task automatic expect_reg(input logic [11:0] addr, input logic [31:0] want, input string what);
     logic [31:0] data;
     rd(addr, data);
@@ -871,39 +910,7 @@ module tb_regs;
     for (int round = 0; round < 8; round++) begin
       logic [31:0] value;
       value = $urandom() & 32'h00FF_FFFF;
-      @(posedge clk);
-      awaddr  <= AXIL_ADDR_W'(REG_IRQ_TIMER);
-      awvalid <= 1'b1;
-      wdata   <= value;
-      wstrb   <= 4'hF;
-      wvalid  <= 1'b1;
-      araddr  <= AXIL_ADDR_W'(REG_IRQ_TIMER);
-      arvalid <= 1'b1;
-      bready  <= 1'b1;
-      rready  <= 1'b1;
-      fork
-        begin
-          do @(posedge clk); while (!awready);
-          awvalid <= 1'b0;
-        end
-        begin
-          do @(posedge clk); while (!wready);
-          wvalid <= 1'b0;
-        end
-        begin
-          do @(posedge clk); while (!arready);
-          arvalid <= 1'b0;
-        end
-        begin
-          do @(posedge clk); while (!bvalid);
-          bready <= 1'b0;
-        end
-        begin
-          do @(posedge clk); while (!rvalid);
-          data = rdata;
-          rready <= 1'b0;
-        end
-      join
+      write_and_read(REG_IRQ_TIMER, value, REG_IRQ_TIMER, data);
       check(data == value, $sformatf("same-cycle read got %08h want %08h", data, value));
     end
 
@@ -941,39 +948,7 @@ module tb_regs;
 
     // Window select written and window read in the same cycle: the write
     // goes first, so the read returns block 4
-    @(posedge clk);
-    awaddr  <= AXIL_ADDR_W'(REG_CT_SEL);
-    awvalid <= 1'b1;
-    wdata   <= 32'(2) | (32'(5) << 8);
-    wstrb   <= 4'hF;
-    wvalid  <= 1'b1;
-    araddr  <= AXIL_ADDR_W'(REG_CT_DATA);
-    arvalid <= 1'b1;
-    bready  <= 1'b1;
-    rready  <= 1'b1;
-    fork
-      begin
-        do @(posedge clk); while (!awready);
-        awvalid <= 1'b0;
-      end
-      begin
-        do @(posedge clk); while (!wready);
-        wvalid <= 1'b0;
-      end
-      begin
-        do @(posedge clk); while (!arready);
-        arvalid <= 1'b0;
-      end
-      begin
-        do @(posedge clk); while (!bvalid);
-        bready <= 1'b0;
-      end
-      begin
-        do @(posedge clk); while (!rvalid);
-        data = rdata;
-        rready <= 1'b0;
-      end
-    join
+    write_and_read(REG_CT_SEL, 32'(2) | (32'(5) << 8), REG_CT_DATA, data);
     check(data == {8'd0, 8'd5, 6'd20, 6'(CODE_COLS[4]), 4'(CODE_ROWS[4])}, $sformatf(
           "window read beside a select write got %08h", data));
     wr(REG_CT_COMMIT, 32'(1) << 2);

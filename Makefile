@@ -171,6 +171,7 @@ include dv/formal/formal.mk
 # Every rtl/NAME.f is one build. Its tops are listed here as NAME:TOP; a build
 # without an entry has the top NAME.
 LINT_BUILDS ?= bxb_prims:bxb_rst_sync \
+               bxb_prims:bxb_clk_gate \
                bxb_prims:bxb_ram_1r1w \
                bxb_prims:bxb_ram_sp \
                bxb_prims:bxb_fifo \

@@ -69,7 +69,7 @@ foreach define $defines {
 foreach module $blackboxes {
   lappend read_args -blackbox $module
 }
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
 set_design_rules -same_polarity
 
 # Modules kept by name may lose unread ports, but no logic crosses them

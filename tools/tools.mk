@@ -45,9 +45,12 @@ SYN_MACRO_LIBS ?= $(sort $(wildcard $(ASAP7_LIB)/fakeregfile_*.lib) \
 
 MACRO_MODELS   ?= $(sort $(wildcard rtl/macros/*.sv))
 
+# Cell behind bxb_clk_gate, a black box in the elaboration check
+CLOCK_GATE_CELL ?= ICGx1_ASAP7_75t_R
+
 # $(call elab_run,FILE_LIST,TOPS)
 # The macro models are trusted, so only the wrappers around them are judged.
-elab_run = $(GATESYN) lint $(addprefix --top ,$(2)) --rules chip --no-latches \
+elab_run = $(GATESYN) lint $(addprefix --top ,$(2)) --rules chip --no-latches --blackbox $(CLOCK_GATE_CELL) \
            -D BXB_ASAP7_MACROS $(addprefix --ours ,$(MACRO_MODELS)) -f $(1)
 
 # $(call synth_run,TOP,FILE_LIST,SDC,OUT_DIR,KEPT_MODULES,BLACK_BOXES)

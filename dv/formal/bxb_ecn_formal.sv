@@ -67,8 +67,10 @@ module bxb_ecn_formal
     started <= 1'b1;
   end
 
-  assume_reset :
-  assume property (@(posedge clk) rst_n == started);
+  // Immediate, so that it also holds between clock edges under multiclock
+  always_comb begin
+    assume_reset : assume (rst_n == started);
+  end
 
   // ==========================================================================
   // Operand messages: sorted, distinct, inside GF(16)
@@ -306,5 +308,221 @@ module bxb_ecn_formal
       a_msg[wr_slot], b_msg[wr_slot], wr_entry
   ));
 `endif
+
+  // ==========================================================================
+  // Inductive invariants
+  // ==========================================================================
+  // With these, every rule above follows by induction over one cycle. They
+  // are immediate assertions so that they constrain the same cycle, and they
+  // name the state of the step by hierarchical reference.
+  typedef logic [LDR_W:0] sum_t;
+  typedef logic [IDX_W-1:0] idx_t;
+  typedef logic [NM_W:0] age_t;
+
+  function automatic sum_t sum_at(input message_t a, input message_t b, input idx_t row,
+                                  input idx_t col);
+    return sum_t'(a.ldr[row]) + sum_t'(b.ldr[col]);
+  endfunction
+
+  function automatic ldr_t saturate(input sum_t sum);
+    return (sum > sum_t'(LDR_MAX)) ? ldr_t'(LDR_MAX) : ldr_t'(sum);
+  endfunction
+
+  // Row and column of the pair in the output stage
+  idx_t pair_row;
+  idx_t pair_col;
+
+  always_ff @(posedge clk) begin
+    if (u_ecn.extract) begin
+      pair_row <= u_ecn.head.row;
+      pair_col <= u_ecn.head.col;
+    end
+  end
+
+  // Views of the step
+  message_t              cur_a;
+  message_t              cur_b;
+  message_t              pair_a;
+  message_t              pair_b;
+  logic     [SLOT_W-1:0] pair_slot;
+  logic                  pair_valid;
+  logic                  pair_last;
+  logic                  live;
+  logic                  writing;
+  logic                  busy_first;
+  logic                  busy_later;
+  ldr_t                  head_ldr;
+  age_t                  cur_budget;
+
+  assign cur_a      = a_msg[cur_slot];
+  assign cur_b      = b_msg[cur_slot];
+  assign pair_slot  = u_ecn.pair_slot;
+  assign pair_a     = a_msg[pair_slot];
+  assign pair_b     = b_msg[pair_slot];
+  assign pair_valid = u_ecn.pair_valid;
+  assign pair_last  = u_ecn.pair_last;
+  assign live       = u_ecn.live;
+  assign writing    = !u_ecn.closed;
+  assign busy_first = busy && u_ecn.first;
+  assign busy_later = busy && !u_ecn.first;
+  assign head_ldr   = saturate(u_ecn.head.sum);
+  assign cur_budget = age_t'(u_ecn.cur_nm) + age_t'(4);
+
+  // Slots: an open slot holds legal messages and is either in extraction or
+  // has its last pair in the output stage
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_inv
+    always_comb begin
+      if (rst_n) begin
+        h_open_pending : assert (u_checker.open[slot] == pending[slot]);
+
+        h_open_messages :
+        assert (!pending[slot] || (message_ok(
+            a_msg[slot].sym, a_msg[slot].ldr, a_msg[slot].total
+        ) && message_ok(
+            b_msg[slot].sym, b_msg[slot].ldr, b_msg[slot].total
+        ) && (a_count[slot] != '0) && (a_count[slot] <= a_msg[slot].total) &&
+            (b_count[slot] != '0) && (b_count[slot] <= b_msg[slot].total)));
+
+        h_open_nm :
+        assert (!pending[slot]
+                || ((u_checker.nm_of[slot] != '0) && (32'(u_checker.nm_of[slot]) <= NM_MAX)));
+
+        h_full_complete :
+        assert (!pending[slot] || !u_checker.full[slot]
+                || ((a_count[slot] == a_msg[slot].total) && (b_count[slot] == b_msg[slot].total)));
+
+        h_open_owner :
+        assert (!pending[slot] || (busy && (cur_slot == SLOT_W'(slot)))
+                || (pair_valid && pair_last && live && (pair_slot == SLOT_W'(slot))));
+
+        h_drain_age :
+        assert (!pending[slot] || !u_checker.full[slot] || (busy && (cur_slot == SLOT_W'(slot)))
+                || (u_checker.age[slot] <= age_t'(u_checker.nm_of[slot]) + age_t'(4)));
+      end
+    end
+  end
+
+  // Check in extraction: one extraction per cycle while its operands are
+  // complete, and no output entry below the head of the frontier
+  always_comb begin
+    if (rst_n && busy) begin
+      h_busy_open : assert (pending[cur_slot]);
+
+      h_busy_nm : assert (u_ecn.cur_nm == u_checker.nm_of[cur_slot]);
+
+      h_busy_left : assert ((u_ecn.left != '0) && (age_t'(u_ecn.left) <= cur_budget));
+
+      h_busy_age :
+      assert (!u_checker.full[cur_slot]
+              || (age_t'(u_checker.age[cur_slot]) + age_t'(u_ecn.left) == cur_budget));
+
+      h_busy_head : assert (u_ecn.bubble[0].valid);
+    end
+
+    if (rst_n && busy_first) begin
+      h_first_empty :
+      assert ((u_checker.count[cur_slot] == '0) && (u_checker.seen[cur_slot] == '0)
+              && (!pair_valid || ((pair_slot != cur_slot) && pair_last)));
+    end
+
+    if (rst_n && busy_later) begin
+      h_later_pair :
+      assert ((pair_slot == cur_slot) && (pair_valid || writing) && !(pair_valid && pair_last));
+
+      h_later_head_pair : assert (!pair_valid || (head_ldr >= u_ecn.pair_ldr));
+
+      h_later_head_written :
+      assert ((u_checker.count[cur_slot] == '0) || (head_ldr >= u_checker.last_ldr[cur_slot]));
+    end
+
+    if (rst_n && !busy) begin
+      h_idle_empty : assert (!u_ecn.bubble[0].valid);
+    end
+  end
+
+  // Frontier: packed, ordered by sum then row, and every bubble the sum of
+  // arrived entries of the current check, with successor sums where they exist
+  for (genvar k = 0; k < BUBBLES; k++) begin : g_bubble_inv
+    always_comb begin
+      if (rst_n && (k + 1 < BUBBLES) && u_ecn.bubble[(k+1)%BUBBLES].valid) begin
+        h_packed : assert (u_ecn.bubble[k].valid);
+
+        h_ordered :
+        assert ({u_ecn.bubble[k].sum, u_ecn.bubble[k].row}
+                <= {u_ecn.bubble[(k+1)%BUBBLES].sum, u_ecn.bubble[(k+1)%BUBBLES].row});
+      end
+
+      if (rst_n && busy && u_ecn.bubble[k].valid) begin
+        h_bubble :
+        assert ((COUNT_W'(u_ecn.bubble[k].row) < a_count[cur_slot])
+                && (COUNT_W'(u_ecn.bubble[k].col) < b_count[cur_slot])
+                && (u_ecn.bubble[k].sum
+                    == sum_at(
+            cur_a, cur_b, u_ecn.bubble[k].row, u_ecn.bubble[k].col
+        )) && (u_ecn.bubble[k].right_ok == (COUNT_W'(u_ecn.bubble[k].col) + 1'b1 < cur_b.total)) &&
+            (u_ecn.bubble[k].down_ok == (COUNT_W'(u_ecn.bubble[k].row) + 1'b1 < cur_a.total)));
+
+        h_bubble_right :
+        assert (!u_ecn.bubble[k].right_ok
+                || ((COUNT_W'(u_ecn.bubble[k].col) + 1'b1 < b_count[cur_slot])
+                    && (u_ecn.bubble[k].sum_right
+                        == sum_at(
+            cur_a, cur_b, u_ecn.bubble[k].row, u_ecn.bubble[k].col + 1'b1
+        ))));
+
+        h_bubble_down :
+        assert (!u_ecn.bubble[k].down_ok
+                || ((COUNT_W'(u_ecn.bubble[k].row) + 1'b1 < a_count[cur_slot])
+                    && (u_ecn.bubble[k].sum_down
+                        == sum_at(
+            cur_a, cur_b, u_ecn.bubble[k].row + 1'b1, u_ecn.bubble[k].col
+        ))));
+      end
+    end
+  end
+
+  // Output stage: the pair is one operand pair of its slot, its duplicate
+  // test agrees with the emitted set, and a later pair of a message follows
+  // an open message
+  always_comb begin
+    if (rst_n && pair_valid) begin
+      h_pair_entry :
+      assert ((COUNT_W'(pair_row) < pair_a.total) && (COUNT_W'(pair_col) < pair_b.total)
+              && (u_ecn.pair_sym == (pair_a.sym[pair_row] ^ pair_b.sym[pair_col]))
+              && (u_ecn.pair_ldr == saturate(
+          sum_at(pair_a, pair_b, pair_row, pair_col)
+      )));
+
+      h_pair_seen :
+      assert (u_ecn.pair_seen == (!u_ecn.pair_first && u_ecn.emitted[u_ecn.pair_sym]));
+
+      h_pair_first :
+      assert (!u_ecn.pair_first
+              || (pending[pair_slot] && (u_checker.count[pair_slot] == '0)
+                  && (u_checker.seen[pair_slot] == '0)));
+
+      h_pair_later : assert (u_ecn.pair_first || writing);
+
+      h_pair_sorted :
+      assert (!writing || (u_checker.count[pair_slot] == '0)
+              || (u_ecn.pair_ldr >= u_checker.last_ldr[pair_slot]));
+    end
+
+    if (rst_n && (pair_valid || writing)) begin
+      h_pair_nm : assert (u_ecn.pair_nm == u_checker.nm_of[pair_slot]);
+    end
+
+    // Message being written: its count, symbols and owner
+    if (rst_n && writing) begin
+      h_writing :
+      assert (pending[pair_slot] && (u_checker.count[pair_slot] == u_ecn.distinct)
+              && (u_checker.seen[pair_slot] == u_ecn.emitted[FIELD-1:0])
+              && (u_ecn.distinct != '0)
+              && (u_ecn.distinct < COUNT_W'(u_checker.nm_of[pair_slot])));
+
+      h_writing_owner :
+      assert ((busy_later && (cur_slot == pair_slot)) || (pair_valid && pair_last));
+    end
+  end
 
 endmodule

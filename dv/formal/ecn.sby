@@ -8,12 +8,13 @@ bmc
 
 [options]
 prove: mode prove
-prove: timeout 180
+prove: depth 1
+prove: timeout 600
 bmc: mode bmc
 bmc: depth 8
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 bmc: abc bmc3
 
 [script]

@@ -5,7 +5,7 @@
 SBY           ?= sby
 FORMAL_DIR    := $(BUILD)/formal
 # Job NAME runs dv/formal/NAME.sby; JOB:TASK runs one task of it
-FORMAL_JOBS   := ecn:prove ecn:bmc rings:fetch rings:cpl
+FORMAL_JOBS   := ecn:prove ecn:bmc rings:fetch rings:cpl rings:jobs
 
 formal_file    = dv/formal/$(firstword $(subst :, ,$(1))).sby
 formal_task    = $(word 2,$(subst :, ,$(1)))

@@ -9,4 +9,5 @@ dv/formal/bxb_ecn_checker.sv
 dv/formal/bxb_ecn_bind.sv
 dv/formal/bxb_regs_fetch_checker.sv
 dv/formal/bxb_regs_cpl_checker.sv
+dv/formal/bxb_regs_jobs_checker.sv
 dv/formal/bxb_regs_bind.sv

@@ -16,5 +16,6 @@ rtl/bxb_regs_jobs.sv
 rtl/bxb_regs.sv
 dv/formal/bxb_regs_fetch_checker.sv
 dv/formal/bxb_regs_cpl_checker.sv
+dv/formal/bxb_regs_jobs_checker.sv
 dv/formal/bxb_regs_bind.sv
 dv/unit/regs/tb_regs.sv

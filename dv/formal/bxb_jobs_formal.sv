@@ -379,6 +379,11 @@ module bxb_jobs_formal
   // the checker's record of fetched jobs.
   localparam int unsigned SLOT_SUM_W = RING_IDX_W + 2;
 
+  // States of the completion unit, as bxb_regs_cpl numbers them
+  localparam logic [1:0] CPL_IDLE = 2'd0;
+  localparam logic [1:0] CPL_SEND = 2'd1;
+  localparam logic [1:0] CPL_WAIT = 2'd2;
+
   typedef logic [SLOT_SUM_W-1:0] span_t;
 
   logic [SEQ_W-1:0] completed;
@@ -403,16 +408,18 @@ module bxb_jobs_formal
 
   // Open jobs per ring, and for each entry the open jobs of its ring ahead of it
   always_comb begin
+    idx_t entry;
     for (int ring = 0; ring < RINGS; ring++) begin
       ring_jobs[ring] = '0;
     end
-    for (int entry = 0; entry < JOBS; entry++) begin
-      jobs_before[entry] = '0;
+    for (int slot = 0; slot < JOBS; slot++) begin
+      jobs_before[slot] = '0;
     end
     for (int age = 0; age < JOBS; age++) begin
+      entry = idx_t'(completed + SEQ_W'(age));
       if (SEQ_W'(age) < open_jobs) begin
-        jobs_before[idx_t'(completed+SEQ_W'(age))] = ring_jobs[job_ring[idx_t'(completed+SEQ_W'(age))]];
-        ring_jobs[job_ring[idx_t'(completed+SEQ_W'(age))]] += 1'b1;
+        jobs_before[entry]         = ring_jobs[job_ring[entry]];
+        ring_jobs[job_ring[entry]] = ring_jobs[job_ring[entry]] + 1'b1;
       end
     end
   end
@@ -475,7 +482,7 @@ module bxb_jobs_formal
   // Completion unit: a record in progress belongs to the oldest open job
   always_comb begin
     if (rst_n) begin
-      if (cpl_state == 2'd0) begin
+      if (cpl_state == CPL_IDLE) begin
         h_cpl_idle : assert (!cpl_cmd_valid && !cpl_data_valid && !writes_open);
       end else begin
         h_cpl_busy :
@@ -485,15 +492,16 @@ module bxb_jobs_formal
                 && (cpl_record.seq == 16'(completed)));
       end
 
-      if (cpl_state == 2'd1) begin
+      if (cpl_state == CPL_SEND) begin
         h_cpl_send : assert (cpl_cmd_valid ? !writes_open : (writes_open && cpl_data_valid));
       end
 
-      if (cpl_state == 2'd2) begin
+      if (cpl_state == CPL_WAIT) begin
         h_cpl_wait : assert (!cpl_cmd_valid && !cpl_data_valid && writes_open);
       end
 
-      h_cpl_state : assert (cpl_state != 2'd3);
+      h_cpl_state :
+      assert ((cpl_state == CPL_IDLE) || (cpl_state == CPL_SEND) || (cpl_state == CPL_WAIT));
     end
   end
 

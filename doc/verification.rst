@@ -955,9 +955,12 @@ seeds on the RTL in the simulator and seed 1 in Verilator.
      - Waived
      - Every CNP lane loads its last flag from the same signal in the same
        cycle, and the scheduler reads it only with an accepted output. Only
-       the value before the first output differs, which no test can see. A
-       proof would need the whole decoder core and a sequential check, which
-       was not run
+       the value before the first output differs, and the flags have no
+       reset, so no test can see it. No eqy proof was run, because eqy
+       matches the two flags as separate points, so the scheduler input
+       comes from lane 0 in one design and from lane 1 in the other. Their
+       equality is a sequential invariant of the decoder core, which the
+       partitions of eqy do not carry
    * - M13
      - Killed by ``msgmem_reduced``
      - At 16 lanes every output symbol has offset 0. The new test runs the
@@ -1002,28 +1005,38 @@ machine they took 17 min (M05), 7 min (M19 at two jobs) and under 1 min
 9 Formal proofs
 ===============
 
-The proofs run in SymbiYosys with ``make formal``. Each job is a ``.sby``
-file in ``dv/formal`` with a wrapper module that drives the unit under proof
-from free inputs, constrains them to legal traffic and instantiates a checker
+The proofs run in SymbiYosys with ``make formal``, and each task has its own
+target ``make formal-JOB-TASK``. Each job is a ``.sby`` file in
+``dv/formal`` with a wrapper module that drives the unit under proof from
+free inputs, constrains them to legal traffic and instantiates a checker
 module. The checker keeps a shadow of the state the properties need and
 states every property twice: as a single-expression clocked assertion, which
 the prover reads when ``FORMAL`` is defined, and otherwise as a concurrent
 assertion with ``disable iff`` and an implication. The same checkers are
 bound into the design in simulation by ``dv/formal/bxb_ecn_bind.sv`` and
 ``dv/formal/bxb_regs_bind.sv``, which the file lists of the unit tests
-``ecn``, ``cnp`` and ``regs`` and of every top-level test include. A job that
-times out or ends undecided fails, as does a missing engine.
+``ecn``, ``cnp`` and ``regs`` and of every top-level test include. A task
+that times out or ends undecided fails, as does a missing engine.
+
+Two engines are used. ABC's PDR finds its own invariant. The other tasks run
+one-step induction in smtbmc with Bitwuzla, for which the wrapper states the
+invariants that close the induction as immediate assertions over the unit's
+state, named by hierarchical reference. They are proved together with the
+properties. A clocked assertion is checked by the prover on the values of
+the cycle before, so each property at a cycle follows from the invariants of
+the cycle before it.
 
 9.1 Submission and completion rings
 -----------------------------------
 
 The job ``rings`` (``dv/formal/rings.sby``) takes ``bxb_regs_fetch`` (task
-``fetch``) and ``bxb_regs_cpl`` (task ``cpl``) with submission rings of 4 and 2 slots and a completion ring
-of 4 entries. The host model posts a slot only while its ring has a free slot
-ahead of its own consumer copy, descriptor reads return four beats in order,
-each completion write gets one response after its command and data, and the
-oldest job by sequence number is offered for retirement with arbitrary
-status, tag, ring and slot. Ring and completion bases are fixed after reset.
+``fetch``), ``bxb_regs_cpl`` (task ``cpl``) and the whole job table
+``bxb_regs_jobs`` with both units inside it (task ``jobs``), with submission
+rings of 4 and 2 slots and a completion ring of 4 entries. The host model
+posts a slot only while its ring has a free slot ahead of its own consumer
+copy, descriptor reads return four beats in order, and each completion write
+gets one response after its command and data. Ring and completion bases are
+fixed after reset.
 
 A size write (the ring clear) may arrive in any cycle in which the interface
 accepts it (section 2.1 of the interface specification): for a submission
@@ -1031,12 +1044,29 @@ ring while the ring is stopped and holds no job in flight, for the completion
 ring while both rings are stopped and no job is in flight. The wrapper then
 sets its own producer and consumer copies of that ring to 0. A size write in
 any other cycle is refused and has no effect, so it never reaches the units.
+A clear keeps the ring size.
+
 In task ``fetch`` a job is in flight from its descriptor read until the host
 consumes it, which it does only after the last beat of that descriptor. In
 task ``cpl`` the wrapper starts up to four jobs, each from an enabled ring,
-offers the oldest for retirement with its ring, and ends it when its record
-is written. A clear keeps the ring size. The engine is ABC's PDR, which gives
-an unbounded proof. The properties are listed below.
+offers the oldest for retirement with arbitrary status, tag, ring and slot,
+and ends it when its record is written. Both tasks use PDR.
+
+In task ``jobs`` the table holds four jobs. Aborts arrive in any cycle with
+any ring and slot, the code-table answer and the offset table are free, and
+descriptor words are arbitrary, so every validation outcome occurs. The
+decoder and the encoder take jobs when they choose and return a result only
+for a job handed to them and not yet answered, on any port. The host takes a
+slot back only after its job has completed. The checker
+``bxb_regs_jobs_checker`` records the ring and slot of every fetched job in
+fetch order. The task uses induction, with these invariants: the table's
+sequence counters match the checker's, its live entries are exactly the open
+jobs, each with the checker's ring, slot and sequence number; within each
+ring the open jobs occupy consecutive slots from the consumer index to the
+fetch index, which lies between the host's consumer copy and the producer;
+and a record in progress carries the oldest open job. The fetch and
+completion rules are proved on their units by the tasks ``fetch`` and
+``cpl``. The properties are listed below.
 
 .. list-table:: Ring properties
    :header-rows: 1
@@ -1058,9 +1088,10 @@ an unbounded proof. The properties are listed below.
    * - ``p_seq_alloc``, ``p_seq_delivered``
      - Every read takes the next sequence number, and assembled descriptors
        leave in that order
-   * - ``p_host_reuse`` (wrapper)
+   * - ``p_host_reuse``
      - The fetch index never passes the producer index, so the host never
-       reuses a slot before it was read
+       reuses a slot before it was read. The wrapper measures from the
+       host's consumer copy, the job table checker from the consumer index
    * - ``p_prod``, ``p_seq_retire``
      - The completion producer and the retirement sequence advance by one on
        each successful record write and on nothing else, and the producer
@@ -1077,19 +1108,30 @@ an unbounded proof. The properties are listed below.
    * - ``p_clear_stopped``, ``p_clear_idle``
      - A submission ring is cleared only while it is stopped, and the
        completion ring only while no record is being written
+   * - ``p_job_room``, ``p_job_seq``
+     - A job is fetched only into a free table entry, under the next
+       sequence number
+   * - ``p_job_kept``
+     - The live table entries are exactly the jobs fetched and not yet
+       completed, so no job leaves the table except by its completion
+   * - ``p_done_once``, ``p_done_oldest``
+     - A completion is the oldest fetched job not yet completed, with its
+       ring, slot and sequence number, so every job completes at most once
+       and none is skipped
+   * - ``p_done_ring_order``
+     - Within a ring, jobs complete in slot order from the consumer index
+   * - ``p_record_job``
+     - A record being written carries the ring, slot and sequence number of
+       the oldest open job
+   * - ``p_clear_empty``
+     - A ring is cleared only when none of its jobs is open
 
-The wrapper property ``p_host_reuse`` is stated only in the proof, because
-the wrapper does not run in the simulator. Every checker property also runs
-as a concurrent assertion in the simulator. A copy of each checker with
-``p_clear_stopped`` or ``p_clear_idle`` inverted failed the ``regs`` unit
-test at seed 1 with that assertion's message, which shows that both new
-assertions are bound and evaluated there.
-
-The link between the two units, by which the job table offers each fetched
-descriptor for retirement under its own sequence number, is not part of the
-proof. The top-level tests check it through the completion order check of
-section 2, and ``bxb_regs_cpl`` asserts that the offered job carries the
-expected sequence number.
+The proofs are safety properties. That every fetched job does complete
+depends on the engines answering and the completion writes being taken, and
+is not proved. The wrapper form of ``p_host_reuse`` needs the host's
+consumer copy, which exists only in the proof, so the simulator runs the job
+table checker's form, which measures from the consumer index that the
+completions advance.
 
 9.2 Elementary step
 -------------------
@@ -1101,7 +1143,8 @@ the two operand messages of each slot. They are sorted, hold distinct
 symbols below 16 and 1 to 4 entries, and their entries may arrive one at a
 time after the check starts. A read of an entry that has not arrived returns
 an arbitrary value. nm is 1 to 4 per check, and a check arrives in a slot
-only after the previous message of that slot has finished. The properties
+only after the previous message of that slot has finished. The wrapper reads
+the operands through the row and column ports of the step. The properties
 are listed below.
 
 .. list-table:: Elementary step properties
@@ -1130,72 +1173,131 @@ are listed below.
      - A check whose operands are complete when it starts has written its
        final count within nm + 4 cycles of the cycle after it was loaded
 
-The job runs in two tasks. ``ecn:prove`` asks PDR for an unbounded proof
-within 180 s. ``ecn:bmc`` checks every property to a depth of 8 cycles from
-reset with ABC's BMC. The wrapper reads the operands through the row and
-column ports of the reworked step, which replace the whole-message inputs.
+Task ``ecn:prove`` proves every property by induction. Its invariants,
+listed below, are the immediate assertions ``h_*`` at the end of
+``bxb_ecn_formal.sv``. Task ``ecn:bmc`` checks every property and invariant
+to a depth of 8 cycles from reset with ABC's BMC, as a quick check.
+
+.. list-table:: Elementary step invariants
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Group
+     - Statement
+   * - Slots
+     - An open slot holds legal messages whose arrived counts lie between 1
+       and their lengths, complete ones if the check started complete. It is
+       either the slot in extraction or has its last pair in the output
+       stage, and then its age is within nm + 4
+   * - Extraction
+     - The check in extraction is open with its own nm. At least one cycle
+       is left, and for complete operands the age and the cycles left add up
+       to nm + 4. Before its first extraction its message is empty. After
+       it, the output stage holds a pair of the same slot or the message is
+       open, and the head's LDR is no lower than the pair's and the last
+       written LDR
+   * - Frontier
+     - Valid bubbles are packed and ordered by sum, then row. Each sits on
+       arrived entries of the current check and holds their sum, and its
+       right and down flags tell whether the next column or row exists, with
+       the successor sums where they do
+   * - Output stage
+     - The pair is one operand pair of its slot, its duplicate flag agrees
+       with the emitted set, and a pair that is not the first of its message
+       follows an open message no lower than the last written entry
+   * - Message being written
+     - Its count and symbol set equal the step's distinct count and emitted
+       set, the count lies between 1 and nm - 1, and its check is in
+       extraction or its last pair is in the output stage
+
+A clock gate inside the step (``bxb_clk_gate``, a latch and an AND in
+simulation) cannot be read by the single-clock proof, because the prover's
+default flow has no model of a latch or a derived clock. With ``multiclock
+on`` the latch and the gated clock are modelled, each cycle takes two steps,
+and the induction needs depth 2. With the step as it is, ``ecn:prove`` with
+``multiclock on`` and depth 2 passed in about 4 minutes, so the invariants
+hold between clock edges as well. Invariants over registers behind a gate
+then also need the gate enable to be on whenever those registers load.
 
 9.3 Results
 -----------
 
-The results below were measured with ``make formal`` on a shared 8-core
-machine. The ring jobs were run again with the ring clears free, by
-``make formal-rings-fetch formal-rings-cpl``, and the ECN jobs were not.
+The results below were measured by the target named in each row on a shared
+8-core machine under a load average of about 20 to 30. ``make -k -j3 formal``
+then ran all five tasks to a pass in 218 s of wall time.
 
 .. list-table:: Formal results
    :header-rows: 1
    :widths: 16 14 70
 
-   * - Job
+   * - Task
      - Result
      - Notes
    * - ``rings:fetch``
      - Pass
-     - Unbounded proof by PDR of every fetch property with the ring clears
-       free, 17 s (36 s in an earlier run). One run, with the unread count
-       of the wrapper written as two conditional updates, ended at the
-       300 s limit under a load average of about 30 with almost no processor
-       time given to the engine. It was not repeated in that form
+     - Unbounded proof by PDR of every fetch property, 20 s
+       (``make formal-rings-fetch``)
    * - ``rings:cpl``
      - Pass
-     - Unbounded proof by PDR of every completion property with the ring
-       and completion clears free, 82 s (191 s in an earlier run)
+     - Unbounded proof by PDR of every completion property, 171 s
+       (``make formal-rings-cpl``)
+   * - ``rings:jobs``
+     - Pass
+     - Unbounded proof by induction of every job table property and
+       ``p_host_reuse``, 24 s (``make formal-rings-jobs``). PDR on the same
+       task without the invariants had proved 20 of its 30 properties,
+       including the fetch and completion checkers, when it timed out at
+       300 s
+   * - ``ecn:prove``
+     - Pass
+     - Unbounded proof by induction of every property and invariant, 53 s
+       and 203 s in two runs (``make formal-ecn-prove``)
    * - ``ecn:bmc``
      - Pass, bounded
-     - No property fails within 8 cycles of reset, 24 to 81 s. This depth does
-       not reach the end of a check at nm = 4, which needs about 10 cycles,
-       so it is short of the proof that the specification asks for
-   * - ``ecn:prove``
-     - Fails (time-out)
-     - PDR proved ``p_write_open``, ``p_finish_open`` and ``p_load_free``
-       within the 180 s limit and left the other nine undecided
+     - No property or invariant fails within 8 cycles of reset, 166 s
+       (``make formal-ecn-bmc``). Without the invariants it took 15 s on a
+       lighter load
 
-The ECN results were taken on the reworked step with the row and column
-operand ports. Against a step with whole-message operand inputs the ECN
-wrapper does not elaborate, and both ECN tasks fail. ``make formal`` fails
-as long as ``ecn:prove`` does. With the ring clears free, three planted
-faults in copies of the ring units each made the proof fail within a few
-seconds: a fetch unit that ignores a ring clear (``p_fetch_in_order``,
-``p_pending`` and ``p_host_reuse``), a completion unit that ignores a
-completion ring clear (``p_prod``) and one that ignores a ring clear in its
-consumer index (``p_ring_cons``). ``p_clear_stopped`` and ``p_clear_idle``
-hold in the proof by the wrapper's rules for a clear, so they check the
-register block's refusal of size writes only in simulation. Two planted
-faults in copies of the ring
-units (a fetch index advanced by two, a phase bit flipped on the wrong
-entry) and a completion ring that ignores its full test each made a
-property fail. In simulation, a duplicate filter removed from a copy of the
-step and the same phase fault each made the bound checkers fail the unit
-tests ``ecn`` and ``regs``.
+A cover run of task ``jobs``, with two cover statements added to a copy of
+its wrapper, reached a completion of a ring 1 job at step 16 and a third
+completion at step 20, so the constrained environment does fetch and
+complete jobs. Planted faults in copies of the units each made a proof fail. A step without
+its duplicate filter failed ``ecn:prove`` on ``p_distinct`` and ``ecn:bmc``
+at step 6. A step that allows nm + 5 extractions failed both tasks on the
+invariants ``h_busy_left`` and ``h_busy_age``. A job table that stores the
+slot plus one failed ``rings:jobs`` on ``h_entry``, and a bounded run of the
+same task without the invariants found ``p_record_job`` failing at step 12,
+on the first record written. Earlier, a fetch
+unit that ignores a ring clear (``p_fetch_in_order``, ``p_pending`` and
+``p_host_reuse``), a completion unit that ignores a completion ring clear
+(``p_prod``), one that ignores a ring clear in its consumer index
+(``p_ring_cons``), a fetch index advanced by two, a phase bit flipped on the
+wrong entry and a completion ring that ignores its full test each made the
+ring proofs fail. ``p_clear_stopped``, ``p_clear_idle`` and
+``p_clear_empty`` hold in the proofs by the wrapper's rules for a clear, so
+they check the register block's refusal of size writes only in simulation.
 
-With the checkers bound in, the simulator passed ``ecn`` and ``regs`` at
-seeds 1 and 2, ``cnp`` at seed 1 and the top-level tests ``ref_ebn0``,
-``abort_wrap``, ``bus_errors`` and ``reset`` at seed 1, and the Verilator
-coverage builds passed ``regs``, ``ecn`` and ``cnp`` at seeds 1 to 3. The
-other runs of ``make test`` were not repeated with the checkers. With
-``p_clear_stopped`` and ``p_clear_idle`` added, the simulator passed
-``regs`` at seeds 1 to 3, ``priority`` at seed 1 and ``irq`` at seeds 1
-and 2, Verilator passed the same runs, and no other test was repeated.
+In simulation, the same job table fault failed the unit test ``regs`` at
+seed 1 with ``p_done_oldest``, ``p_done_ring_order`` and ``p_record_job``,
+and a fetch unit that reads every slot of an enabled ring failed it with
+``p_pending``, ``p_fetch_posted`` and the simulation form of
+``p_host_reuse``. The same two faults failed the top-level test
+``abort_wrap`` at seed 1: the job table fault with ``p_done_oldest``,
+``p_done_ring_order`` and ``p_record_job`` next to the scoreboard's own
+order errors, and the fetch fault with ``p_fetch_posted``, ``p_pending`` and
+the simulation form of ``p_host_reuse``. With the job table checker bound
+in, the simulator passed ``regs`` at seed 1 and the top-level tests
+``abort_wrap``, ``reset``, ``priority``, ``abort`` and ``irq`` at seed 1,
+and Verilator passed ``regs`` at seeds 1 to 3. A Verilator build of
+``regs`` with the job table fault stopped on ``p_record_job`` at seed 1.
+The other runs of
+``make test`` were not repeated with it, and the top-level testbench was not
+built in Verilator with it.
+
+The invariants of the elementary step and ``p_entry_pair`` refer to the
+wrapper's operand store and run only in the proof. The step's own
+assertions (``a_frontier_sorted``, ``a_seen_lookup`` and others) cover part
+of them in simulation.
 
 10 Coverage
 ===========

@@ -12,6 +12,7 @@ prove: depth 1
 prove: timeout 600
 bmc: mode bmc
 bmc: depth 8
+bmc: timeout 600
 
 [engines]
 prove: smtbmc bitwuzla

@@ -28,8 +28,10 @@ module bxb_vnu_lane
   localparam int unsigned INDEX_W = $clog2(LIST_N);
   localparam int unsigned MERGE_W = LDR_W + 1;  // V1' + V2', 0..62
   localparam int unsigned VALUE_W = LCH_W;  // M' + Lch, 0..310
-  localparam int unsigned KEY_A_W = 1 + MERGE_W + SYM_W;
-  localparam int unsigned KEY_B_W = 1 + VALUE_W + SYM_W;
+  // An empty slot is all ones, a value no candidate reaches (62 in the
+  // merge, 310 in the union), so the keys carry no separate valid bit.
+  localparam int unsigned KEY_A_W = MERGE_W + SYM_W;
+  localparam int unsigned KEY_B_W = VALUE_W + SYM_W;
   localparam int unsigned LG = $clog2(LIST_N);
 
   // Comparator levels per cycle, from synthesis at the slow corner. The
@@ -237,8 +239,8 @@ module bxb_vnu_lane
     logic [MERGE_W-1:0] value2;
     assign value1 = MERGE_W'(v1[i].ldr) + MERGE_W'(row_hit_a[i] ? match_ldr[i] : gamma2);
     assign value2 = MERGE_W'(gamma1) + MERGE_W'(v2[i].ldr);
-    assign cand_a[i] = valid1[i] ? {1'b0, value1, v1[i].sym} : '1;
-    assign cand_a[LIST_N+i] = (valid2[i] && !col_hit_a[i]) ? {1'b0, value2, v2[i].sym} : '1;
+    assign cand_a[i] = valid1[i] ? {value1, v1[i].sym} : '1;
+    assign cand_a[LIST_N+i] = (valid2[i] && !col_hit_a[i]) ? {value2, v2[i].sym} : '1;
   end
 
   // ==========================================================================
@@ -344,7 +346,7 @@ module bxb_vnu_lane
   key_b_t              cand_b    [2*LIST_N];
 
   for (genvar i = 0; i < LIST_N; i++) begin : g_hit_b
-    assign merged_ok[i] = !merged[i][KEY_A_W-1];
+    assign merged_ok[i] = merged[i][SYM_W+:MERGE_W] != '1;
     assign intr_ok[i]   = COUNT_W'(i) < nm;
     for (genvar j = 0; j < LIST_N; j++) begin : g_col
       assign hit_b[i][j] = merged_ok[i] && intr_ok[j] &&
@@ -374,8 +376,8 @@ module bxb_vnu_lane
     assign value_i = VALUE_W'(merged_side.gamma) + channel_metric(
         intr_sym, merged_side.hard, merged_side.mags
     );
-    assign cand_b[i] = merged_ok[i] ? {1'b0, value_m, merged_sym} : '1;
-    assign cand_b[LIST_N+i] = (intr_ok[i] && !col_hit_b[i]) ? {1'b0, value_i, intr_sym} : '1;
+    assign cand_b[i] = merged_ok[i] ? {value_m, merged_sym} : '1;
+    assign cand_b[LIST_N+i] = (intr_ok[i] && !col_hit_b[i]) ? {value_i, intr_sym} : '1;
   end
 
   // ==========================================================================
@@ -536,8 +538,23 @@ module bxb_vnu_lane
 
   a_full_message :
   assert property (@(posedge clk) disable iff (!rst_n)
-      selected_valid |-> !selected[INDEX_W'(nm - 1'b1)][KEY_B_W-1])
+      selected_valid |-> selected[INDEX_W'(nm - 1'b1)][SYM_W+:VALUE_W] != '1)
   else $error("bxb_vnu_lane: fewer than nm candidates");
+
+  // An all-ones value would read as an empty slot
+  for (genvar i = 0; i < LIST_N; i++) begin : g_key_range
+    a_merge_value :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        launch |-> (!valid1[i] || g_cand_a[i].value1 != '1) &&
+        (!valid2[i] || g_cand_a[i].value2 != '1))
+    else $error("bxb_vnu_lane: merge candidate %0d at the empty value", i);
+
+    a_union_value :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merged_valid |-> (!merged_ok[i] || g_cand_b[i].value_m != '1) &&
+        (!intr_ok[i] || g_cand_b[i].value_i != '1))
+    else $error("bxb_vnu_lane: union candidate %0d at the empty value", i);
+  end
 
   for (genvar k = 1; k < LIST_N; k++) begin : g_out_order
     a_sorted :

@@ -136,6 +136,8 @@ module bxb_vnu_lane
   assign window_valid[0] = in_valid;
 
   for (genvar b = 1; b < BEATS; b++) begin : g_window
+    logic clk_bank;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         window_valid[b] <= 1'b0;
@@ -144,7 +146,14 @@ module bxb_vnu_lane
       end
     end
 
-    always_ff @(posedge clk) begin
+    bxb_clk_gate u_gate (
+        .clk        (clk),
+        .enable     (window_valid[b-1]),
+        .test_enable(1'b0),
+        .clk_gated  (clk_bank)
+    );
+
+    always_ff @(posedge clk_bank) begin
       window[b] <= window[b-1];
     end
   end
@@ -316,7 +325,16 @@ module bxb_vnu_lane
     end
   end
 
-  always_ff @(posedge clk) begin
+  logic clk_merged;
+
+  bxb_clk_gate u_merged_gate (
+      .clk        (clk),
+      .enable     (sorted_a_valid),
+      .test_enable(1'b0),
+      .clk_gated  (clk_merged)
+  );
+
+  always_ff @(posedge clk_merged) begin
     merged      <= kept_a;
     merged_side <= side_a_out;
   end
@@ -428,6 +446,9 @@ module bxb_vnu_lane
   logic      tail_valid;
   logic      beat_valid;
   msg_beat_t beat;
+  logic      beat_load;
+  logic      clk_beat;
+  logic      clk_tail;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -439,7 +460,23 @@ module bxb_vnu_lane
     end
   end
 
-  always_ff @(posedge clk) begin
+  assign beat_load = selected_valid || tail_valid;
+
+  bxb_clk_gate u_beat_gate (
+      .clk        (clk),
+      .enable     (beat_load),
+      .test_enable(1'b0),
+      .clk_gated  (clk_beat)
+  );
+
+  bxb_clk_gate u_tail_gate (
+      .clk        (clk),
+      .enable     (selected_valid),
+      .test_enable(1'b0),
+      .clk_gated  (clk_tail)
+  );
+
+  always_ff @(posedge clk_beat) begin
     if (selected_valid) begin
       beat.first <= 1'b1;
       beat.last  <= !two_beats;
@@ -452,6 +489,9 @@ module bxb_vnu_lane
       beat.entries <= tail;
     end
     beat.count <= nm;
+  end
+
+  always_ff @(posedge clk_tail) begin
     for (int k = 0; k < BEAT_ENTRIES; k++) begin
       tail[k] <= result[LIST_N-BEAT_ENTRIES+k];
     end
@@ -470,6 +510,8 @@ module bxb_vnu_lane
   assign pad_beat[0]  = beat;
 
   for (genvar stage = 1; stage <= PAD; stage++) begin : g_pad
+    logic clk_bank;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pad_valid[stage] <= 1'b0;
@@ -478,7 +520,14 @@ module bxb_vnu_lane
       end
     end
 
-    always_ff @(posedge clk) begin
+    bxb_clk_gate u_gate (
+        .clk        (clk),
+        .enable     (pad_valid[stage-1]),
+        .test_enable(1'b0),
+        .clk_gated  (clk_bank)
+    );
+
+    always_ff @(posedge clk_bank) begin
       pad_beat[stage] <= pad_beat[stage-1];
     end
   end

@@ -147,6 +147,8 @@ module bxb_vnu_sortnet #(
     end
 
     if (REGISTERED) begin : g_reg
+      logic clk_bank;
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           valid_q <= 1'b0;
@@ -155,7 +157,15 @@ module bxb_vnu_sortnet #(
         end
       end
 
-      always_ff @(posedge clk) begin
+      // Stage bank loads only with a valid set
+      bxb_clk_gate u_gate (
+          .clk        (clk),
+          .enable     (valid_in),
+          .test_enable(1'b0),
+          .clk_gated  (clk_bank)
+      );
+
+      always_ff @(posedge clk_bank) begin
         key_q  <= key_d;
         side_q <= side_in;
       end

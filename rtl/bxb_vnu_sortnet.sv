@@ -41,6 +41,9 @@ module bxb_vnu_sortnet #(
 
   // Registers follow level FIRST_LEVELS - 1 and then every LEVELS_PER_STAGE
   // levels. The last level is registered only when OUT_REG is set.
+  // The functions below only wire the network at elaboration, so they are
+  // kept out of line coverage, which would count their statements as lines.
+  /* verilator coverage_off */
   function automatic bit registered_after(input int unsigned level);
     if (level == LEVELS - 1) begin
       return OUT_REG;
@@ -99,6 +102,7 @@ module bxb_vnu_sortnet #(
   function automatic int unsigned level_width(input int unsigned level);
     return (SELECT && level >= SORT_LEVELS) ? OUT_N : N;
   endfunction
+  /* verilator coverage_on */
 
   // ==========================================================================
   // Levels

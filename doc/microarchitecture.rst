@@ -76,6 +76,40 @@ high and returns U on ``out_valid`` a fixed number of cycles later
 type ``tag_t`` travels with every beat. It accepts a message every ceil(nm/16)
 cycles and has no backpressure.
 
+Each lane forms the candidates of V1 against V2, sorts them in a merge
+network, keeps the nm smallest, forms the union of that list with the
+intrinsic list and selects the nm smallest in a union network. Both networks
+are odd-even merge sorts of 64 keys (``bxb_vnu_sortnet``). A key holds the
+value above the symbol, 14 bits in the merge and 17 in the union. An empty
+slot is all ones, a value that no candidate reaches (at most 62 in the merge
+and 310 in the union), so the keys carry no valid bit. The stages of a lane
+are listed below for nm_max = 32.
+
+.. table:: VNU lane stages
+
+   =====  ====================  ==================================================
+   Cycle  Register              Logic before it
+   =====  ====================  ==================================================
+   1      beat window           first beat waits for the second
+   2      merge level 1         gamma, merge candidates, levels 0 and 1
+   3      merge level 6         levels 2 to 6
+   4      merge level 11        levels 7 to 11
+   5      merged list           levels 12 to 14, keep step
+   6      union level 1         channel metric, union candidates, levels 0 and 1
+   7      union level 6         levels 2 to 6
+   8      union level 11        levels 7 to 11
+   9      union level 16        levels 12 to 14, selection (15), level 16
+   10     output beat           levels 17 to 20, renormalization
+   =====  ====================  ==================================================
+
+Every data bank of the lane (beat window, keys and side data of a network
+stage, merged list, output beat and tail) is clocked through its own
+``bxb_clk_gate``, enabled by the valid that enters the bank. The valid bits
+and the local copy of the mode stay on the free clock with their reset. Data
+outside a valid beat therefore holds its last value, and ``out_msg`` is
+defined only with ``out_valid``. The tag line of ``bxb_vnu`` has one gate per
+stage in the same way.
+
 2.2 CNP
 -------
 

@@ -1331,3 +1331,10 @@ lines of these two files that were looked at in the annotated output lie in
 functions that compute the network and ring wiring, which appear to run at
 elaboration only. No exclusion was added for them, because their callers
 were not checked, and no test was added.
+
+The wiring functions of ``bxb_vnu_sortnet.sv`` run at elaboration only, since
+every call sets a parameter of a generate block. They now sit between
+``verilator coverage_off`` and ``coverage_on`` comments, so they carry no
+counters. The runs of ``make vtest-vnu`` alone then give 10 of 10 lines and 6
+of 6 branches for that file, read with ``dv/coverage/report.py`` from the
+merged counts of its three seeds. The table above predates that change.

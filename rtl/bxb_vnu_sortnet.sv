@@ -41,6 +41,9 @@ module bxb_vnu_sortnet #(
 
   // Registers follow level FIRST_LEVELS - 1 and then every LEVELS_PER_STAGE
   // levels. The last level is registered only when OUT_REG is set.
+  // The functions below only wire the network at elaboration, so they are
+  // kept out of line coverage, which would count their statements as lines.
+  /* verilator coverage_off */
   function automatic bit registered_after(input int unsigned level);
     if (level == LEVELS - 1) begin
       return OUT_REG;
@@ -99,6 +102,7 @@ module bxb_vnu_sortnet #(
   function automatic int unsigned level_width(input int unsigned level);
     return (SELECT && level >= SORT_LEVELS) ? OUT_N : N;
   endfunction
+  /* verilator coverage_on */
 
   // ==========================================================================
   // Levels
@@ -147,6 +151,8 @@ module bxb_vnu_sortnet #(
     end
 
     if (REGISTERED) begin : g_reg
+      logic clk_bank;
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           valid_q <= 1'b0;
@@ -155,7 +161,15 @@ module bxb_vnu_sortnet #(
         end
       end
 
-      always_ff @(posedge clk) begin
+      // Stage bank loads only with a valid set
+      bxb_clk_gate u_gate (
+          .clk        (clk),
+          .enable     (valid_in),
+          .test_enable(1'b0),
+          .clk_gated  (clk_bank)
+      );
+
+      always_ff @(posedge clk_bank) begin
         key_q  <= key_d;
         side_q <= side_in;
       end

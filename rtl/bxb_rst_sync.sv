@@ -23,24 +23,7 @@ module bxb_rst_sync #(
     end
   end
 
-`ifdef SYNTHESIS
   assign rst_sync_n = chain[STAGES-1];
-`else
-  // Downstream flops clear on a falling edge only. From a random start with the
-  // chain already low they would keep their start values until the first clock
-  // edge, where silicon holds them cleared by the level. Follow rst_n until it
-  // first falls or the clock first rises, so that the first low output is
-  // always an edge.
-  bit chain_used;
-
-  initial chain_used = 1'b0;
-
-  always @(negedge rst_n or posedge clk) begin
-    chain_used <= 1'b1;
-  end
-
-  assign rst_sync_n = chain_used ? chain[STAGES-1] : rst_n;
-`endif
 
   // ==========================================================================
   // Assertions

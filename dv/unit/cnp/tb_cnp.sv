@@ -610,6 +610,9 @@ module tb_cnp;
     for (int unsigned k = 0; k < PORTS; k++) begin
       port_seen[k] = 1'b0;
     end
+    // A falling edge after time 0, so the asynchronous reset acts at once
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;

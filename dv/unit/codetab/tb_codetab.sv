@@ -723,6 +723,9 @@ module tb_codetab;
       release_code[i] = '0;
       release_slot[i] = 1'b0;
     end
+    // A falling edge after time 0, so the asynchronous reset acts at once
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;

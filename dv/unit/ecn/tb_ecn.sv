@@ -470,7 +470,7 @@ module tb_ecn;
     finished = 0;
     takes    = 0;
     room_pct = 100;
-    rst_n    = 1'b0;
+    rst_n    = 1'b1;
     for (int s = 0; s < SLOTS; s++) begin
       slot_lap[s]    = 1'b1;
       slot_active[s] = 1'b0;
@@ -482,6 +482,9 @@ module tb_ecn;
       slot_busy[s]   = 0;
       free_timer[s]  = 0;
     end
+    // A falling edge after time 0, so the asynchronous reset acts at once
+    #1;
+    rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);

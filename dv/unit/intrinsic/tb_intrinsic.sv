@@ -293,11 +293,14 @@ module tb_intrinsic;
     beats_seen  = 0;
     lists_done  = 0;
     outstanding = 0;
-    rst_n       = 1'b0;
+    rst_n       = 1'b1;
     sym_valid   = 1'b0;
     sym_index   = '0;
     sym_chan    = '0;
     mode        = '{field: GF64, nm: NM_W'(16), offset: '0};
+    // A falling edge after time 0, so the asynchronous reset acts at once
+    #1;
+    rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #1;
     rst_n = 1'b1;

@@ -198,7 +198,7 @@ module tb_prim_ram_1r1w;
     collisions     = 0;
     follows        = 0;
     last_wr_en     = 1'b0;
-    rst_n          = 1'b0;
+    rst_n          = 1'b1;
     cycles         = 0;
     expected_known = 1'b0;
     expected       = '0;
@@ -210,6 +210,9 @@ module tb_prim_ram_1r1w;
     wr_addr = '0;
     rd_addr = '0;
     wr_data = '0;
+    // A falling edge after time 0, so the asynchronous reset acts at once
+    #1;
+    rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 

@@ -535,9 +535,12 @@ module tb_vnu;
     checked   = 0;
     beats_in  = 0;
     slot_next = 0;
-    rst_n     = 1'b0;
+    rst_n     = 1'b1;
     mode      = '{field: GF64, nm: NM_W'(16), offset: '0};
     idle_inputs();
+    // A falling edge after time 0, so the asynchronous reset acts at once
+    #1;
+    rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #1;
     rst_n = 1'b1;

@@ -5,7 +5,10 @@
 COV_DIR        := $(BUILD)/coverage
 COV_EXCLUDE    := dv/coverage/exclusions.txt
 COV_POINTS     := dv/coverage/cover_points.txt
+# Each file of COV_SOURCES must reach COV_MIN percent of its lines and of its
+# branches, not counting what an exclusion names with its reason
 COV_MIN        ?= 90
+COV_SOURCES    := $(sort $(wildcard rtl/*.sv rtl/macros/*.sv))
 
 # The Verilator test builds carry the coverage counters (VERILATOR_COV), so
 # this target only runs the tests and merges what each run wrote. Every test
@@ -37,6 +40,6 @@ coverage: $(COV_RUNS)
 	verilator_coverage --write $(COV_DIR)/merged.dat $$data > $(COV_DIR)/merge.log 2>&1 \
 	  || { cat $(COV_DIR)/merge.log; exit 1; }; \
 	rc=0; $(PYTHON) dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclude $(COV_EXCLUDE) \
-	  --points $(COV_POINTS) --sources "$(sort $(wildcard rtl/*.sv))" --min $(COV_MIN) \
+	  --points $(COV_POINTS) --sources "$(COV_SOURCES)" --min $(COV_MIN) \
 	  --out $(COV_DIR)/report.txt || rc=1; \
 	[[ $$bad -eq 0 && $$rc -eq 0 ]]

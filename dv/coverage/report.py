@@ -4,9 +4,9 @@
 # ============================================================================
 """Report RTL line and branch coverage per file from a Verilator coverage
 database, apply the exclusion list and check the test plan's cover points.
-Exits 1 when a total is below the minimum, a listed cover point is missing or
-never hit, an RTL file has no points and no exclusion, or a record cannot be
-parsed."""
+Exits 1 when a total or the line or branch figure of any measured RTL file is
+below the minimum, a listed cover point is missing or never hit, an RTL file
+has no points and no exclusion, or a record cannot be parsed."""
 
 import argparse
 import fnmatch
@@ -97,7 +97,8 @@ def main():
     parser.add_argument("--exclude", required=True, help="exclusion rules")
     parser.add_argument("--points", required=True, help="cover points that must be hit")
     parser.add_argument("--sources", default="", help="RTL files that must be measured or excluded")
-    parser.add_argument("--min", type=float, default=90.0, help="minimum total in percent")
+    parser.add_argument("--min", type=float, default=90.0,
+                        help="minimum of the totals and of every file, in percent")
     parser.add_argument("--out", required=True, help="report file")
     args = parser.parse_args()
 
@@ -191,6 +192,16 @@ def main():
         if percent(pair) < args.min:
             rows.append(f"FAIL {kind} coverage {percent(pair):.1f}% is below {args.min:.0f}%")
             failed = True
+
+    # Every file stands on its own, so a well covered file cannot carry a
+    # poor one through the totals
+    for name in sorted(files):
+        for kind in ("line", "branch"):
+            pair = files[name][kind]
+            if percent(pair) < args.min:
+                rows.append(f"FAIL {name} {kind} coverage {percent(pair):.1f}% "
+                            f"({pair[0]} of {pair[1]}) is below {args.min:.0f}%")
+                failed = True
 
     with open(args.points, encoding="utf-8") as text:
         wanted = [line.split()[0] for line in text if line.strip() and not line.startswith("#")]

@@ -21,19 +21,49 @@ UNIT_TESTS  :=
 EXTRA_TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk))
 
-TB_WAIVERS      := dv/tb_waivers.vlt
-VERILATOR_TEST  := $(VERILATOR) --binary --timing --assert -Wall \
-                   --x-initial unique --x-assign unique --timescale 1ns/1ps \
-                   --build-jobs 2 $(TB_WAIVERS)
+# Verilator writes the C++ of a test build, and its compile runs as a make
+# of its own under this one, so the compile jobs of every build share the
+# job slots of make -j. The C++ is written in VERILATOR_GROUPS files of each
+# kind, enough to keep every core of the machine busy on a large build.
+NPROC            := $(shell nproc 2> /dev/null || echo 2)
+DRY_RUN          := $(findstring n,$(firstword -$(MAKEFLAGS)))
+VERILATOR_GROUPS ?= $(NPROC)
+TB_WAIVERS       := dv/tb_waivers.vlt
+VERILATOR_TEST   := $(VERILATOR) --cc --exe --main --timing --assert -Wall \
+                    --x-initial unique --x-assign unique --timescale 1ns/1ps \
+                    --output-groups $(VERILATOR_GROUPS) $(TB_WAIVERS)
 VERILATOR_RAND  := +verilator+rand+reset+2
 # Every Verilator test build counts lines, branches and cover properties of
 # the RTL, and every run writes its counts for make coverage
 VERILATOR_COV   ?= --coverage-line --coverage-user -Wno-SIDEEFFECT dv/coverage/coverage.vlt
 
+# Run-time objects of Verilator, compiled once from a small model and copied
+# into every test build whose settings and run-time files are the same. A
+# build that differs, or NAME_VMAKE that changes more than OPT_FAST or
+# OPT_SLOW, compiles its own.
+VRT_DIR   := $(BUILD)/verilator/runtime
+VRT_STAMP := $(VRT_DIR)/.stamp
+vrt_key    = cat $(1)/V*.mk | grep -E '^(VERILATOR_ROOT|VM_(SC|PROFC|C11|TIMING|COVERAGE|TRACE[A-Z_]*|VPI)) = |^  (verilated|-D)' | sort
+vrt_share  = $(if $(filter-out OPT_FAST=% OPT_SLOW=%,$(2)),,if cmp -s <($(call vrt_key,$(1))) $(VRT_DIR)/key; \
+             then cp $(VRT_DIR)/obj/verilated*.o $(1)/; fi;)
+
+$(VRT_STAMP):
+	@rm -rf $(VRT_DIR) && mkdir -p $(VRT_DIR)
+	@printf 'module vrt_top;\n  initial #1 $$finish;\nendmodule\n' > $(VRT_DIR)/vrt_top.sv
+	@$(VERILATOR_TEST) $(VERILATOR_COV) $(VRT_DIR)/vrt_top.sv --top-module vrt_top --Mdir $(VRT_DIR)/obj \
+	  > $(VRT_DIR)/build.log 2>&1 || echo "FAIL verilator run-time objects ($(VRT_DIR)/build.log)"
+	@if [[ -z "$(DRY_RUN)" && -f $(VRT_DIR)/obj/Vvrt_top.mk ]]; then \
+	  $(MAKE) --no-print-directory -C $(VRT_DIR)/obj -f Vvrt_top.mk \
+	  $$(sed -n 's/^  \(verilated[a-z_]*\) *\\\?$$/\1.o/p' $(VRT_DIR)/obj/Vvrt_top_classes.mk) >> $(VRT_DIR)/build.log 2>&1 \
+	  && $(call vrt_key,$(VRT_DIR)/obj) > $(VRT_DIR)/key \
+	  || echo "FAIL verilator run-time objects ($(VRT_DIR)/build.log)"; fi
+	@touch $@
+
 unit_list  = dv/unit/$(1)/$(1).f
 unit_dir   = $(BUILD)/test/$(1)
 # Tests that differ only in plusargs run on the binary of the test named by NAME_VSHARE
-# NAME_VOPTS adds Verilator options to the build of one test
+# NAME_VOPTS adds Verilator options to the build of one test, NAME_VMAKE
+# variables to the make of its C++
 unit_vbuild = $(or $($(1)_VSHARE),$(1))
 unit_vdir   = $(call unit_dir,$(call unit_vbuild,$(1)))/verilator
 unit_scope = $(if $(filter undefined,$(origin $(1)_DUT)),$($(1)_TOP).dut,$($(1)_DUT))
@@ -73,7 +103,7 @@ prun-$(1)-$(2): $($(1)_PRE)
 	$(call post_check,$(1),sim-$(2)) \
 	$(call record,$(call unit_dir,$(1))/sim-$(2).log,$(call unit_dir,$(1))/sim-$(2).status,simulator $(1) seed $(2))
 
-vrun-$(1)-$(2): vbuild-$(call unit_vbuild,$(1))
+vrun-$(1)-$(2): vbuild-$(call unit_vbuild,$(1)) $($(1)_PRE)
 	@mkdir -p $(call unit_dir,$(1))
 	@rm -f $(call unit_dir,$(1))/verilator-$(2).status $(call unit_dir,$(1))/verilator-$(2).dump \
 	  $(call unit_dir,$(1))/verilator-$(2).dat
@@ -87,18 +117,30 @@ vrun-$(1)-$(2): vbuild-$(call unit_vbuild,$(1))
 endef
 
 define unit_rules
-.PHONY: test-$(1) vtest-$(1) vbuild-$(1)
+.PHONY: test-$(1) vtest-$(1) vgen-$(1) vbuild-$(1)
 $(foreach seed,$($(1)_SEEDS),$(eval $(call seed_rules,$(1),$(seed))))
 
-vbuild-$(1): $($(1)_PRE)
+# Verilation and compile are apart, so that the compile can wait for the
+# shared run-time objects while the C++ is written, and only the runs wait
+# for the vectors of a test. Make runs every recipe line that names $$(MAKE)
+# even under make -n, so the compile line checks DRY_RUN itself.
+vgen-$(1):
 	@mkdir -p $(call unit_dir,$(1))/verilator
-	@rm -f $(call unit_dir,$(1))/verilator/sim
+	@rm -f $(call unit_dir,$(1))/verilator/sim $(call unit_dir,$(1))/verilator/verilated
 	@if [[ -n "$($(1)_VREFUSE)" ]]; then \
 	  echo "not built: $($(1)_VREFUSE)" > $(call unit_dir,$(1))/verilator/build.log; \
 	  echo "FAIL verilator build $(1): $($(1)_VREFUSE)"; \
-	else $(VERILATOR_TEST) $(VERILATOR_COV) $($(1)_VOPTS) $($(1)_VDEFINES) -f $(call unit_list,$(1)) --top-module $($(1)_TOP) \
+	elif $(VERILATOR_TEST) $(VERILATOR_COV) $($(1)_VOPTS) $($(1)_VDEFINES) -f $(call unit_list,$(1)) --top-module $($(1)_TOP) \
 	  --Mdir $(call unit_dir,$(1))/verilator/obj -o ../sim \
-	  > $(call unit_dir,$(1))/verilator/build.log 2>&1 \
+	  > $(call unit_dir,$(1))/verilator/build.log 2>&1; then \
+	  touch $(call unit_dir,$(1))/verilator/verilated; \
+	else echo "FAIL verilator build $(1) ($(call unit_dir,$(1))/verilator/build.log)"; fi
+
+vbuild-$(1): vgen-$(1) $(VRT_STAMP)
+	@if [[ -z "$(DRY_RUN)" && -f $(call unit_dir,$(1))/verilator/verilated ]]; then \
+	  $(call vrt_share,$(call unit_dir,$(1))/verilator/obj,$($(1)_VMAKE)) \
+	  $(MAKE) --no-print-directory -C $(call unit_dir,$(1))/verilator/obj -f V$($(1)_TOP).mk $($(1)_VMAKE) \
+	  >> $(call unit_dir,$(1))/verilator/build.log 2>&1 \
 	  || echo "FAIL verilator build $(1) ($(call unit_dir,$(1))/verilator/build.log)"; fi
 
 test-$(1): $(foreach seed,$($(1)_SEEDS),prun-$(1)-$(seed))

@@ -20,6 +20,8 @@ TOP_PLUSARGS_random  := +watchdog=12000000
 # A registered test may name its own file list; the others use dv/unit/NAME/NAME.f
 unit_list = $(or $($(1)_F),dv/unit/$(1)/$(1).f)
 
+# The shared build compiles its C++ at -O1 instead of the default -Os, as
+# the CNP unit test does, where it took a quarter less compile time
 define top_test
 UNIT_TESTS += top_$(1)
 top_$(1)_TOP      := tb_top
@@ -27,9 +29,10 @@ top_$(1)_DUT      := tb_top.dut
 top_$(1)_F        := dv/tb/tb_top.f
 top_$(1)_SEEDS    := $(or $(TOP_SEEDS_$(1)),$(TOP_SEEDS_DEFAULT))
 top_$(1)_PLUSARGS := +test=$(1) $(TOP_PLUSARGS_$(1))
-top_$(1)_PRE      := tb-vectors
+top_$(1)_PRE      := tb-vectors-$(1)
 top_$(1)_VDEFINES := +define+BXB_TB_REDUCED
 top_$(1)_VSHARE   := top_ref_ebn0
+top_$(1)_VMAKE    := OPT_FAST=-O1
 endef
 
 $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(test))))
@@ -59,13 +62,23 @@ TB_VECTOR_DEPS := dv/tb/gen_vectors.py rtl/bxb_offset_table_pkg.sv \
 tb-top-present:
 	@test -f rtl/bxb_top.sv || { echo "FAIL top-level tests: rtl/bxb_top.sv is missing"; exit 1; }
 
-tb-vectors: tb-top-present $(TB_VECTOR_DIR)/.stamp
+tb-vectors: $(addprefix tb-vectors-,$(TOP_TESTS))
 
-$(TB_VECTOR_DIR)/.stamp: $(TB_VECTOR_DEPS)
-	@mkdir -p $(TB_VECTOR_DIR)
-	$(PYTHON) dv/tb/gen_vectors.py --out $(TB_VECTOR_DIR) > $(TB_VECTOR_DIR)/gen_vectors.log 2>&1 \
-	  || { echo "FAIL top-level vectors ($(TB_VECTOR_DIR)/gen_vectors.log)"; exit 1; }
-	@touch $@
+# Each test's vectors are one make job, so a test starts once its own are
+# written and the generator keeps to the job slots of make -j
+define top_vectors
+.PHONY: tb-vectors-$(1)
+tb-vectors-$(1): tb-top-present $(TB_VECTOR_DIR)/$(1)/.stamp
+
+$(TB_VECTOR_DIR)/$(1)/.stamp: $(TB_VECTOR_DEPS)
+	@mkdir -p $(TB_VECTOR_DIR)/$(1)
+	$(PYTHON) dv/tb/gen_vectors.py --out $(TB_VECTOR_DIR) --tests $(1) --jobs 1 \
+	  > $(TB_VECTOR_DIR)/$(1).log 2>&1 \
+	  || { echo "FAIL top-level vectors of $(1) ($(TB_VECTOR_DIR)/$(1).log)"; exit 1; }
+	@touch $$@
+endef
+
+$(foreach test,$(TOP_TESTS),$(eval $(call top_vectors,$(test))))
 
 # ============================================================================
 # Load and decode cycles per code and nm, outside CI

@@ -581,10 +581,12 @@ The tests below belong to the plan and do not exist yet.
 6 Running
 =========
 
-``make tb-vectors`` runs the vector generator, and every top-level test
-depends on it. It fails when ``rtl/bxb_top.sv`` is missing, so the top-level
-tests fail rather than skip without the design. The plusargs are listed
-below.
+``make tb-vectors-NAME`` writes the vectors of one test, and the runs of
+that test depend on it (``make tb-vectors`` writes them all). Each test's
+vectors are one make job, so a test starts as soon as its own vectors are
+written. The target fails when ``rtl/bxb_top.sv`` is missing, so the
+top-level tests fail rather than skip without the design. The Verilator
+build does not wait for the vectors. The plusargs are listed below.
 
 .. list-table:: Plusargs
    :header-rows: 1
@@ -1212,15 +1214,25 @@ runs ``dv/coverage/report.py`` on the result. No second build is made, so in
 CI the target shares its runs with ``make test``. ``VERILATOR_COV=`` on the
 make command line builds without the counters.
 
+Each build is written once by Verilator (``make vgen-NAME``) and its C++ is
+compiled by a make of its own under the calling one (``make vbuild-NAME``),
+so the compile jobs take job slots of ``make -j`` rather than adding to
+them. The C++ is split into as many files of each kind as the
+machine has processors (``VERILATOR_GROUPS``). The run-time objects of
+Verilator are compiled once into ``build/verilator/runtime`` and copied into
+every build with the same settings.
+
 A point counts as hit when any instance of it was hit, and a source line
 takes the count of the narrowest block or branch that holds it. The script
 writes ``build/coverage/report.txt`` with the lines and branches of every
 file under ``rtl/`` and the total. The target fails when either total is
-below 90 %, when a cover point of ``dv/coverage/cover_points.txt`` is missing
-or was never hit, when a file of ``rtl/*.sv`` has no point in any run and no
-exclusion, when a run failed and is not a known failure, when a run wrote no
-database, or when a record cannot be parsed. A known failure still adds its
-counts.
+below 90 %, when the lines or the branches of any measured file of ``rtl/``
+are below 90 %, when a cover point of ``dv/coverage/cover_points.txt`` is
+missing or was never hit, when a file of ``rtl/*.sv`` has no point in any run
+and no exclusion, when a run failed and is not a known failure, when a run
+wrote no database, or when a record cannot be parsed. A known failure still
+adds its counts. Lines that no test can reach are taken out of a file's
+figures only by an exclusion that gives the reason.
 
 The cover points are those of section 5, and ``cover_points.txt`` names the
 cover property of each. The tests and the scoreboard set a flag in

@@ -78,40 +78,38 @@ module bxb_intrinsic
   // Bit order by (magnitude, index)
   // ==========================================================================
   // One sort serves every lane, so the lane FIFOs carry the order and the
-  // lanes only look the magnitudes up.
+  // lanes only look the magnitudes up. The keys are distinct, so the rank of
+  // a bit is the count of smaller keys, which takes one comparator level
+  // where a sorting network took eight.
   localparam int unsigned POS_W = $clog2(BITS_MAX);
   localparam int unsigned BIT_KEY_W = 1 + LDR_W + POS_W;
+  localparam int unsigned RANK_W = $clog2(BITS_MAX);
 
-  logic [BIT_KEY_W-1:0]            bit_keys [BITS_MAX];
-  logic [BIT_KEY_W-1:0]            bit_order[BITS_MAX];
+  logic [BIT_KEY_W-1:0]            bit_keys[BITS_MAX];
+  logic [   RANK_W-1:0]            rank    [BITS_MAX];
   logic [ BITS_MAX-1:0][POS_W-1:0] bits;
 
   for (genvar b = 0; b < BITS_MAX; b++) begin : g_bit_key
     assign bit_keys[b] = {b >= field_bits(field), symbol.chan.mag[b], POS_W'(b)};
-    assign bits[b]     = bit_order[b][POS_W-1:0];
   end
 
-  bxb_vnu_sortnet #(
-      .KIND            (0),
-      .N               (BITS_MAX),
-      .KEY_W           (BIT_KEY_W),
-      .FIRST_LEVELS    (BITS_MAX),
-      .LEVELS_PER_STAGE(1),
-      .OUT_REG         (1'b0),
-      .side_t          (logic)
-  ) u_bit_sort (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (symbol_valid),
-      .in_key   (bit_keys),
-      .in_side  (1'b0),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The sort is combinational here and carries no side data
-      .out_valid(),
-      .out_key  (bit_order),
-      .out_side ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  logic [BITS_MAX-1:0] smaller[BITS_MAX];
+
+  always_comb begin
+    for (int unsigned b = 0; b < BITS_MAX; b++) begin
+      for (int unsigned other = 0; other < BITS_MAX; other++) begin
+        smaller[b][other] = (bit_keys[other] < bit_keys[b]);
+      end
+      rank[b] = RANK_W'($countones(smaller[b]));
+    end
+  end
+
+  always_comb begin
+    bits = '0;
+    for (int unsigned b = 0; b < BITS_MAX; b++) begin
+      bits[rank[b]] = bits[rank[b]] | POS_W'(b);
+    end
+  end
 
   // ==========================================================================
   // Lanes
@@ -159,6 +157,15 @@ module bxb_intrinsic
     $error("bxb_intrinsic: lanes must be a power of two");
   end
 
+  function automatic logic [BITS_MAX-1:0] rank_mask();
+    logic [BITS_MAX-1:0] seen;
+    seen = '0;
+    for (int unsigned b = 0; b < BITS_MAX; b++) begin
+      seen[rank[b]] = 1'b1;
+    end
+    return seen;
+  endfunction
+
   // Sampling the reset in disable iff is not a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   a_sym_known :
@@ -173,6 +180,10 @@ module bxb_intrinsic
       sym_chan
   ))
   else $error("bxb_intrinsic: symbol changed or dropped while stalled");
+
+  a_rank_permutation :
+  assert property (@(posedge clk) disable iff (!rst_n) symbol_valid |-> rank_mask() == '1)
+  else $error("bxb_intrinsic: bit ranks are not a permutation");
 
   a_sym_range :
   assert property (@(posedge clk) disable iff (!rst_n) sym_valid |-> 32'(sym_index) < CFG.n_max)

@@ -135,7 +135,11 @@ module bxb_intrinsic_lane
     end
   end
 
-  assign fifo_pop = !prep_valid || take;
+  logic prep_load;
+  logic prep_clk;
+
+  assign fifo_pop  = !prep_valid || take;
+  assign prep_load = fifo_pop && fifo_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,10 +149,15 @@ module bxb_intrinsic_lane
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (fifo_pop) begin
-      prep <= prep_d;
-    end
+  bxb_clk_gate u_prep_gate (
+      .clk        (clk),
+      .enable     (prep_load),
+      .test_enable(1'b0),
+      .clk_gated  (prep_clk)
+  );
+
+  always_ff @(posedge prep_clk) begin
+    prep <= prep_d;
   end
 
   // ==========================================================================
@@ -179,26 +188,46 @@ module bxb_intrinsic_lane
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (take) begin
-      ctx <= prep;
-    end
+  logic ctx_clk;
+
+  bxb_clk_gate u_ctx_gate (
+      .clk        (clk),
+      .enable     (take),
+      .test_enable(1'b0),
+      .clk_gated  (ctx_clk)
+  );
+
+  always_ff @(posedge ctx_clk) begin
+    ctx <= prep;
   end
 
   // ==========================================================================
   // Frontier
   // ==========================================================================
-  set_t                frontier   [FRONTIER];
-  set_t                frontier_d [FRONTIER];
+  set_t                frontier     [FRONTIER];
+  set_t                frontier_d   [FRONTIER];
   set_t                head;
   set_t                child_add;
   set_t                child_move;
   logic [   POS_W-1:0] next_pos;
   logic [     POS_W:0] after_next;
   logic [   LDR_W-1:0] mag_after;
-  set_t                rest       [FRONTIER];
+  set_t                rest         [FRONTIER];
   logic [FRONTIER-1:0] below_move;
   logic [FRONTIER-2:0] below_add;
+
+  // Child metrics of the head, formed a cycle ahead so that the frontier
+  // loop starts at registers and holds no adder. Both candidates for the
+  // next head are registered and picked after the register, because a pick
+  // ahead of it was merged into the adders by synthesis.
+  logic [METRIC_W-1:0] head_add;
+  logic [METRIC_W-1:0] head_move;
+  logic [METRIC_W-1:0] pick_add     [       2];
+  logic [METRIC_W-1:0] pick_move    [       2];
+  logic [METRIC_W-1:0] pick_add_d   [       2];
+  logic [METRIC_W-1:0] pick_move_d  [       2];
+  logic                pick_moved;
+  logic                pick_moved_d;
 
   function automatic logic set_less(input logic left_valid, input set_key_t left,
                                     input logic right_valid, input set_key_t right);
@@ -211,10 +240,11 @@ module bxb_intrinsic_lane
   assign mag_after  = ctx.mags[after_next[POS_W-1:0]];
 
   // Children of the head: add position top + 1, or move top to top + 1.
-  // The move child is always the smaller one.
+  // The move child is always the smaller one. Position top is the highest
+  // of the set, so the move is an exchange of two mask bits, not a carry.
   always_comb begin
     child_add.valid       = head.has_next;
-    child_add.key.metric  = head.key.metric + METRIC_W'(head.mag_next);
+    child_add.key.metric  = head_add;
     child_add.key.count   = head.key.count + 1'b1;
     child_add.key.mask    = head.key.mask | (BITS_MAX'(1) << next_pos);
     child_add.top         = next_pos;
@@ -223,9 +253,9 @@ module bxb_intrinsic_lane
     child_add.mag_next    = mag_after;
 
     child_move.valid      = head.has_next;
-    child_move.key.metric = head.key.metric - METRIC_W'(head.mag_top) + METRIC_W'(head.mag_next);
+    child_move.key.metric = head_move;
     child_move.key.count  = head.key.count;
-    child_move.key.mask   = head.key.mask + (BITS_MAX'(1) << head.top);
+    child_move.key.mask   = head.key.mask ^ (BITS_MAX'(3) << head.top);
     child_move.top        = next_pos;
     child_move.has_next   = after_next < field_m;
     child_move.mag_top    = head.mag_next;
@@ -283,14 +313,49 @@ module bxb_intrinsic_lane
     assign frontier_d[slot] = next_set;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int slot = 0; slot < FRONTIER; slot++) begin
-        frontier[slot] <= '0;
-      end
-    end else if (busy) begin
-      frontier <= frontier_d;
+  // The next head is either the second set or the move child, so the child
+  // metrics of both are formed beside the comparators and only selected
+  logic [METRIC_W-1:0] second_add;
+  logic [METRIC_W-1:0] second_move;
+  logic [METRIC_W-1:0] moved_add;
+  logic [METRIC_W-1:0] moved_move;
+
+  assign second_add = rest[0].key.metric + METRIC_W'(rest[0].mag_next);
+  assign second_move = rest[0].key.metric - METRIC_W'(rest[0].mag_top) + METRIC_W'(rest[0].mag_next);
+  assign moved_add = head_move + METRIC_W'(mag_after);
+  assign moved_move = head_move - METRIC_W'(head.mag_next) + METRIC_W'(mag_after);
+
+  always_comb begin
+    if (index == '0) begin
+      pick_add_d[0]  = METRIC_W'(ctx.mags[0]) + METRIC_W'(ctx.mags[1]);
+      pick_move_d[0] = METRIC_W'(ctx.mags[1]);
+    end else begin
+      pick_add_d[0]  = second_add;
+      pick_move_d[0] = second_move;
     end
+  end
+
+  assign pick_add_d[1]  = moved_add;
+  assign pick_move_d[1] = moved_move;
+  assign pick_moved_d   = (index != '0) && !below_move[0];
+  assign head_add       = pick_add[pick_moved];
+  assign head_move      = pick_move[pick_moved];
+
+  // The frontier loads only during a search
+  logic frontier_clk;
+
+  bxb_clk_gate u_frontier_gate (
+      .clk        (clk),
+      .enable     (busy),
+      .test_enable(1'b0),
+      .clk_gated  (frontier_clk)
+  );
+
+  always_ff @(posedge frontier_clk) begin
+    frontier   <= frontier_d;
+    pick_add   <= pick_add_d;
+    pick_move  <= pick_move_d;
+    pick_moved <= pick_moved_d;
   end
 
   // ==========================================================================
@@ -324,14 +389,27 @@ module bxb_intrinsic_lane
   assign slot_index = index[SLOT_W-1:0];
   assign beat_done  = busy && (slot_index == SLOT_W'(BEAT_ENTRIES - 1) || final_entry);
 
-  always_ff @(posedge clk) begin
-    if (busy) begin
-      for (int slot = 0; slot < BEAT_ENTRIES - 1; slot++) begin
-        if (slot_index == SLOT_W'(slot)) begin
-          buffer[slot] <= entry;
-        end
-      end
+  // One gate per buffered entry, opened by its own write
+  for (genvar slot = 0; slot < BEAT_ENTRIES - 1; slot++) begin : g_buffer
+    logic write;
+    logic entry_clk;
+
+    assign write = busy && (slot_index == SLOT_W'(slot));
+
+    bxb_clk_gate u_gate (
+        .clk        (clk),
+        .enable     (write),
+        .test_enable(1'b0),
+        .clk_gated  (entry_clk)
+    );
+
+    entry_t value;
+
+    always_ff @(posedge entry_clk) begin
+      value <= entry;
     end
+
+    assign buffer[slot] = value;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -343,20 +421,27 @@ module bxb_intrinsic_lane
   end
 
   // Entries past the end of a list are written as zero
-  always_ff @(posedge clk) begin
-    if (beat_done) begin
-      load_beat.node <= ctx.node;
-      load_beat.beat <= index[SLOT_W];
-      load_beat.last <= final_entry;
-      load_beat.chan <= ctx.chan;
-      for (int slot = 0; slot < BEAT_ENTRIES; slot++) begin
-        if (SLOT_W'(slot) == slot_index) begin
-          load_beat.entries[slot] <= entry;
-        end else if (SLOT_W'(slot) < slot_index) begin
-          load_beat.entries[slot] <= buffer[slot];
-        end else begin
-          load_beat.entries[slot] <= '0;
-        end
+  logic beat_clk;
+
+  bxb_clk_gate u_beat_gate (
+      .clk        (clk),
+      .enable     (beat_done),
+      .test_enable(1'b0),
+      .clk_gated  (beat_clk)
+  );
+
+  always_ff @(posedge beat_clk) begin
+    load_beat.node <= ctx.node;
+    load_beat.beat <= index[SLOT_W];
+    load_beat.last <= final_entry;
+    load_beat.chan <= ctx.chan;
+    for (int slot = 0; slot < BEAT_ENTRIES; slot++) begin
+      if (SLOT_W'(slot) == slot_index) begin
+        load_beat.entries[slot] <= entry;
+      end else if (SLOT_W'(slot) < slot_index) begin
+        load_beat.entries[slot] <= buffer[slot];
+      end else begin
+        load_beat.entries[slot] <= '0;
       end
     end
   end
@@ -379,9 +464,20 @@ module bxb_intrinsic_lane
   ) || !frontier[1].valid)
   else $error("bxb_intrinsic_lane: frontier head not the smallest");
 
+  a_head_children :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && index != '0 |->
+      head_add == head.key.metric + METRIC_W'(head.mag_next) &&
+      head_move == head.key.metric - METRIC_W'(head.mag_top) + METRIC_W'(head.mag_next))
+  else $error("bxb_intrinsic_lane: registered child metrics differ from the head");
+
   a_head_valid :
   assert property (@(posedge clk) disable iff (!rst_n) busy && index != '0 |-> head.valid)
   else $error("bxb_intrinsic_lane: frontier ran empty");
+
+  a_head_top :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && index != '0 |-> (head.key.mask >> head.top) == BITS_MAX'(1))
+  else $error("bxb_intrinsic_lane: head position is not the highest of its set");
 
   a_children_ordered :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,7 +1,7 @@
 rtl/bxb_pkg.sv
+rtl/bxb_clk_gate.sv
 rtl/bxb_fifo.sv
 rtl/bxb_skid.sv
-rtl/bxb_vnu_sortnet.sv
 rtl/bxb_intrinsic_lane.sv
 rtl/bxb_intrinsic.sv
 dv/unit/intrinsic/tb_intrinsic_ref_pkg.sv

@@ -95,19 +95,37 @@ module bxb_sched_issue
   end
 
   // Row fields, then placement of every port, then the node mask
-  always_ff @(posedge clk) begin
-    if (cand_stage == 2'd0) begin
-      cand_row <= row_table[cand_layer];
-    end
+  logic row_load;
+  logic row_clk;
+  logic addr_load;
+  logic addr_clk;
+
+  assign row_load  = (cand_stage == 2'd0);
+  assign addr_load = (cand_stage == 2'd1);
+
+  bxb_clk_gate u_row_gate (
+      .clk        (clk),
+      .enable     (row_load),
+      .test_enable(1'b0),
+      .clk_gated  (row_clk)
+  );
+
+  always_ff @(posedge row_clk) begin
+    cand_row <= row_table[cand_layer];
   end
 
-  always_ff @(posedge clk) begin
-    if (cand_stage == 2'd1) begin
-      for (int unsigned p = 0; p < CFG.ports; p++) begin
-        need_addr[p] <= port_addr(cand_row.port[p], cand_group, cfg.zsel, LANE_W);
-      end
-      need_dc <= cand_row.dc;
+  bxb_clk_gate u_addr_gate (
+      .clk        (clk),
+      .enable     (addr_load),
+      .test_enable(1'b0),
+      .clk_gated  (addr_clk)
+  );
+
+  always_ff @(posedge addr_clk) begin
+    for (int unsigned p = 0; p < CFG.ports; p++) begin
+      need_addr[p] <= port_addr(cand_row.port[p], cand_group, cfg.zsel, LANE_W);
     end
+    need_dc <= cand_row.dc;
   end
 
   assign need_load = run && (cand_stage == 2'd2) && !issue;
@@ -236,19 +254,26 @@ module bxb_sched_issue
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (seq_active) begin
-      r1_info          <= row_table[seq_layer].port[seq_port];
-      r1_beat          <= seq_beat;
-      r1_first_iter    <= seq_first_iter;
-      r1_tag           <= '0;
-      r1_tag.layer     <= seq_layer;
-      r1_tag.group     <= seq_group;
-      r1_tag.port      <= seq_port;
-      r1_tag.dc        <= seq_dc;
-      r1_tag.h         <= row_table[seq_layer].port[seq_port].h;
-      r1_tag.iter_last <= seq_iter_last;
-    end
+  logic r1_clk;
+
+  bxb_clk_gate u_r1_gate (
+      .clk        (clk),
+      .enable     (seq_active),
+      .test_enable(1'b0),
+      .clk_gated  (r1_clk)
+  );
+
+  always_ff @(posedge r1_clk) begin
+    r1_info          <= row_table[seq_layer].port[seq_port];
+    r1_beat          <= seq_beat;
+    r1_first_iter    <= seq_first_iter;
+    r1_tag           <= '0;
+    r1_tag.layer     <= seq_layer;
+    r1_tag.group     <= seq_group;
+    r1_tag.port      <= seq_port;
+    r1_tag.dc        <= seq_dc;
+    r1_tag.h         <= row_table[seq_layer].port[seq_port].h;
+    r1_tag.iter_last <= seq_iter_last;
   end
 
   // A local copy of the circulant size keeps the wide fan-out of the frame
@@ -264,15 +289,22 @@ module bxb_sched_issue
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (r1_valid) begin
-      r2_edges      <= port_edges(r1_info, r1_tag.group, r1_zsel, LANE_W);
-      r2_slot       <= r1_info.slot;
-      r2_dv         <= r1_info.dv;
-      r2_beat       <= r1_beat;
-      r2_first_iter <= r1_first_iter;
-      r2_tag        <= r1_tag;
-    end
+  logic r2_clk;
+
+  bxb_clk_gate u_r2_gate (
+      .clk        (clk),
+      .enable     (r1_valid),
+      .test_enable(1'b0),
+      .clk_gated  (r2_clk)
+  );
+
+  always_ff @(posedge r2_clk) begin
+    r2_edges      <= port_edges(r1_info, r1_tag.group, r1_zsel, LANE_W);
+    r2_slot       <= r1_info.slot;
+    r2_dv         <= r1_info.dv;
+    r2_beat       <= r1_beat;
+    r2_first_iter <= r1_first_iter;
+    r2_tag        <= r1_tag;
   end
 
   // Edge indices are split into row and bank after the register, because
@@ -288,37 +320,51 @@ module bxb_sched_issue
   assign r2_other2 = other_slot(r2_slot, 1'b1);
   assign r2_three  = (r2_dv == 2'd3);
 
-  always_ff @(posedge clk) begin
-    if (r2_valid) begin
-      for (int unsigned b = 0; b < LANES; b++) begin
-        slot_loc_t base;
-        logic      upper;
-        upper     = (32'(r2_addr.wrap) <= b);
-        base.row  = upper ? r2_addr.row_upper : r2_addr.row_lower;
-        base.bank = upper ? r2_addr.bank_upper : r2_addr.bank_lower;
-        mem_rd_req[b]       <= '0;
-        mem_rd_req[b].node  <= upper ? r2_addr.node_upper : r2_addr.node_lower;
-        mem_rd_req[b].beat  <= r2_beat;
-        mem_rd_req[b].v1    <= slot_step(base, r2_other1);
-        mem_rd_req[b].v2_en <= r2_three;
-        mem_rd_req[b].v2    <= slot_step(base, r2_other2);
-      end
-      r3_ctl.first   <= !r2_beat;
-      r3_ctl.last    <= r2_beat || (cfg.nm <= NM_W'(BEAT_ENTRIES));
-      r3_ctl.dv      <= r2_dv;
-      r3_ctl.absent1 <= r2_first_iter && (r2_other1 > r2_slot);
-      r3_ctl.absent2 <= r2_first_iter && r2_three && (r2_other2 > r2_slot);
-      r3_tag         <= r2_tag;
-      r3_rot         <= LANE_W'(r2_addr.wrap);
+  logic r3_clk;
+
+  bxb_clk_gate u_r3_gate (
+      .clk        (clk),
+      .enable     (r2_valid),
+      .test_enable(1'b0),
+      .clk_gated  (r3_clk)
+  );
+
+  always_ff @(posedge r3_clk) begin
+    for (int unsigned b = 0; b < LANES; b++) begin
+      slot_loc_t base;
+      logic      upper;
+      upper     = (32'(r2_addr.wrap) <= b);
+      base.row  = upper ? r2_addr.row_upper : r2_addr.row_lower;
+      base.bank = upper ? r2_addr.bank_upper : r2_addr.bank_lower;
+      mem_rd_req[b]       <= '0;
+      mem_rd_req[b].node  <= upper ? r2_addr.node_upper : r2_addr.node_lower;
+      mem_rd_req[b].beat  <= r2_beat;
+      mem_rd_req[b].v1    <= slot_step(base, r2_other1);
+      mem_rd_req[b].v2_en <= r2_three;
+      mem_rd_req[b].v2    <= slot_step(base, r2_other2);
     end
+    r3_ctl.first   <= !r2_beat;
+    r3_ctl.last    <= r2_beat || (cfg.nm <= NM_W'(BEAT_ENTRIES));
+    r3_ctl.dv      <= r2_dv;
+    r3_ctl.absent1 <= r2_first_iter && (r2_other1 > r2_slot);
+    r3_ctl.absent2 <= r2_first_iter && r2_three && (r2_other2 > r2_slot);
+    r3_tag         <= r2_tag;
+    r3_rot         <= LANE_W'(r2_addr.wrap);
   end
 
-  always_ff @(posedge clk) begin
-    if (mem_rd_valid) begin
-      rd_ctl <= r3_ctl;
-      rd_tag <= r3_tag;
-      rd_rot <= r3_rot;
-    end
+  logic rd_clk;
+
+  bxb_clk_gate u_rd_gate (
+      .clk        (clk),
+      .enable     (mem_rd_valid),
+      .test_enable(1'b0),
+      .clk_gated  (rd_clk)
+  );
+
+  always_ff @(posedge rd_clk) begin
+    rd_ctl <= r3_ctl;
+    rd_tag <= r3_tag;
+    rd_rot <= r3_rot;
   end
 
   // ==========================================================================

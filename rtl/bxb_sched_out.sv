@@ -153,22 +153,43 @@ module bxb_sched_out
   // ==========================================================================
   // CRC over the information beats
   // ==========================================================================
+  // The decision symbols reach the port late in the cycle, so each
+  // information beat is registered before it is hashed. The CRC then lags
+  // the write FIFO by one cycle, and the data state waits for it.
   logic [127:0] info_bits;
-  logic [ 31:0] crc_next;
   logic         info_beat;
   logic         info_last;
+  logic         crc_load;
+  logic         crc_clk;
+  logic         crc_pending;
+  logic [127:0] crc_bits;
+  logic [  2:0] crc_words;
+  logic [ 31:0] crc_after   [5];
 
   assign info_bits = pack_bits(out_rd_sym, cur.field);
   assign info_beat = (push_word < info_beats);
   assign info_last = (push_word == info_beats - 1'b1);
+  assign crc_load  = fifo_push && info_beat;
+
+  bxb_clk_gate u_crc_gate (
+      .clk        (clk),
+      .enable     (crc_load),
+      .test_enable(1'b0),
+      .clk_gated  (crc_clk)
+  );
 
   // The last four information bytes carry the received CRC and are not hashed
+  always_ff @(posedge crc_clk) begin
+    crc_bits  <= info_bits;
+    crc_words <= chunks - 3'(info_last);
+  end
+
+  // One result for every count of words, so that the hash is a flat XOR
+  // tree and the count only selects
   always_comb begin
-    crc_next = crc;
+    crc_after[0] = crc;
     for (int unsigned c = 0; c < 4; c++) begin
-      if (3'(c) < chunks - 3'(info_last)) begin
-        crc_next = crc_word(crc_next, info_bits[c*32+:32]);
-      end
+      crc_after[c+1] = crc_word(crc_after[c], crc_bits[c*32+:32]);
     end
   end
 
@@ -177,19 +198,24 @@ module bxb_sched_out
   // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state      <= OUT_IDLE;
-      cur        <= '0;
-      beats      <= '0;
-      info_beats <= '0;
-      rd_word    <= '0;
-      rd_done    <= 1'b0;
-      push_word  <= '0;
-      rd_pending <= 1'b0;
-      write_err  <= 1'b0;
-      crc        <= '0;
-      crc_rx     <= '0;
+      state       <= OUT_IDLE;
+      cur         <= '0;
+      beats       <= '0;
+      info_beats  <= '0;
+      rd_word     <= '0;
+      rd_done     <= 1'b0;
+      push_word   <= '0;
+      rd_pending  <= 1'b0;
+      crc_pending <= 1'b0;
+      write_err   <= 1'b0;
+      crc         <= '0;
+      crc_rx      <= '0;
     end else begin
-      rd_pending <= out_rd_valid;
+      rd_pending  <= out_rd_valid;
+      crc_pending <= crc_load;
+      if (crc_pending) begin
+        crc <= crc_after[crc_words];
+      end
       if (out_rd_valid) begin
         rd_word <= rd_word + 1'b1;
         if (DMA_BEATS_W'(rd_word) == beats - 1'b1) begin
@@ -198,9 +224,6 @@ module bxb_sched_out
       end
       if (fifo_push) begin
         push_word <= push_word + 1'b1;
-        if (info_beat) begin
-          crc <= crc_next;
-        end
         if (info_last) begin
           case (cur.field)
             GF16:    crc_rx <= info_bits[32+:32];
@@ -231,7 +254,7 @@ module bxb_sched_out
           end
         end
         OUT_DATA: begin
-          if (rd_done && !rd_pending && fifo_count == '0) begin
+          if (rd_done && !rd_pending && fifo_count == '0 && !crc_pending) begin
             state <= OUT_RESP;
           end
         end
@@ -308,6 +331,15 @@ module bxb_sched_out
   assert property (@(posedge clk) disable iff (!rst_n)
       (rec_valid && rec_ready && !rec.aborted) |-> (rec.nb > (COL_W + 1)'(rec.mb)))
   else $error("bxb_sched_out: code without information symbols");
+
+  a_crc_stage_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rec_valid && rec_ready) || result_valid |-> !crc_pending)
+  else $error("bxb_sched_out: CRC stage busy at a record or result");
+
+  a_crc_words :
+  assert property (@(posedge clk) disable iff (!rst_n) crc_pending |-> crc_words inside {[1 : 4]})
+  else $error("bxb_sched_out: CRC beat with %0d words", crc_words);
 
   a_no_early_response :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -69,14 +69,21 @@ module bxb_sched_synd
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (upd_valid) begin
-      s1_addr <= upd_addr;
-      s1_dv   <= upd_dv;
-      for (int unsigned x = 0; x < 3; x++) begin
-        s1_slot[x]   <= col_table[upd_col][x];
-        s1_matrix[x] <= gf_columns(col_table[upd_col][x].h, cfg.field);
-      end
+  logic s1_clk;
+
+  bxb_clk_gate u_s1_gate (
+      .clk        (clk),
+      .enable     (upd_valid),
+      .test_enable(1'b0),
+      .clk_gated  (s1_clk)
+  );
+
+  always_ff @(posedge s1_clk) begin
+    s1_addr <= upd_addr;
+    s1_dv   <= upd_dv;
+    for (int unsigned x = 0; x < 3; x++) begin
+      s1_slot[x]   <= col_table[upd_col][x];
+      s1_matrix[x] <= gf_columns(col_table[upd_col][x].h, cfg.field);
     end
   end
 
@@ -164,8 +171,21 @@ module bxb_sched_synd
   end
 
   for (genvar c = 0; c < LANES; c++) begin : g_bank
-    sym_t             synd    [DEPTH];
+    sym_t             synd      [DEPTH];
     logic [DEPTH-1:0] nonzero;
+    logic             bank_load;
+    logic             bank_clk;
+
+    // The bank is clocked only when it takes an update or a clear. An entry
+    // without a change holds, so the gate changes no value.
+    assign bank_load = clear || s2_upd[0][c].valid || s2_upd[1][c].valid || s2_upd[2][c].valid;
+
+    bxb_clk_gate u_gate (
+        .clk        (clk),
+        .enable     (bank_load),
+        .test_enable(1'b0),
+        .clk_gated  (bank_clk)
+    );
 
     for (genvar e = 0; e < DEPTH; e++) begin : g_entry
       sym_t change;
@@ -179,7 +199,7 @@ module bxb_sched_synd
         end
       end
 
-      always_ff @(posedge clk or negedge rst_n) begin
+      always_ff @(posedge bank_clk or negedge rst_n) begin
         if (!rst_n) begin
           synd[e]    <= '0;
           nonzero[e] <= 1'b0;

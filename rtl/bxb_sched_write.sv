@@ -127,16 +127,23 @@ module bxb_sched_write
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      w1_info          <= info0;
-      w1_ctl.squash    <= squash;
-      w1_ctl.beat      <= !cnp_first;
-      w1_ctl.last      <= cnp_last;
-      w1_ctl.group_end <= group_end;
-      w1_ctl.mark      <= iter_end;
-      w1_ctl.group     <= cnp_tag.group;
-    end
+  logic w1_clk;
+
+  bxb_clk_gate u_w1_gate (
+      .clk        (clk),
+      .enable     (accept),
+      .test_enable(1'b0),
+      .clk_gated  (w1_clk)
+  );
+
+  always_ff @(posedge w1_clk) begin
+    w1_info          <= info0;
+    w1_ctl.squash    <= squash;
+    w1_ctl.beat      <= !cnp_first;
+    w1_ctl.last      <= cnp_last;
+    w1_ctl.group_end <= group_end;
+    w1_ctl.mark      <= iter_end;
+    w1_ctl.group     <= cnp_tag.group;
   end
 
   // A local copy of the circulant size keeps the wide fan-out of the frame
@@ -152,38 +159,52 @@ module bxb_sched_write
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (w1_valid) begin
-      w2_edges <= port_edges(w1_info, w1_ctl.group, w1_zsel, LANE_W);
-      w2_info  <= w1_info;
-      w2_ctl   <= w1_ctl;
-    end
+  logic w2_clk;
+
+  bxb_clk_gate u_w2_gate (
+      .clk        (clk),
+      .enable     (w1_valid),
+      .test_enable(1'b0),
+      .clk_gated  (w2_clk)
+  );
+
+  always_ff @(posedge w2_clk) begin
+    w2_edges <= port_edges(w1_info, w1_ctl.group, w1_zsel, LANE_W);
+    w2_info  <= w1_info;
+    w2_ctl   <= w1_ctl;
   end
 
   // Edge indices are split into row and bank after the register, because
   // the whole placement did not fit one cycle
   assign w2_addr = port_place(w2_edges);
 
-  always_ff @(posedge clk) begin
-    if (w2_valid) begin
-      for (int unsigned b = 0; b < LANES; b++) begin
-        slot_loc_t base;
-        logic      upper;
-        upper     = (32'(w2_addr.wrap) <= b);
-        base.row  = upper ? w2_addr.row_upper : w2_addr.row_lower;
-        base.bank = upper ? w2_addr.bank_upper : w2_addr.bank_lower;
-        mem_wr_req[b]        <= '0;
-        mem_wr_req[b].node   <= upper ? w2_addr.node_upper : w2_addr.node_lower;
-        mem_wr_req[b].beat   <= w2_ctl.beat;
-        mem_wr_req[b].slot   <= slot_step(base, w2_info.slot);
-        mem_wr_req[b].dec_en <= !w2_ctl.beat;
-      end
-      clear_addr <= w2_addr;
-      upd_addr   <= w2_addr;
-      upd_col    <= w2_info.col;
-      upd_dv     <= w2_info.dv;
-      w3_ctl     <= w2_ctl;
+  logic w3_clk;
+
+  bxb_clk_gate u_w3_gate (
+      .clk        (clk),
+      .enable     (w2_valid),
+      .test_enable(1'b0),
+      .clk_gated  (w3_clk)
+  );
+
+  always_ff @(posedge w3_clk) begin
+    for (int unsigned b = 0; b < LANES; b++) begin
+      slot_loc_t base;
+      logic      upper;
+      upper     = (32'(w2_addr.wrap) <= b);
+      base.row  = upper ? w2_addr.row_upper : w2_addr.row_lower;
+      base.bank = upper ? w2_addr.bank_upper : w2_addr.bank_lower;
+      mem_wr_req[b]        <= '0;
+      mem_wr_req[b].node   <= upper ? w2_addr.node_upper : w2_addr.node_lower;
+      mem_wr_req[b].beat   <= w2_ctl.beat;
+      mem_wr_req[b].slot   <= slot_step(base, w2_info.slot);
+      mem_wr_req[b].dec_en <= !w2_ctl.beat;
     end
+    clear_addr <= w2_addr;
+    upd_addr   <= w2_addr;
+    upd_col    <= w2_info.col;
+    upd_dv     <= w2_info.dv;
+    w3_ctl     <= w2_ctl;
   end
 
   assign mem_wr_valid = w3_valid && !w3_ctl.squash;

@@ -71,11 +71,18 @@ module bxb_perm
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rd_in_valid) begin
-      rd_out_tag <= rd_in_tag;
-      rd_out_req <= rd_lane;
-    end
+  logic rd_clk;
+
+  bxb_clk_gate u_rd_gate (
+      .clk        (clk),
+      .enable     (rd_in_valid),
+      .test_enable(1'b0),
+      .clk_gated  (rd_clk)
+  );
+
+  always_ff @(posedge rd_clk) begin
+    rd_out_tag <= rd_in_tag;
+    rd_out_req <= rd_lane;
   end
 
   // ==========================================================================
@@ -106,23 +113,36 @@ module bxb_perm
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (mul_in_valid) begin
-      mul_matrix_q <= mul_matrix;
-      mul_tag_q    <= mul_in_tag;
-      mul_msg_q    <= mul_in_msg;
-    end
+  // One gate per stage bank, opened by the stage's valid
+  logic mul_clk;
+  logic mul_out_clk;
+
+  bxb_clk_gate u_mul_gate (
+      .clk        (clk),
+      .enable     (mul_in_valid),
+      .test_enable(1'b0),
+      .clk_gated  (mul_clk)
+  );
+
+  bxb_clk_gate u_mul_out_gate (
+      .clk        (clk),
+      .enable     (mul_valid_q),
+      .test_enable(1'b0),
+      .clk_gated  (mul_out_clk)
+  );
+
+  always_ff @(posedge mul_clk) begin
+    mul_matrix_q <= mul_matrix;
+    mul_tag_q    <= mul_in_tag;
+    mul_msg_q    <= mul_in_msg;
   end
 
-  always_ff @(posedge clk) begin
-    if (mul_valid_q) begin
-      mul_out_tag <= mul_tag_q;
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        mul_out_msg[lane] <= mul_msg_q[lane];
-        for (int unsigned e = 0; e < BEAT_ENTRIES; e++) begin
-          mul_out_msg[lane].entries[e].sym <=
-              gf_apply(mul_matrix_q, mul_msg_q[lane].entries[e].sym);
-        end
+  always_ff @(posedge mul_out_clk) begin
+    mul_out_tag <= mul_tag_q;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      mul_out_msg[lane] <= mul_msg_q[lane];
+      for (int unsigned e = 0; e < BEAT_ENTRIES; e++) begin
+        mul_out_msg[lane].entries[e].sym <= gf_apply(mul_matrix_q, mul_msg_q[lane].entries[e].sym);
       end
     end
   end
@@ -163,25 +183,46 @@ module bxb_perm
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (div_in_valid) begin
-      div_matrix_q <= div_matrix;
-      div_rot_q    <= div_in_rot;
-      div_tag_q    <= div_in_tag;
-      div_msg_q    <= div_in_msg;
-    end
+  logic div_clk;
+  logic div_mid_clk;
+  logic div_out_clk;
+
+  bxb_clk_gate u_div_gate (
+      .clk        (clk),
+      .enable     (div_in_valid),
+      .test_enable(1'b0),
+      .clk_gated  (div_clk)
+  );
+
+  bxb_clk_gate u_div_mid_gate (
+      .clk        (clk),
+      .enable     (div_valid_q),
+      .test_enable(1'b0),
+      .clk_gated  (div_mid_clk)
+  );
+
+  bxb_clk_gate u_div_out_gate (
+      .clk        (clk),
+      .enable     (div_valid_qq),
+      .test_enable(1'b0),
+      .clk_gated  (div_out_clk)
+  );
+
+  always_ff @(posedge div_clk) begin
+    div_matrix_q <= div_matrix;
+    div_rot_q    <= div_in_rot;
+    div_tag_q    <= div_in_tag;
+    div_msg_q    <= div_in_msg;
   end
 
-  always_ff @(posedge clk) begin
-    if (div_valid_q) begin
-      div_rot_qq <= div_rot_q;
-      div_tag_qq <= div_tag_q;
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        div_msg_qq[lane]          <= div_msg_q[lane];
-        div_msg_qq[lane].decision <= gf_apply(div_matrix_q, div_msg_q[lane].decision);
-        for (int unsigned e = 0; e < BEAT_ENTRIES; e++) begin
-          div_msg_qq[lane].entries[e].sym <= gf_apply(div_matrix_q, div_msg_q[lane].entries[e].sym);
-        end
+  always_ff @(posedge div_mid_clk) begin
+    div_rot_qq <= div_rot_q;
+    div_tag_qq <= div_tag_q;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      div_msg_qq[lane]          <= div_msg_q[lane];
+      div_msg_qq[lane].decision <= gf_apply(div_matrix_q, div_msg_q[lane].decision);
+      for (int unsigned e = 0; e < BEAT_ENTRIES; e++) begin
+        div_msg_qq[lane].entries[e].sym <= gf_apply(div_matrix_q, div_msg_q[lane].entries[e].sym);
       end
     end
   end
@@ -198,11 +239,9 @@ module bxb_perm
       .out_data(div_bank)
   );
 
-  always_ff @(posedge clk) begin
-    if (div_valid_qq) begin
-      div_out_tag <= div_tag_qq;
-      div_out_msg <= div_bank;
-    end
+  always_ff @(posedge div_out_clk) begin
+    div_out_tag <= div_tag_qq;
+    div_out_msg <= div_bank;
   end
 
   // ==========================================================================

@@ -16,40 +16,68 @@ module bxb_perm_matrix
 );
 
   // ==========================================================================
-  // Inverse from the log and antilog tables
+  // Inverse tables
   // ==========================================================================
   // log(1/h) = (q - 1) - log(h), which stays below the 512 antilog entries, so
-  // the lookup needs no modulo.
-  logic [7:0] log_h;
-  logic [8:0] inv_index;
-  sym_t       h_inv;
-  sym_t       column0;
+  // the lookup needs no modulo. Both lookups are folded at elaboration into
+  // one table per field, so the coefficient sees a single lookup.
+  typedef sym_t inverse_table_t[256];
 
-  always_comb begin
-    case (field)
-      GF16: begin
-        log_h     = bxb_gf_tables_pkg::LOG_GF16[h];
-        inv_index = 9'd15 - 9'(log_h);
-        h_inv     = bxb_gf_tables_pkg::ALOG_GF16[inv_index];
-      end
-      GF64: begin
-        log_h     = bxb_gf_tables_pkg::LOG_GF64[h];
-        inv_index = 9'd63 - 9'(log_h);
-        h_inv     = bxb_gf_tables_pkg::ALOG_GF64[inv_index];
-      end
-      default: begin
-        log_h     = bxb_gf_tables_pkg::LOG_GF256[h];
-        inv_index = 9'd255 - 9'(log_h);
-        h_inv     = bxb_gf_tables_pkg::ALOG_GF256[inv_index];
-      end
-    endcase
-  end
+  // The function runs only at elaboration, so its lines are kept out of the
+  // coverage counts
+  /* verilator coverage_off */
+  function automatic inverse_table_t inverse_table(input field_e f);
+    inverse_table_t       table_out;
+    logic           [7:0] log_h;
+    logic           [8:0] inv_index;
+    for (int unsigned value = 0; value < 256; value++) begin
+      case (f)
+        GF16: begin
+          log_h            = bxb_gf_tables_pkg::LOG_GF16[value];
+          inv_index        = 9'd15 - 9'(log_h);
+          table_out[value] = bxb_gf_tables_pkg::ALOG_GF16[inv_index];
+        end
+        GF64: begin
+          log_h            = bxb_gf_tables_pkg::LOG_GF64[value];
+          inv_index        = 9'd63 - 9'(log_h);
+          table_out[value] = bxb_gf_tables_pkg::ALOG_GF64[inv_index];
+        end
+        default: begin
+          log_h            = bxb_gf_tables_pkg::LOG_GF256[value];
+          inv_index        = 9'd255 - 9'(log_h);
+          table_out[value] = bxb_gf_tables_pkg::ALOG_GF256[inv_index];
+        end
+      endcase
+    end
+    return table_out;
+  endfunction
+  /* verilator coverage_on */
+
+  localparam inverse_table_t INV_GF16 = inverse_table(GF16);
+  localparam inverse_table_t INV_GF64 = inverse_table(GF64);
+  localparam inverse_table_t INV_GF256 = inverse_table(GF256);
 
   // ==========================================================================
   // Columns c * alpha^k
   // ==========================================================================
-  assign column0 = invert ? h_inv : h;
-  assign matrix  = gf_columns(column0, field);
+  // Each field forms its own matrix and the field only selects at the end,
+  // because the field arrives with the coefficient and would otherwise lead
+  // the lookup.
+  gf_matrix_t matrix_gf16;
+  gf_matrix_t matrix_gf64;
+  gf_matrix_t matrix_gf256;
+
+  assign matrix_gf16  = gf_columns(invert ? INV_GF16[h] : h, GF16);
+  assign matrix_gf64  = gf_columns(invert ? INV_GF64[h] : h, GF64);
+  assign matrix_gf256 = gf_columns(invert ? INV_GF256[h] : h, GF256);
+
+  always_comb begin
+    case (field)
+      GF16:    matrix = matrix_gf16;
+      GF64:    matrix = matrix_gf64;
+      default: matrix = matrix_gf256;
+    endcase
+  end
 
   // ==========================================================================
   // Assertions

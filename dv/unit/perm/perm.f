@@ -1,4 +1,5 @@
 rtl/bxb_pkg.sv
+rtl/bxb_clk_gate.sv
 rtl/bxb_gf_tables_pkg.sv
 rtl/bxb_sched_pkg.sv
 rtl/bxb_perm_shift.sv

@@ -495,12 +495,17 @@ multiplexers for each bit of the rotation. On the read side lane k takes bank
 
 Multiplication by a constant is linear over GF(2), so each entry is multiplied
 by an m x m bit matrix whose column k is c·alpha^k. Column 0 is h for the
-multiply and h^-1 for the divide, which is read from the antilog table at
-(q - 1) - log(h). Each further column is the previous one times alpha, which is
-a shift and a conditional XOR with the primitive polynomial. The matrix is
-built once per beat from the coefficient of its port and applied to all 16
-entries of every lane, and for the divide also to the decision. The pipeline
-depths are fixed, and the scheduler tracks them in lockstep.
+multiply and h^-1 for the divide. The inverse is read from one table per
+field, which is folded at elaboration from the antilog table at
+(q - 1) - log(h). Each further column is the previous one times alpha, which
+is a shift and a conditional XOR with the primitive polynomial. Each field
+forms its own matrix and the field selects among them last, because the
+field arrives in the same cycle as the coefficient. The matrix is built once
+per beat from the coefficient of its port and applied to all 16 entries of
+every lane, and for the divide also to the decision. The coefficient and
+rotation of the divide come from the scheduler without a register on either
+side. The pipeline depths are fixed, and the scheduler tracks them in
+lockstep.
 
 .. table:: Permutation pipelines
 
@@ -511,6 +516,11 @@ depths are fixed, and the scheduler tracks them in lockstep.
    Multiply    matrix, apply                     2
    Divide      matrix, apply, shift to banks     3
    ==========  ================================  =========
+
+Every stage register of the three pipelines is a bank of one write, clocked
+through its own ``bxb_clk_gate`` whose enable is the valid of the beat it
+takes (``rd_in_valid``, ``mul_in_valid``, ``div_in_valid`` and the stage
+valids behind them). The valids themselves stay on the free clock.
 
 5 Schedule
 ==========
@@ -546,6 +556,12 @@ ports of a check in any order. The CNP returns one tag per check, so
 the coefficient of that port before the divide. The tag at the divide output
 therefore names the port of the message it comes with.
 
+The stage registers of both pipelines (the candidate row and placement, the
+read stages and bank requests, the write stages and write requests) load only
+with the valid of their stage, and each is clocked through its own
+``bxb_clk_gate`` with that valid as enable. Valids, counters and state stay on
+the free clock.
+
 5.2 Hazard tracker
 ------------------
 
@@ -570,6 +586,12 @@ every column and is filled by the code table sweep at the frame start. The
 products of one write are rotated from node banks to check banks by the shift
 of their row, so each check bank receives at most three updates per cycle, all
 in different block rows.
+
+Each syndrome bank is clocked through a ``bxb_clk_gate`` that opens for a
+clear or for any update of that bank, so a bank without an update does not
+toggle. An entry of an open bank without its own change takes its old value.
+The update stage that looks the column up is gated by ``upd_valid`` in the
+same way.
 
 Each syndrome entry keeps a registered nonzero flag. The write slot of the
 last group of an iteration carries a mark, and the zero test answers 5 cycles
@@ -636,11 +658,21 @@ aborted status. An abort after the frame has stopped is ignored.
 aborted it issues one DMA write command of N/16 beats at the decision address
 and streams the decisions, one byte per symbol and 16 symbols per beat, through
 a 4-entry FIFO. While streaming it packs the information bits, 2m bytes per
-beat, and updates the CRC-32 with up to four 32-bit steps per beat, leaving
-out the last four information bytes, which it keeps as the received value.
-The result is reported after the write response. The status follows the
-precedence aborted, bus error, decode failure, CRC failure, success, and the
-CRC flag reports the comparison whenever the job asks for it.
+beat, and keeps the last four information bytes as the received value.
+
+The decision symbols come through a port from the read register of the
+message memory, and the hash of a beat does not fit in the cycle behind the
+port budget. The packed bits of each information beat and its count of
+32-bit words are therefore first registered in a CRC stage, gated by the
+push of an information beat. In the next cycle the CRC-32 takes up to four
+32-bit steps, leaving out the last four information bytes. One result is
+formed for every count of words and the count selects among them. The data
+state leaves for the write response only once the CRC stage is empty. The
+write FIFO holds every beat for at least one cycle, so the stage has always
+emptied by then and the result cycle is unchanged. The result is reported
+after the write response. The status follows the precedence aborted, bus
+error, decode failure, CRC failure, success, and the CRC flag reports the
+comparison whenever the job asks for it.
 
 7 Top level and job flow
 ========================
@@ -839,6 +871,44 @@ new word. The read-ahead and late-write enables of the wrapper are reset with
 the code table. The pending write enables take a synchronous reset, so a
 write performed in the cycle before reset asserts still reaches the macros
 at the next edge and the window keeps it over reset.
+
+7.6 Intrinsic search
+--------------------
+
+``bxb_intrinsic`` orders the bits of each symbol once for all lanes and
+passes the symbol to the lane of its index mod 16. Because the keys
+(out-of-field flag, magnitude, index) are distinct, the sorted position of a
+bit is the number of smaller keys, so the order takes one level of
+comparators and a count, and each position then names its bit.
+
+Each lane holds a 2-entry symbol FIFO, a prepared symbol with its magnitudes
+in sorted order, the symbol being searched and a frontier of (nm_max + 1) / 2
+flip sets sorted by key (algorithm, section 3). Every cycle of a search emits
+one entry from the head of the frontier and merges both successors of the
+head into the rest of it. The two successor sums of the head are formed one
+cycle ahead and registered, for the second set and for the move successor
+alike, and the one that becomes the next head is picked after the register.
+The frontier loop therefore holds the key comparators and the merge
+multiplexers but no adder. The highest position of a set is always its top
+position, so the move successor exchanges two mask bits instead of adding.
+The next symbol is taken in the cycle of the last extraction, so lists follow
+each other without an idle cycle.
+
+The register groups below load under an enable and are clocked through their
+own ``bxb_clk_gate``. The FIFO, the valid and busy flags and the entry counter
+stay on the free clock.
+
+.. table:: Gated lane registers
+
+   ===============  =======================================  ==========================
+   Group            Contents                                 Gate enable
+   ===============  =======================================  ==========================
+   prepared symbol  node, channel record, sorted magnitudes  FIFO pop of a valid symbol
+   current symbol   copy of the prepared symbol              take of the next symbol
+   frontier         flip sets, successor sums of the head    search in progress
+   buffered entry   one per entry slot 0 to 14 of a beat     write of that slot
+   output beat      node, beat, last flag, record, entries   end of a beat
+   ===============  =======================================  ==========================
 
 8 Encoder
 =========

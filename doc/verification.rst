@@ -992,6 +992,13 @@ of the two allowed waivers is used. To show that the proof setup can fail,
 the proof of M05 was also run against the killed row M04 of the same module,
 and it ended with a failed partition (exit code 2).
 
+Three rows left the table when their lines were removed by the timing work on
+the intrinsic unit, the permutation unit and the output CRC: M11 (the sorting
+network of the bit order), M14 (the enable of the first divide stage, now a
+clock gate) and M23 (the chained CRC steps). Their replacements M37 to M39
+were drawn by ``draw.py refresh`` and are killed by the ``intrinsic``,
+``perm`` and ``sched`` tests in the simulator.
+
 ``make mutants`` covers all 13 units, because each unit's own tests pass in
 the simulator. It took 3 min 54 s of wall time at ``-j3`` on a shared
 8-core machine under a load of about 30, and 5 min of processor time, with

@@ -14,6 +14,9 @@ module bxb_ram_1r1w
     // cycle later, and a read of that address in between takes the pending word
     parameter  bit          LATE_WRITE = 1'b0,
     parameter  int unsigned GROUP_ROWS = 8,
+    // With CLOCK_GATE set, each word of a flop array gets its own clock gate,
+    // open only for a write of that word; macro tiles ignore it
+    parameter  bit          CLOCK_GATE = 1'b0,
     localparam int unsigned ADDR_W     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -65,9 +68,29 @@ module bxb_ram_1r1w
       assign read_addr = rd_addr;
     end
 
-    always_ff @(posedge clk) begin
-      if (wr_en) begin
-        mem[wr_addr] <= wr_data;
+    if (CLOCK_GATE) begin : g_gated
+      for (genvar word = 0; word < DEPTH; word++) begin : g_word
+        logic             word_clk;
+        logic [WIDTH-1:0] word_q;
+
+        bxb_clk_gate u_gate (
+            .clk        (clk),
+            .enable     (wr_en && (wr_addr == ADDR_W'(word))),
+            .test_enable(1'b0),
+            .clk_gated  (word_clk)
+        );
+
+        always_ff @(posedge word_clk) begin
+          word_q <= wr_data;
+        end
+
+        assign mem[word] = word_q;
+      end
+    end else begin : g_enabled
+      always_ff @(posedge clk) begin
+        if (wr_en) begin
+          mem[wr_addr] <= wr_data;
+        end
       end
     end
 

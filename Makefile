@@ -289,6 +289,34 @@ synth-parts: $(addprefix synth-part-,$(SYN_PARTS))
 synth-ecn:
 	$(call synth_recipe,bxb_ecn,rtl/bxb_ecn.f)
 
+# Every unit of the block alone, from the top's file list and SDC, so each
+# one meets the port budgets by itself. The decoder, VNU and CNP leave their
+# lanes as black boxes, which the part runs time on their own.
+SYN_UNIT_LIST := bxb_regs bxb_codetab bxb_load bxb_ratemat bxb_intrinsic bxb_dma \
+                 bxb_dec bxb_sched bxb_msgmem bxb_perm bxb_vnu bxb_cnp bxb_enc
+SYN_UNIT_BOXES = $(if $(filter bxb_dec,$(1)),$(SYN_BOXES),$(if $(filter bxb_vnu,$(1)),bxb_vnu_lane,$(if $(filter bxb_cnp,$(1)),bxb_cnp_lane)))
+SYN_UNIT_DIR  := $(BUILD)/syn/units
+
+# A unit that cannot be synthesized leaves no report, which the table fails on
+define synth_unit_rule
+.PHONY: synth-unit-$(1)
+synth-unit-$(1):
+	@rm -rf $$(SYN_UNIT_DIR)/$(1) && mkdir -p $$(SYN_UNIT_DIR)/$(1)
+	@echo "synthesis of $(1) alone$$(if $$(call SYN_UNIT_BOXES,$(1)), with $$(call SYN_UNIT_BOXES,$(1)) as black boxes)"
+	@$$(call synth_run,$(1),rtl/bxb_top.f,$$(SYN_SDC),$$(SYN_UNIT_DIR)/$(1),,$$(call SYN_UNIT_BOXES,$(1))) \
+	  > $$(SYN_UNIT_DIR)/$(1)/synth.log 2>&1 || echo "synthesis of $(1) failed ($$(SYN_UNIT_DIR)/$(1)/synth.log)"
+endef
+
+$(foreach unit,$(SYN_UNIT_LIST),$(eval $(call synth_unit_rule,$(unit))))
+
+.PHONY: synth-units synth-units-report
+synth-units: $(addprefix synth-unit-,$(SYN_UNIT_LIST))
+	@$(MAKE) --no-print-directory synth-units-report
+
+synth-units-report:
+	@$(PYTHON) syn/syn_report.py --units $(addprefix $(SYN_UNIT_DIR)/,$(SYN_UNIT_LIST)) \
+	  | tee $(SYN_UNIT_DIR)/summary.txt; exit $${PIPESTATUS[0]}
+
 # ============================================================================
 # Equivalence of the synthesized netlist
 # ============================================================================
@@ -339,7 +367,7 @@ check-tools:
 	done; exit $$missing
 
 help:
-	@echo "make lint | test | elab | synth [SYN_WHOLE=1] | synth SYN_TOP=T SYN_F=F | synth-ecn"
+	@echo "make lint | test | elab | synth [SYN_WHOLE=1] | synth SYN_TOP=T SYN_F=F | synth-ecn | synth-units"
 	@echo "make equiv SYN_TOP=T SYN_F=F"
 	@echo "make pnr PNR_TOP=T PNR_F=F"
 	@echo "make format | format-check | clean"

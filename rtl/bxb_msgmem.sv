@@ -60,6 +60,10 @@ module bxb_msgmem
   localparam int unsigned INTR_DEPTH = 2 * INTR_HALF;
   localparam int unsigned INTR_AW = $clog2(INTR_DEPTH);
   localparam int unsigned OUT_PER_LANE = OUT_SYMS / LANES;
+  localparam int unsigned INTR_W = BEAT_W + CHAN_W;
+  localparam int unsigned DEC_DEPTH = NODES / OUT_PER_LANE;
+  localparam int unsigned DEC_AW = $clog2(DEC_DEPTH);
+  localparam int unsigned DEC_SHIFT = $clog2(OUT_PER_LANE);
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The RAM bank is chosen by the caller
@@ -83,12 +87,11 @@ module bxb_msgmem
   // ==========================================================================
   logic [1:0] rd_v1_bank_q[LANES];
   logic [1:0] rd_v2_bank_q[LANES];
+  sym_t       out_sym     [LANES] [OUT_PER_LANE];
 
   for (genvar b = 0; b < LANES; b++) begin : g_bank
-    beat_t rd_edge[EDGE_BANKS];
-    count_t count_mem[EDGE_BANKS][EDGE_ROWS];
-    chan_t chan_mem[2][NODES];
-    sym_t dec_mem[2][NODES];
+    beat_t  rd_edge  [EDGE_BANKS];
+    count_t count_mem[EDGE_BANKS] [EDGE_ROWS];
 
     // Edge messages
     for (genvar m = 0; m < EDGE_BANKS; m++) begin : g_edge
@@ -146,61 +149,156 @@ module bxb_msgmem
     assign rd_v1[b] = rd_edge[rd_v1_bank_q[b]];
     assign rd_v2[b] = rd_edge[rd_v2_bank_q[b]];
 
-    // Intrinsic lists, both halves in one RAM
-    logic load_wr;
+    // Intrinsic lists and channel records, both halves in one RAM
+    logic [INTR_W-1:0] intr_word;
+    logic              load_wr;
 
     assign load_wr = load_valid[b];
 
     bxb_ram_1r1w #(
-        .WIDTH(BEAT_W),
+        .WIDTH(INTR_W),
         .DEPTH(INTR_DEPTH)
     ) u_intr (
         .clk    (clk),
         .rst_n  (rst_n),
         .wr_en  (load_wr),
         .wr_addr(intr_addr(!half, load_beat[b].node, load_beat[b].beat)),
-        .wr_data(load_beat[b].entries),
+        .wr_data({load_beat[b].chan, load_beat[b].entries}),
         .rd_en  (rd_valid),
         .rd_addr(intr_addr(half, rd_req[b].node, rd_req[b].beat)),
-        .rd_data(rd_intr[b])
+        .rd_data(intr_word)
     );
 
-    // Counts and channel records
+    assign rd_intr[b] = beat_t'(intr_word[BEAT_W-1:0]);
+    assign rd_chan[b] = chan_t'(intr_word[INTR_W-1:BEAT_W]);
+
+    // Counts
     always_ff @(posedge clk) begin
       if (rd_valid) begin
         rd_count1[b] <= count_mem[rd_req[b].v1.bank][EDGE_ROW_AW'(rd_req[b].v1.row)];
         rd_count2[b] <= count_mem[rd_req[b].v2.bank][EDGE_ROW_AW'(rd_req[b].v2.row)];
-        rd_chan[b]   <= chan_mem[half][NODE_W'(rd_req[b].node)];
+      end
+    end
+
+    // One clock gate per count word, open only for its write
+    for (genvar m = 0; m < EDGE_BANKS; m++) begin : g_count_bank
+      for (genvar row = 0; row < EDGE_ROWS; row++) begin : g_count_row
+        logic   count_clk;
+        count_t count_word;
+
+        bxb_clk_gate u_gate (
+            .clk(clk),
+            .enable     (wr_valid && wr_req[b].dec_en && (wr_req[b].slot.bank == 2'(m)) &&
+                         (EDGE_ROW_AW'(wr_req[b].slot.row) == EDGE_ROW_AW'(row))),
+            .test_enable(1'b0),
+            .clk_gated(count_clk)
+        );
+
+        always_ff @(posedge count_clk) begin
+          count_word <= wr_msg[b].count;
+        end
+
+        assign count_mem[m][row] = count_word;
+      end
+    end
+
+    // ========================================================================
+    // Decisions
+    // ========================================================================
+    logic                    dec_write;
+    logic [      NODE_W-1:0] dec_node;
+    logic [      DEC_AW-1:0] dec_word_addr;
+    logic [       NODES-1:0] written       [2];
+    sym_t                    dec_word      [2] [OUT_PER_LANE];
+    sym_t                    dec_new_q;
+    logic [OUT_PER_LANE-1:0] dec_sel_q     [2];
+    logic [OUT_PER_LANE-1:0] out_sel_q     [2];
+
+    assign dec_write     = wr_valid && wr_req[b].dec_en;
+    assign dec_node      = NODE_W'(wr_req[b].node);
+    assign dec_word_addr = DEC_AW'(dec_node >> DEC_SHIFT);
+
+    // A written flag per node stands in for clearing a whole half at once.
+    // A decision read with its flag low counts as 0.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        written <= '{default: '0};
+      end else if (dec_clear) begin
+        written[half] <= '0;
+      end else if (dec_write) begin
+        written[half][dec_node] <= 1'b1;
+      end
+    end
+
+    // One RAM per half and output offset, so the output stage reads one word
+    // of every RAM of its half while the decode half is written
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      for (genvar k = 0; k < OUT_PER_LANE; k++) begin : g_part
+        logic              decode;
+        logic              hit;
+        logic              rd_en;
+        logic [DEC_AW-1:0] rd_addr;
+
+        assign decode  = dec_write && (half == 1'(h));
+        assign hit     = decode && (32'(dec_node & NODE_W'(OUT_PER_LANE - 1)) == k);
+        assign rd_en   = hit || (out_rd_valid && (out_half == 1'(h)));
+        assign rd_addr = decode ? dec_word_addr : DEC_AW'(out_rd_word);
+
+        // The old decision is read in the cycle of its write, which the flop
+        // array answers with the old word
+        bxb_ram_1r1w #(
+            .WIDTH     (SYM_W),
+            .DEPTH     (DEC_DEPTH),
+            .CLOCK_GATE(1'b1)
+        ) u_dec (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .wr_en  (hit),
+            .wr_addr(dec_word_addr),
+            .wr_data(wr_msg[b].decision),
+            .rd_en  (rd_en),
+            .rd_addr(rd_addr),
+            .rd_data(dec_word[h][k])
+        );
+      end
+    end
+
+    // The selects of the old decision and of the output words are registered
+    // one-hot, so only an AND-OR follows the RAM outputs
+    always_ff @(posedge clk) begin
+      dec_new_q <= dec_write ? wr_msg[b].decision : '0;
+      for (int h = 0; h < 2; h++) begin
+        for (int k = 0; k < OUT_PER_LANE; k++) begin
+          dec_sel_q[h][k] <= dec_write && (half == 1'(h)) && written[half][dec_node] &&
+              (32'(dec_node & NODE_W'(OUT_PER_LANE - 1)) == k);
+        end
       end
     end
 
     always_ff @(posedge clk) begin
-      if (wr_valid && wr_req[b].dec_en) begin
-        count_mem[wr_req[b].slot.bank][EDGE_ROW_AW'(wr_req[b].slot.row)] <= wr_msg[b].count;
+      if (out_rd_valid) begin
+        for (int h = 0; h < 2; h++) begin
+          for (int k = 0; k < OUT_PER_LANE; k++) begin
+            out_sel_q[h][k] <= (out_half == 1'(h)) &&
+                written[out_half][NODE_W'(32'(out_rd_word)*OUT_PER_LANE+k)];
+          end
+        end
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (load_wr && !load_beat[b].beat) begin
-        chan_mem[!half][NODE_W'(load_beat[b].node)] <= load_beat[b].chan;
+    // Change of the decision, zero without a decision write
+    always_comb begin
+      delta[b] = dec_new_q;
+      for (int h = 0; h < 2; h++) begin
+        for (int k = 0; k < OUT_PER_LANE; k++) begin
+          delta[b] = delta[b] ^ (dec_word[h][k] & {SYM_W{dec_sel_q[h][k]}});
+        end
       end
     end
 
-    // Decisions and their change
-    always_ff @(posedge clk) begin
-      if (dec_clear) begin
-        dec_mem[half] <= '{default: '0};
-      end else if (wr_valid && wr_req[b].dec_en) begin
-        dec_mem[half][NODE_W'(wr_req[b].node)] <= wr_msg[b].decision;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (wr_valid && wr_req[b].dec_en) begin
-        delta[b] <= wr_msg[b].decision ^ dec_mem[half][NODE_W'(wr_req[b].node)];
-      end else begin
-        delta[b] <= '0;
-      end
+    for (genvar k = 0; k < OUT_PER_LANE; k++) begin : g_out_part
+      assign out_sym[b][k] = (dec_word[0][k] & {SYM_W{out_sel_q[0][k]}}) |
+          (dec_word[1][k] & {SYM_W{out_sel_q[1][k]}});
     end
 
 `ifndef SYNTHESIS
@@ -233,6 +331,55 @@ module bxb_msgmem
     assert property (@(posedge clk) disable iff (!rst_n)
         ((rd_valid && rd_req[b].beat) || (wr_valid && wr_req[b].beat)) |-> (BEATS > 1))
     else $error("bxb_msgmem: bank %0d second beat in a one-beat build", b);
+
+    // The record is stored with each beat, so every beat of a node must
+    // carry the record that its first beat brought
+    chan_t chan_first[2][NODES];
+
+    always_ff @(posedge clk) begin
+      if (load_wr && !load_beat[b].beat) begin
+        chan_first[!half][NODE_W'(load_beat[b].node)] <= load_beat[b].chan;
+      end
+    end
+
+    a_chan_every_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (load_wr && load_beat[b].beat) |->
+        (load_beat[b].chan == chan_first[!half][NODE_W'(load_beat[b].node)]))
+    else $error("bxb_msgmem: bank %0d second beat with another channel record", b);
+
+    // A read of the first beat of a node followed by its second beat returns
+    // one record twice
+    logic                 read_q;
+    logic  [SYMIDX_W-1:0] read_node_q;
+    logic                 read_beat_q;
+    logic                 read_half_q;
+    logic                 pair_q;
+    chan_t                pair_chan_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_q <= 1'b0;
+        pair_q <= 1'b0;
+      end else begin
+        read_q <= rd_valid;
+        pair_q <= rd_valid && rd_req[b].beat && read_q && !read_beat_q &&
+                  (rd_req[b].node == read_node_q) && (half == read_half_q);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_valid) begin
+        read_node_q <= rd_req[b].node;
+        read_beat_q <= rd_req[b].beat;
+        read_half_q <= half;
+      end
+      pair_chan_q <= rd_chan[b];
+    end
+
+    a_chan_pair :
+    assert property (@(posedge clk) disable iff (!rst_n) pair_q |-> (rd_chan[b] == pair_chan_q))
+    else $error("bxb_msgmem: bank %0d beats of one node read with two records", b);
     /* verilator lint_on SYNCASYNCNET */
 `endif
   end
@@ -249,14 +396,7 @@ module bxb_msgmem
   // Output stage reads
   // ==========================================================================
   for (genvar i = 0; i < OUT_SYMS; i++) begin : g_out
-    localparam int unsigned BANK = i % LANES;
-    localparam int unsigned OFFSET = i / LANES;
-
-    always_ff @(posedge clk) begin
-      if (out_rd_valid) begin
-        out_rd_sym[i] <= g_bank[BANK].dec_mem[out_half][NODE_W'(out_rd_word*OUT_PER_LANE+OFFSET)];
-      end
-    end
+    assign out_rd_sym[i] = out_sym[i%LANES][i/LANES];
   end
 
   // ==========================================================================
@@ -293,6 +433,14 @@ module bxb_msgmem
     a_lanes_divide :
     assert ((LANES & (LANES - 1)) == 0 && LANES <= OUT_SYMS && CFG.n_max % OUT_SYMS == 0)
     else $error("bxb_msgmem: lanes must be a power of two up to 16");
+  end
+
+  // The old decision is read in its write cycle, which only the flop array
+  // of the wrapper answers with the old word
+  initial begin
+    a_decisions_in_flops :
+    assert (longint'(SYM_W) * DEC_DEPTH <= bxb_ram_pkg::FLOP_BITS_MAX)
+    else $error("bxb_msgmem: decision RAMs must stay flop arrays");
   end
 `endif
 

@@ -373,7 +373,7 @@ package bxb_pkg;
     logic                beat;
     logic                last;
     beat_t               entries;
-    chan_t               chan;     // valid with the first beat
+    chan_t               chan;     // record of the node, on every beat
   } load_beat_t;
 
   // ==========================================================================

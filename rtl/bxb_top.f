@@ -6,6 +6,7 @@ rtl/bxb_sched_pkg.sv
 rtl/bxb_enc_pkg.sv
 rtl/bxb_rst_sync.sv
 rtl/bxb_ram_pkg.sv
+rtl/bxb_clk_gate.sv
 rtl/bxb_ram_1r1w.sv
 rtl/bxb_fifo.sv
 rtl/bxb_skid.sv

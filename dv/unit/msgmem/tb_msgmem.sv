@@ -86,8 +86,8 @@ module tb_msgmem;
   bit          ref_count_ok[LANES][    3][EDGE_ROWS];
   beat_t       ref_intr    [    2][LANES][    NODES] [BEATS];
   bit          ref_intr_ok [    2][LANES][    NODES] [BEATS];
-  chan_t       ref_chan    [    2][LANES][    NODES];
-  bit          ref_chan_ok [    2][LANES][    NODES];
+  chan_t       ref_chan    [    2][LANES][    NODES] [BEATS];
+  bit          ref_chan_ok [    2][LANES][    NODES] [BEATS];
   sym_t        ref_dec     [    2][LANES][    NODES];
   bit          ref_dec_ok  [    2][LANES][    NODES];
 
@@ -178,7 +178,8 @@ module tb_msgmem;
           fail($sformatf("bank %0d intrinsic", b));
         if (rd_exp.chan_ok[b] && rd_chan[b] !== rd_exp.chan[b])
           fail($sformatf("bank %0d channel", b));
-        checks += int'(rd_exp.v1_ok[b]) + int'(rd_exp.v2_ok[b]) + int'(rd_exp.intr_ok[b]);
+        checks += int'(rd_exp.v1_ok[b]) + int'(rd_exp.v2_ok[b]) + int'(rd_exp.intr_ok[b]) +
+            int'(rd_exp.chan_ok[b]);
       end
     end
     if (out_pending) begin
@@ -283,6 +284,16 @@ module tb_msgmem;
         load_beat[b].last    = 1'($urandom());
         load_beat[b].entries = random_beat();
         load_beat[b].chan    = chan_t'({$urandom(), $urandom()});
+        // Both beats of a node carry one record, as a load of a frame does,
+        // so a node keeps the record that either beat brought first
+        begin
+          int a;
+          a = load_beat[b].node;
+          if (ref_chan_ok[!half][b][a][0]) load_beat[b].chan = ref_chan[!half][b][a][0];
+          else if (BEATS > 1 && ref_chan_ok[!half][b][a][BEATS-1])
+            load_beat[b].chan = ref_chan[!half][b][a][BEATS-1];
+          else load_beat[b].beat = 1'b0;
+        end
       end
     end
 
@@ -315,8 +326,8 @@ module tb_msgmem;
       rd_exp.c2[b]      = ref_count[b][m2][d2];
       rd_exp.intr_ok[b] = ref_intr_ok[half][b][a][bt];
       rd_exp.intr[b]    = ref_intr[half][b][a][bt];
-      rd_exp.chan_ok[b] = ref_chan_ok[half][b][a];
-      rd_exp.chan[b]    = ref_chan[half][b][a];
+      rd_exp.chan_ok[b] = ref_chan_ok[half][b][a][bt];
+      rd_exp.chan[b]    = ref_chan[half][b][a][bt];
     end
     out_pending = out_rd_valid;
     for (int i = 0; i < 16; i++) begin
@@ -371,10 +382,8 @@ module tb_msgmem;
         bt = load_beat[b].beat;
         ref_intr[!half][b][a][bt]    = load_beat[b].entries;
         ref_intr_ok[!half][b][a][bt] = 1'b1;
-        if (bt == 0) begin
-          ref_chan[!half][b][a]    = load_beat[b].chan;
-          ref_chan_ok[!half][b][a] = 1'b1;
-        end
+        ref_chan[!half][b][a][bt]    = load_beat[b].chan;
+        ref_chan_ok[!half][b][a][bt] = 1'b1;
       end
     end
   endtask
@@ -409,6 +418,30 @@ module tb_msgmem;
       end
       @(posedge clk);
     end
+    // Load both beats of every node in both halves, as frames do
+    for (int h = 0; h < 2; h++) begin
+      for (int a = 0; a < NODES; a++) begin
+        for (int bt = 0; bt < BEATS; bt++) begin
+          #1;
+          idle_inputs();
+          half = 1'(!h);
+          for (int b = 0; b < LANES; b++) begin
+            load_valid[b] = 1'b1;
+            load_beat[b].node = SYMIDX_W'(a);
+            load_beat[b].beat = 1'(bt);
+            load_beat[b].entries = random_beat();
+            load_beat[b].chan    = (bt == 0) ? chan_t'({$urandom(), $urandom()}) : ref_chan[h][b][a][0];
+            ref_intr[h][b][a][bt] = load_beat[b].entries;
+            ref_intr_ok[h][b][a][bt] = 1'b1;
+            ref_chan[h][b][a][bt] = load_beat[b].chan;
+            ref_chan_ok[h][b][a][bt] = 1'b1;
+          end
+          @(posedge clk);
+        end
+      end
+    end
+    half = 1'b0;
+
     for (int i = 0; i < CYCLES; i++) begin
       #1;
       one_cycle((i < CYCLES / 2) ? 0 : 1);

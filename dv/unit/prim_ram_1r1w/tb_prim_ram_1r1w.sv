@@ -23,6 +23,11 @@ module tb_prim_ram_1r1w;
 `else
   `define TB_RAM_LATE_WRITE 1'b0
 `endif
+`ifdef TB_RAM_GATED
+  `define TB_RAM_CLOCK_GATE 1'b1
+`else
+  `define TB_RAM_CLOCK_GATE 1'b0
+`endif
 
   localparam int unsigned WIDTH = `TB_RAM_WIDTH;
   localparam int unsigned DEPTH = `TB_RAM_DEPTH;
@@ -61,7 +66,8 @@ module tb_prim_ram_1r1w;
       .DEPTH     (DEPTH),
       .READ_AHEAD(READ_AHEAD),
       .LATE_WRITE(LATE_WRITE),
-      .GROUP_ROWS(`TB_RAM_GROUP_ROWS)
+      .GROUP_ROWS(`TB_RAM_GROUP_ROWS),
+      .CLOCK_GATE(`TB_RAM_CLOCK_GATE)
   ) dut (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -152,6 +158,14 @@ module tb_prim_ram_1r1w;
       written[dut_wr_addr] = 1'b1;
     end
   end
+
+`ifdef TB_RAM_GATED
+  // The words must sit behind their own gates, which the build refuses
+  // to find otherwise
+  logic gated_word_clk;
+
+  assign gated_word_clk = dut.g_flops.g_gated.g_word[DEPTH-1].word_clk;
+`endif
 
 `ifdef TB_EXPECT_MACROS
   // The array must be tiled in both directions

@@ -173,13 +173,20 @@ module bxb_dma_rd #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (m_axi_rvalid && m_axi_rready) begin
-      r_id_q   <= m_axi_rid;
-      r_data_q <= m_axi_rdata;
-      r_err_q  <= m_axi_rresp[1];
-      r_last_q <= m_axi_rlast;
-    end
+  logic r_beat_clk;
+
+  bxb_clk_gate u_r_beat_gate (
+      .clk        (clk),
+      .enable     (m_axi_rvalid && m_axi_rready),
+      .test_enable(1'b0),
+      .clk_gated  (r_beat_clk)
+  );
+
+  always_ff @(posedge r_beat_clk) begin
+    r_id_q   <= m_axi_rid;
+    r_data_q <= m_axi_rdata;
+    r_err_q  <= m_axi_rresp[1];
+    r_last_q <= m_axi_rlast;
   end
 
   // Bursts of one ID return in issue order, so the fill pointer finds the slot

@@ -91,11 +91,20 @@ module bxb_dma_split #(
     end
   end
 
-  always_ff @(posedge clk) begin
+  logic burst_clk;
+
+  bxb_clk_gate u_burst_gate (
+      .clk        (clk),
+      .enable     (accept || burst_take),
+      .test_enable(1'b0),
+      .clk_gated  (burst_clk)
+  );
+
+  always_ff @(posedge burst_clk) begin
     if (accept) begin
       addr       <= cmd.addr;
       beats_left <= cmd.beats;
-    end else if (burst_take) begin
+    end else begin
       addr       <= addr_next;
       beats_left <= beats_left - DMA_BEATS_W'(run);
     end

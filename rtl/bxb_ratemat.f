@@ -1,4 +1,5 @@
 rtl/bxb_pkg.sv
+rtl/bxb_clk_gate.sv
 rtl/bxb_fifo.sv
 rtl/bxb_skid.sv
 rtl/bxb_ratemat_unpack.sv

@@ -308,10 +308,20 @@ module bxb_ratemat #(
   // ==========================================================================
   // N = nb * Z and the transmitted symbols take two cycles after the job is
   // taken, so no multiply sits in the walk.
+  logic job_clk;
+
+  bxb_clk_gate u_job_gate (
+      .clk        (clk),
+      .enable     (job_valid && job_ready),
+      .test_enable(1'b0),
+      .clk_gated  (job_clk)
+  );
+
+  always_ff @(posedge job_clk) begin
+    job_q <= job;
+  end
+
   always_ff @(posedge clk) begin
-    if (job_valid && job_ready) begin
-      job_q <= job;
-    end
     if (state == SETUP) begin
       unique case (job_q.info.field)
         GF16:    bits <= 4'd4;

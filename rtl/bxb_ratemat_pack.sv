@@ -59,7 +59,17 @@ module bxb_ratemat_pack #(
     end
   end
 
-  always_ff @(posedge clk) begin
+  // The window changes only on an emit or a give
+  logic window_clk;
+
+  bxb_clk_gate u_window_gate (
+      .clk        (clk),
+      .enable     (emit || give),
+      .test_enable(1'b0),
+      .clk_gated  (window_clk)
+  );
+
+  always_ff @(posedge window_clk) begin
     window <= window_next;
   end
 

@@ -67,7 +67,17 @@ module bxb_ratemat_unpack #(
     end
   end
 
-  always_ff @(posedge clk) begin
+  // The window changes only on a push or a take
+  logic window_clk;
+
+  bxb_clk_gate u_window_gate (
+      .clk        (clk),
+      .enable     (push || take),
+      .test_enable(1'b0),
+      .clk_gated  (window_clk)
+  );
+
+  always_ff @(posedge window_clk) begin
     window <= window_next;
   end
 

@@ -420,15 +420,28 @@ the default build.
 
 .. table:: Memories of one lane bank
 
-   ====================  ========================  =========  ==========  ==============
-   Memory                Organization              Word       Storage     Ports
-   ====================  ========================  =========  ==========  ==============
-   Edge messages         3 RAMs of 48 words        208 bits   RAM         1R1W each
-   Edge counts           3 x 24                    6 bits     flops       2R1W
-   Intrinsic lists       1 RAM, 2 halves of 72     208 bits   RAM         1R1W
-   Channel records       2 halves of 36            49 bits    flops       1R1W
-   Decisions             2 halves of 36            8 bits     flops       1R1W and 16R
-   ====================  ========================  =========  ==========  ==============
+   ========================  ========================  =========  ==========  ==============
+   Memory                    Organization              Word       Storage     Ports
+   ========================  ========================  =========  ==========  ==============
+   Edge messages             3 RAMs of 48 words        208 bits   RAM         1R1W each
+   Edge counts               3 x 24                    6 bits     flops       2R1W
+   Intrinsic lists and       1 RAM, 2 halves of 72     257 bits   RAM         1R1W
+   channel records
+   Decisions                 2 RAMs of 36 words        8 bits     RAM         1R1W each
+   ========================  ========================  =========  ==========  ==============
+
+Every RAM of the table sits behind ``bxb_ram_1r1w``. In the ASAP7 build the
+intrinsic RAM of a bank is tiled as 2 x 5 ``fakeregfile_128x64`` macros and
+each edge RAM as 4 ``fakeregfile_64x64`` macros, so the message memory holds
+160 and 192 macros. The decision RAMs and the counts stay flop arrays. Each
+count word and each decision word has its own clock gate, which opens only
+for a write of that word.
+
+The channel record of a node is stored beside the intrinsic entries of each
+of its beats, so a decode read returns the record with the beat it reads. A
+load must therefore carry the record of its node on every beat. The
+simulation checks that a second beat brings the record of the first, and
+that the two beats of a node read back to back return one record.
 
 3.1 Slot placement
 ------------------
@@ -467,6 +480,14 @@ node index, the beat and the RAM and row of up to two other slots.
    delta           per bank   new XOR old decision, one cycle after a decision write
    ==============  =========  =================================================================
 
+The output symbols are valid only in the cycle after ``out_rd_valid``,
+because they follow the decision RAM outputs through one AND-OR level and a
+decode read of the same RAM changes them. The change ``delta`` is formed the
+same way from the old decision, which the decision RAM reads in the cycle of
+its write. Only the wrapper's flop array returns the old word for a read and
+a write of one address in the same cycle, so an elaboration check keeps the
+decision RAMs at or below the 4,096 bits of the flop limit.
+
 A decode read and a decode write of the same RAM word in one cycle never
 occur, because a node is read only after the write of its previous group has
 cleared its pending bit. An assertion checks this, and another checks that no
@@ -483,7 +504,17 @@ and the decisions have a decode half and an output half. The single bit
 ``half`` names the decode half of both, and the load half is its complement.
 The output stage names its own half. ``half`` flips when a frame starts, and
 the decisions of the new decode half are cleared in the following cycle,
-because a node that has not been decided in a frame counts as 0.
+because a node that has not been decided in a frame counts as 0. A RAM
+cannot clear a half at once, so each bank keeps a written flag per node and
+half. The clear lowers the flags of the half, a decision write raises the
+flag of its node, and a decision read with its flag low returns 0. The clear
+and a decision write never fall in one cycle, which an assertion checks.
+
+Each half of the decisions has its own RAM per bank, so the output stage can
+read its half while the decode half is written. In a build of fewer than 16
+lanes, a bank holds several nodes of one output word, and the decisions of a
+half are split over that many RAMs by node index modulo the count, so one
+output word is one address in every RAM.
 
 4 Permutation
 =============
@@ -827,18 +858,42 @@ pending and ``RREADY`` high.
 Assertions in both units compare the read decided a cycle ahead with the one
 that the current state asks for, in every simulation.
 
-The RAM write is registered inside the wrapper, which is built with
-``LATE_WRITE`` as well. A write given to the wrapper in cycle 0 is held in one
-write enable per tile row and one copy of the word address and data per group
-of eight tile rows, and reaches the macros at the end of cycle 1, so no write
-net drives more than eight macros. A read of the same word in cycle 1 would
-find the old contents in the macro, so the wrapper compares the read with the
-pending write and returns the pending word instead. Seen from its ports the
-wrapper keeps its timing, and a read in the cycle after a write returns the
-new word. The read-ahead and late-write enables of the wrapper are reset with
-the code table. The pending write enables take a synchronous reset, so a
-write performed in the cycle before reset asserts still reaches the macros
-at the next edge and the window keeps it over reset.
+7.6 Clock gates
+---------------
+
+Data registers that load under an enable sit behind ``bxb_clk_gate``, one
+gate per write, and their control state stays on ``clk``. The gates of the
+DMA, the rate matcher and the message memory are listed below.
+
+.. table:: Clock gates of the DMA, rate matcher and message memory
+
+   ==============================  ==========================================  ================================
+   Registers                       Enable                                      Gates
+   ==============================  ==========================================  ================================
+   DMA read beat (data, ID,        R handshake                                 1
+   response, last)
+   DMA burst address and beats     command accepted or burst issued            1 per splitter, 8
+   Rate matcher job                job handshake                               1
+   LLR and soft input windows      push or take                                1 per window
+   Soft output window              emit or give                                1
+   Edge counts                     decision write of that count word           1 per word, 72 per bank
+   Decisions                       decision write of that word                 1 per word, 72 per bank
+   ==============================  ==========================================  ================================
+
+The read data FIFO of the DMA (``bxb_fifo``, 2,080 flops) is not gated, as
+the FIFO primitive has no gate per entry. ``make synth-units`` reports the
+share of flops behind a gate for every unit.
+
+7.7 Port budgets
+----------------
+
+Each unit must meet the clock when synthesized alone with the port budgets
+of ``syn/bxb.sdc``, and ``make synth-units`` checks this for the thirteen
+units of the block, with the VNU and CNP lanes as black boxes. The
+handshakes between ``bxb_dma``, ``bxb_ratemat``, ``bxb_load`` and the
+decoder stay combinational on both sides and carry no skid register,
+because each of these units meets its input and output budgets on those
+paths.
 
 8 Encoder
 =========

@@ -3,7 +3,6 @@ rtl/bxb_clk_gate.sv
 rtl/bxb_gf_tables_pkg.sv
 rtl/bxb_sched_pkg.sv
 rtl/bxb_ram_pkg.sv
-rtl/bxb_clk_gate.sv
 rtl/bxb_ram_1r1w.sv
 rtl/bxb_fifo.sv
 rtl/bxb_perm_shift.sv

@@ -223,6 +223,8 @@ SYN_TOP     ?= bxb_top
 SYN_F       ?= rtl/$(SYN_TOP).f
 SYN_SDC     ?= syn/bxb.sdc
 SYN_THREADS ?= 2
+# Modules left as black boxes in make synth, such as SYN_BLACKBOX=bxb_cnp_lane
+SYN_BLACKBOX ?=
 
 # Units of the top that stay apart in the netlist, for figures per unit
 SYN_UNITS := bxb_regs bxb_codetab bxb_load bxb_ratemat bxb_intrinsic bxb_dma \
@@ -263,7 +265,7 @@ ifeq ($(SYN_TOP)$(SYN_WHOLE),bxb_top0)
 synth: synth-parts
 else
 synth:
-	$(call synth_build,$(SYN_TOP),$(SYN_F),$(BUILD)/syn/$(SYN_TOP),$(if $(filter bxb_top,$(SYN_TOP)),$(SYN_KEEP)))
+	$(call synth_build,$(SYN_TOP),$(SYN_F),$(BUILD)/syn/$(SYN_TOP),$(if $(filter bxb_top,$(SYN_TOP)),$(SYN_KEEP)),$(SYN_BLACKBOX))
 	@$(PYTHON) syn/syn_report.py $(BUILD)/syn/$(SYN_TOP) | tee $(BUILD)/syn/$(SYN_TOP)/summary.txt
 	@$(call synth_slack,$(BUILD)/syn/$(SYN_TOP))
 endif

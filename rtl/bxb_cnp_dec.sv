@@ -42,6 +42,10 @@ module bxb_cnp_dec
 );
 
   localparam int unsigned TOTAL_W = LDR_W + 1;
+  localparam int unsigned WINDOW = 32;
+  localparam int unsigned WINDOWS = U_DEPTH / WINDOW;
+  localparam int unsigned WINDOW_W = (WINDOWS > 1) ? $clog2(WINDOWS) : 1;
+  localparam int unsigned LOW_W = $clog2(WINDOW);
 
   typedef logic [TOTAL_W-1:0] total_t;
 
@@ -82,20 +86,21 @@ module bxb_cnp_dec
   // ==========================================================================
   // Check sequencing
   // ==========================================================================
-  logic   [    IDX_W:0] ptr;
-  logic                 u_ready;
-  logic   [U_DEPTH-1:0] cand;
-  logic                 best_valid;
-  total_t               best_total;
-  sym_t                 best_sym;
-  logic                 rd_valid;
-  sym_t                 rd_sym;
-  ldr_t                 rd_ldr;
-  ldr_t                 gamma_u;
-  logic                 read;
-  logic                 handoff;
-  logic                 start;
-  logic                 skip;
+  logic   [     IDX_W:0] ptr;
+  logic                  u_ready;
+  logic   [  WINDOW-1:0] cand;
+  logic   [WINDOW_W-1:0] window;
+  logic                  best_valid;
+  total_t                best_total;
+  sym_t                  best_sym;
+  logic                  rd_valid;
+  sym_t                  rd_sym;
+  ldr_t                  rd_ldr;
+  ldr_t                  gamma_u;
+  logic                  read;
+  logic                  handoff;
+  logic                  start;
+  logic                  skip;
 
   // The U candidates are registered once U is complete, so reads of V start
   // a cycle later
@@ -149,20 +154,40 @@ module bxb_cnp_dec
   end
 
   // ==========================================================================
+  // Window of the U block
+  // ==========================================================================
+  // A block of at most 32 entries starts at a multiple of its size, so it
+  // lies inside one aligned 32-entry window of the ring. The window is chosen
+  // by a register loaded with the candidate mask.
+  ldr_t w_ldr[WINDOW];
+  sym_t w_sym[WINDOW];
+
+  always_comb begin
+    for (int e = 0; e < WINDOW; e++) begin
+      w_ldr[e] = '0;
+      w_sym[e] = '0;
+      for (int w = 0; w < WINDOWS; w++) begin
+        if (window == WINDOW_W'(w)) begin
+          w_ldr[e] = u_ldr[w*WINDOW+e];
+          w_sym[e] = u_sym[w*WINDOW+e];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Symbols of V against U
   // ==========================================================================
-  // Every entry of the U ring is compared, and the candidate mask keeps the
-  // block of the check. That takes fewer gates than selecting the block.
-  logic   [U_DEPTH-1:0] match;
-  ldr_t                 match_ldr;
-  total_t               total;
+  logic   [WINDOW-1:0] match;
+  ldr_t                match_ldr;
+  total_t              total;
 
   always_comb begin
     match     = '0;
     match_ldr = '0;
-    for (int e = 0; e < U_DEPTH; e++) begin
-      match[e] = cand[e] && (u_sym[e] == rd_sym);
-      match_ldr |= match[e] ? u_ldr[e] : '0;
+    for (int e = 0; e < WINDOW; e++) begin
+      match[e] = cand[e] && (w_sym[e] == rd_sym);
+      match_ldr |= match[e] ? w_ldr[e] : '0;
     end
     total = total_t'(rd_ldr) + ((match != '0) ? total_t'(match_ldr) : total_t'(gamma_u));
   end
@@ -177,10 +202,20 @@ module bxb_cnp_dec
     end
   end
 
+  // Entries of the block inside the window
+  localparam int unsigned BLOCK_W = LOW_W + 2;
+
+  logic [BLOCK_W-1:0] block_first;
+  logic [BLOCK_W-1:0] block_end;
+
+  assign block_first = BLOCK_W'(u_base[LOW_W-1:0]);
+  assign block_end   = block_first + BLOCK_W'(u_count);
+
   always_ff @(posedge clk) begin
     if (busy && u_done && !u_ready) begin
-      for (int e = 0; e < U_DEPTH; e++) begin
-        cand[e] <= (CNP_ADDR_W'(e) >= u_base) && (CNP_ADDR_W'(e) < u_base + CNP_ADDR_W'(u_count));
+      window <= WINDOW_W'(u_base >> LOW_W);
+      for (int e = 0; e < WINDOW; e++) begin
+        cand[e] <= (block_first <= BLOCK_W'(e)) && (BLOCK_W'(e) < block_end);
       end
     end else if (rd_valid) begin
       cand <= cand & ~match;
@@ -197,7 +232,7 @@ module bxb_cnp_dec
   // The minimum over the remaining candidates is split at PARTS partial
   // results in the handoff cycle, reduced in the next and compared with V
   // in the third, to keep each cycle short.
-  localparam int unsigned PARTS = (U_DEPTH >= 16) ? U_DEPTH / 16 : 1;
+  localparam int unsigned PARTS = 4;
 
   function automatic cand_t pick(input cand_t a, input cand_t b);
     if (!b.valid || (a.valid && ({a.ldr, a.sym} <= {b.ldr, b.sym}))) begin
@@ -209,13 +244,13 @@ module bxb_cnp_dec
   cand_t u_part[PARTS];
 
   always_comb begin
-    cand_t level[U_DEPTH];
-    for (int e = 0; e < U_DEPTH; e++) begin
+    cand_t level[WINDOW];
+    for (int e = 0; e < WINDOW; e++) begin
       level[e].valid = cand[e];
-      level[e].ldr   = u_ldr[e];
-      level[e].sym   = u_sym[e];
+      level[e].ldr   = w_ldr[e];
+      level[e].sym   = w_sym[e];
     end
-    for (int width = U_DEPTH; width > PARTS; width = (width + 1) / 2) begin
+    for (int width = WINDOW; width > PARTS; width = (width + 1) / 2) begin
       for (int k = 0; k < (width + 1) / 2; k++) begin
         level[k] = (2 * k + 1 < width) ? pick(level[2*k], level[2*k+1]) : level[2*k];
       end
@@ -308,6 +343,10 @@ module bxb_cnp_dec
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  if (U_DEPTH % WINDOW != 0) begin : g_bad_depth
+    $error("bxb_cnp_dec: U depth %0d not a multiple of %0d", U_DEPTH, WINDOW);
+  end
+
   /* verilator lint_off SYNCASYNCNET */
   a_v_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) handoff |-> best_valid)
@@ -319,8 +358,9 @@ module bxb_cnp_dec
 
   a_block_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
-      busy && u_done && !u_ready |-> (32'(u_base) + 32'(u_count) <= U_DEPTH) && (u_count != '0))
-  else $error("bxb_cnp_dec: U block past the ring or empty");
+      busy && u_done && !u_ready |-> (32'(u_base) + 32'(u_count) <= U_DEPTH) && (u_count != '0)
+                                  && (32'(u_base) % WINDOW + 32'(u_count) <= WINDOW))
+  else $error("bxb_cnp_dec: U block past the ring, across a window or empty");
 
   a_result_known :
   assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> !$isunknown(res_sym))

@@ -138,7 +138,8 @@ module bxb_cnp
   base_t                   out_progress;
   logic   [    PORT_W-1:0] sel_port;
   logic   [BEAT_IDX_W-1:0] sel_beat;
-  logic   [     PORTS-1:0] lane_ready   [LANES];
+  logic                    out_load;
+  logic   [     PORTS-1:0] lane_ready   [LANES] [SLOTS];
   count_t                  lane_count   [LANES];
   beat_t                   lane_entries [LANES];
   sym_t                    lane_sym     [LANES];
@@ -165,10 +166,11 @@ module bxb_cnp
         .in_port     (in_ctl.port),
         .in_beat     (in_msg[l].first ? '0 : in_beat),
         .in_msg      (in_msg[l]),
+        .out_ready   (lane_ready[l]),
+        .out_load    (out_load),
         .out_slot    (sel_slot),
         .out_port    (sel_port),
         .out_beat    (sel_beat),
-        .out_ready   (lane_ready[l]),
         .out_count   (lane_count[l]),
         .out_entries (lane_entries[l]),
         .out_decision(lane_sym[l])
@@ -196,10 +198,12 @@ module bxb_cnp
   logic [ PORTS-1:0] pending_now;
   logic              out_check_last;
 
+  // Every lane reports the decisions of every slot, so the slot choice of
+  // the output order stays outside the lanes
   always_comb begin
     ready_all = '1;
     for (int l = 0; l < LANES; l++) begin
-      ready_all &= lane_ready[l];
+      ready_all &= lane_ready[l][sel_slot];
     end
   end
 
@@ -219,6 +223,7 @@ module bxb_cnp
   assign out_progress = present ? slot_base[sel_slot] : next_base;
   assign eligible     = pending_now & ready_all;
   assign load         = !out_valid || out_ready;
+  assign out_load     = load && sel_valid;
 
   always_comb begin
     pick_valid = 1'b0;
@@ -270,6 +275,11 @@ module bxb_cnp
   // ==========================================================================
   // Output register
   // ==========================================================================
+  // Count, entries and decision are registered in the lanes, on the same
+  // load as the fields below
+  logic out_first;
+  logic out_last;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid      <= 1'b0;
@@ -286,16 +296,21 @@ module bxb_cnp
 
   always_ff @(posedge clk) begin
     if (load && sel_valid) begin
-      out_port <= sel_port;
-      out_tag  <= slot_tag[sel_slot];
-      for (int l = 0; l < LANES; l++) begin
-        out_msg[l].first    <= (sel_beat == '0);
-        out_msg[l].last     <= sel_port_last;
-        out_msg[l].count    <= lane_count[l];
-        out_msg[l].entries  <= lane_entries[l];
-        out_msg[l].decision <= lane_sym[l];
-      end
+      out_port  <= sel_port;
+      out_tag   <= slot_tag[sel_slot];
+      out_first <= (sel_beat == '0);
+      out_last  <= sel_port_last;
     end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_out_msg
+    assign out_msg[l] = '{
+            first: out_first,
+            last: out_last,
+            count: lane_count[l],
+            entries: lane_entries[l],
+            decision: lane_sym[l]
+        };
   end
 
   // ==========================================================================

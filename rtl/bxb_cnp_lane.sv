@@ -33,10 +33,11 @@ module bxb_cnp_lane
     input logic      [BEAT_IDX_W-1:0] in_beat,
     input msg_beat_t                  in_msg,
 
+    output logic   [     PORTS-1:0] out_ready   [SLOTS],
+    input  logic                    out_load,
     input  logic   [    SLOT_W-1:0] out_slot,
     input  logic   [    PORT_W-1:0] out_port,
     input  logic   [BEAT_IDX_W-1:0] out_beat,
-    output logic   [     PORTS-1:0] out_ready,
     output count_t                  out_count,
     output beat_t                   out_entries,
     output sym_t                    out_decision
@@ -59,6 +60,9 @@ module bxb_cnp_lane
   // ==========================================================================
   // Ring and step numbering
   // ==========================================================================
+  // The functions up to the rings run only at elaboration, so their lines
+  // are left out of the coverage count.
+  /* verilator coverage_off */
   // Rings: U_1..U_P, then F_2..F_{P-1}, B_2..B_{P-1} and V_2..V_{P-1}.
   // Steps: f_2..f_{P-1}, b_2..b_{P-1}, v_2..v_{P-1}, step k writing ring k.
   function automatic int unsigned ring_u(input int unsigned k);
@@ -177,14 +181,13 @@ module bxb_cnp_lane
     end
     return mask;
   endfunction
+  /* verilator coverage_on */
 
   // Entry 0 of a block: the U rings keep their own base, the others take
   // the low bits of the common one
-  function automatic addr_t block_addr(input int unsigned r, input base_t base, input addr_t ubase);
-    if (r < PORTS) begin
-      return ubase;
-    end
-    return addr_t'(base & base_t'(ring_depth(r) - 1));
+  function automatic addr_t block_addr(input logic from_input, input int unsigned depth,
+                                       input base_t base, input addr_t ubase);
+    return from_input ? ubase : addr_t'(base & base_t'(depth - 1));
   endfunction
 
   function automatic base_t block_end(input base_t base, input logic [NM_W-1:0] nm);
@@ -247,15 +250,15 @@ module bxb_cnp_lane
       assign fin_count[0] = '0;
     end else begin : g_step_out
       localparam int unsigned OWN = r - PORTS;
-      assign beat_valid   = 1'b0;
-      assign beat_addr    = '0;
-      assign wr_valid[0]  = step_wr_valid[OWN];
-      assign wr_slot[0]   = step_wr_slot[OWN];
-      assign wr_index[0]  = step_wr_index[OWN];
-      assign wr_addr[0]   = block_addr(r, slot_base[wr_slot[0]], '0) | addr_t'(wr_index[0]);
-      assign wr_entry[0]  = step_wr_entry[OWN];
+      assign beat_valid = 1'b0;
+      assign beat_addr = '0;
+      assign wr_valid[0] = step_wr_valid[OWN];
+      assign wr_slot[0] = step_wr_slot[OWN];
+      assign wr_index[0] = step_wr_index[OWN];
+      assign wr_addr[0] = block_addr(1'b0, DEPTH, slot_base[wr_slot[0]], '0) | addr_t'(wr_index[0]);
+      assign wr_entry[0] = step_wr_entry[OWN];
       assign fin_valid[0] = step_fin_valid[OWN];
-      assign fin_slot[0]  = step_fin_slot[OWN];
+      assign fin_slot[0] = step_fin_slot[OWN];
       assign fin_count[0] = step_fin_count[OWN];
     end
 
@@ -263,13 +266,13 @@ module bxb_cnp_lane
     if (r > ring_v(2) && r < ring_v(2) + MIDS) begin : g_forward_writer
       localparam int unsigned K = r - ring_v(2) + 2;
       localparam int unsigned FORWARD = K - 3;
-      assign wr_valid[1]  = step_wr_valid[FORWARD] && (32'(slot_dc[step_wr_slot[FORWARD]]) == K);
-      assign wr_slot[1]   = step_wr_slot[FORWARD];
-      assign wr_index[1]  = step_wr_index[FORWARD];
-      assign wr_addr[1]   = block_addr(r, slot_base[wr_slot[1]], '0) | addr_t'(wr_index[1]);
-      assign wr_entry[1]  = step_wr_entry[FORWARD];
+      assign wr_valid[1] = step_wr_valid[FORWARD] && (32'(slot_dc[step_wr_slot[FORWARD]]) == K);
+      assign wr_slot[1] = step_wr_slot[FORWARD];
+      assign wr_index[1] = step_wr_index[FORWARD];
+      assign wr_addr[1] = block_addr(1'b0, DEPTH, slot_base[wr_slot[1]], '0) | addr_t'(wr_index[1]);
+      assign wr_entry[1] = step_wr_entry[FORWARD];
       assign fin_valid[1] = step_fin_valid[FORWARD] && (32'(slot_dc[step_fin_slot[FORWARD]]) == K);
-      assign fin_slot[1]  = step_fin_slot[FORWARD];
+      assign fin_slot[1] = step_fin_slot[FORWARD];
       assign fin_count[1] = step_fin_count[FORWARD];
     end else begin : g_no_forward_writer
       assign wr_valid[1]  = 1'b0;
@@ -337,6 +340,14 @@ module bxb_cnp_lane
     addr_t                         next_a_base;
     addr_t                         next_b_base;
     logic                          next_room;
+    logic                          ahead_valid;
+    logic                          ahead_active;
+    logic   [   NM_W-1:0]          ahead_nm;
+    logic                          ahead_alias;
+    addr_t                         ahead_a_base;
+    addr_t                         ahead_b_base;
+    base_t                         ahead_end;
+    logic                          ahead_room;
     logic   [ SLOT_W-1:0]          cur_slot;
     logic                          cur_load;
     logic                          cur_alias;
@@ -360,21 +371,18 @@ module bxb_cnp_lane
     logic   [READERS-1:0]          fits;
     logic   [READERS-1:0]          v_fits;
 
-    // Ring choice and block bases of the next check
+    // Ring choice, block bases and room of the next check
     assign next_alias = (32'(slot_dc[next_slot]) == K + 1);
-    assign next_a_base = block_addr(
-        next_alias ? A_ALT : A, slot_base[next_slot], slot_ubase[next_slot]
+    assign next_a_base = next_alias ? block_addr(
+        A_ALT < PORTS, ring_depth(A_ALT), slot_base[next_slot], slot_ubase[next_slot]
+    ) : block_addr(
+        A < PORTS, ring_depth(A), slot_base[next_slot], slot_ubase[next_slot]
     );
-    assign next_b_base = block_addr(
-        next_alias ? B_ALT : B, slot_base[next_slot], slot_ubase[next_slot]
+    assign next_b_base = next_alias ? block_addr(
+        B_ALT < PORTS, ring_depth(B_ALT), slot_base[next_slot], slot_ubase[next_slot]
+    ) : block_addr(
+        B < PORTS, ring_depth(B), slot_base[next_slot], slot_ubase[next_slot]
     );
-
-    for (genvar j = 0; j < 2; j++) begin : g_next
-      assign next_a_ldr[j] = next_alias ? ring_ldr[A_ALT][next_a_base|addr_t'(j)]
-                                        : ring_ldr[A][next_a_base|addr_t'(j)];
-      assign next_b_ldr[j] = next_alias ? ring_ldr[B_ALT][next_b_base|addr_t'(j)]
-                                        : ring_ldr[B][next_b_base|addr_t'(j)];
-    end
 
     // Space in the output ring for the whole block of the next check
     for (genvar i = 0; i < READERS; i++) begin : g_fits
@@ -398,6 +406,39 @@ module bxb_cnp_lane
     end
     assign next_room = &fits && &v_fits;
 
+    // The next check is looked up a cycle ahead, so the table reads and the
+    // room test do not reach the start decision. The copy holds only when
+    // the step took nothing, which leaves next_slot as it was. Progress
+    // pointers only grow, so a room test a cycle old can only be late.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ahead_valid  <= 1'b0;
+        ahead_active <= 1'b0;
+        ahead_nm     <= '0;
+        ahead_alias  <= 1'b0;
+        ahead_a_base <= '0;
+        ahead_b_base <= '0;
+        ahead_end    <= '0;
+        ahead_room   <= 1'b0;
+      end else begin
+        ahead_valid  <= (slot_lap[next_slot] == next_lap) && !take;
+        ahead_active <= (32'(slot_dc[next_slot]) > K);
+        ahead_nm     <= slot_mode[next_slot].nm;
+        ahead_alias  <= next_alias;
+        ahead_a_base <= next_a_base;
+        ahead_b_base <= next_b_base;
+        ahead_end    <= block_end(slot_base[next_slot], slot_mode[next_slot].nm);
+        ahead_room   <= next_room;
+      end
+    end
+
+    for (genvar j = 0; j < 2; j++) begin : g_next
+      assign next_a_ldr[j] = ahead_alias ? ring_ldr[A_ALT][ahead_a_base|addr_t'(j)]
+                                         : ring_ldr[A][ahead_a_base|addr_t'(j)];
+      assign next_b_ldr[j] = ahead_alias ? ring_ldr[B_ALT][ahead_b_base|addr_t'(j)]
+                                         : ring_ldr[B][ahead_b_base|addr_t'(j)];
+    end
+
     // Operand selection of the current check, registered at its start
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -407,12 +448,12 @@ module bxb_cnp_lane
         done_end   <= '0;
       end else begin
         if (cur_load) begin
-          cur_alias  <= next_alias;
-          cur_a_base <= next_a_base;
-          cur_b_base <= next_b_base;
+          cur_alias  <= ahead_alias;
+          cur_a_base <= ahead_a_base;
+          cur_b_base <= ahead_b_base;
         end
         if (take) begin
-          done_end <= block_end(slot_base[next_slot], slot_mode[next_slot].nm);
+          done_end <= ahead_end;
         end
       end
     end
@@ -438,7 +479,7 @@ module bxb_cnp_lane
         a_done  <= 1'b0;
         b_count <= '0;
         b_done  <= 1'b0;
-      end else if (cur_load ? next_alias : cur_alias) begin
+      end else if (cur_load ? ahead_alias : cur_alias) begin
         a_count <= ring_count_next[A_ALT][cur_load?next_slot : cur_slot];
         a_done  <= ring_done_next[A_ALT][cur_load?next_slot : cur_slot];
         b_count <= ring_count_next[B_ALT][cur_load?next_slot : cur_slot];
@@ -459,16 +500,16 @@ module bxb_cnp_lane
         .rst_n       (rst_n),
         .next_slot   (next_slot),
         .next_lap    (next_lap),
-        .next_arrived(slot_lap[next_slot] == next_lap),
-        .next_active (32'(slot_dc[next_slot]) > K),
-        .next_nm     (slot_mode[next_slot].nm),
+        .next_arrived(ahead_valid),
+        .next_active (ahead_active),
+        .next_nm     (ahead_nm),
         .next_a_ldr  (next_a_ldr),
-        .next_a_count(next_alias ? ring_count[A_ALT][next_slot] : ring_count[A][next_slot]),
-        .next_a_done (next_alias ? ring_done[A_ALT][next_slot] : ring_done[A][next_slot]),
+        .next_a_count(ahead_alias ? ring_count[A_ALT][next_slot] : ring_count[A][next_slot]),
+        .next_a_done (ahead_alias ? ring_done[A_ALT][next_slot] : ring_done[A][next_slot]),
         .next_b_ldr  (next_b_ldr),
-        .next_b_count(next_alias ? ring_count[B_ALT][next_slot] : ring_count[B][next_slot]),
-        .next_b_done (next_alias ? ring_done[B_ALT][next_slot] : ring_done[B][next_slot]),
-        .next_room   (next_room),
+        .next_b_count(ahead_alias ? ring_count[B_ALT][next_slot] : ring_count[B][next_slot]),
+        .next_b_done (ahead_alias ? ring_done[B_ALT][next_slot] : ring_done[B][next_slot]),
+        .next_room   (ahead_room),
         .take        (take),
         .busy        (busy),
         .cur_slot    (cur_slot),
@@ -494,173 +535,80 @@ module bxb_cnp_lane
   end
 
   // ==========================================================================
-  // Decision units and their results
+  // Ports
   // ==========================================================================
-  logic dec_ready[PORTS][SLOTS];
-  sym_t dec_sym  [PORTS][SLOTS];
+  count_t port_count  [PORTS];
+  beat_t  port_entries[PORTS];
+  sym_t   port_sym    [PORTS];
+  logic   port_ready  [PORTS] [SLOTS];
 
-  for (genvar p = 0; p < PORTS; p++) begin : g_dec
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
     localparam int unsigned U = ring_u(p + 1);
     localparam int unsigned V = port_v(p);
 
-    logic   [SLOT_W-1:0] next_slot;
-    logic                next_lap;
-    logic   [SLOT_W-1:0] cur_slot;
-    logic                take;
-    logic                busy;
-    base_t               done_end;
-    addr_t               v_base;
-    logic   [ IDX_W-1:0] v_index;
-    entry_t              v_entry;
-    ldr_t                v_last_ldr;
-    count_t              v_count;
-    logic                v_done;
-    logic                res_valid;
-    logic   [SLOT_W-1:0] res_slot;
-    sym_t                res_sym;
-
-    assign v_base      = block_addr(V, slot_base[cur_slot], '0);
-    assign v_count     = ring_count[V][cur_slot];
-    assign v_done      = ring_done[V][cur_slot];
-    assign v_entry.ldr = ring_ldr[V][v_base|addr_t'(v_index)];
-    assign v_entry.sym = ring_sym[V][v_base|addr_t'(v_index)];
-    assign v_last_ldr  = ring_ldr[V][v_base|(addr_t'(v_count)-1'b1)];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        done_end <= '0;
-      end else if (take) begin
-        done_end <= block_end(slot_base[next_slot], slot_mode[next_slot].nm);
-      end
-    end
-
-    assign progress[STEPS+p] = busy ? slot_base[cur_slot] : done_end;
-
-    bxb_cnp_dec #(
+    bxb_cnp_port #(
         .CFG    (CFG),
         .SLOTS  (SLOTS),
-        .U_DEPTH(U_DEPTH)
-    ) u_dec (
+        .PORT   (p),
+        .U_DEPTH(U_DEPTH),
+        .V_DEPTH(ring_depth(V))
+    ) u_port (
         .clk         (clk),
         .rst_n       (rst_n),
-        .next_slot   (next_slot),
-        .next_lap    (next_lap),
-        .next_arrived(slot_lap[next_slot] == next_lap),
-        .next_active (32'(slot_dc[next_slot]) > p),
-        .take        (take),
-        .busy        (busy),
-        .cur_slot    (cur_slot),
-        .field       (slot_mode[cur_slot].field),
-        .offset      (slot_mode[cur_slot].offset),
+        .slot_lap    (slot_lap),
+        .slot_dc     (slot_dc),
+        .slot_mode   (slot_mode),
+        .slot_base   (slot_base),
+        .slot_ubase  (slot_ubase),
+        .arrive_valid(arrive_valid),
+        .arrive_slot (arrive_slot),
         .u_ldr       (ring_ldr[U]),
         .u_sym       (ring_sym[U]),
-        .u_base      (slot_ubase[cur_slot]),
-        .u_count     (ring_count[U][cur_slot]),
-        .u_done      (ring_done[U][cur_slot]),
-        .v_index     (v_index),
-        .v_entry     (v_entry),
-        .v_last_ldr  (v_last_ldr),
-        .v_count     (v_count),
-        .v_done      (v_done),
-        .res_valid   (res_valid),
-        .res_slot    (res_slot),
-        .res_sym     (res_sym)
+        .u_count     (ring_count[U]),
+        .u_done      (ring_done[U]),
+        .v_ldr       (ring_ldr[V]),
+        .v_sym       (ring_sym[V]),
+        .v_count     (ring_count[V]),
+        .v_done      (ring_done[V]),
+        .progress    (progress[STEPS+p]),
+        .ready       (port_ready[p]),
+        .out_slot    (out_slot),
+        .out_beat    (out_beat),
+        .out_count   (port_count[p]),
+        .out_entries (port_entries[p]),
+        .out_decision(port_sym[p])
     );
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        for (int k = 0; k < SLOTS; k++) begin
-          dec_ready[p][k] <= 1'b0;
-        end
-      end else begin
-        if (arrive_valid) begin
-          dec_ready[p][arrive_slot] <= 1'b0;
-        end
-        if (res_valid) begin
-          dec_ready[p][res_slot] <= 1'b1;
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (res_valid) begin
-        dec_sym[p][res_slot] <= res_sym;
-      end
-    end
-
-    assign out_ready[p] = dec_ready[p][out_slot];
-  end
-
-  // ==========================================================================
-  // Output beat
-  // ==========================================================================
-  // Each port reads one row of BEAT_ENTRIES entries and shifts it by the
-  // offset of the block inside the row. A block of fewer entries than a row
-  // starts at a multiple of its size, so only the offset in whole blocks of
-  // the smallest size is shifted. Entries beyond the block come out
-  // different from a direct read, but they lie past the count and are zero.
-  localparam int unsigned BLOCK_MIN = 4;
-  localparam int unsigned ROW_LOW_W = $clog2(BEAT_ENTRIES);
-  localparam int unsigned BLOCK_SHIFT_W = $clog2(BEAT_ENTRIES / BLOCK_MIN);
-  localparam int unsigned LOW_W = $clog2(BLOCK_MIN);
-
-  beat_t  port_entries[PORTS];
-  count_t port_count  [PORTS];
-  sym_t   port_sym    [PORTS];
-
-  for (genvar p = 0; p < PORTS; p++) begin : g_out
-    localparam int unsigned V = port_v(p);
-    localparam int unsigned LINE_ROW_W = $clog2(ring_depth(V) / BEAT_ENTRIES);
-
-    addr_t                      base;
-    logic   [   LINE_ROW_W-1:0] row;
-    logic   [BLOCK_SHIFT_W-1:0] shift;
-    entry_t                     line  [BEAT_ENTRIES];
-
-    assign base          = block_addr(V, slot_base[out_slot], '0);
-    assign row           = LINE_ROW_W'(base >> ROW_LOW_W) | LINE_ROW_W'(out_beat);
-    assign shift         = BLOCK_SHIFT_W'(base >> $clog2(BLOCK_MIN));
-    assign port_count[p] = ring_count[V][out_slot];
-    assign port_sym[p]   = dec_sym[p][out_slot];
-
-    // Row read
-    for (genvar e = 0; e < BEAT_ENTRIES; e++) begin : g_line
-      assign line[e].ldr = ring_ldr[V][addr_t'({row, ROW_LOW_W'(e)})];
-      assign line[e].sym = ring_sym[V][addr_t'({row, ROW_LOW_W'(e)})];
-    end
-
-    // Shift and count mask, both ahead of the port choice
-    for (genvar e = 0; e < BEAT_ENTRIES; e++) begin : g_entry
-      localparam int unsigned GROUP = e / BLOCK_MIN;
-      localparam int unsigned LOW = e % BLOCK_MIN;
-
-      logic [BLOCK_SHIFT_W-1:0] group;
-      logic                     keep;
-
-      assign group = BLOCK_SHIFT_W'(GROUP) + shift;
-      assign keep = (32'(out_beat) * BEAT_ENTRIES + e) < 32'(port_count[p]);
-      assign port_entries[p][e] = keep ? line[{group, LOW_W'(LOW)}] : '0;
+    for (genvar k = 0; k < SLOTS; k++) begin : g_ready
+      assign out_ready[k][p] = port_ready[p][k];
     end
   end
 
-  assign out_count    = port_count[out_port];
-  assign out_decision = port_sym[out_port];
-  assign out_entries  = port_entries[out_port];
+  // ==========================================================================
+  // Output register
+  // ==========================================================================
+  // The beat read of the lane is the output register of the CNP, loaded when
+  // the CNP loads its own part of the output beat.
+  logic clk_out;
+
+  bxb_clk_gate u_out_gate (
+      .clk        (clk),
+      .enable     (out_load),
+      .test_enable(1'b0),
+      .clk_gated  (clk_out)
+  );
+
+  always_ff @(posedge clk_out) begin
+    out_count    <= port_count[out_port];
+    out_entries  <= port_entries[out_port];
+    out_decision <= port_sym[out_port];
+  end
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
-  for (genvar p = 0; p < PORTS; p++) begin : g_port_checks
-    localparam int unsigned V = port_v(p);
-
-    a_result_complete :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        g_dec[p].res_valid |-> ring_done[V][g_dec[p].res_slot])
-    else $error("bxb_cnp_lane: decision before its message is complete");
-  end
-
   // No write lands less than a ring depth above a reader that still needs
   // the entry there
   for (genvar r = 0; r < RINGS; r++) begin : g_live_checks
@@ -720,6 +668,22 @@ module bxb_cnp_lane
         && (g_step[s].b_done == ring_done[B][g_step[s].cur_slot])))
     else $error("bxb_cnp_lane: registered fill state disagrees with the rings");
 
+    // The copy of the next check matches a fresh lookup while it holds
+    a_ahead_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_step[s].ahead_valid |-> (slot_lap[g_step[s].next_slot] == g_step[s].next_lap)
+                                && (g_step[s].ahead_alias == g_step[s].next_alias)
+                                && (g_step[s].ahead_a_base == g_step[s].next_a_base)
+                                && (g_step[s].ahead_b_base == g_step[s].next_b_base)
+                                && (g_step[s].ahead_nm == slot_mode[g_step[s].next_slot].nm)
+                                && (!g_step[s].ahead_room || g_step[s].next_room))
+    else $error("bxb_cnp_lane: look-ahead of the next check disagrees with the table");
+
+    a_start_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_step[s].cur_load |-> (slot_lap[g_step[s].next_slot] == g_step[s].next_lap))
+    else $error("bxb_cnp_lane: step started a check that has not arrived");
+
     a_start_room :
     assert property (@(posedge clk) disable iff (!rst_n) g_step[s].cur_load |-> g_step[s].next_room)
     else $error("bxb_cnp_lane: step started without room in its output ring");
@@ -733,7 +697,7 @@ module bxb_cnp_lane
       ldr_t   first_ldr;
       assign done      = ring_done[r][k];
       assign count     = ring_count[r][k];
-      assign first_ldr = ring_ldr[r][block_addr(r, slot_base[k], '0)];
+      assign first_ldr = ring_ldr[r][block_addr(1'b0, ring_depth(r), slot_base[k], '0)];
 
       // The rise is taken from a register, not from $rose: Verilator 5.052
       // keeps one past value for all generate copies of $rose(done), that of

@@ -19,9 +19,11 @@ rtl/bxb_sched.sv
 rtl/bxb_vnu_sortnet.sv
 rtl/bxb_vnu_lane.sv
 rtl/bxb_vnu.sv
+rtl/bxb_clk_gate.sv
 rtl/bxb_ecn.sv
 rtl/bxb_cnp_ring.sv
 rtl/bxb_cnp_dec.sv
+rtl/bxb_cnp_port.sv
 rtl/bxb_cnp_lane.sv
 rtl/bxb_cnp.sv
 rtl/bxb_dec_path.sv

@@ -28,9 +28,11 @@ rtl/bxb_ratemat.sv
 rtl/bxb_vnu_sortnet.sv
 rtl/bxb_intrinsic_lane.sv
 rtl/bxb_intrinsic.sv
+rtl/bxb_clk_gate.sv
 rtl/bxb_ecn.sv
 rtl/bxb_cnp_ring.sv
 rtl/bxb_cnp_dec.sv
+rtl/bxb_cnp_port.sv
 rtl/bxb_cnp_lane.sv
 rtl/bxb_cnp.sv
 rtl/bxb_vnu_lane.sv

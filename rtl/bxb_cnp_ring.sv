@@ -52,34 +52,71 @@ module bxb_cnp_ring
   // Entries
   // ==========================================================================
   // LDRs and symbols sit in separate arrays, so the extraction loop of a
-  // step reads only the narrow one.
+  // step reads only the narrow one. Every entry has its own clock gate,
+  // open in the cycles that write it.
   localparam int unsigned AW = $clog2(DEPTH);
+  localparam int unsigned LOW_W = $clog2(BEAT_ENTRIES);
 
-  ldr_t ldr_q[DEPTH];
-  sym_t sym_q[DEPTH];
+  entry_t                    rotated      [BEAT_ENTRIES];
+  logic   [BEAT_ENTRIES-1:0] beat_keep;
+  logic   [BEAT_ENTRIES-1:0] rotated_keep;
 
-  always_ff @(posedge clk) begin
-    for (int w = 0; w < WRITERS; w++) begin
-      if (wr_valid[w]) begin
-        ldr_q[AW'(wr_addr[w])] <= wr_entry[w].ldr;
-        sym_q[AW'(wr_addr[w])] <= wr_entry[w].sym;
-      end
-    end
-    if (beat_valid) begin
-      for (int e = 0; e < BEAT_ENTRIES; e++) begin
-        // Entries past the count would land in the next block
-        if (!beat.last || (32'(beat_index) * BEAT_ENTRIES + e < 32'(beat.count))) begin
-          ldr_q[AW'(beat_addr+CNP_ADDR_W'(e))] <= beat.entries[e].ldr;
-          sym_q[AW'(beat_addr+CNP_ADDR_W'(e))] <= beat.entries[e].sym;
-        end
-      end
+  // Entries past the count would land in the next block
+  always_comb begin
+    for (int e = 0; e < BEAT_ENTRIES; e++) begin
+      beat_keep[e] = !beat.last || (32'(beat_index) * BEAT_ENTRIES + e < 32'(beat.count));
     end
   end
 
-  for (genvar e = 0; e < DEPTH_MAX; e++) begin : g_out
-    if (e < DEPTH) begin : g_entry
-      assign ldr[e] = ldr_q[e];
-      assign sym[e] = sym_q[e];
+  // The beat turned so that entry e lands at ring entry beat_addr + e. The
+  // kept entries of a beat never pass the end of its row of 16, because a
+  // block of fewer entries starts at a multiple of its size.
+  always_comb begin
+    for (int e = 0; e < BEAT_ENTRIES; e++) begin
+      rotated[e] = beat.entries[LOW_W'(e)-LOW_W'(beat_addr)];
+      rotated_keep[e] = beat_keep[LOW_W'(e)-LOW_W'(beat_addr)] && (LOW_W'(e) >= LOW_W'(beat_addr));
+    end
+  end
+
+  for (genvar e = 0; e < DEPTH_MAX; e++) begin : g_entry
+    if (e < DEPTH) begin : g_stored
+      localparam int unsigned ROW = e / BEAT_ENTRIES;
+      localparam int unsigned LOW = e % BEAT_ENTRIES;
+
+      logic   write;
+      entry_t data;
+      logic   clk_entry;
+      ldr_t   ldr_q;
+      sym_t   sym_q;
+
+      always_comb begin
+        write = 1'b0;
+        data  = rotated[LOW];
+        if (beat_valid && (32'(beat_addr >> LOW_W) == ROW) && rotated_keep[LOW]) begin
+          write = 1'b1;
+        end
+        for (int w = 0; w < WRITERS; w++) begin
+          if (wr_valid[w] && (AW'(wr_addr[w]) == AW'(e))) begin
+            write = 1'b1;
+            data  = wr_entry[w];
+          end
+        end
+      end
+
+      bxb_clk_gate u_gate (
+          .clk        (clk),
+          .enable     (write),
+          .test_enable(1'b0),
+          .clk_gated  (clk_entry)
+      );
+
+      always_ff @(posedge clk_entry) begin
+        ldr_q <= data.ldr;
+        sym_q <= data.sym;
+      end
+
+      assign ldr[e] = ldr_q;
+      assign sym[e] = sym_q;
     end else begin : g_none
       assign ldr[e] = '0;
       assign sym[e] = '0;
@@ -166,6 +203,13 @@ module bxb_cnp_ring
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_valid |-> 32'(beat_addr) + (beat.last ? 32'(beat.count) % BEAT_ENTRIES : 0) <= DEPTH)
   else $error("bxb_cnp_ring: beat past the ring");
+
+  a_beat_in_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> 32'(beat_addr) % BEAT_ENTRIES
+                   + (beat.last ? 32'(beat.count) - 32'(beat_index) * BEAT_ENTRIES : BEAT_ENTRIES)
+                   <= BEAT_ENTRIES)
+  else $error("bxb_cnp_ring: beat entries across a row of %0d", BEAT_ENTRIES);
 
   a_beat_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)

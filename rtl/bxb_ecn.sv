@@ -101,6 +101,11 @@ module bxb_ecn
   // ==========================================================================
   bubble_t [BUBBLES-1:0] bubble;
   bubble_t [BUBBLES-1:0] bubble_next;
+  logic    [BUBBLES-1:0] bubble_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The valid bits are kept apart, on the free-running clock
+  bubble_t [BUBBLES-1:0] bubble_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   count_t                row_count    [NM_MAX];
   logic                  first;
   logic    [ LEFT_W-1:0] left;
@@ -147,6 +152,13 @@ module bxb_ecn
   logic    [  BUBBLES:0] valid_before;
   logic    [  BUBBLES:0] x_before;
   logic    [  BUBBLES:0] y_before;
+
+  always_comb begin
+    bubble = bubble_data;
+    for (int k = 0; k < BUBBLES; k++) begin
+      bubble[k].valid = bubble_valid[k];
+    end
+  end
 
   assign head         = bubble[0];
   assign row0         = pos_t'(head.row);
@@ -311,16 +323,14 @@ module bxb_ecn
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy      <= 1'b0;
-      first     <= 1'b0;
-      left      <= '0;
-      cur_nm    <= '0;
-      cur_slot  <= '0;
-      next_slot <= '0;
-      next_lap  <= 1'b0;
-      for (int k = 0; k < BUBBLES; k++) begin
-        bubble[k].valid <= 1'b0;
-      end
+      busy         <= 1'b0;
+      first        <= 1'b0;
+      left         <= '0;
+      cur_nm       <= '0;
+      cur_slot     <= '0;
+      next_slot    <= '0;
+      next_lap     <= 1'b0;
+      bubble_valid <= '0;
     end else begin
       if (start || skip) begin
         if (next_slot == SLOT_W'(SLOTS - 1)) begin
@@ -331,28 +341,58 @@ module bxb_ecn
         end
       end
       if (start) begin
-        busy      <= 1'b1;
-        first     <= 1'b1;
-        left      <= LEFT_W'(next_nm) + LEFT_W'(EXTRA);
-        cur_nm    <= next_nm;
-        cur_slot  <= next_slot;
-        bubble    <= '0;
-        bubble[0] <= init;
+        busy         <= 1'b1;
+        first        <= 1'b1;
+        left         <= LEFT_W'(next_nm) + LEFT_W'(EXTRA);
+        cur_nm       <= next_nm;
+        cur_slot     <= next_slot;
+        bubble_valid <= BUBBLES'(1);
       end else if (finish) begin
-        busy <= 1'b0;
-        for (int k = 0; k < BUBBLES; k++) begin
-          bubble[k].valid <= 1'b0;
-        end
+        busy         <= 1'b0;
+        bubble_valid <= '0;
       end else if (extract) begin
-        first  <= 1'b0;
-        left   <= left - 1'b1;
-        bubble <= bubble_next;
+        first <= 1'b0;
+        left  <= left - 1'b1;
+        for (int k = 0; k < BUBBLES; k++) begin
+          bubble_valid[k] <= bubble_next[k].valid;
+        end
       end
     end
   end
 
+  // Frontier data
+  logic frontier_load;
+  logic clk_frontier;
+
+  assign frontier_load = start || (extract && !finish);
+
+  bxb_clk_gate u_frontier_gate (
+      .clk        (clk),
+      .enable     (frontier_load),
+      .test_enable(1'b0),
+      .clk_gated  (clk_frontier)
+  );
+
+  always_ff @(posedge clk_frontier) begin
+    if (start) begin
+      bubble_data    <= '0;
+      bubble_data[0] <= init;
+    end else begin
+      bubble_data <= bubble_next;
+    end
+  end
+
   // Row counts are cleared with the frontier when a check starts
-  always_ff @(posedge clk or negedge rst_n) begin
+  logic clk_rows;
+
+  bxb_clk_gate u_rows_gate (
+      .clk        (clk),
+      .enable     (start || extract),
+      .test_enable(1'b0),
+      .clk_gated  (clk_rows)
+  );
+
+  always_ff @(posedge clk_rows or negedge rst_n) begin
     if (!rst_n) begin
       for (int r = 0; r < NM_MAX; r++) begin
         row_count[r] <= '0;
@@ -361,7 +401,7 @@ module bxb_ecn
       for (int r = 0; r < NM_MAX; r++) begin
         row_count[r] <= '0;
       end
-    end else if (extract) begin
+    end else begin
       row_count[head.row] <= COUNT_W'(col1);
     end
   end
@@ -400,12 +440,19 @@ module bxb_ecn
 
   assign extract_sym = a_sym ^ b_sym;
 
-  always_ff @(posedge clk) begin
-    if (extract) begin
-      pair_sym  <= extract_sym;
-      pair_ldr  <= (head.sum > sum_t'(LDR_MAX)) ? ldr_t'(LDR_MAX) : ldr_t'(head.sum);
-      pair_seen <= extract_seen;
-    end
+  logic clk_pair;
+
+  bxb_clk_gate u_pair_gate (
+      .clk        (clk),
+      .enable     (extract),
+      .test_enable(1'b0),
+      .clk_gated  (clk_pair)
+  );
+
+  always_ff @(posedge clk_pair) begin
+    pair_sym  <= extract_sym;
+    pair_ldr  <= (head.sum > sum_t'(LDR_MAX)) ? ldr_t'(LDR_MAX) : ldr_t'(head.sum);
+    pair_seen <= extract_seen;
   end
 
   // ==========================================================================
@@ -440,10 +487,17 @@ module bxb_ecn
   // spends one cycle past that extraction and never more than nm+4 in all.
   assign stop_pair = reach && !pair_last && (pair_slot == cur_slot);
 
-  always_ff @(posedge clk) begin
-    if (live) begin
-      emitted <= (pair_first ? '0 : emitted) | (SYMBOLS'(1) << pair_sym);
-    end
+  logic clk_emitted;
+
+  bxb_clk_gate u_emitted_gate (
+      .clk        (clk),
+      .enable     (live),
+      .test_enable(1'b0),
+      .clk_gated  (clk_emitted)
+  );
+
+  always_ff @(posedge clk_emitted) begin
+    emitted <= (pair_first ? '0 : emitted) | (SYMBOLS'(1) << pair_sym);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -497,6 +497,19 @@ module tb_cnp;
                    exp[index].ldr
                    ));
             end
+            // Entries past the count are zero
+            if (index >= exp.size() && out_msg[l].entries[e] !== '0) begin
+              fail($sformatf(
+                   "check %0d port %0d lane %0d entry %0d past count %0d: (%0d,%0d), expected zero",
+                   received,
+                   p,
+                   l,
+                   index,
+                   exp.size(),
+                   out_msg[l].entries[e].sym,
+                   out_msg[l].entries[e].ldr
+                   ));
+            end
           end
         end
         cur_beat++;

@@ -52,10 +52,12 @@ module bxb_cnp_ring
   // Entries
   // ==========================================================================
   // LDRs and symbols sit in separate arrays, so the extraction loop of a
-  // step reads only the narrow one. Every entry has its own clock gate,
-  // open in the cycles that write it.
+  // step reads only the narrow one. Every row of 16 entries has its own
+  // clock gate, open in the cycles that write one of its entries. A gate for
+  // each entry took too long in the simulator of the decoder-core tests.
   localparam int unsigned AW = $clog2(DEPTH);
   localparam int unsigned LOW_W = $clog2(BEAT_ENTRIES);
+  localparam int unsigned ROWS = DEPTH / BEAT_ENTRIES;
 
   entry_t                    rotated      [BEAT_ENTRIES];
   logic   [BEAT_ENTRIES-1:0] beat_keep;
@@ -78,49 +80,51 @@ module bxb_cnp_ring
     end
   end
 
-  for (genvar e = 0; e < DEPTH_MAX; e++) begin : g_entry
-    if (e < DEPTH) begin : g_stored
-      localparam int unsigned ROW = e / BEAT_ENTRIES;
-      localparam int unsigned LOW = e % BEAT_ENTRIES;
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
+    logic   [BEAT_ENTRIES-1:0] write;
+    entry_t                    data    [BEAT_ENTRIES];
+    logic                      clk_row;
+    ldr_t                      ldr_q   [BEAT_ENTRIES];
+    sym_t                      sym_q   [BEAT_ENTRIES];
 
-      logic   write;
-      entry_t data;
-      logic   clk_entry;
-      ldr_t   ldr_q;
-      sym_t   sym_q;
-
-      always_comb begin
-        write = 1'b0;
-        data  = rotated[LOW];
-        if (beat_valid && (32'(beat_addr >> LOW_W) == ROW) && rotated_keep[LOW]) begin
-          write = 1'b1;
-        end
+    always_comb begin
+      for (int e = 0; e < BEAT_ENTRIES; e++) begin
+        write[e] = beat_valid && (32'(beat_addr >> LOW_W) == r) && rotated_keep[e];
+        data[e]  = rotated[e];
         for (int w = 0; w < WRITERS; w++) begin
-          if (wr_valid[w] && (AW'(wr_addr[w]) == AW'(e))) begin
-            write = 1'b1;
-            data  = wr_entry[w];
+          if (wr_valid[w] && (AW'(wr_addr[w]) == AW'(r * BEAT_ENTRIES + e))) begin
+            write[e] = 1'b1;
+            data[e]  = wr_entry[w];
           end
         end
       end
-
-      bxb_clk_gate u_gate (
-          .clk        (clk),
-          .enable     (write),
-          .test_enable(1'b0),
-          .clk_gated  (clk_entry)
-      );
-
-      always_ff @(posedge clk_entry) begin
-        ldr_q <= data.ldr;
-        sym_q <= data.sym;
-      end
-
-      assign ldr[e] = ldr_q;
-      assign sym[e] = sym_q;
-    end else begin : g_none
-      assign ldr[e] = '0;
-      assign sym[e] = '0;
     end
+
+    bxb_clk_gate u_gate (
+        .clk        (clk),
+        .enable     (|write),
+        .test_enable(1'b0),
+        .clk_gated  (clk_row)
+    );
+
+    always_ff @(posedge clk_row) begin
+      for (int e = 0; e < BEAT_ENTRIES; e++) begin
+        if (write[e]) begin
+          ldr_q[e] <= data[e].ldr;
+          sym_q[e] <= data[e].sym;
+        end
+      end
+    end
+
+    for (genvar e = 0; e < BEAT_ENTRIES; e++) begin : g_out
+      assign ldr[r*BEAT_ENTRIES+e] = ldr_q[e];
+      assign sym[r*BEAT_ENTRIES+e] = sym_q[e];
+    end
+  end
+
+  for (genvar e = DEPTH; e < DEPTH_MAX; e++) begin : g_none
+    assign ldr[e] = '0;
+    assign sym[e] = '0;
   end
 
   // ==========================================================================

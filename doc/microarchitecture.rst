@@ -158,7 +158,8 @@ value and a negative difference counted as zero (a reader may have passed
 checks that the writer has not reached). A forward step f_k of a check with
 dc = k + 1 applies the same test to the readers of V_{k+1}. The progress
 pointers are registers and only grow, so the test can only be late, never
-early. Every entry that the step writes for c then lies less than D entries
+early. For that reason the test is also made one cycle ahead (section
+2.3.3) without loss of safety. Every entry that the step writes for c then lies less than D entries
 above the progress pointer of every reader, so it cannot be an entry that a
 reader still needs. The input rings have no such test, because the input
 cannot wait. Their space is guaranteed by the credits of section 2.3.4. The
@@ -192,22 +193,39 @@ the OR of two registers and the read is a single D-way multiplexer of 5-bit
 values behind a 2:1 ring choice. The fill state (count and done) of both
 operands is registered from the next state of the rings as before.
 
+The table entry of the next check of a step is looked up one cycle ahead and
+registered: arrival, dc above the step index, nm, ring choice, both operand
+block addresses, block end and the space test of section 2.3.2. The copy is
+valid only when the step took no check in the cycle of the lookup, so its
+next-slot pointer is unchanged, and the check had arrived by then. The start
+decision then reads registers only and not the check table. A step can
+therefore take a check at most every second cycle, which leaves the rate
+untouched because a check lasts at least nm + 4 = 8 cycles. The latencies of
+section 2.3.6 did not change.
+
 Each ring keeps the count and a done flag of every check in the table
 (``bxb_pkg::CNP_CHECKS`` of them), cleared on arrival. The decision unit
-reads V one entry per cycle and compares it with every entry of the U ring
-at once. A mask, registered once U is complete, keeps the entries of the
-block, so reads of V start one cycle after U is complete. The minimum over
-the unmatched U entries is reduced in three registered steps (16-entry
-groups, the 10 group results with gamma of V, the final compare), which
-adds one cycle to the decision. The 10 group results are reduced by a
-balanced tree of four levels, and on a tie the lower group wins.
+reads V one entry per cycle and compares it with the U block. A block of at
+most 32 entries starts at a multiple of its size, so it lies inside one
+aligned window of 32 entries of the U ring. The window number and a mask of
+the block inside it are registered once U is complete, so reads of V start
+one cycle after U is complete, and every compare works on the 32 entries of
+the window behind a 5:1 multiplexer. The minimum over the unmatched U
+entries is reduced in three registered steps (four groups of 8 entries, the
+4 group results with gamma of V, the final compare), which adds one cycle to
+the decision. Symbols inside a block are distinct, so no two candidates tie.
 
-The output stage reads a beat of the V ring of a port as one row of 16
-entries, chosen by the block base and the beat, and shifts the row by the
-offset of the block inside it in steps of four entries, the smallest block.
-Entries past the count of the message are set to zero in every port before
-the port is chosen, so the port choice (``out_port``) passes only an 8:1
-multiplexer on its way to the lane output.
+The output stage of a port (``bxb_cnp_port``) reads a beat of the V ring as
+one row of 16 entries, chosen by the block base and the beat, and shifts
+the row by the offset of the block inside it in steps of four entries, the
+smallest block. Entries past the count of the message are set to zero in
+every port before the port is chosen. The lane registers the chosen beat
+(count, entries and decision) when ``out_load`` is high. That register is
+part of the output register of ``bxb_cnp``, which keeps only the port, tag,
+``first`` and ``last`` beside it, so no cycle is added. The lane reports the
+decision state of every port and slot (``out_ready``, one word of ports per
+slot), and ``bxb_cnp`` selects the slot itself. No lane output depends on
+``out_slot``, ``out_port`` or ``out_beat`` without a register between.
 
 2.3.4 Credits
 ~~~~~~~~~~~~~
@@ -373,16 +391,42 @@ lane (``make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f``).
    Ring entries (8 x 160, 8 x 128, 10 x 64)      38,272
    Ring counts and done flags                    2,184
    Elementary steps (18)                         about 14,300
-   Step operands and progress                    about 800
-   Decision units and results                    about 4,000
-   Total by count                                about 59,600
-   Total from synthesis                          59,976
+   Step operands, look-ahead and progress        about 1,400
+   Decision units and results                    about 2,300
+   Output register                               222
+   Total by count                                about 58,700
+   Total from synthesis                          59,078
    ============================================  ============
 
 The count is above 40,000 for two reasons. The input rings must hold every
 check that the credits let in, which at nm = 32 is five checks (20,800
 flops), and each elementary step keeps its frontier, row counts and 256-bit
 emitted set (about 800 flops), which the ring rework does not touch.
+
+Most of these flops load rarely, so they take their clock from a clock gate
+(``bxb_clk_gate``). A ring has one gate for each row of 16 entries, which
+opens in the cycles that write an entry of the row, and each entry keeps its
+own load enable behind it. A gate for each entry synthesized smaller, but
+the 47,000 gates of the decoder core made its simulator runs too slow.
+Counts, done flags, valid bits and every other control register stay on the
+free-running clock. The gated banks are listed below with the flops behind
+each gate.
+
+.. table:: Clock gates of one lane
+
+   ==================================  ======  =====  ==================================
+   Bank                                Gates   Each   Enable
+   ==================================  ======  =====  ==================================
+   Ring row (16 LDRs and symbols)      184     208    a write to an entry of the row
+   Step frontier data                  18      288    start or extraction, not finish
+   Step row counts                     18      192    start or extraction
+   Step extracted pair                 18      14     extraction
+   Step emitted set                    18      256    a live pair in the filter
+   Output register                     1       222    ``out_load``
+   ==================================  ======  =====  ==================================
+
+Of the 59,078 flops of the synthesized lane, 51,994 (88.0 %) are behind a
+gate.
 
 The synthesis results of one lane at the ASAP7 slow corner against the
 2.5 ns clock (``make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f``) are
@@ -393,19 +437,18 @@ listed below.
    ===================================  ==============
    Figure                               Value
    ===================================  ==============
-   Cells                                619,303
-   Flops                                59,976
-   Area                                 81,694.9 µm²
-   Worst setup slack, netlist           -223.1 ps
-   Worst setup slack, layout estimate   +41.0 ps
+   Cells                                385,337
+   Flops                                59,078
+   Clock gates                          257
+   Area                                 52,688.1 µm²
+   Worst setup slack, netlist           +54.7 ps
+   Worst setup slack, layout estimate   +8.7 ps
    ===================================  ==============
 
-The worst netlist paths lie inside the lane. They run from the U ring
-symbols to the 16-entry group minima of a decision unit (``part_u``), four
-levels of 13-bit compares in the handoff cycle, and from the check-table
-mode (``slot_mode``) through the slot multiplexer into the frontier of an
-elementary step. The latest path of the layout estimate runs from
-``slot_base`` through the output beat read to ``out_entries``.
+The worst netlist paths run from the window register of a decision unit
+through the 5:1 window multiplexer and three levels of 13-bit compares to
+the group minima (``part_u``), and so does the latest path of the layout
+estimate.
 
 3 Message memory
 ================

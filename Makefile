@@ -265,7 +265,7 @@ SYN_TOP     ?= bxb_top
 SYN_F       ?= rtl/$(SYN_TOP).f
 SYN_SDC     ?= syn/bxb.sdc
 SYN_THREADS ?= 2
-# Modules left as empty instances in make synth, such as the lanes of a unit
+# Modules left as black boxes in make synth, such as SYN_BLACKBOX=bxb_cnp_lane
 SYN_BLACKBOX ?=
 
 # Units of the top that stay apart in the netlist, for figures per unit

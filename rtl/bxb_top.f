@@ -32,6 +32,7 @@ rtl/bxb_intrinsic.sv
 rtl/bxb_ecn.sv
 rtl/bxb_cnp_ring.sv
 rtl/bxb_cnp_dec.sv
+rtl/bxb_cnp_port.sv
 rtl/bxb_cnp_lane.sv
 rtl/bxb_cnp.sv
 rtl/bxb_vnu_lane.sv

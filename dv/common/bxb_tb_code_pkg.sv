@@ -8,6 +8,7 @@ package bxb_tb_code_pkg;
   import bxb_pkg::*;
 
   localparam int unsigned PORT_COUNT = CFG_DEFAULT.ports;
+  localparam int unsigned VECTOR_VERSION = 1;
 
   // ==========================================================================
   // Token reader
@@ -34,6 +35,15 @@ package bxb_tb_code_pkg;
         return 0;
       end
       return value;
+    endfunction
+
+    // Format version, code count and frame count; 0 on a wrong version
+    function bit read_header(output int unsigned code_count, output int unsigned frame_count);
+      int unsigned version;
+      version     = next();
+      code_count  = next();
+      frame_count = next();
+      return !broken && version == VECTOR_VERSION;
     endfunction
   endclass
 
@@ -81,6 +91,29 @@ package bxb_tb_code_pkg;
         h[b]     = file.next();
       end
       derive();
+    endfunction
+
+    // A code file of dv/tests/cases, in decimal; 0 when it cannot be read
+    function bit read_code_file(string file_path);
+      int fd;
+      int got;
+      fd = $fopen(file_path, "r");
+      if (fd == 0) return 1'b0;
+      got   = $fscanf(fd, "%d %d %d %d %d", q, z, mb, nb, blocks);
+      index = 0;
+      m     = $clog2(q);
+      row   = new[blocks];
+      col   = new[blocks];
+      shift = new[blocks];
+      h     = new[blocks];
+      slot  = new[blocks];
+      for (int b = 0; b < blocks && got == 5; b++) begin
+        if ($fscanf(fd, "%d %d %d %d", row[b], col[b], shift[b], h[b]) != 4) got = 0;
+      end
+      $fclose(fd);
+      if (got != 5) return 1'b0;
+      derive();
+      return 1'b1;
     endfunction
 
     // Column weight, edge slot and edge base of interface section 5.4
@@ -178,6 +211,18 @@ package bxb_tb_code_pkg;
         if ((x & q) != 0) x ^= poly;
       end
       return product;
+    endfunction
+
+    // Inverse by powering, a^(q-2)
+    function int unsigned gf_inv(int unsigned a);
+      int unsigned value;
+      value = 1;
+      for (int unsigned i = 0; i < q - 2; i++) value = gf_mul(value, a);
+      return value;
+    endfunction
+
+    function int unsigned gf_div(int unsigned a, int unsigned b);
+      return gf_mul(a, gf_inv(b));
     endfunction
 
     // Number of nonzero syndromes of a word

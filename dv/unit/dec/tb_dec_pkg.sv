@@ -11,7 +11,6 @@ package tb_dec_pkg;
   import bxb_pkg::*;
   import bxb_tb_code_pkg::*;
 
-  localparam int unsigned VECTOR_VERSION = 1;
   localparam int unsigned LANE_COUNT = 16;
   localparam int unsigned ENTRY_COUNT = 32;
 
@@ -189,14 +188,10 @@ package tb_dec_pkg;
   function automatic bit read_vectors(input string path, ref vector_code codes[$],
                                       ref dec_frame frames[$]);
     vector_file  file;
-    int unsigned version;
     int unsigned code_count;
     int unsigned frame_count;
-    file        = new(path);
-    version     = file.next();
-    code_count  = file.next();
-    frame_count = file.next();
-    if (file.broken || version != VECTOR_VERSION) return 1'b0;
+    file = new(path);
+    if (!file.read_header(code_count, frame_count)) return 1'b0;
     for (int unsigned c = 0; c < code_count; c++) begin
       vector_code code;
       code = new();

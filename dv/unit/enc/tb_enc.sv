@@ -654,7 +654,6 @@ module tb_enc;
   // ==========================================================================
   initial begin
     vector_file  file;
-    int unsigned version;
     int unsigned code_count;
     int unsigned frame_count;
     int unsigned seq;
@@ -677,11 +676,8 @@ module tb_enc;
 
     // vectors
     file = new(vector_path);
-    version = file.next();
-    code_count = file.next();
-    frame_count = file.next();
-    if (file.broken || version != VECTOR_VERSION) begin
-      $display("FAIL tb_enc: cannot read %s (version %0d)", vector_path, version);
+    if (!file.read_header(code_count, frame_count)) begin
+      $display("FAIL tb_enc: cannot read %s or wrong format version", vector_path);
       $fatal(1, "vectors");
     end
     for (int unsigned i = 0; i < code_count; i++) begin

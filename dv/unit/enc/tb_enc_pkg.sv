@@ -11,8 +11,6 @@ package tb_enc_pkg;
   import bxb_pkg::*;
   import bxb_tb_code_pkg::*;
 
-  localparam int unsigned VECTOR_VERSION = 1;
-
   // Frame kinds of the vector file
   localparam int unsigned KIND_NORMAL = 0;
   localparam int unsigned KIND_READ_ERROR = 1;

@@ -697,6 +697,17 @@ module tb_enc;
     end
     $display("tb_enc: %0d codes, %0d frames from %s", codes.size(), frames.size(), vector_path);
 
+    // the model's solve constants against the rules of the specification
+    foreach (codes[i]) begin
+      enc_solve_t constants;
+      if (!codes[i].spec_solve(constants)) begin
+        fail($sformatf("code %0d: not encodable by the rules of the specification", i));
+      end else if (constants != codes[i].parity) begin
+        fail($sformatf(
+             "code %0d: solve constants %p, the model gives %p", i, constants, codes[i].parity));
+      end
+    end
+
     // reset
     repeat (4) @(posedge clk);
     #1;

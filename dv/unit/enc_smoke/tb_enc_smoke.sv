@@ -5,6 +5,8 @@
 module tb_enc_smoke;
 
   import bxb_pkg::*;
+  import bxb_tb_code_pkg::*;
+  import tb_enc_pkg::*;
 
   localparam cfg_t CFG = CFG_DEFAULT;
   localparam int unsigned CYCLES_MAX = 200000;
@@ -29,173 +31,11 @@ module tb_enc_smoke;
   always @(posedge clk) cycle <= cycle + 1;
 
   // ==========================================================================
-  // Code, read from a code file of the project
+  // Code, read from a code file of the project, and its solve constants by
+  // the rules of the interface specification
   // ==========================================================================
-  int q;
-  int z;
-  int mb;
-  int nb;
-  int kb;
-  int field;
-  int brow  [$];
-  int bcol  [$];
-  int bshift[$];
-  int bh    [$];
-
-  function automatic int q1();
-    return q - 1;
-  endfunction
-
-  function automatic int gf_log(input int value);
-    case (field)
-      0:       return int'(bxb_gf_tables_pkg::LOG_GF16[value]);
-      1:       return int'(bxb_gf_tables_pkg::LOG_GF64[value]);
-      default: return int'(bxb_gf_tables_pkg::LOG_GF256[value]);
-    endcase
-  endfunction
-
-  function automatic int gf_alog(input int exponent);
-    int e;
-    e = exponent % q1();
-    case (field)
-      0:       return int'(bxb_gf_tables_pkg::ALOG_GF16[e]);
-      1:       return int'(bxb_gf_tables_pkg::ALOG_GF64[e]);
-      default: return int'(bxb_gf_tables_pkg::ALOG_GF256[e]);
-    endcase
-  endfunction
-
-  function automatic int gf_mul(input int a, input int b);
-    if (a == 0 || b == 0) return 0;
-    return gf_alog(gf_log(a) + gf_log(b));
-  endfunction
-
-  function automatic int gf_div(input int a, input int b);
-    if (a == 0) return 0;
-    return gf_alog(gf_log(a) + q1() - gf_log(b));
-  endfunction
-
-  task automatic read_code(input string path);
-    int fd;
-    int count;
-    int r;
-    int c;
-    int s;
-    int h;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "tb_enc_smoke: cannot open %s", path);
-    void'($fscanf(fd, "%d %d %d %d %d", q, z, mb, nb, count));
-    for (int b = 0; b < count; b++) begin
-      void'($fscanf(fd, "%d %d %d %d", r, c, s, h));
-      brow.push_back(r);
-      bcol.push_back(c);
-      bshift.push_back(s);
-      bh.push_back(h);
-    end
-    $fclose(fd);
-    field = (q == 16) ? 0 : (q == 64) ? 1 : 2;
-    kb = nb - mb;
-  endtask
-
-  // ==========================================================================
-  // Encodability and solve constants, from the interface specification
-  // ==========================================================================
-  enc_solve_t parity;
-  bit         encodable;
-
-  task automatic derive();
-    int upper[16];
-    int lower[16];
-    int weight[16];
-    int term_shift[$];
-    int term_coef[$];
-    int b_index;
-    int a_index;
-    int step;
-    int len;
-    int power;
-    encodable = 1'b1;
-    parity = '0;
-    for (int i = 0; i < brow.size(); i++) begin
-      if (bcol[i] > kb) begin
-        if (bshift[i] != 0) encodable = 1'b0;
-        if (brow[i] == bcol[i] - kb - 1) upper[bcol[i]-kb] = bh[i];
-        else if (brow[i] == bcol[i] - kb) lower[bcol[i]-kb] = bh[i];
-        else encodable = 1'b0;
-      end
-    end
-    weight[0] = 1;
-    for (int t = 1; t < mb; t++) begin
-      weight[t] = gf_div(gf_mul(weight[t-1], upper[t]), lower[t]);
-    end
-    for (int i = 0; i < brow.size(); i++) begin
-      if (bcol[i] == kb) begin
-        int found;
-        found = -1;
-        foreach (term_shift[k]) if (term_shift[k] == bshift[i]) found = k;
-        if (found < 0) begin
-          term_shift.push_back(bshift[i]);
-          term_coef.push_back(gf_mul(weight[brow[i]], bh[i]));
-        end else begin
-          term_coef[found] ^= gf_mul(weight[brow[i]], bh[i]);
-        end
-      end
-    end
-    for (int k = term_shift.size() - 1; k >= 0; k--) begin
-      if (term_coef[k] == 0) begin
-        term_shift.delete(k);
-        term_coef.delete(k);
-      end
-    end
-    if (term_shift.size() == 1) begin
-      parity.beta  = sym_t'(gf_div(1, term_coef[0]));
-      parity.tau   = SHIFT_W'(term_shift[0]);
-      parity.len   = ENC_LEN_W'(1);
-      parity.kappa = sym_t'(1);
-    end else if (term_shift.size() == 2) begin
-      b_index = (term_shift[0] < term_shift[1]) ? 0 : 1;
-      a_index = 1 - b_index;
-      parity.c = sym_t'(gf_div(term_coef[a_index], term_coef[b_index]));
-      parity.beta = sym_t'(gf_div(1, term_coef[b_index]));
-      parity.tau = SHIFT_W'(term_shift[b_index]);
-      step = term_shift[a_index] - term_shift[b_index];
-      parity.delta = SHIFT_W'(step);
-      len = 1;
-      while ((len * step) % z != 0) len++;
-      parity.len = ENC_LEN_W'(len);
-      power = 1;
-      for (int i = 0; i < len; i++) power = gf_mul(power, int'(parity.c));
-      if (power == 1) encodable = 1'b0;
-      else parity.kappa = sym_t'(gf_div(1, 1 ^ power));
-    end else begin
-      encodable = 1'b0;
-    end
-  endtask
-
-  function automatic row_info_t row_of(input int r);
-    row_info_t info;
-    info = '0;
-    for (int i = 0; i < brow.size(); i++) begin
-      if (brow[i] == r) begin
-        info.port[info.dc].col = COL_W'(bcol[i]);
-        info.port[info.dc].shift = SHIFT_W'(bshift[i]);
-        info.port[info.dc].h = sym_t'(bh[i]);
-        info.dc = info.dc + 1'b1;
-      end
-    end
-    return info;
-  endfunction
-
-  function automatic code_info_t code_of();
-    code_info_t info;
-    info = '0;
-    info.valid = 1'b1;
-    info.encodable = encodable;
-    info.field = field_e'(field);
-    info.zsel = zsel_e'(z / 16 - 1);
-    info.mb = (ROW_W + 1)'(mb);
-    info.nb = (COL_W + 1)'(nb);
-    return info;
-  endfunction
+  enc_code                 code;
+  enc_solve_t              parity;
 
   // ==========================================================================
   // DUT
@@ -298,8 +138,8 @@ module tb_enc_smoke;
       end
       if (ct_req_valid && ct_req_ready) begin
         enc_ct_rsp_t rsp;
-        rsp.code = code_of();
-        rsp.row = row_of(int'(ct_req.row));
+        rsp.code = code.info();
+        rsp.row = code.row_info(int'(ct_req.row));
         rsp.parity = parity;
         ct_queue.push_back(rsp);
         ct_due.push_back(cycle + $urandom_range(0, 2));
@@ -432,46 +272,37 @@ module tb_enc_smoke;
   endfunction
 
   function automatic bit untouched(input int job_index);
-    for (int n = 0; n < nb * z; n++) begin
+    for (int n = 0; n < int'(code.n()); n++) begin
       if (mem.exists(CW_BASE + JOB_STRIDE * longint'(job_index) + longint'(n))) return 0;
     end
     return 1;
   endfunction
 
   task automatic check_codeword(input int job_index);
-    int syndrome;
+    logic [7:0] word[];
     int mask;
-    mask = q - 1;
-    for (int n = 0; n < nb * z; n++) begin
-      if (cw_symbol(job_index, n) > mask) begin
+    int weight;
+    mask = int'(code.q) - 1;
+    word = new[code.n()];
+    foreach (word[n]) word[n] = 8'(cw_symbol(job_index, n));
+    foreach (word[n]) begin
+      if (int'(word[n]) > mask) begin
         $error("tb_enc_smoke: job %0d symbol %0d has bits above m", job_index, n);
         errors++;
         return;
       end
     end
-    for (int n = 0; n < kb * z; n++) begin
-      if (cw_symbol(
-              job_index, n
-          ) != (int'(mem[INFO_BASE+JOB_STRIDE*longint'(job_index)+longint'(n)]) & mask)) begin
+    for (int n = 0; n < int'(code.k()); n++) begin
+      if (int'(word[n]) != (int'(mem[INFO_BASE+JOB_STRIDE*longint'(job_index)+longint'(n)]) & mask)) begin
         $error("tb_enc_smoke: job %0d information symbol %0d changed", job_index, n);
         errors++;
         return;
       end
     end
-    for (int r = 0; r < mb; r++) begin
-      for (int t = 0; t < z; t++) begin
-        syndrome = 0;
-        for (int i = 0; i < brow.size(); i++) begin
-          if (brow[i] == r) begin
-            syndrome ^= gf_mul(bh[i], cw_symbol(job_index, bcol[i] * z + (t + bshift[i]) % z));
-          end
-        end
-        if (syndrome != 0) begin
-          $error("tb_enc_smoke: job %0d check %0d fails", job_index, r * z + t);
-          errors++;
-          return;
-        end
-      end
+    weight = code.syndrome_weight(word);
+    if (weight != 0) begin
+      $error("tb_enc_smoke: job %0d fails %0d checks", job_index, weight);
+      errors++;
     end
   endtask
 
@@ -513,9 +344,10 @@ module tb_enc_smoke;
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 12;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 0;
     if (!$value$plusargs("faults=%d", fault_pct)) fault_pct = 0;
-    read_code(path);
-    derive();
-    if (!encodable) $fatal(1, "tb_enc_smoke: %s is not encodable", path);
+    code = new();
+    if (!code.read_code_file(path)) $fatal(1, "tb_enc_smoke: cannot read %s", path);
+    code.encodable = code.spec_solve(parity);
+    if (!code.encodable) $fatal(1, "tb_enc_smoke: %s is not encodable", path);
     errors = 0;
     cycle  = 0;
     sent   = 0;
@@ -526,11 +358,11 @@ module tb_enc_smoke;
     job = '0;
     for (int j = 0; j < jobs; j++) begin
       job_read_err[j]   = ($urandom_range(0, 99) < fault_pct);
-      job_err_beat[j]   = $urandom_range(0, kb * z / 16 - 1);
+      job_err_beat[j]   = $urandom_range(0, code.k() / 16 - 1);
       job_write_err[j]  = ($urandom_range(0, 99) < fault_pct);
       job_abort_in[j]   = ($urandom_range(0, 99) < fault_pct) ? $urandom_range(0, 150) : -1;
       job_abort_sent[j] = 1'b0;
-      for (int n = 0; n < kb * z; n++) begin
+      for (int n = 0; n < int'(code.k()); n++) begin
         mem[INFO_BASE+JOB_STRIDE*longint'(j)+longint'(n)] = 8'($urandom_range(0, 255));
       end
     end
@@ -545,7 +377,7 @@ module tb_enc_smoke;
       if (sent < jobs) begin
         job_valid <= 1'b1;
         job.seq <= SEQ_W'(sent);
-        job.info <= code_of();
+        job.info <= code.info();
         job.info_addr <= INFO_BASE + JOB_STRIDE * longint'(sent);
         job.cw_addr <= CW_BASE + JOB_STRIDE * longint'(sent);
       end else begin

@@ -192,6 +192,9 @@ def plan_load_rate():
 
 RANDOM_CODES = [REFERENCE, "gf16_z16_n64", "gf16_z32_n384", "gf16_dv3_z48_n384",
                 "gf64_dv3_z16_n192", "gf64_mixed_z32_n384", "gf256_z16_n128", "gf256_z48_n576"]
+# Codes of the random test that only encode jobs use, neither encodable: a
+# weight-3 first parity column of three shifts and a singular circulant
+RANDOM_ENCODE_ONLY = ["gf64_w3_z48_n480", "gf64_singular_z16_n64"]
 RANDOM_LIMITS = [1, 2, 3, 4, 5, 6, 8, 10, 12, 16, 20, 24, 32]
 
 # Model and simulation time grow with edges * nm * iterations; frames above
@@ -257,7 +260,12 @@ def plan_random():
     for index in range(22):
         name = rng.choice(RANDOM_CODES)
         frames.append(random_frame(rng, name, codes[name], 1450 + index))
-    return RANDOM_CODES, frames
+
+    # Two encode vectors of every code, the CRC on the second
+    for index, name in enumerate(RANDOM_CODES + RANDOM_ENCODE_ONLY):
+        for k in range(2):
+            frames.append(Frame(name, 0, 0, crc * k, 0.0, 1480 + 2 * index + k, encode=True))
+    return RANDOM_CODES + RANDOM_ENCODE_ONLY, frames
 
 
 def plan_irq():

@@ -38,6 +38,7 @@ $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(test))))
 codeword_check   = $(PYTHON) dv/tb/check_codewords.py --expect-log $(1).log $(1).dump
 top_encode_POST   = $(codeword_check)
 top_enc_rate_POST = $(codeword_check)
+top_random_POST   = $(codeword_check)
 
 # Cycles per codeword of the reference code, back to back
 .PHONY: enc-rate

@@ -4,13 +4,17 @@
 
 // Vectors 0 to 13 are directed corners (nm = q at GF(16), limits 1 and 32,
 // CRC failure, limit failures, early stop, a fully shortened block column,
-// HARQ input and output, Z = 48, dc = 8, N = 576), the others a drawn pool
-// over the eight test codes. Definition d sits in entry d. Entries 8 to 11
-// hold drawn definitions and are rewritten while jobs run. Entry 15 is
-// never programmed.
+// HARQ input and output, Z = 48, dc = 8, N = 576), then a drawn pool over
+// the eight test codes, then two encode vectors of each of the ten codes.
+// Definition d sits in entry d, and definitions 8 and 9 (encode only, not
+// encodable) sit in entries 12 and 13. Entries 8 to 11 hold drawn encodable
+// definitions and are rewritten while jobs run. Entry 15 is never
+// programmed.
 class test_random extends bxb_tb_test;
   localparam int unsigned DIRECTED = 14;
   localparam int unsigned DEFINITIONS = 8;
+  localparam int unsigned ENCODE_ONLY = 2;
+  localparam int unsigned ENCODE_ONLY_ENTRY = 12;
   localparam int unsigned SWAP_FIRST = 8;
   localparam int unsigned SWAP_LAST = 11;
   localparam int unsigned UNPROGRAMMED = 15;
@@ -25,14 +29,23 @@ class test_random extends bxb_tb_test;
     MIX_SOFT_WRITE_ERROR,
     MIX_DESC_READ_ERROR,
     MIX_INVALID_DESC,
-    MIX_INVALID_CODE
+    MIX_INVALID_CODE,
+    MIX_ENCODE,
+    MIX_ENC_ABORT_READING,
+    MIX_ENC_ABORT_ANYWHERE,
+    MIX_ENC_INFO_ERROR,
+    MIX_ENC_CW_ERROR,
+    MIX_KINDS
   } mix_e;
 
   int          entry_def          [16];
   bit          entry_locked       [16];
   bxb_tb_job   entry_jobs         [16] [  $];
   bit          abort_pending      [ 2] [256];
-  int unsigned vector_count;
+  int unsigned decode_ids         [ $];
+  int unsigned encode_ids         [ $];
+  int unsigned encodable_ids      [ $];
+  bit          desc_error_armed;
   int unsigned job_count;
   int unsigned batch_count;
 
@@ -40,6 +53,7 @@ class test_random extends bxb_tb_test;
   bxb_tb_job   armed              [ $];
   bxb_tb_job   loading_aborts     [ $];
   bxb_tb_job   unfetched_aborts   [ $];
+  bxb_tb_job   reading_aborts     [ $];
 
   // scenarios reached
   int unsigned held_aborts;
@@ -48,7 +62,11 @@ class test_random extends bxb_tb_test;
   int unsigned rewrites;
   int unsigned rewrites_in_flight;
   int unsigned ring_jobs          [ 2];
-  int unsigned mix_count          [10];
+  int unsigned mix_count          [MIX_KINDS];
+  int unsigned encode_held_aborts;
+  int unsigned encode_strict_aborts;
+  int unsigned encode_late_aborts;
+  int unsigned rewrites_with_encodes;
 
   function new(bxb_tb_env env);
     super.new(env);
@@ -77,10 +95,23 @@ class test_random extends bxb_tb_test;
     return candidates[env.rng.range(0, candidates.size()-1)];
   endfunction
 
+  function bit is_encode_mix(mix_e mix);
+    return mix inside {MIX_ENCODE, MIX_ENC_ABORT_READING, MIX_ENC_ABORT_ANYWHERE,
+                       MIX_ENC_INFO_ERROR, MIX_ENC_CW_ERROR};
+  endfunction
+
+  // Encode vectors of a code that is not encodable only run plain, since
+  // their jobs end at validation
+  function int unsigned draw_id(mix_e mix);
+    if (mix == MIX_ENCODE) return encode_ids[env.rng.range(0, encode_ids.size() - 1)];
+    if (is_encode_mix(mix)) return encodable_ids[env.rng.range(0, encodable_ids.size() - 1)];
+    return decode_ids[env.rng.range(0, decode_ids.size() - 1)];
+  endfunction
+
   // A vector that suits the mix entry and has a usable code entry
   function int pick_vector(mix_e mix, int forced);
     for (int attempt = 0; attempt < 200; attempt++) begin
-      int unsigned id = (forced >= 0) ? forced : env.rng.range(0, vector_count - 1);
+      int unsigned id = (forced >= 0) ? forced : draw_id(mix);
       if (mix == MIX_SOFT_READ_ERROR && !has_flag(id, FLAG_HARQ_IN)) continue;
       if (mix == MIX_SOFT_WRITE_ERROR && !has_flag(id, FLAG_HARQ_OUT)) continue;
       if (mix == MIX_INVALID_CODE || entry_for(id) >= 0) return id;
@@ -89,8 +120,19 @@ class test_random extends bxb_tb_test;
     return -1;
   endfunction
 
-  function mix_e draw_mix();
+  function mix_e draw_encode_mix();
     int unsigned roll = env.rng.range(0, 99);
+    if (roll < 10) return MIX_ENC_ABORT_READING;
+    if (roll < 22) return MIX_ENC_ABORT_ANYWHERE;
+    if (roll < 30) return MIX_ENC_INFO_ERROR;
+    if (roll < 38) return MIX_ENC_CW_ERROR;
+    return MIX_ENCODE;
+  endfunction
+
+  function mix_e draw_mix();
+    int unsigned roll;
+    if (env.rng.chance(25)) return draw_encode_mix();
+    roll = env.rng.range(0, 99);
     if (roll < 6) return MIX_ABORT_LOADING;
     if (roll < 14) return MIX_ABORT_ANYWHERE;
     if (roll < 17) return MIX_LLR_READ_ERROR;
@@ -167,6 +209,37 @@ class test_random extends bxb_tb_test;
     end
   endtask
 
+  // Information data held back until after the abort, so the codeword
+  // write cannot have started
+  task abort_reading(bxb_tb_job job);
+    while (job.info.reads_open() == 0 && !job.done) env.wait_cycles(1);
+    if (job.done) begin
+      env.fail({job.name(), ": completed with its information reads held"});
+      job.info.hold_reads = 0;
+      return;
+    end
+    env.wait_cycles(env.rng.range(1, 40));
+    if (job.info.reads_open() > 0) encode_held_aborts++;
+    abort_job(job);
+    env.wait_cycles(env.rng.range(20, 200));
+    job.info.hold_reads = 0;
+  endtask
+
+  // The codeword is written only after every information beat has arrived.
+  // With a burst still open, or none issued, once the abort write has
+  // finished, the write had not started, so the job must end ABORTED.
+  task abort_encode_anywhere(bxb_tb_job job);
+    env.wait_cycles(env.rng.range(0, 800));
+    if (job.done) return;
+    abort_job(job);
+    if (!job.done && (job.info.reads_issued == 0 || job.info.reads_open() > 0)) begin
+      job.expect_kind = EXPECT_ABORTED;
+      encode_strict_aborts++;
+    end else begin
+      encode_late_aborts++;
+    end
+  endtask
+
   // ==========================================================================
   // Submission
   // ==========================================================================
@@ -188,6 +261,7 @@ class test_random extends bxb_tb_test;
     end while (waited < 100000);
     check(env.sb.unfetched[job.ring].size() == 0, "ring never drained for a descriptor error");
     env.ring_region[job.ring].read_errors = 1;
+    desc_error_armed = 1;
     job.expect_kind = EXPECT_DESC_ERROR;
   endtask
 
@@ -213,7 +287,8 @@ class test_random extends bxb_tb_test;
     end
     ring = env.rng.range(0, 1);
     if (ring1_stopped && (mix == MIX_DESC_READ_ERROR || env.ring_free(1) == 0)) ring = 0;
-    job = env.make_job(id, ring, entry);
+    if (is_encode_mix(mix)) job = env.make_encode_job(id, ring, entry);
+    else job = env.make_job(id, ring, entry);
     entry_jobs[entry].push_back(job);
     mix_count[int'(mix)]++;
 
@@ -247,10 +322,27 @@ class test_random extends bxb_tb_test;
       MIX_INVALID_DESC:    break_descriptor(job);
       MIX_INVALID_CODE:    job.expect_kind = EXPECT_INVALID_CODE;
       MIX_DESC_READ_ERROR: arm_descriptor_error(job);
-      default:             ;
+      MIX_ENC_ABORT_READING: begin
+        job.expect_kind     = EXPECT_ABORTED;
+        job.info.hold_reads = 1;
+        reading_aborts.push_back(job);
+      end
+      MIX_ENC_ABORT_ANYWHERE: job.expect_kind = EXPECT_ABORTED_OR_MODEL;
+      MIX_ENC_INFO_ERROR: begin
+        job.info.read_errors = 1;
+        job.expect_kind      = EXPECT_INFO_READ_ERROR;
+        armed.push_back(job);
+      end
+      MIX_ENC_CW_ERROR: begin
+        job.cw.write_errors = 1;
+        job.expect_kind     = EXPECT_CW_WRITE_ERROR;
+        armed.push_back(job);
+      end
+      default: ;
     endcase
 
     submit_one(job);
+    desc_error_armed = 0;
     case (mix)
       MIX_ABORT_LOADING: begin
         fork
@@ -262,6 +354,18 @@ class test_random extends bxb_tb_test;
         fork
           automatic bxb_tb_job target = job;
           abort_anywhere(target);
+        join_none
+      end
+      MIX_ENC_ABORT_READING: begin
+        fork
+          automatic bxb_tb_job held = job;
+          abort_reading(held);
+        join_none
+      end
+      MIX_ENC_ABORT_ANYWHERE: begin
+        fork
+          automatic bxb_tb_job target = job;
+          abort_encode_anywhere(target);
         join_none
       end
       default: ;
@@ -305,8 +409,44 @@ class test_random extends bxb_tb_test;
   // Code table rewrite with jobs in flight
   // ==========================================================================
   function bit validated(bxb_tb_job job);
+    if (job.encode) return job.done || job.info.reads_issued > 0;
     return job.done || job.llr.reads_issued > 0;
   endfunction
+
+  function int unsigned draw_swap_definition();
+    int unsigned encodable[$];
+    for (int unsigned d = 0; d < DEFINITIONS; d++) begin
+      if (env.vectors.codes[d].encodable) encodable.push_back(d);
+    end
+    return encodable[env.rng.range(0, encodable.size() - 1)];
+  endfunction
+
+  // An encode job of the entry's old code, its information held until after
+  // the commit. It goes in once every other job on the entry has taken its
+  // slot, because an encode job behind it could not start before the commit.
+  task submit_swap_encode(int unsigned entry, output bxb_tb_job job);
+    int unsigned candidates[$];
+    foreach (encodable_ids[i]) begin
+      if (int'(env.vec(encodable_ids[i]).code_def) == entry_def[entry])
+        candidates.push_back(encodable_ids[i]);
+    end
+    job = null;
+    if (candidates.size() == 0) begin
+      env.fail($sformatf("no encode vector of definition %0d for entry %0d", entry_def[entry], entry));
+      return;
+    end
+    job = env.make_encode_job(candidates[env.rng.range(0, candidates.size()-1)], 0, entry);
+    job.info.hold_reads = 1;
+    entry_jobs[entry].push_back(job);
+
+    // no wait between the checks and the submission, so an armed
+    // descriptor error still meets its own job
+    while (desc_error_armed || abort_pending[0][env.ring_prod[0]] || env.ring_free(0) == 0) begin
+      env.wait_cycles(1);
+    end
+    env.submit(job);
+    ring_jobs[0]++;
+  endtask
 
   // The swap entry with the most jobs still running
   function int unsigned busiest_swap_entry();
@@ -328,8 +468,10 @@ class test_random extends bxb_tb_test;
   // the active bit turns.
   task rewrite_entry();
     int unsigned entry;
-    int unsigned definition = env.rng.range(0, DEFINITIONS - 1);
+    int unsigned definition = draw_swap_definition();
     int unsigned old_jobs = 0;
+    int unsigned old_encodes = 0;
+    bxb_tb_job   held;
     bit [31:0] busy;
     int unsigned polls = 0;
 
@@ -351,21 +493,33 @@ class test_random extends bxb_tb_test;
     for (int i = 0; i < entry_jobs[entry].size(); i++) begin
       while (!validated(entry_jobs[entry][i])) env.wait_cycles(1);
     end
+    submit_swap_encode(entry, held);
+    if (held != null) begin
+      while (!validated(held)) env.wait_cycles(1);
+    end
     for (int i = 0; i < entry_jobs[entry].size(); i++) begin
-      if (!entry_jobs[entry][i].done) old_jobs++;
+      if (!entry_jobs[entry][i].done) begin
+        old_jobs++;
+        if (entry_jobs[entry][i].encode) old_encodes++;
+      end
     end
     env.host.commit(16'(1 << entry), 16'(1 << entry));
     entry_def[entry]    = definition;
     entry_locked[entry] = 0;
     rewrites++;
     if (old_jobs > 0) rewrites_in_flight++;
+    if (old_encodes > 0) rewrites_with_encodes++;
+    if (held != null) begin
+      env.wait_cycles(env.rng.range(20, 300));
+      held.info.hold_reads = 0;
+    end
   endtask
 
   // ==========================================================================
   // Test
   // ==========================================================================
   function void plan(ref mix_e mixes[$], ref int forced[$]);
-    mix_e needed[10] = '{
+    mix_e needed[15] = '{
         MIX_ABORT_LOADING,
         MIX_ABORT_ANYWHERE,
         MIX_ABORT_ANYWHERE,
@@ -375,11 +529,20 @@ class test_random extends bxb_tb_test;
         MIX_SOFT_WRITE_ERROR,
         MIX_DESC_READ_ERROR,
         MIX_INVALID_DESC,
-        MIX_INVALID_CODE
+        MIX_INVALID_CODE,
+        MIX_ENC_ABORT_READING,
+        MIX_ENC_ABORT_ANYWHERE,
+        MIX_ENC_ABORT_ANYWHERE,
+        MIX_ENC_INFO_ERROR,
+        MIX_ENC_CW_ERROR
     };
     for (int i = 0; i < int'(DIRECTED); i++) begin
       mixes.push_back(MIX_NORMAL);
       forced.push_back(i);
+    end
+    foreach (encode_ids[i]) begin
+      mixes.push_back(MIX_ENCODE);
+      forced.push_back(encode_ids[i]);
     end
     foreach (needed[i]) begin
       mixes.push_back(needed[i]);
@@ -404,11 +567,17 @@ class test_random extends bxb_tb_test;
     int unsigned ok_by_field[3];
     bit limits_seen[33];
     int unsigned full_short = 0;
+    int unsigned encoded_by_field[3];
+    int unsigned encoded_weight3 = 0;
+    int unsigned refused = 0;
+    int unsigned info_errors = 0;
+    int unsigned cw_errors = 0;
     foreach (armed[i]) begin
       bxb_tb_job job = armed[i];
       if (job.llr.read_errors + job.dec.write_errors != 0 ||
           (job.soft_in != null && job.soft_in.read_errors != 0) ||
-          (job.soft_out != null && job.soft_out.write_errors != 0)) begin
+          (job.soft_out != null && job.soft_out.write_errors != 0) ||
+          (job.encode && job.info.read_errors + job.cw.write_errors != 0)) begin
         env.fail({job.name(), ": injected error never met a transfer"});
       end
     end
@@ -424,9 +593,29 @@ class test_random extends bxb_tb_test;
       check(unfetched_aborts[i].llr.reads_issued == 0, {
             unfetched_aborts[i].name(), ": LLR read for a job aborted before its fetch"});
     end
+    foreach (reading_aborts[i]) begin
+      bxb_tb_job job = reading_aborts[i];
+      check(job.cw.writes_issued == 0, {job.name(), ": codeword write after an abort while reading"});
+    end
     foreach (env.sb.jobs[i]) begin
       bxb_tb_job job = env.sb.jobs[i];
-      if (!job.done || !job.decoded(job.record.status)) continue;
+      if (!job.done || !job.encode) continue;
+      case (job.record.status)
+        STATUS_OK: begin
+          encoded_by_field[job.code.field_code()]++;
+          if (job.code.column_weight(job.code.nb - job.code.mb) == 3) encoded_weight3++;
+        end
+        STATUS_NOT_ENCODABLE: refused++;
+        STATUS_DATA_BUS_ERR: begin
+          if (job.info.read_errors_given > 0) info_errors++;
+          if (job.cw.write_errors_given > 0) cw_errors++;
+        end
+        default: ;
+      endcase
+    end
+    foreach (env.sb.jobs[i]) begin
+      bxb_tb_job job = env.sb.jobs[i];
+      if (!job.done || job.encode || !job.decoded(job.record.status)) continue;
       if (job.record.status == STATUS_OK) ok_by_field[job.code.field_code()]++;
       limits_seen[job.iter_max] = 1;
       if (job.vec.short_len >= job.code.z && job.vec.short_start % job.code.z == 0) full_short++;
@@ -448,6 +637,22 @@ class test_random extends bxb_tb_test;
     check(env.sb.status_count[STATUS_CRC_FAIL] > 0, "no CRC failure");
     check(limits_seen[1] && limits_seen[32], "limits 1 and 32 not both decoded");
     check(full_short > 0, "no decoded job with a fully shortened block column");
+
+    // encode jobs
+    $display(
+        "random: encodes by field %p, %0d weight-3, %0d refused, aborts %0d held, %0d before the write, %0d late; %0d rewrites with encode jobs in flight",
+        encoded_by_field, encoded_weight3, refused, encode_held_aborts, encode_strict_aborts,
+        encode_late_aborts, rewrites_with_encodes);
+    foreach (encoded_by_field[f])
+    check(encoded_by_field[f] > 0, $sformatf("no encoded codeword in field %0d", f));
+    check(encoded_weight3 > 0, "no codeword of a weight-3 first parity column");
+    check(refused > 0, "no encode job refused as NOT_ENCODABLE");
+    check(info_errors > 0, "no information read error met");
+    check(cw_errors > 0, "no codeword write error met");
+    check(encode_held_aborts > 0, "no encode abort with information reads outstanding");
+    check(rewrites_with_encodes > 0, "no code rewrite with encode jobs of the old code in flight");
+    check(env.sb.dumped == env.sb.encodes_ok, $sformatf(
+          "%0d codewords dumped for %0d encoded", env.sb.dumped, env.sb.encodes_ok));
   endfunction
 
   virtual task run();
@@ -455,8 +660,19 @@ class test_random extends bxb_tb_test;
     int forced[$];
     int per_batch;
 
-    vector_count = env.vectors.vecs.size();
-    if (!$value$plusargs("random_jobs=%d", job_count)) job_count = 36;
+    foreach (env.vectors.vecs[id]) begin
+      if (!env.vectors.vecs[id].encode) decode_ids.push_back(id);
+      else begin
+        encode_ids.push_back(id);
+        if (env.vectors.vecs[id].status == STATUS_OK) encodable_ids.push_back(id);
+      end
+    end
+    if (env.vectors.codes.size() != DEFINITIONS + ENCODE_ONLY || encodable_ids.size() == 0) begin
+      env.fail($sformatf("vector set has %0d codes and %0d encodable vectors",
+                         env.vectors.codes.size(), encodable_ids.size()));
+      return;
+    end
+    if (!$value$plusargs("random_jobs=%d", job_count)) job_count = 64;
     if (!$value$plusargs("random_batches=%d", batch_count)) batch_count = 4;
     foreach (entry_def[e]) entry_def[e] = -1;
 
@@ -466,8 +682,12 @@ class test_random extends bxb_tb_test;
       env.program_code(d, d);
       entry_def[d] = d;
     end
+    for (int d = 0; d < int'(ENCODE_ONLY); d++) begin
+      env.program_code(ENCODE_ONLY_ENTRY + d, DEFINITIONS + d);
+      entry_def[ENCODE_ONLY_ENTRY+d] = DEFINITIONS + d;
+    end
     for (int e = SWAP_FIRST; e <= int'(SWAP_LAST); e++) begin
-      entry_def[e] = env.rng.range(0, DEFINITIONS - 1);
+      entry_def[e] = draw_swap_definition();
       env.program_code(e, entry_def[e]);
     end
 

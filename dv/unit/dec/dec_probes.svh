@@ -17,7 +17,9 @@
 `define DEC_WR_MSG_MSG `DEC_CORE.u_path.div_out_msg
 `define DEC_WR_MSG_TAG `DEC_CORE.u_path.div_out_tag
 
-// Read path into the VNU, CNP input and CNP credit, for the issue rate
+// Issue pulse of the scheduler, read path into the VNU, CNP input and CNP
+// credit, for the issue rate
+`define DEC_SCHED_ISSUE `DEC_CORE.u_path.u_sched.u_issue.issue
 `define DEC_VNU_IN_VALID `DEC_CORE.vnu_in_valid
 `define DEC_VNU_IN_TAG `DEC_CORE.vnu_in_tag
 `define DEC_VNU_IN_REQ `DEC_CORE.vnu_in_req

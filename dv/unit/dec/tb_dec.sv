@@ -586,7 +586,6 @@ module tb_dec;
   localparam int unsigned RATE_WARMUP = 12;  // checks skipped at each frame start
   localparam int unsigned RATE_COUNTED_MIN = 50;
   localparam int unsigned RATE_HAZARD_MARGIN = 4;  // cycles from a write slot to a free issue
-  localparam int unsigned ISSUE_TO_VNU = 6;
   localparam int unsigned RATE_TABLE_ENTRIES = 12;
   localparam int unsigned RATE_RING_ENTRIES = 160;
 
@@ -630,11 +629,12 @@ module tb_dec;
     rate_ports   = 0;
   endfunction
 
-  // Issue is taken 6 cycles before the first beat of port 0 reaches the VNU
+  // Issue is taken from the scheduler's issue pulse, and the layer and group
+  // of each issue from the first beat of its port 0 at the VNU, in order
   function automatic void rate_sample();
     int unsigned check;
+    if (`DEC_SCHED_ISSUE === 1'b1) rate_issue.push_back(cycles);
     if (`DEC_VNU_IN_VALID === 1'b1 && vnu_in_req[0].first && vnu_in_tag.port == '0) begin
-      rate_issue.push_back(cycles - longint'(ISSUE_TO_VNU));
       rate_layer.push_back(int'(vnu_in_tag.layer));
       rate_group.push_back(int'(vnu_in_tag.group));
       rate_dc.push_back(int'(vnu_in_tag.dc));
@@ -715,6 +715,13 @@ module tb_dec;
     longint      offset_min;
     longint      offset_max;
     int unsigned in_flight_max;
+    longint      issue_gap;
+    longint      issue_min;
+    longint      issue_max;
+    int unsigned issue_over;
+    int unsigned issue_early;
+    int unsigned run;
+    int unsigned run_max;
     if (!rate_check || frame_index < 0) return;
     frame   = frames[frame_index];
     code    = codes[frame.code_index];
@@ -723,11 +730,12 @@ module tb_dec;
     credits = rate_credits(frame.nm);
     rate_frames++;
 
-    if (rate_start.size() != checks || rate_credit.size() != checks || rate_written != checks ||
-        rate_ports != 0) begin
+    if (rate_layer.size() != checks || rate_start.size() != checks ||
+        rate_credit.size() != checks || rate_written != checks || rate_ports != 0) begin
       mismatch(frame_index, $sformatf(
-               "rate: %0d issues, %0d CNP inputs, %0d credits, %0d checks written",
+               "rate: %0d issues, %0d groups at the VNU, %0d CNP inputs, %0d credits, %0d checks written",
                checks,
+               rate_layer.size(),
                rate_start.size(),
                rate_credit.size(),
                rate_written
@@ -765,9 +773,19 @@ module tb_dec;
     interval_sum = 0;
     release_min  = longint'(limit) * 1000;
     release_max  = 0;
+    issue_min    = longint'(limit) * 1000;
+    issue_max    = 0;
+    issue_over   = 0;
+    issue_early  = 0;
+    run          = 1;
+    run_max      = 1;
     for (int unsigned k = 1; k < checks; k++) begin
-      interval = rate_start[k] - rate_start[k-1];
+      interval  = rate_start[k] - rate_start[k-1];
+      issue_gap = rate_issue[k] - rate_issue[k-1];
       if (interval < longint'(limit)) early++;
+      if (issue_gap < longint'(limit)) issue_early++;
+      run = (issue_gap == longint'(limit)) ? run + 1 : 1;
+      if (run > run_max) run_max = run;
       if (k < RATE_WARMUP) continue;
       if (ready[k] + longint'(RATE_HAZARD_MARGIN) > rate_issue[k-1] + longint'(limit)) begin
         held++;
@@ -780,6 +798,9 @@ module tb_dec;
       if (interval < interval_min) interval_min = interval;
       if (interval > interval_max) interval_max = interval;
       if (interval > longint'(limit)) over++;
+      if (issue_gap < issue_min) issue_min = issue_gap;
+      if (issue_gap > issue_max) issue_max = issue_gap;
+      if (issue_gap > longint'(limit)) issue_over++;
     end
 
     // Credit loop and checks in flight at each issue
@@ -802,6 +823,9 @@ module tb_dec;
         frame.id, code.q, frame.nm, (counted != 0) ? interval_min : 0,
         (counted != 0) ? real'(interval_sum) / real'(counted) : 0.0, interval_max, counted,
         checks - 1, limit);
+    $display(
+        "tb_dec: rate frame %0d: issue interval at the scheduler %0d to %0d over the same intervals, longest run of %0d checks at nm + 4",
+        frame.id, (counted != 0) ? issue_min : 0, issue_max, run_max);
     $display(
         "tb_dec: rate frame %0d: %0d held by a layer hazard (issued %0d to %0d cycles after the write), issue to CNP input %0d to %0d cycles",
         frame.id, held, (held != 0) ? release_min : 0, release_max, offset_min, offset_max);
@@ -828,6 +852,20 @@ module tb_dec;
       mismatch(frame_index, $sformatf(
                "rate: %0d checks entered the CNP less than nm + 4 = %0d cycles apart", early, limit
                ));
+    end
+    if (issue_over != 0 || issue_early != 0) begin
+      mismatch(frame_index, $sformatf(
+               "rate: issue interval at the scheduler %0d to %0d, %0d above and %0d below nm + 4 = %0d",
+               issue_min,
+               issue_max,
+               issue_over,
+               issue_early,
+               limit
+               ));
+    end
+    if (in_flight_max > credits) begin
+      mismatch(frame_index, $sformatf(
+               "rate: %0d checks in flight with %0d credits", in_flight_max, credits));
     end
     if (loop_max > longint'(credits * limit)) begin
       mismatch(frame_index, $sformatf(

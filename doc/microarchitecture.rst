@@ -305,17 +305,26 @@ in cycles.
    32    36      36                         119              108              180
    ====  ======  ========  ===============  ===============  ===============  ======
 
-Each case counts 63 intervals, and every one of them is exactly nm + 4 in
-every field. The first beat of a check reaches the CNP input 18 cycles after
-its issue in every case. A layer hazard held 21 groups of each frame, two in
-every iteration, and the credits held none, because at most four checks were
-in flight. In these codes every node is read once in each half of an
-iteration, a hazard holds the first group of each half, and the longest run
-of back-to-back checks is four, which does not fill the five credits at
-nm 17 to 32. The credit loop at full occupancy is therefore the computed figure
-of the table above. The issue-to-credit times measured with at most four
-checks in flight lie below their budgets, and the testbench fails a frame
-whose time exceeds its budget.
+The issue is taken from the scheduler's issue pulse. Each case counts 63
+intervals, and every one of them is exactly nm + 4 at the scheduler and at
+the CNP input in every field. The first beat of a check reaches the CNP input
+18 cycles after its issue in every case. A layer hazard held 21 groups of each
+frame, two in every iteration, and the credits held none. The longest run of
+issues at nm + 4 is four checks, and at most four checks were in flight
+(three in GF(256) at nm 32). The testbench fails a frame with an issue
+interval other than nm + 4 where no hazard held the group, with more checks in
+flight than credits, or with an issue-to-credit time above its budget.
+
+No code within the limits of the code table fills the credits. A check of
+dc = 8 reads 128 distinct nodes, so five consecutive checks make 640 node
+reads, more than the 576 nodes of the largest code, and two of them share a
+node. The later one is issued only after the earlier one has written that
+node, which is after the node's port has left the CNP, so at dc = 8 a fifth
+check can join four in flight only in the few cycles between the exit of an
+early port and the credit of its check. Ten checks in flight at nm 12 and
+twelve at nm 4 would need 640 and 768 distinct node reads even at the
+smallest row weight of 4. The credit loop at full occupancy therefore stays
+the computed figure of the table above and is not measured in the decoder.
 
 2.3.7 Lifetimes
 ~~~~~~~~~~~~~~~

@@ -46,6 +46,7 @@ class test_random extends bxb_tb_test;
   int unsigned encode_ids         [ $];
   int unsigned encodable_ids      [ $];
   bit          desc_error_armed;
+  bit          submitting;
   int unsigned job_count;
   int unsigned batch_count;
 
@@ -243,9 +244,15 @@ class test_random extends bxb_tb_test;
   // ==========================================================================
   // Submission
   // ==========================================================================
+  // Two threads submit, the batch and the code rewrite. Each submission
+  // holds the others off until its producer write is done, because the host
+  // model does not keep the order of waiting writes and a later producer
+  // value written first would move the index back.
   task submit_one(bxb_tb_job job);
-    while (abort_pending[job.ring][env.ring_prod[job.ring]]) env.wait_cycles(1);
+    while (submitting || abort_pending[job.ring][env.ring_prod[job.ring]]) env.wait_cycles(1);
+    submitting = 1;
     env.submit(job);
+    submitting = 0;
     ring_jobs[job.ring]++;
   endtask
 
@@ -439,12 +446,15 @@ class test_random extends bxb_tb_test;
     job.info.hold_reads = 1;
     entry_jobs[entry].push_back(job);
 
-    // no wait between the checks and the submission, so an armed
+    // no wait between the checks and the descriptor write, so an armed
     // descriptor error still meets its own job
-    while (desc_error_armed || abort_pending[0][env.ring_prod[0]] || env.ring_free(0) == 0) begin
+    while (desc_error_armed || submitting || abort_pending[0][env.ring_prod[0]] ||
+           env.ring_free(0) == 0) begin
       env.wait_cycles(1);
     end
+    submitting = 1;
     env.submit(job);
+    submitting = 0;
     ring_jobs[0]++;
   endtask
 

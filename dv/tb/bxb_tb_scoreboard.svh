@@ -309,9 +309,11 @@ class bxb_tb_scoreboard;
         if (rec.status != STATUS_DATA_BUS_ERR)
           mismatch(job, status_text(rec.status, "DATA_BUS_ERR"));
         if (job.cw.write_errors_given == 0) mismatch(job, "the write error never met a burst");
-        // The burst with the error is not stored, every other byte must be
-        foreach (word[i]) begin
-          if (wrong == word.size() || (word[i] != vec.codeword[i] && word[i] != DEC_CANARY)) begin
+        // The burst with the error is not stored, every other byte must be.
+        // A codeword of one burst is then not stored at all.
+        if (vec.codeword.size() != word.size()) mismatch(job, "the model has no codeword for this job");
+        else foreach (word[i]) begin
+          if (word[i] != vec.codeword[i] && word[i] != DEC_CANARY) begin
             mismatch(job, $sformatf("codeword symbol %0d is %h, model %h", i, word[i],
                                     vec.codeword[i]));
             break;

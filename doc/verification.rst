@@ -380,7 +380,8 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
      - Load, decode and frame interval cycles printed per case, reference
        frame interval at most 4,500 cycles
    * - ``random``
-     - About 37 jobs per seed in four batches over both rings. Fourteen
+     - 64 jobs per seed and one more per code rewrite, in four batches over
+       both rings. Fourteen
        directed frames (nm = q at GF(16), limits 1 and 32 with and without
        early stop, a wrong CRC, two limit failures, Z = 48, dc = 8 at
        N = 576, mixed column weights, HARQ input and output, a fully
@@ -393,13 +394,25 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
        soft output writes and on a descriptor read, invalid descriptors, an
        unprogrammed code, ring and completion ring sizes of 4 to 16, a
        memory profile drawn per batch, and a rewrite and commit of a code
-       entry per batch while jobs of its old contents run
+       entry per batch while jobs of its old contents run. Encode jobs: two
+       of each of the eight codes and of ``gf64_w3_z48_n480`` (weight-3
+       first parity column of three shifts) and ``gf64_singular_z16_n64``,
+       which are not encodable, and drawn among the decode jobs about one
+       job in four, with aborts while the information reads are held, aborts
+       at a drawn point, SLVERR on an information read and on a codeword
+       write. The rewritten entries hold encodable codes only, and each
+       rewrite holds the information of an encode job of the old code until
+       after the commit
      - Every check of section 2 on every job; a successful job in every
        field, early stop, limit failure, CRC failure, limits 1 and 32 and
        a fully shortened column all reached, every armed error met, no
        decision write and no ``SOFT_OUT_FULL`` after a load abort, no LLR
-       read for a job aborted before its fetch. Encode jobs join the mix
-       as a job type of their own once the encoder is built
+       read for a job aborted before its fetch. Every codeword equal to the
+       model's and galois H·c = 0 of each; an encoded codeword in every
+       field and of a weight-3 first parity column, ``NOT_ENCODABLE``
+       records, an information read error and a codeword write error met, an
+       encode aborted with its reads outstanding and no codeword written by
+       it, and a rewrite with encode jobs of the old code in flight
    * - ``irq``
      - Nine batches of short GF(16) frames over both rings, in a seeded
        order, with ``IRQ_COUNT`` of 0, 1, 2, 3, 4, 5, 8 and 255,
@@ -529,7 +542,11 @@ last column fails when its count stays at zero.
      - ``CT_BUSY`` read
      - ``code_swap``
    * - Abort with LLR bursts outstanding, abort before the end of a
-       decode, code rewrite with old jobs in flight
+       decode, code rewrite with old jobs in flight, encoded codeword in
+       every field and of a weight-3 first parity column, ``NOT_ENCODABLE``
+       record, information read and codeword write errors met, encode abort
+       with information reads outstanding, code rewrite with encode jobs in
+       flight
      - test counters
      - ``random``
    * - Interrupt raised by the count, by the timer and by a failed record
@@ -601,7 +618,7 @@ below.
    * - ``+watchdog=N``
      - Cycle limit
    * - ``+random_jobs=N``
-     - Jobs of the ``random`` test, at least 24 (36 by default)
+     - Jobs of the ``random`` test, at least 49 (64 by default)
    * - ``+random_batches=N``
      - Batches of the ``random`` test (4 by default)
    * - ``+irq_latency=N``
@@ -647,8 +664,13 @@ results of ``make test`` are listed below.
        built in Verilator, whose 4-lane build does not give the 16-lane cycles
    * - ``random``
      - 1, 2, 3
-     - Pass in both simulators, each with about 37 jobs, all matching the
-       model
+     - Pass in the simulator (``make test-top_random``) with 69 to 72 jobs
+       each, all matching the model, 20 or 21 codewords confirmed by galois,
+       5 to 9 encoded codewords per field, 6 of a weight-3 first parity
+       column, 6 or 7 ``NOT_ENCODABLE`` records and an encode job of the old
+       code in flight at each of the 4 rewrites. Pass in Verilator with 68 or
+       69 jobs each and 18 to 21 codewords confirmed by galois, the runs of
+       ``make vtest-top_random`` made by hand on one build
    * - ``irq``
      - 1, 2
      - Pass in the simulator (``make test-top_irq``). Per run: 15 count, 26
@@ -677,8 +699,11 @@ results of ``make test`` are listed below.
      - Pass in both simulators, 68 cycles per codeword for the reference
        code and 20 for ``gf16_z16_n64``; ``make enc-long`` passes
 
-One seed of ``random`` took about 1.5 minutes of processor time in the
-simulator and about 3.3 minutes in Verilator. ``irq`` and ``priority`` took
+One seed of ``random`` with its encode jobs took 2.8 to 5.8 minutes of
+processor time in the simulator, and one run that the simulator restarted
+after an internal fault took 22 minutes of wall time, more than the
+20-minute limit of the make target. In Verilator a seed took 2.6 to 3.2
+minutes. ``irq`` and ``priority`` took
 under a minute each in Verilator, and about 1.5 minutes and 40 seconds in
 the simulator, and the extended ``irq`` about 1 to 1.5 minutes per seed in
 the simulator and under a minute in Verilator. The top-level Verilator build
@@ -688,7 +713,8 @@ the ``random`` set, in one process beside the other tests' sets.
 
 The decoder-core test of ``dv/unit/dec`` compares the same interfaces at 16
 lanes in the simulator. ``make test-dec_rate`` runs it on 14 frames of dc = 8
-codes and also measures the interval between checks at the CNP input
+codes and also measures the interval between checks at the scheduler's issue
+pulse and at the CNP input, the issue-to-credit time and the checks in flight
 (microarchitecture, section 2.3.6). Their Verilator build does not fit in the
 build machine's memory and is listed as a known failure.
 

@@ -654,7 +654,6 @@ module tb_enc;
   // ==========================================================================
   initial begin
     vector_file  file;
-    int unsigned version;
     int unsigned code_count;
     int unsigned frame_count;
     int unsigned seq;
@@ -677,11 +676,8 @@ module tb_enc;
 
     // vectors
     file = new(vector_path);
-    version = file.next();
-    code_count = file.next();
-    frame_count = file.next();
-    if (file.broken || version != VECTOR_VERSION) begin
-      $display("FAIL tb_enc: cannot read %s (version %0d)", vector_path, version);
+    if (!file.read_header(code_count, frame_count)) begin
+      $display("FAIL tb_enc: cannot read %s or wrong format version", vector_path);
       $fatal(1, "vectors");
     end
     for (int unsigned i = 0; i < code_count; i++) begin
@@ -700,6 +696,17 @@ module tb_enc;
       $fatal(1, "vectors");
     end
     $display("tb_enc: %0d codes, %0d frames from %s", codes.size(), frames.size(), vector_path);
+
+    // the model's solve constants against the rules of the specification
+    foreach (codes[i]) begin
+      enc_solve_t constants;
+      if (!codes[i].spec_solve(constants)) begin
+        fail($sformatf("code %0d: not encodable by the rules of the specification", i));
+      end else if (constants != codes[i].parity) begin
+        fail($sformatf(
+             "code %0d: solve constants %p, the model gives %p", i, constants, codes[i].parity));
+      end
+    end
 
     // reset
     repeat (4) @(posedge clk);

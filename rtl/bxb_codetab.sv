@@ -138,6 +138,7 @@ module bxb_codetab
   // Validation state
   // ==========================================================================
   val_state_e                      val_state;
+  val_state_e                      val_state_next;
   logic       [        CODE_W-1:0] val_code;
   slot_idx_t                       val_slot;
   // Spare header bits are kept only for host read-back
@@ -197,7 +198,6 @@ module bxb_codetab
   logic                      val_rd_want;
   logic                      val_rd_want_next;
   logic                      val_rd_go;
-  logic                      val_reading_next;
   logic [CT_BLOCK_IDX_W-1:0] issue_index_next;
   logic                      issue_done_next;
   logic [         CODES-1:0] active_next;
@@ -334,12 +334,57 @@ module bxb_codetab
   logic      [ROW_ADDR_W-1:0] row_wr_addr;
   row_info_t                  row_wr_data;
   logic                       val_finish;
+  logic                       columns_end;
 
   assign row_wr_en   = ((val_state == VAL_ROWS) && data_valid && !data_first && block_new_row)
                     || (val_state == VAL_ROWS_END);
   assign row_wr_addr = row_addr(val_slot, row_acc_row);
   assign row_wr_data = row_acc;
   assign val_finish = (val_state == VAL_DONE);
+  assign columns_end = (val_state == VAL_COLUMNS) && (column == val_header.nb - 1'b1);
+
+  always_comb begin
+    val_state_next = val_state;
+    case (val_state)
+      VAL_IDLE: begin
+        if (next_found) begin
+          val_state_next = VAL_HEADER;
+        end
+      end
+      VAL_HEADER: begin
+        val_state_next = header_ok ? VAL_COUNT : VAL_DONE;
+      end
+      VAL_COUNT: begin
+        if (data_valid && data_last) begin
+          val_state_next = VAL_COUNT_END;
+        end
+      end
+      VAL_COUNT_END: begin
+        val_state_next = VAL_COLUMNS;
+      end
+      VAL_COLUMNS: begin
+        if (columns_end) begin
+          val_state_next = (val_error || (weight[column] < 2'd2)) ? VAL_DONE : VAL_ROWS;
+        end
+      end
+      VAL_ROWS: begin
+        if (data_valid && data_last) begin
+          val_state_next = VAL_ROWS_END;
+        end
+      end
+      VAL_ROWS_END: begin
+        val_state_next = VAL_SOLVE;
+      end
+      VAL_SOLVE: begin
+        if (solve_done) begin
+          val_state_next = VAL_DONE;
+        end
+      end
+      default: begin
+        val_state_next = VAL_IDLE;
+      end
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,6 +411,8 @@ module bxb_codetab
         edge_base[col] <= '0;
       end
     end else begin
+      val_state   <= val_state_next;
+
       // Block read pipeline
       data_valid  <= val_rd_go;
       issue_index <= issue_index_next;
@@ -378,9 +425,8 @@ module bxb_codetab
       case (val_state)
         VAL_IDLE: begin
           if (next_found) begin
-            val_state <= VAL_HEADER;
-            val_code  <= next_code;
-            val_slot  <= slot_index(next_code, !active[next_code]);
+            val_code <= next_code;
+            val_slot <= slot_index(next_code, !active[next_code]);
           end
         end
 
@@ -391,7 +437,6 @@ module bxb_codetab
           for (int col = 0; col < NB_MAX; col++) begin
             weight[col] <= '0;
           end
-          val_state <= header_ok ? VAL_COUNT : VAL_DONE;
         end
 
         // Pass 1: block checks, row and column weights
@@ -413,9 +458,6 @@ module bxb_codetab
             end
             prev_row <= block.row;
             prev_col <= block.col;
-            if (data_last) begin
-              val_state <= VAL_COUNT_END;
-            end
           end
         end
 
@@ -423,9 +465,8 @@ module bxb_codetab
           if (!row_count_ok || (prev_row != val_header.mb - 1'b1)) begin
             val_error <= 1'b1;
           end
-          column    <= '0;
-          edge_sum  <= '0;
-          val_state <= VAL_COLUMNS;
+          column   <= '0;
+          edge_sum <= '0;
         end
 
         // Pass 2: column weights and edge bases
@@ -440,7 +481,6 @@ module bxb_codetab
             for (int col = 0; col < NB_MAX; col++) begin
               seen[col] <= '0;
             end
-            val_state <= (val_error || (weight[column] < 2'd2)) ? VAL_DONE : VAL_ROWS;
           end
         end
 
@@ -458,25 +498,10 @@ module bxb_codetab
               row_acc.dc                        <= row_acc.dc + 1'b1;
               row_acc.port[PORT_W'(row_acc.dc)] <= block_port;
             end
-            if (data_last) begin
-              val_state <= VAL_ROWS_END;
-            end
-          end
-        end
-
-        VAL_ROWS_END: begin
-          val_state <= VAL_SOLVE;
-        end
-
-        // Encodable flag and solve constants
-        VAL_SOLVE: begin
-          if (solve_done) begin
-            val_state <= VAL_DONE;
           end
         end
 
         default: begin
-          val_state <= VAL_IDLE;
         end
       endcase
     end
@@ -489,30 +514,14 @@ module bxb_codetab
   always_comb begin
     issue_index_next = issue_index;
     issue_done_next  = issue_done;
-    val_reading_next = 1'b0;
     if (val_rd_go) begin
       issue_index_next = issue_index + 1'b1;
       issue_done_next  = (issue_index == val_header.blocks - 1'b1);
     end
-    case (val_state)
-      VAL_HEADER: begin
-        issue_index_next = '0;
-        issue_done_next  = 1'b0;
-        val_reading_next = header_ok;
-      end
-      VAL_COUNT, VAL_ROWS: begin
-        val_reading_next = !(data_valid && data_last);
-      end
-      VAL_COLUMNS: begin
-        if (column == val_header.nb - 1'b1) begin
-          issue_index_next = '0;
-          issue_done_next  = 1'b0;
-          val_reading_next = !(val_error || (weight[column] < 2'd2));
-        end
-      end
-      default: begin
-      end
-    endcase
+    if ((val_state == VAL_HEADER) || columns_end) begin
+      issue_index_next = '0;
+      issue_done_next  = 1'b0;
+    end
   end
 
   // The RAM registers its read address, so the read of the next cycle is
@@ -528,7 +537,8 @@ module bxb_codetab
   end
 
   assign host_rd_block_next = win_rd_valid && (win_rd_word != '0);
-  assign val_rd_want_next = val_reading_next && !issue_done_next;
+  assign val_rd_want_next = ((val_state_next == VAL_COUNT) || (val_state_next == VAL_ROWS))
+                         && !issue_done_next;
   assign win_ram_rd_next = host_rd_block_next || val_rd_want_next;
   assign win_ram_rd_addr_next = host_rd_block_next ? win_addr(
       slot_index(win_rd_code, !active_next[win_rd_code]), CT_BLOCK_IDX_W'(win_rd_word - 1'b1)

@@ -96,9 +96,6 @@ module bxb_regs
     output enc_rsp_t    enc_ct_rsp
 );
 
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
-
   // ==========================================================================
   // Register state
   // ==========================================================================
@@ -148,67 +145,57 @@ module bxb_regs
   // ==========================================================================
   // AXI4-Lite channels
   // ==========================================================================
-  // Ready outputs come from this flop so no channel is ready during reset
-  // or in the cycle reset is released.
-  logic                           live;
-  logic                           aw_full;
   reg_addr_t                      aw_addr;
-  logic                           w_full;
   logic       [  AXIL_DATA_W-1:0] w_data;
   logic       [              3:0] w_strb;
-  logic                           ar_full;
   reg_addr_t                      ar_addr;
+  reg_addr_t                      ar_addr_next;
   logic                           wr_go;
   logic                           rd_go;
-  logic                           rd_pending;
-  logic       [  AXIL_DATA_W-1:0] rd_value_q;
-  logic                           rd_window_q;
-  logic                           rd_refused_q;
+  logic                           rd_go_next;
+  logic                           wr_ok;
+  logic       [  AXIL_DATA_W-1:0] rd_value;
+  logic                           rd_ok;
+  logic                           rd_window;
 
-  assign s_axil_awready = live && !aw_full;
-  assign s_axil_wready  = live && !w_full;
-  assign s_axil_arready = live && !ar_full;
-  assign wr_go          = aw_full && w_full && !s_axil_bvalid;
-  assign rd_go          = ar_full && !rd_pending && !s_axil_rvalid && !wr_go;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live    <= 1'b0;
-      aw_full <= 1'b0;
-      aw_addr <= '0;
-      w_full  <= 1'b0;
-      w_data  <= '0;
-      w_strb  <= '0;
-      ar_full <= 1'b0;
-      ar_addr <= '0;
-    end else begin
-      live <= 1'b1;
-      if (s_axil_awvalid && s_axil_awready) begin
-        aw_full <= 1'b1;
-        aw_addr <= reg_addr_t'({s_axil_awaddr[REG_ADDR_W-1:2], 2'b00});
-      end else if (wr_go) begin
-        aw_full <= 1'b0;
-      end
-      if (s_axil_wvalid && s_axil_wready) begin
-        w_full <= 1'b1;
-        w_data <= s_axil_wdata;
-        w_strb <= s_axil_wstrb;
-      end else if (wr_go) begin
-        w_full <= 1'b0;
-      end
-      if (s_axil_arvalid && s_axil_arready) begin
-        ar_full <= 1'b1;
-        ar_addr <= reg_addr_t'({s_axil_araddr[REG_ADDR_W-1:2], 2'b00});
-      end else if (rd_go) begin
-        ar_full <= 1'b0;
-      end
-    end
-  end
+  bxb_regs_axil u_axil (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .wr_go         (wr_go),
+      .aw_addr       (aw_addr),
+      .w_data        (w_data),
+      .w_strb        (w_strb),
+      .wr_ok         (wr_ok),
+      .rd_go         (rd_go),
+      .ar_addr       (ar_addr),
+      .rd_go_next    (rd_go_next),
+      .ar_addr_next  (ar_addr_next),
+      .rd_value      (rd_value),
+      .rd_ok         (rd_ok),
+      .rd_window     (rd_window),
+      .win_rd_data   (win_rd_data)
+  );
 
   // ==========================================================================
   // Write decode
   // ==========================================================================
-  logic        wr_ok;
   logic        wr_ring_cfg_ok[RINGS];
   logic        wr_cq_cfg_ok;
   logic        wr_window_ok;
@@ -257,12 +244,9 @@ module bxb_regs
   // ==========================================================================
   // Read decode
   // ==========================================================================
-  logic [AXIL_DATA_W-1:0] rd_value;
-  logic                   rd_ok;
-  logic                   rd_window;
-  logic [            1:0] off_field_r;
-  logic [            2:0] off_word_r;
-  logic                   off_hit_r;
+  logic [1:0] off_field_r;
+  logic [2:0] off_word_r;
+  logic       off_hit_r;
 
   assign off_field_r = ar_addr[6:5];
   assign off_word_r = ar_addr[4:2];
@@ -331,44 +315,6 @@ module bxb_regs
         end
       end
     endcase
-  end
-
-  // ==========================================================================
-  // Responses
-  // ==========================================================================
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s_axil_bvalid <= 1'b0;
-      s_axil_bresp  <= RESP_OKAY;
-      s_axil_rvalid <= 1'b0;
-      s_axil_rresp  <= RESP_OKAY;
-      s_axil_rdata  <= '0;
-      rd_pending    <= 1'b0;
-      rd_value_q    <= '0;
-      rd_window_q   <= 1'b0;
-      rd_refused_q  <= 1'b0;
-    end else begin
-      if (wr_go) begin
-        s_axil_bvalid <= 1'b1;
-        s_axil_bresp  <= wr_ok ? RESP_OKAY : RESP_SLVERR;
-      end else if (s_axil_bready) begin
-        s_axil_bvalid <= 1'b0;
-      end
-
-      rd_pending <= rd_go;
-      if (rd_go) begin
-        rd_value_q   <= rd_ok ? rd_value : '0;
-        rd_window_q  <= rd_window;
-        rd_refused_q <= !rd_ok;
-      end
-      if (rd_pending) begin
-        s_axil_rvalid <= 1'b1;
-        s_axil_rresp  <= rd_refused_q ? RESP_SLVERR : RESP_OKAY;
-        s_axil_rdata  <= rd_window_q ? 32'(win_rd_data) : rd_value_q;
-      end else if (s_axil_rready) begin
-        s_axil_rvalid <= 1'b0;
-      end
-    end
   end
 
   // ==========================================================================
@@ -499,28 +445,10 @@ module bxb_regs
   end
 
   // The code table registers its RAM read address, so a window read is
-  // requested one cycle before rd_go. Each term below is the next state of
-  // the register of the same name.
-  logic      ar_full_next;
-  reg_addr_t ar_addr_next;
-  logic      aw_full_next;
-  logic      w_full_next;
-  logic      bvalid_next;
-  logic      rvalid_next;
-  logic      wr_go_next;
-  logic      rd_go_next;
-  logic      rd_window_next;
-  logic      win_rd_ahead;
+  // requested one cycle before rd_go
+  logic rd_window_next;
+  logic win_rd_ahead;
 
-  assign ar_full_next = (s_axil_arvalid && s_axil_arready) ? 1'b1 : rd_go ? 1'b0 : ar_full;
-  assign ar_addr_next = (s_axil_arvalid && s_axil_arready)
-                      ? reg_addr_t'({s_axil_araddr[REG_ADDR_W-1:2], 2'b00}) : ar_addr;
-  assign aw_full_next = (s_axil_awvalid && s_axil_awready) ? 1'b1 : wr_go ? 1'b0 : aw_full;
-  assign w_full_next = (s_axil_wvalid && s_axil_wready) ? 1'b1 : wr_go ? 1'b0 : w_full;
-  assign bvalid_next = wr_go ? 1'b1 : s_axil_bready ? 1'b0 : s_axil_bvalid;
-  assign rvalid_next = rd_pending ? 1'b1 : s_axil_rready ? 1'b0 : s_axil_rvalid;
-  assign wr_go_next = aw_full_next && w_full_next && !bvalid_next;
-  assign rd_go_next = ar_full_next && !rd_go && !rvalid_next && !wr_go_next;
   assign rd_window_next = (ar_addr_next == REG_CT_DATA)
                        && (32'(ct_sel_code_next) < CFG.codes)
                        && (32'(ct_sel_word_next) <= CT_BLOCKS_MAX);
@@ -726,31 +654,6 @@ module bxb_regs
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
   // Sampling the reset in disable iff is not a synchronous use of it
-  a_not_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !(s_axil_awready || s_axil_wready || s_axil_arready))
-  else $error("bxb_regs: AXI4-Lite ready during reset");
-
-  a_bvalid_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (s_axil_bvalid && !s_axil_bready) |=> (s_axil_bvalid && $stable(
-      s_axil_bresp
-  )))
-  else $error("bxb_regs: write response dropped before ready");
-
-  a_rvalid_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (s_axil_rvalid && !s_axil_rready)
-                   |=> (s_axil_rvalid && $stable(
-      s_axil_rdata
-  ) && $stable(
-      s_axil_rresp
-  )))
-  else $error("bxb_regs: read data dropped before ready");
-
-  a_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) !(wr_go && rd_go))
-  else $error("bxb_regs: write and read performed in one cycle");
-
   logic                     win_rd_ahead_q;
   logic [       CODE_W-1:0] win_rd_code_q;
   logic [CT_WORD_IDX_W-1:0] win_rd_word_q;
@@ -776,10 +679,6 @@ module bxb_regs
                    win_rd_valid |-> ((win_rd_code_q == ct_sel_code) && (win_rd_word_q == ct_sel_word)))
   else $error("bxb_regs: window word requested ahead differs from the selected word");
 
-  a_refused_read_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (s_axil_rvalid && (s_axil_rresp == RESP_SLVERR)) |-> (s_axil_rdata == '0))
-  else $error("bxb_regs: refused read returned data");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

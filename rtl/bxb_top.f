@@ -21,6 +21,7 @@ rtl/bxb_regs_fetch.sv
 rtl/bxb_regs_check.sv
 rtl/bxb_regs_cpl.sv
 rtl/bxb_regs_jobs.sv
+rtl/bxb_regs_axil.sv
 rtl/bxb_regs.sv
 rtl/bxb_ratemat_unpack.sv
 rtl/bxb_ratemat_pack.sv

@@ -13,6 +13,7 @@ rtl/bxb_regs_fetch.sv
 rtl/bxb_regs_check.sv
 rtl/bxb_regs_cpl.sv
 rtl/bxb_regs_jobs.sv
+rtl/bxb_regs_axil.sv
 rtl/bxb_regs.sv
 dv/formal/bxb_regs_fetch_checker.sv
 dv/formal/bxb_regs_cpl_checker.sv

@@ -81,7 +81,11 @@ read_rtl {*}$read_args $sources
 link_design $top
 read_sdc $sdc_file
 
-# Build and report
+# Build and report. The netlist slack, with ideal clocks and wire loads by
+# fan-out, lies 250 to 420 ps below the layout estimate on wide datapaths,
+# and synthesis stops improving a path once the estimate meets the period.
+# Aim at 0.85 of the period so the netlist meets it too.
+set_layout_estimate -figures {aim 0.85}
 synthesize -stages $out_dir/stages
 report_results > $out_dir/results.rpt
 report_checks -path_count 20 > $out_dir/timing.rpt

@@ -68,8 +68,6 @@ module bxb_codetab
   localparam int unsigned BLOCKS_MAX = CFG.mb_max * CFG.ports;
   localparam int unsigned WIN_DEPTH = SLOTS * BLOCKS_MAX;
   localparam int unsigned WIN_ADDR_W = $clog2(WIN_DEPTH);
-  localparam int unsigned ROW_DEPTH = SLOTS * CFG.mb_max;
-  localparam int unsigned ROW_ADDR_W = $clog2(ROW_DEPTH);
   localparam int unsigned NB_MAX = CFG.nb_max;
   localparam int unsigned HOLD_W = 3;
   localparam int unsigned WEIGHT_W = 2;
@@ -110,11 +108,6 @@ module bxb_codetab
   function automatic logic [WIN_ADDR_W-1:0] win_addr(input slot_idx_t index,
                                                      input logic [CT_BLOCK_IDX_W-1:0] block);
     return WIN_ADDR_W'(index) * WIN_ADDR_W'(BLOCKS_MAX) + WIN_ADDR_W'(block);
-  endfunction
-
-  function automatic logic [ROW_ADDR_W-1:0] row_addr(input slot_idx_t index,
-                                                     input logic [ROW_W-1:0] row);
-    return ROW_ADDR_W'(index) * ROW_ADDR_W'(CFG.mb_max) + ROW_ADDR_W'(row);
   endfunction
 
   // Z / 16, 1 to 4
@@ -330,16 +323,12 @@ module bxb_codetab
   // ==========================================================================
   // Validation sequence
   // ==========================================================================
-  logic                       row_wr_en;
-  logic      [ROW_ADDR_W-1:0] row_wr_addr;
-  row_info_t                  row_wr_data;
-  logic                       val_finish;
-  logic                       columns_end;
+  logic row_wr_en;
+  logic val_finish;
+  logic columns_end;
 
   assign row_wr_en   = ((val_state == VAL_ROWS) && data_valid && !data_first && block_new_row)
                     || (val_state == VAL_ROWS_END);
-  assign row_wr_addr = row_addr(val_slot, row_acc_row);
-  assign row_wr_data = row_acc;
   assign val_finish = (val_state == VAL_DONE);
   assign columns_end = (val_state == VAL_COLUMNS) && (column == val_header.nb - 1'b1);
 
@@ -570,37 +559,6 @@ module bxb_codetab
   );
 
   // ==========================================================================
-  // Row table, the scheduler wins the read port
-  // ==========================================================================
-  row_info_t  rsp_row;
-  code_info_t rsp_code;
-  logic       enc_go;
-
-  assign enc_req_ready = !ct_req_valid;
-  assign enc_go        = enc_req_valid && !ct_req_valid;
-
-  assign ct_rsp.row    = rsp_row;
-  assign ct_rsp.code   = rsp_code;
-
-  bxb_ram_1r1w #(
-      .WIDTH($bits(row_info_t)),
-      .DEPTH(ROW_DEPTH)
-  ) u_rows (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_en(row_wr_en),
-      .wr_addr(row_wr_addr),
-      .wr_data(row_wr_data),
-      .rd_en(ct_req_valid || enc_go),
-      .rd_addr(ct_req_valid ? row_addr(
-          slot_index(ct_req.code, ct_req.slot), ct_req.row
-      ) : row_addr(
-          slot_index(enc_req.code, enc_req.slot), enc_req.row
-      )),
-      .rd_data(rsp_row)
-  );
-
-  // ==========================================================================
   // Slots, commits and holds
   // ==========================================================================
   logic [CODES-1:0] commit_codes;
@@ -704,38 +662,36 @@ module bxb_codetab
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ct_rsp_valid <= 1'b0;
-      rsp_code     <= '0;
-    end else begin
-      ct_rsp_valid <= ct_req_valid;
-      if (ct_req_valid) begin
-        rsp_code <= slot_info(slot_index(ct_req.code, ct_req.slot));
-      end
-    end
-  end
-
-  code_info_t enc_rsp_code;
-  solve_t     enc_rsp_solve;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      enc_rsp_valid <= 1'b0;
-      enc_rsp_code  <= '0;
-      enc_rsp_solve <= '0;
-    end else begin
-      enc_rsp_valid <= enc_go;
-      if (enc_go) begin
-        enc_rsp_code  <= slot_info(slot_index(enc_req.code, enc_req.slot));
-        enc_rsp_solve <= slot_solve[slot_index(enc_req.code, enc_req.slot)];
-      end
-    end
-  end
-
-  assign enc_rsp.code   = enc_rsp_code;
-  assign enc_rsp.row    = rsp_row;
-  assign enc_rsp.parity = enc_rsp_solve;
+  // ==========================================================================
+  // Row table, the scheduler wins the read port
+  // ==========================================================================
+  bxb_codetab_rows #(
+      .CFG      (CFG),
+      .ct_req_t (ct_req_t),
+      .ct_rsp_t (ct_rsp_t),
+      .enc_req_t(enc_req_t),
+      .enc_rsp_t(enc_rsp_t),
+      .solve_t  (solve_t)
+  ) u_row_table (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_en        (row_wr_en),
+      .wr_slot      (val_slot),
+      .wr_row       (row_acc_row),
+      .wr_data      (row_acc),
+      .ct_req_valid (ct_req_valid),
+      .ct_req       (ct_req),
+      .ct_req_info  (slot_info(slot_index(ct_req.code, ct_req.slot))),
+      .ct_rsp_valid (ct_rsp_valid),
+      .ct_rsp       (ct_rsp),
+      .enc_req_valid(enc_req_valid),
+      .enc_req_ready(enc_req_ready),
+      .enc_req      (enc_req),
+      .enc_req_info (slot_info(slot_index(enc_req.code, enc_req.slot))),
+      .enc_req_solve(slot_solve[slot_index(enc_req.code, enc_req.slot)]),
+      .enc_rsp_valid(enc_rsp_valid),
+      .enc_rsp      (enc_rsp)
+  );
 
   // ==========================================================================
   // Assertions
@@ -769,17 +725,6 @@ module bxb_codetab
                      (hold_count[index] == '0) |=> (hold_count[index] != '1))
     else $error("bxb_codetab: hold count released below zero");
   end
-
-  a_one_row_reader :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ct_rsp_valid && enc_rsp_valid))
-  else $error("bxb_codetab: scheduler and encoder answered together");
-
-  a_enc_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (enc_req_valid && !enc_req_ready) |=> (enc_req_valid && $stable(
-      enc_req
-  )))
-  else $error("bxb_codetab: encoder request withdrawn");
 
   a_encodable_valid :
   assert property (@(posedge clk) disable iff (!rst_n) ((slot_encodable & ~slot_valid) == '0))

@@ -146,6 +146,26 @@ module bxb_sched_table
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n) ct_rsp_valid |-> ({1'b0, rsp_row} < mb_q))
   else $error("bxb_sched_table: response without a request");
+
+  // Rows requested and not yet answered, so a sweep never takes the answer
+  // of another
+  logic [ROW_W:0] outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + (ROW_W + 1)'(ct_req_valid) - (ROW_W + 1)'(ct_rsp_valid);
+    end
+  end
+
+  a_rsp_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) ct_rsp_valid |-> (outstanding != '0))
+  else $error("bxb_sched_table: response without an outstanding request");
+
+  a_start_none_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> (outstanding == '0))
+  else $error("bxb_sched_table: sweep started with rows still outstanding");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -16,6 +16,7 @@ rtl/bxb_dma_rd.sv
 rtl/bxb_dma_wr.sv
 rtl/bxb_dma.sv
 rtl/bxb_codetab_enc.sv
+rtl/bxb_codetab_rows.sv
 rtl/bxb_codetab.sv
 rtl/bxb_regs_fetch.sv
 rtl/bxb_regs_check.sv

@@ -11,6 +11,8 @@ module tb_codetab;
   localparam int unsigned CODES = CFG.codes;
   localparam int unsigned CYCLES_MAX = 400000;
   localparam int unsigned ROUNDS = 60;
+  // Row reads answer two cycles after the request
+  localparam int unsigned ROW_LATENCY = 2;
 
   // ==========================================================================
   // Code model, written from the interface specification
@@ -464,6 +466,7 @@ module tb_codetab;
       ct_req.row   <= ROW_W'(row);
       @(posedge clk);
       ct_req_valid <= 1'b0;
+      repeat (ROW_LATENCY - 1) @(posedge clk);
       #1;
       check(ct_rsp_valid, "row response valid");
       check(ct_rsp.row == model_row(value, row), $sformatf(

@@ -10,5 +10,6 @@ rtl/bxb_host_pkg.sv
 rtl/bxb_ram_pkg.sv
 rtl/bxb_ram_1r1w.sv
 rtl/bxb_codetab_enc.sv
+rtl/bxb_codetab_rows.sv
 rtl/bxb_codetab.sv
 dv/unit/codetab/tb_codetab.sv

@@ -255,12 +255,16 @@ module tb_dec;
   // ==========================================================================
   // Code table
   // ==========================================================================
+  // The code table answers two cycles after the request
+  logic    ct_early_valid;
+  ct_rsp_t ct_early;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      ct_rsp_valid <= 1'b0;
-      ct_rsp       <= '0;
+      ct_early_valid <= 1'b0;
+      ct_early       <= '0;
     end else begin
-      ct_rsp_valid <= 1'b0;
+      ct_early_valid <= 1'b0;
       if (ct_req_valid === 1'b1) begin
         if (started == 0) begin
           mismatch(-1, "code table read before the first frame");
@@ -281,11 +285,21 @@ module tb_dec;
                      code.mb
                      ));
           end
-          ct_rsp_valid <= 1'b1;
-          ct_rsp.code  <= code.info();
-          ct_rsp.row   <= code.row_info(int'(ct_req.row) % code.mb);
+          ct_early_valid <= 1'b1;
+          ct_early.code  <= code.info();
+          ct_early.row   <= code.row_info(int'(ct_req.row) % code.mb);
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ct_rsp_valid <= 1'b0;
+      ct_rsp       <= '0;
+    end else begin
+      ct_rsp_valid <= ct_early_valid;
+      ct_rsp       <= ct_early;
     end
   end
 

@@ -8,6 +8,7 @@ rtl/bxb_ram_pkg.sv
 rtl/bxb_ram_1r1w.sv
 rtl/bxb_fifo.sv
 rtl/bxb_codetab_enc.sv
+rtl/bxb_codetab_rows.sv
 rtl/bxb_codetab.sv
 rtl/bxb_regs_fetch.sv
 rtl/bxb_regs_check.sv

@@ -450,11 +450,18 @@ module tb_sched;
   // ==========================================================================
   // Code table
   // ==========================================================================
+  // The code table answers two cycles after the request
+  logic    ct_early_valid;
+  ct_rsp_t ct_early;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      ct_rsp_valid <= 1'b0;
+      ct_early_valid <= 1'b0;
+      ct_rsp_valid   <= 1'b0;
     end else begin
-      ct_rsp_valid <= ct_req_valid;
+      ct_early_valid <= ct_req_valid;
+      ct_rsp_valid   <= ct_early_valid;
+      ct_rsp         <= ct_early;
       if (ct_req_valid) begin
         frame_c    f;
         row_info_t row;
@@ -474,8 +481,8 @@ module tb_sched;
           row.port[p].edge_base = SYMIDX_W'(f.code.edge_base[j]);
           row.port[p].node_base = SYMIDX_W'(j * f.code.z / 16);
         end
-        ct_rsp     <= '0;
-        ct_rsp.row <= row;
+        ct_early     <= '0;
+        ct_early.row <= row;
       end
     end
   end

@@ -561,9 +561,23 @@ module bxb_codetab
   // ==========================================================================
   // Slots, commits and holds
   // ==========================================================================
-  logic [CODES-1:0] commit_codes;
+  logic [   CODES-1:0] commit_codes;
+  logic [   SLOTS-1:0] header_write;
+  logic [SYMIDX_W-1:0] result_n;
+  logic [SYMIDX_W-1:0] result_k;
 
   assign commit_codes = commit_valid ? commit_mask[CODES-1:0] : '0;
+  assign result_n = SYMIDX_W'(times_z(SYMIDX_W'(val_header.nb), val_header.zsel));
+  assign result_k = SYMIDX_W'(times_z(
+      SYMIDX_W'(val_header.nb - COL_W'(val_header.mb)), val_header.zsel
+  ));
+
+  always_comb begin
+    header_write = '0;
+    if (win_wr_valid && (win_wr_word == '0)) begin
+      header_write[slot_index(win_wr_code, !active[win_wr_code])] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -571,29 +585,35 @@ module bxb_codetab
       slot_encodable <= '0;
       active         <= '0;
       pending        <= '0;
-      for (int index = 0; index < SLOTS; index++) begin
-        slot_solve[index] <= '0;
-        header[index] <= '0;
-        slot_n[index] <= '0;
-        slot_k[index] <= '0;
-      end
     end else begin
-      if (win_wr_valid && (win_wr_word == '0)) begin
-        header[slot_index(win_wr_code, !active[win_wr_code])] <= ct_header_t'(win_wr_data);
-      end
       pending <= (((val_state == VAL_IDLE) && next_found)
                   ? (pending & ~(CODES'(1) << next_code)) : pending) | commit_codes;
       active <= active_next;
       if (val_finish) begin
         slot_valid[val_slot] <= !val_error;
         slot_encodable[val_slot] <= !val_error && solve_encodable;
-        slot_solve[val_slot] <= solve_result;
-        slot_n[val_slot] <= SYMIDX_W'(times_z(SYMIDX_W'(val_header.nb), val_header.zsel));
-        slot_k[val_slot] <= SYMIDX_W'(times_z(
-            SYMIDX_W'(val_header.nb - COL_W'(val_header.mb)), val_header.zsel
-        ));
       end
     end
+  end
+
+  // Slot fields, one clock gate per slot
+  for (genvar index = 0; index < SLOTS; index++) begin : g_slot
+    bxb_codetab_slot #(
+        .solve_t(solve_t)
+    ) u_slot (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .header_write(header_write[index]),
+        .header_data (ct_header_t'(win_wr_data)),
+        .result_write(val_finish && (val_slot == slot_idx_t'(index))),
+        .result_solve(solve_result),
+        .result_n    (result_n),
+        .result_k    (result_k),
+        .header      (header[index]),
+        .constants   (slot_solve[index]),
+        .n_sym       (slot_n[index]),
+        .k_sym       (slot_k[index])
+    );
   end
 
   for (genvar index = 0; index < SLOTS; index++) begin : g_hold

@@ -5,6 +5,7 @@ rtl/bxb_host_pkg.sv
 rtl/bxb_sched_pkg.sv
 rtl/bxb_enc_pkg.sv
 rtl/bxb_rst_sync.sv
+rtl/bxb_clk_gate.sv
 rtl/bxb_ram_pkg.sv
 rtl/bxb_ram_1r1w.sv
 rtl/bxb_fifo.sv
@@ -16,6 +17,7 @@ rtl/bxb_dma_rd.sv
 rtl/bxb_dma_wr.sv
 rtl/bxb_dma.sv
 rtl/bxb_codetab_enc.sv
+rtl/bxb_codetab_slot.sv
 rtl/bxb_codetab_rows.sv
 rtl/bxb_codetab.sv
 rtl/bxb_regs_fetch.sv

@@ -4,10 +4,12 @@ rtl/bxb_sched_pkg.sv
 rtl/bxb_enc_pkg.sv
 rtl/bxb_offset_table_pkg.sv
 rtl/bxb_host_pkg.sv
+rtl/bxb_clk_gate.sv
 rtl/bxb_ram_pkg.sv
 rtl/bxb_ram_1r1w.sv
 rtl/bxb_fifo.sv
 rtl/bxb_codetab_enc.sv
+rtl/bxb_codetab_slot.sv
 rtl/bxb_codetab_rows.sv
 rtl/bxb_codetab.sv
 rtl/bxb_regs_fetch.sv

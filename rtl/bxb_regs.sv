@@ -352,12 +352,6 @@ module bxb_regs
         ring_log2[ring] <= '0;
         ring_prod[ring] <= '0;
       end
-      for (int field = 0; field < OFFSET_FIELDS; field++) begin
-        for (int nm = 0; nm <= OFFSET_NM_MAX; nm++) begin
-          offset_table[field][nm] <= (nm >= OFFSET_NM_MIN)
-              ? offset_t'(bxb_offset_table_pkg::OFFSET_RESET[field][nm]) : '0;
-        end
-      end
     end else begin
       ring_clear      <= '0;
       cq_clear        <= 1'b0;
@@ -401,17 +395,51 @@ module bxb_regs
             abort_req_ring  <= w_data[ABORT_RING];
             abort_req_slot  <= w_data[RING_IDX_W-1:0];
           end
+          // Offset table, in its own section below
           default: begin
-            if (off_hit_w) begin
-              for (int nibble = 0; nibble < 8; nibble++) begin
-                if (((int'(off_word_w) * 8 + nibble) >= OFFSET_NM_MIN)
-                    && ((int'(off_word_w) * 8 + nibble) <= OFFSET_NM_MAX)) begin
-                  offset_table[off_field_w][int'(off_word_w)*8+nibble] <= w_data[nibble*4+:4];
-                end
-              end
-            end
           end
         endcase
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Offset table, one clock gate per register word
+  // ==========================================================================
+  for (genvar field = 0; field < OFFSET_FIELDS; field++) begin : g_offset_field
+    for (genvar nm = 0; nm < OFFSET_NM_MIN; nm++) begin : g_unused
+      assign offset_table[field][nm] = '0;
+    end
+
+    for (genvar word = 0; word < OFFSET_WORDS; word++) begin : g_offset_word
+      logic word_write;
+      logic word_clk;
+
+      assign word_write = wr_do && off_hit_w && (off_field_w == 2'(field)) && (off_word_w == 3'(word));
+
+      bxb_clk_gate u_gate (
+          .clk        (clk),
+          .enable     (word_write),
+          .test_enable(1'b0),
+          .clk_gated  (word_clk)
+      );
+
+      for (genvar nibble = 0; nibble < 8; nibble++) begin : g_nibble
+        localparam int unsigned NM = word * 8 + nibble;
+
+        if ((NM >= OFFSET_NM_MIN) && (NM <= OFFSET_NM_MAX)) begin : g_entry
+          offset_t value;
+
+          always_ff @(posedge word_clk or negedge rst_n) begin
+            if (!rst_n) begin
+              value <= offset_t'(bxb_offset_table_pkg::OFFSET_RESET[field][NM]);
+            end else begin
+              value <= w_data[nibble*4+:4];
+            end
+          end
+
+          assign offset_table[field][NM] = value;
+        end
       end
     end
   end

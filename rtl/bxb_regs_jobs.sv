@@ -508,23 +508,11 @@ module bxb_regs_jobs
       rob_abort_sent <= '0;
       rob_crc_ok     <= '0;
       rob_soft_full  <= '0;
-      for (int entry = 0; entry < JOBS; entry++) begin
-        rob_slot[entry]   <= '0;
-        rob_seq[entry]    <= '0;
-        rob_tag[entry]    <= '0;
-        rob_code[entry]   <= '0;
-        rob_status[entry] <= ST_OK;
-        rob_iters[entry]  <= '0;
-      end
     end else begin
       // Allocation at fetch
       if (alloc) begin
         rob_live[alloc_idx]       <= 1'b1;
         rob_ring[alloc_idx]       <= alloc_ring;
-        rob_slot[alloc_idx]       <= alloc_slot;
-        rob_seq[alloc_idx]        <= seq_alloc;
-        rob_tag[alloc_idx]        <= '0;
-        rob_code[alloc_idx]       <= '0;
         rob_ct_slot[alloc_idx]    <= 1'b0;
         rob_hold[alloc_idx]       <= 1'b0;
         rob_crc_en[alloc_idx]     <= 1'b0;
@@ -533,30 +521,24 @@ module bxb_regs_jobs
         rob_dispatched[alloc_idx] <= 1'b0;
         rob_done[alloc_idx]       <= 1'b0;
         rob_abort_sent[alloc_idx] <= 1'b0;
-        rob_status[alloc_idx]     <= ST_OK;
-        rob_iters[alloc_idx]      <= '0;
         rob_crc_ok[alloc_idx]     <= 1'b0;
         rob_soft_full[alloc_idx]  <= 1'b0;
       end
 
       // Validation result
       if (v2_valid) begin
-        rob_tag[v2_idx]      <= v2_tag;
-        rob_code[v2_idx]     <= v2_code;
         rob_ct_slot[v2_idx]  <= v2_slot;
         rob_hold[v2_idx]     <= v2_held;
         rob_crc_en[v2_idx]   <= v2_crc_en;
         rob_harq_out[v2_idx] <= v2_harq_out;
         if (!v2_to_engine) begin
-          rob_done[v2_idx]   <= 1'b1;
-          rob_status[v2_idx] <= v2_status;
+          rob_done[v2_idx] <= 1'b1;
         end
       end
 
       // Dispatch
       if (head_drop) begin
-        rob_done[head_idx]   <= 1'b1;
-        rob_status[head_idx] <= ST_ABORTED;
+        rob_done[head_idx] <= 1'b1;
       end
       if ((job_valid && job_ready) || (enc_job_valid && enc_job_ready)) begin
         rob_dispatched[head_idx] <= 1'b1;
@@ -576,8 +558,6 @@ module bxb_regs_jobs
       for (int port = 0; port < PORTS_ALL; port++) begin
         if (any_valid[port]) begin
           rob_done[idx_t'(any_result[port].seq)]      <= 1'b1;
-          rob_status[idx_t'(any_result[port].seq)]    <= any_result[port].status;
-          rob_iters[idx_t'(any_result[port].seq)]     <= any_result[port].iters;
           rob_crc_ok[idx_t'(any_result[port].seq)]    <= any_result[port].crc_ok;
           rob_soft_full[idx_t'(any_result[port].seq)] <= any_result[port].soft_written;
         end
@@ -588,6 +568,78 @@ module bxb_regs_jobs
         rob_live[retire_idx] <= 1'b0;
       end
     end
+  end
+
+  // Entry fields, one clock gate per entry
+  for (genvar entry = 0; entry < JOBS; entry++) begin : g_entry
+    logic                      alloc_write;
+    logic                      check_write;
+    logic                      drop_write;
+    logic      [PORTS_ALL-1:0] result_write;
+    logic                      entry_clk;
+    ring_idx_t                 entry_slot;
+    seq_t                      entry_seq;
+    logic      [         31:0] entry_tag;
+    logic      [   CODE_W-1:0] entry_code;
+    status_e                   entry_status;
+    logic      [   ITER_W-1:0] entry_iters;
+
+    assign alloc_write = alloc && (alloc_idx == idx_t'(entry));
+    assign check_write = v2_valid && (v2_idx == idx_t'(entry));
+    assign drop_write  = head_drop && (head_idx == idx_t'(entry));
+    for (genvar port = 0; port < PORTS_ALL; port++) begin : g_port
+      assign result_write[port] = any_valid[port] && (idx_t'(any_result[port].seq) == idx_t'(entry));
+    end
+
+    bxb_clk_gate u_gate (
+        .clk        (clk),
+        .enable     (alloc_write || check_write || drop_write || (result_write != '0)),
+        .test_enable(1'b0),
+        .clk_gated  (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_slot   <= '0;
+        entry_seq    <= '0;
+        entry_tag    <= '0;
+        entry_code   <= '0;
+        entry_status <= ST_OK;
+        entry_iters  <= '0;
+      end else begin
+        if (alloc_write) begin
+          entry_slot   <= alloc_slot;
+          entry_seq    <= seq_alloc;
+          entry_tag    <= '0;
+          entry_code   <= '0;
+          entry_status <= ST_OK;
+          entry_iters  <= '0;
+        end
+        if (check_write) begin
+          entry_tag  <= v2_tag;
+          entry_code <= v2_code;
+          if (!v2_to_engine) begin
+            entry_status <= v2_status;
+          end
+        end
+        if (drop_write) begin
+          entry_status <= ST_ABORTED;
+        end
+        for (int port = 0; port < PORTS_ALL; port++) begin
+          if (result_write[port]) begin
+            entry_status <= any_result[port].status;
+            entry_iters  <= any_result[port].iters;
+          end
+        end
+      end
+    end
+
+    assign rob_slot[entry] = entry_slot;
+    assign rob_seq[entry] = entry_seq;
+    assign rob_tag[entry] = entry_tag;
+    assign rob_code[entry] = entry_code;
+    assign rob_status[entry] = entry_status;
+    assign rob_iters[entry] = entry_iters;
   end
 
   // ==========================================================================

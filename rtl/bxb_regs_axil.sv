@@ -162,11 +162,21 @@ module bxb_regs_axil
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Write data, behind its own clock gate
+  logic w_clk;
+
+  bxb_clk_gate u_w_gate (
+      .clk        (clk),
+      .enable     (w_take),
+      .test_enable(1'b0),
+      .clk_gated  (w_clk)
+  );
+
+  always_ff @(posedge w_clk or negedge rst_n) begin
     if (!rst_n) begin
       w_data <= '0;
       w_strb <= '0;
-    end else if (w_take) begin
+    end else begin
       w_data <= s_axil_wdata;
       w_strb <= s_axil_wstrb;
     end
@@ -175,30 +185,55 @@ module bxb_regs_axil
   // ==========================================================================
   // Responses
   // ==========================================================================
+  // Read value and read data, each behind its own clock gate
+  logic value_clk;
+  logic data_clk;
+
+  bxb_clk_gate u_value_gate (
+      .clk        (clk),
+      .enable     (rd_go),
+      .test_enable(1'b0),
+      .clk_gated  (value_clk)
+  );
+
+  bxb_clk_gate u_data_gate (
+      .clk        (clk),
+      .enable     (rd_pending),
+      .test_enable(1'b0),
+      .clk_gated  (data_clk)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s_axil_bresp <= RESP_OKAY;
-      s_axil_rresp <= RESP_OKAY;
-      s_axil_rdata <= '0;
       rd_pending   <= 1'b0;
-      rd_value_q   <= '0;
-      rd_window_q  <= 1'b0;
-      rd_refused_q <= 1'b0;
     end else begin
       if (wr_go) begin
         s_axil_bresp <= wr_ok ? RESP_OKAY : RESP_SLVERR;
       end
-
       rd_pending <= rd_go;
-      if (rd_go) begin
-        rd_value_q   <= rd_ok ? rd_value : '0;
-        rd_window_q  <= rd_window;
-        rd_refused_q <= !rd_ok;
-      end
-      if (rd_pending) begin
-        s_axil_rresp <= rd_refused_q ? RESP_SLVERR : RESP_OKAY;
-        s_axil_rdata <= rd_window_q ? 32'(win_rd_data) : rd_value_q;
-      end
+    end
+  end
+
+  always_ff @(posedge value_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_value_q   <= '0;
+      rd_window_q  <= 1'b0;
+      rd_refused_q <= 1'b0;
+    end else begin
+      rd_value_q   <= rd_ok ? rd_value : '0;
+      rd_window_q  <= rd_window;
+      rd_refused_q <= !rd_ok;
+    end
+  end
+
+  always_ff @(posedge data_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_axil_rresp <= RESP_OKAY;
+      s_axil_rdata <= '0;
+    end else begin
+      s_axil_rresp <= rd_refused_q ? RESP_SLVERR : RESP_OKAY;
+      s_axil_rdata <= rd_window_q ? 32'(win_rd_data) : rd_value_q;
     end
   end
 

@@ -116,9 +116,26 @@ module bxb_regs_check
   logic       [SPAN_W-1:0] v2_short_end;
   logic       [SPAN_W-1:0] v2_removed;
 
+  // The step 2 fields load only with a descriptor, behind one clock gate
+  logic                    step2_clk;
+
+  bxb_clk_gate u_gate (
+      .clk        (clk),
+      .enable     (in_valid),
+      .test_enable(1'b0),
+      .clk_gated  (step2_clk)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid    <= 1'b0;
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge step2_clk or negedge rst_n) begin
+    if (!rst_n) begin
       v2_seq       <= '0;
       v2_desc      <= '0;
       v2_err       <= 1'b0;
@@ -131,20 +148,17 @@ module bxb_regs_check
       v2_short_end <= '0;
       v2_removed   <= '0;
     end else begin
-      out_valid <= in_valid;
-      if (in_valid) begin
-        v2_seq       <= in_seq;
-        v2_desc      <= in_desc;
-        v2_err       <= in_err;
-        v2_encode    <= v1_encode;
-        v2_step1     <= v1_step1;
-        v2_held      <= v1_hold;
-        v2_lookup    <= lookup;
-        v2_offset    <= v1_offset;
-        v2_punct_end <= v1_punct_end;
-        v2_short_end <= v1_short_end;
-        v2_removed   <= v1_removed;
-      end
+      v2_seq       <= in_seq;
+      v2_desc      <= in_desc;
+      v2_err       <= in_err;
+      v2_encode    <= v1_encode;
+      v2_step1     <= v1_step1;
+      v2_held      <= v1_hold;
+      v2_lookup    <= lookup;
+      v2_offset    <= v1_offset;
+      v2_punct_end <= v1_punct_end;
+      v2_short_end <= v1_short_end;
+      v2_removed   <= v1_removed;
     end
   end
 

@@ -624,8 +624,9 @@ frame will decode into. In that cycle ``half`` flips, so the loaded half
 becomes the decode half and the load path can begin the next frame at once.
 
 The frame then reads its mb rows from the code table, one request per cycle,
-into a row table and the column table. Issue begins when the last row has
-arrived. An abort that names the decoding job during the sweep or the
+into a row table and the column table. Each row arrives two cycles after its
+request (section 7.6), so the last row arrives mb + 1 cycles after the first
+request. Issue begins when the last row has arrived. An abort that names the decoding job during the sweep or the
 iterations stops the frame as a squash does, and the result carries the
 aborted status. An abort after the frame has stopped is ignored.
 
@@ -807,9 +808,9 @@ The RAM read address leaves registers. The RAM wrapper is built with
 the word address per group of eight tile rows, so an address net reaches at
 most eight macros. The read of a cycle is therefore decided in the cycle
 before. ``bxb_regs`` requests a window read one cycle before it performs it,
-from the next state of its AXI4-Lite channel registers and of ``CT_SEL``, and
-``bxb_codetab`` forms the next validation read from the next state of its
-sequence and of the active bits. The host sees the same read timing as
+from the next state of its AXI4-Lite channel registers (``bxb_regs_axil``)
+and of ``CT_SEL``, and ``bxb_codetab`` forms the next validation read from
+the next state of its validation sequence and of the active bits. The host sees the same read timing as
 before, listed below for a ``CT_DATA`` read accepted in cycle 0 with no write
 pending and ``RREADY`` high.
 
@@ -839,6 +840,68 @@ new word. The read-ahead and late-write enables of the wrapper are reset with
 the code table. The pending write enables take a synchronous reset, so a
 write performed in the cycle before reset asserts still reaches the macros
 at the next edge and the window keeps it over reset.
+
+The header, solve constants and sizes of each slot (``bxb_codetab_slot``)
+load only on a header write or at the end of the slot's validation, and sit
+behind one clock gate per slot. The valid, encodable and active bits stay on
+the free-running clock.
+
+7.6 Code-table rows
+-------------------
+
+The row table holds one ``row_info_t`` per block row of every slot, 384 rows
+of 372 bits in the default configuration, in a 1R1W RAM that the ASAP7 build
+tiles into three tile rows of six ``fakeregfile_128x64`` macros. It sits in
+``bxb_codetab_rows`` together with its read port. The scheduler and the
+encoder share the port, and the scheduler is served first, so
+``enc_req_ready`` is low in every cycle with a scheduler request.
+
+The wrapper is built with ``READ_AHEAD``, ``LATE_WRITE`` and
+``GROUP_ROWS`` = 1. The read enable, read word address, write enable, write
+word address and write data are registered inside it with one copy per tile
+row, so no address or data net reaches more than six macros. The row address
+(slot times ``mb_max`` plus row) is formed ahead of these registers. A
+request in cycle 0 is therefore read from the macros at the end of cycle 1,
+and its row is at the RAM output in cycle 2, where ``ct_rsp_valid`` or
+``enc_rsp_valid`` is high. The slot's ``code_info_t`` and solve constants are
+taken at the request and travel beside the read. The row leaves the unit
+straight from the macro outputs through the tile-row select, and the column
+table of ``bxb_sched_table`` takes it in the same cycle.
+
+A validation write lands in the macros one cycle after it is given, and a
+read of the same word in that cycle takes the pending word, as for the
+window. Validation writes only the inactive slot, which no job reads.
+
+7.7 Register file
+-----------------
+
+``bxb_regs_axil`` holds the AXI4-Lite channel registers and the response
+registers. Each channel register (``aw_full``, ``w_full``, ``ar_full``,
+``BVALID``, ``RVALID``) loads from one next-state block, and the window read
+of the next cycle is formed from the same next state. A write or a read is
+performed one at a time, a write first, and a read waits until the previous
+read response has been taken.
+
+The register banks below load only on a write and sit behind clock gates.
+Each gate is enabled in exactly the cycles its bank is written, and the
+flops behind it are reset asynchronously, so the reset needs no clock.
+
+.. table:: Clock gates of the register file
+
+   ==================================  =======  =====================================
+   Bank                                Gates    Enable
+   ==================================  =======  =====================================
+   offset table word                   15       write of that register
+   job table entry fields              4        allocation, validation, drop, result
+   descriptor step 2 register          1        descriptor entering step 2
+   AXI4-Lite write data and strobes    1        W handshake
+   read value                          1        read performed
+   read data and response              1        read value moved to ``RDATA``
+   ==================================  =======  =====================================
+
+The flags of the job table, the abort masks, the ring and queue registers,
+the counters and the channel registers stay on the free-running clock.
+``bxb_regs_fetch`` and ``bxb_regs_cpl`` have no clock gates.
 
 8 Encoder
 =========
@@ -1074,7 +1137,7 @@ request. The encoder never has more than ``ENC_CT_PENDING`` = 2 requests
 without a response and always accepts a response. The scheduler and the
 encoder share the read port of the row table, and the scheduler is served
 first: ``enc_req_ready`` is low in every cycle with a scheduler request, and
-an accepted encoder request is answered in the next cycle.
+an accepted encoder request is answered two cycles later (section 7.6).
 
 ``bxb_codetab`` derives the encodable flag and the solve constants of a slot
 during its validation, in hardware, after the checks of the interface

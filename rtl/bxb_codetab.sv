@@ -68,8 +68,6 @@ module bxb_codetab
   localparam int unsigned BLOCKS_MAX = CFG.mb_max * CFG.ports;
   localparam int unsigned WIN_DEPTH = SLOTS * BLOCKS_MAX;
   localparam int unsigned WIN_ADDR_W = $clog2(WIN_DEPTH);
-  localparam int unsigned ROW_DEPTH = SLOTS * CFG.mb_max;
-  localparam int unsigned ROW_ADDR_W = $clog2(ROW_DEPTH);
   localparam int unsigned NB_MAX = CFG.nb_max;
   localparam int unsigned HOLD_W = 3;
   localparam int unsigned WEIGHT_W = 2;
@@ -112,11 +110,6 @@ module bxb_codetab
     return WIN_ADDR_W'(index) * WIN_ADDR_W'(BLOCKS_MAX) + WIN_ADDR_W'(block);
   endfunction
 
-  function automatic logic [ROW_ADDR_W-1:0] row_addr(input slot_idx_t index,
-                                                     input logic [ROW_W-1:0] row);
-    return ROW_ADDR_W'(index) * ROW_ADDR_W'(CFG.mb_max) + ROW_ADDR_W'(row);
-  endfunction
-
   // Z / 16, 1 to 4
   function automatic logic [2:0] z_units(input zsel_e zsel);
     return 3'(zsel) + 3'd1;
@@ -138,6 +131,7 @@ module bxb_codetab
   // Validation state
   // ==========================================================================
   val_state_e                      val_state;
+  val_state_e                      val_state_next;
   logic       [        CODE_W-1:0] val_code;
   slot_idx_t                       val_slot;
   // Spare header bits are kept only for host read-back
@@ -197,7 +191,6 @@ module bxb_codetab
   logic                      val_rd_want;
   logic                      val_rd_want_next;
   logic                      val_rd_go;
-  logic                      val_reading_next;
   logic [CT_BLOCK_IDX_W-1:0] issue_index_next;
   logic                      issue_done_next;
   logic [         CODES-1:0] active_next;
@@ -330,16 +323,57 @@ module bxb_codetab
   // ==========================================================================
   // Validation sequence
   // ==========================================================================
-  logic                       row_wr_en;
-  logic      [ROW_ADDR_W-1:0] row_wr_addr;
-  row_info_t                  row_wr_data;
-  logic                       val_finish;
+  logic row_wr_en;
+  logic val_finish;
+  logic columns_end;
 
   assign row_wr_en   = ((val_state == VAL_ROWS) && data_valid && !data_first && block_new_row)
                     || (val_state == VAL_ROWS_END);
-  assign row_wr_addr = row_addr(val_slot, row_acc_row);
-  assign row_wr_data = row_acc;
   assign val_finish = (val_state == VAL_DONE);
+  assign columns_end = (val_state == VAL_COLUMNS) && (column == val_header.nb - 1'b1);
+
+  always_comb begin
+    val_state_next = val_state;
+    case (val_state)
+      VAL_IDLE: begin
+        if (next_found) begin
+          val_state_next = VAL_HEADER;
+        end
+      end
+      VAL_HEADER: begin
+        val_state_next = header_ok ? VAL_COUNT : VAL_DONE;
+      end
+      VAL_COUNT: begin
+        if (data_valid && data_last) begin
+          val_state_next = VAL_COUNT_END;
+        end
+      end
+      VAL_COUNT_END: begin
+        val_state_next = VAL_COLUMNS;
+      end
+      VAL_COLUMNS: begin
+        if (columns_end) begin
+          val_state_next = (val_error || (weight[column] < 2'd2)) ? VAL_DONE : VAL_ROWS;
+        end
+      end
+      VAL_ROWS: begin
+        if (data_valid && data_last) begin
+          val_state_next = VAL_ROWS_END;
+        end
+      end
+      VAL_ROWS_END: begin
+        val_state_next = VAL_SOLVE;
+      end
+      VAL_SOLVE: begin
+        if (solve_done) begin
+          val_state_next = VAL_DONE;
+        end
+      end
+      default: begin
+        val_state_next = VAL_IDLE;
+      end
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,6 +400,8 @@ module bxb_codetab
         edge_base[col] <= '0;
       end
     end else begin
+      val_state   <= val_state_next;
+
       // Block read pipeline
       data_valid  <= val_rd_go;
       issue_index <= issue_index_next;
@@ -378,9 +414,8 @@ module bxb_codetab
       case (val_state)
         VAL_IDLE: begin
           if (next_found) begin
-            val_state <= VAL_HEADER;
-            val_code  <= next_code;
-            val_slot  <= slot_index(next_code, !active[next_code]);
+            val_code <= next_code;
+            val_slot <= slot_index(next_code, !active[next_code]);
           end
         end
 
@@ -391,7 +426,6 @@ module bxb_codetab
           for (int col = 0; col < NB_MAX; col++) begin
             weight[col] <= '0;
           end
-          val_state <= header_ok ? VAL_COUNT : VAL_DONE;
         end
 
         // Pass 1: block checks, row and column weights
@@ -413,9 +447,6 @@ module bxb_codetab
             end
             prev_row <= block.row;
             prev_col <= block.col;
-            if (data_last) begin
-              val_state <= VAL_COUNT_END;
-            end
           end
         end
 
@@ -423,9 +454,8 @@ module bxb_codetab
           if (!row_count_ok || (prev_row != val_header.mb - 1'b1)) begin
             val_error <= 1'b1;
           end
-          column    <= '0;
-          edge_sum  <= '0;
-          val_state <= VAL_COLUMNS;
+          column   <= '0;
+          edge_sum <= '0;
         end
 
         // Pass 2: column weights and edge bases
@@ -440,7 +470,6 @@ module bxb_codetab
             for (int col = 0; col < NB_MAX; col++) begin
               seen[col] <= '0;
             end
-            val_state <= (val_error || (weight[column] < 2'd2)) ? VAL_DONE : VAL_ROWS;
           end
         end
 
@@ -458,25 +487,10 @@ module bxb_codetab
               row_acc.dc                        <= row_acc.dc + 1'b1;
               row_acc.port[PORT_W'(row_acc.dc)] <= block_port;
             end
-            if (data_last) begin
-              val_state <= VAL_ROWS_END;
-            end
-          end
-        end
-
-        VAL_ROWS_END: begin
-          val_state <= VAL_SOLVE;
-        end
-
-        // Encodable flag and solve constants
-        VAL_SOLVE: begin
-          if (solve_done) begin
-            val_state <= VAL_DONE;
           end
         end
 
         default: begin
-          val_state <= VAL_IDLE;
         end
       endcase
     end
@@ -489,30 +503,14 @@ module bxb_codetab
   always_comb begin
     issue_index_next = issue_index;
     issue_done_next  = issue_done;
-    val_reading_next = 1'b0;
     if (val_rd_go) begin
       issue_index_next = issue_index + 1'b1;
       issue_done_next  = (issue_index == val_header.blocks - 1'b1);
     end
-    case (val_state)
-      VAL_HEADER: begin
-        issue_index_next = '0;
-        issue_done_next  = 1'b0;
-        val_reading_next = header_ok;
-      end
-      VAL_COUNT, VAL_ROWS: begin
-        val_reading_next = !(data_valid && data_last);
-      end
-      VAL_COLUMNS: begin
-        if (column == val_header.nb - 1'b1) begin
-          issue_index_next = '0;
-          issue_done_next  = 1'b0;
-          val_reading_next = !(val_error || (weight[column] < 2'd2));
-        end
-      end
-      default: begin
-      end
-    endcase
+    if ((val_state == VAL_HEADER) || columns_end) begin
+      issue_index_next = '0;
+      issue_done_next  = 1'b0;
+    end
   end
 
   // The RAM registers its read address, so the read of the next cycle is
@@ -528,7 +526,8 @@ module bxb_codetab
   end
 
   assign host_rd_block_next = win_rd_valid && (win_rd_word != '0);
-  assign val_rd_want_next = val_reading_next && !issue_done_next;
+  assign val_rd_want_next = ((val_state_next == VAL_COUNT) || (val_state_next == VAL_ROWS))
+                         && !issue_done_next;
   assign win_ram_rd_next = host_rd_block_next || val_rd_want_next;
   assign win_ram_rd_addr_next = host_rd_block_next ? win_addr(
       slot_index(win_rd_code, !active_next[win_rd_code]), CT_BLOCK_IDX_W'(win_rd_word - 1'b1)
@@ -560,42 +559,25 @@ module bxb_codetab
   );
 
   // ==========================================================================
-  // Row table, the scheduler wins the read port
-  // ==========================================================================
-  row_info_t  rsp_row;
-  code_info_t rsp_code;
-  logic       enc_go;
-
-  assign enc_req_ready = !ct_req_valid;
-  assign enc_go        = enc_req_valid && !ct_req_valid;
-
-  assign ct_rsp.row    = rsp_row;
-  assign ct_rsp.code   = rsp_code;
-
-  bxb_ram_1r1w #(
-      .WIDTH($bits(row_info_t)),
-      .DEPTH(ROW_DEPTH)
-  ) u_rows (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_en(row_wr_en),
-      .wr_addr(row_wr_addr),
-      .wr_data(row_wr_data),
-      .rd_en(ct_req_valid || enc_go),
-      .rd_addr(ct_req_valid ? row_addr(
-          slot_index(ct_req.code, ct_req.slot), ct_req.row
-      ) : row_addr(
-          slot_index(enc_req.code, enc_req.slot), enc_req.row
-      )),
-      .rd_data(rsp_row)
-  );
-
-  // ==========================================================================
   // Slots, commits and holds
   // ==========================================================================
-  logic [CODES-1:0] commit_codes;
+  logic [   CODES-1:0] commit_codes;
+  logic [   SLOTS-1:0] header_write;
+  logic [SYMIDX_W-1:0] result_n;
+  logic [SYMIDX_W-1:0] result_k;
 
   assign commit_codes = commit_valid ? commit_mask[CODES-1:0] : '0;
+  assign result_n = SYMIDX_W'(times_z(SYMIDX_W'(val_header.nb), val_header.zsel));
+  assign result_k = SYMIDX_W'(times_z(
+      SYMIDX_W'(val_header.nb - COL_W'(val_header.mb)), val_header.zsel
+  ));
+
+  always_comb begin
+    header_write = '0;
+    if (win_wr_valid && (win_wr_word == '0)) begin
+      header_write[slot_index(win_wr_code, !active[win_wr_code])] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -603,29 +585,35 @@ module bxb_codetab
       slot_encodable <= '0;
       active         <= '0;
       pending        <= '0;
-      for (int index = 0; index < SLOTS; index++) begin
-        slot_solve[index] <= '0;
-        header[index] <= '0;
-        slot_n[index] <= '0;
-        slot_k[index] <= '0;
-      end
     end else begin
-      if (win_wr_valid && (win_wr_word == '0)) begin
-        header[slot_index(win_wr_code, !active[win_wr_code])] <= ct_header_t'(win_wr_data);
-      end
       pending <= (((val_state == VAL_IDLE) && next_found)
                   ? (pending & ~(CODES'(1) << next_code)) : pending) | commit_codes;
       active <= active_next;
       if (val_finish) begin
         slot_valid[val_slot] <= !val_error;
         slot_encodable[val_slot] <= !val_error && solve_encodable;
-        slot_solve[val_slot] <= solve_result;
-        slot_n[val_slot] <= SYMIDX_W'(times_z(SYMIDX_W'(val_header.nb), val_header.zsel));
-        slot_k[val_slot] <= SYMIDX_W'(times_z(
-            SYMIDX_W'(val_header.nb - COL_W'(val_header.mb)), val_header.zsel
-        ));
       end
     end
+  end
+
+  // Slot fields, one clock gate per slot
+  for (genvar index = 0; index < SLOTS; index++) begin : g_slot
+    bxb_codetab_slot #(
+        .solve_t(solve_t)
+    ) u_slot (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .header_write(header_write[index]),
+        .header_data (ct_header_t'(win_wr_data)),
+        .result_write(val_finish && (val_slot == slot_idx_t'(index))),
+        .result_solve(solve_result),
+        .result_n    (result_n),
+        .result_k    (result_k),
+        .header      (header[index]),
+        .constants   (slot_solve[index]),
+        .n_sym       (slot_n[index]),
+        .k_sym       (slot_k[index])
+    );
   end
 
   for (genvar index = 0; index < SLOTS; index++) begin : g_hold
@@ -694,38 +682,36 @@ module bxb_codetab
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ct_rsp_valid <= 1'b0;
-      rsp_code     <= '0;
-    end else begin
-      ct_rsp_valid <= ct_req_valid;
-      if (ct_req_valid) begin
-        rsp_code <= slot_info(slot_index(ct_req.code, ct_req.slot));
-      end
-    end
-  end
-
-  code_info_t enc_rsp_code;
-  solve_t     enc_rsp_solve;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      enc_rsp_valid <= 1'b0;
-      enc_rsp_code  <= '0;
-      enc_rsp_solve <= '0;
-    end else begin
-      enc_rsp_valid <= enc_go;
-      if (enc_go) begin
-        enc_rsp_code  <= slot_info(slot_index(enc_req.code, enc_req.slot));
-        enc_rsp_solve <= slot_solve[slot_index(enc_req.code, enc_req.slot)];
-      end
-    end
-  end
-
-  assign enc_rsp.code   = enc_rsp_code;
-  assign enc_rsp.row    = rsp_row;
-  assign enc_rsp.parity = enc_rsp_solve;
+  // ==========================================================================
+  // Row table, the scheduler wins the read port
+  // ==========================================================================
+  bxb_codetab_rows #(
+      .CFG      (CFG),
+      .ct_req_t (ct_req_t),
+      .ct_rsp_t (ct_rsp_t),
+      .enc_req_t(enc_req_t),
+      .enc_rsp_t(enc_rsp_t),
+      .solve_t  (solve_t)
+  ) u_row_table (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_en        (row_wr_en),
+      .wr_slot      (val_slot),
+      .wr_row       (row_acc_row),
+      .wr_data      (row_acc),
+      .ct_req_valid (ct_req_valid),
+      .ct_req       (ct_req),
+      .ct_req_info  (slot_info(slot_index(ct_req.code, ct_req.slot))),
+      .ct_rsp_valid (ct_rsp_valid),
+      .ct_rsp       (ct_rsp),
+      .enc_req_valid(enc_req_valid),
+      .enc_req_ready(enc_req_ready),
+      .enc_req      (enc_req),
+      .enc_req_info (slot_info(slot_index(enc_req.code, enc_req.slot))),
+      .enc_req_solve(slot_solve[slot_index(enc_req.code, enc_req.slot)]),
+      .enc_rsp_valid(enc_rsp_valid),
+      .enc_rsp      (enc_rsp)
+  );
 
   // ==========================================================================
   // Assertions
@@ -759,17 +745,6 @@ module bxb_codetab
                      (hold_count[index] == '0) |=> (hold_count[index] != '1))
     else $error("bxb_codetab: hold count released below zero");
   end
-
-  a_one_row_reader :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ct_rsp_valid && enc_rsp_valid))
-  else $error("bxb_codetab: scheduler and encoder answered together");
-
-  a_enc_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (enc_req_valid && !enc_req_ready) |=> (enc_req_valid && $stable(
-      enc_req
-  )))
-  else $error("bxb_codetab: encoder request withdrawn");
 
   a_encodable_valid :
   assert property (@(posedge clk) disable iff (!rst_n) ((slot_encodable & ~slot_valid) == '0))

@@ -10,7 +10,9 @@ added DR-18 and DR-19. The ring storage of the CNP was reviewed the same way
 before its RTL was written, which added DR-20 to DR-24, and DR-25 reviews a
 latency change made for timing. DR-26 to DR-28 review the registered read
 and write of the code-table window (microarchitecture, section 7.5), which
-was reviewed after its RTL was written. Each row below gives the failing case, its
+was reviewed after its RTL was written. DR-29 to DR-38 review the timing and
+clock-gating changes of the scheduler, VNU, code table, message memory and
+CNP, each before its RTL was written. Each row below gives the failing case, its
 severity, the fix now in the design, and the test or run that covers it. A
 row whose test does not exist yet says so.
 
@@ -295,3 +297,53 @@ The findings and their coverage are listed below.
        read performed. ``make test-regs`` runs the flop build. The same test
        built for macros passed on seeds 1 to 3 by hand and is not in the
        suite.
+   * - DR-29
+     - An abort while the new CRC input stage of the scheduler's output holds an information beat would leave the stage valid into the next job, whose CRC then starts from a stale beat.
+     - high
+     - None needed. Aborted records skip the data state and an abort after the stop is ignored, so the stage is empty at every abort. An assertion checks that the stage is empty at every record and result.
+     - Assertion ``a_crc_stage_empty`` in ``make test-top_abort``, ``make test-top_dr1_early_stop`` and ``make test-sched``.
+   * - DR-30
+     - VNU registers every three comparator levels (latency 10 to 15) grow the pipeline outside the CNP from 21 to 26 cycles. The full-occupancy credit loop at GF(64), nm 17 becomes 107 cycles against a budget of 105, so the scheduler would wait at full occupancy.
+     - medium
+     - Not adopted. The VNU keeps its stage plan and latency 10, synthesis aims at 0.85 of the period, and the sort keys lose their valid bit.
+     - ``make synth-part-bxb_vnu_lane`` and ``make test-dec_rate``.
+   * - DR-31
+     - A sort key without its valid bit: an empty slot (all ones) would tie with a valid key whose value field is all ones.
+     - low
+     - None needed. A merge value is at most 62 in 6 bits and a union value at most 310 in 9 bits, so no valid key is all ones. Assertions check it.
+     - Assertions ``a_merge_value`` and ``a_union_value`` in ``make test-vnu`` and the top-level tests.
+   * - DR-32
+     - Code-table row responses two cycles after the request: a frame abort between a request and its response could count the response into the next frame's sweep.
+     - high
+     - None needed. A sweep starts only from idle and runs to ``table_done`` even after an abort. Assertions check that no response arrives without an outstanding request and that no sweep starts with rows outstanding.
+     - ``make test-sched``, ``make test-dec`` and ``make test-top_abort``.
+   * - DR-33
+     - With two-cycle row responses and two requests outstanding, the encoder can request at most two rows in three cycles.
+     - low
+     - None needed. The encoder interval stays at 68.0 cycles against mb·Z = 192.
+     - ``make enc-rate``.
+   * - DR-34
+     - Channel records in the intrinsic RAM word: a load aborted after beat 0 of a node leaves the beat-1 word with the record of an older frame.
+     - low
+     - None needed. A frame reads only nodes that it loaded. A simulation check compares the records of both beats of a node read back to back.
+     - ``make test-msgmem`` and ``make test-msgmem_reduced``.
+   * - DR-35
+     - Decisions behind RAM wrappers: a clear of a half and a decision write in the same cycle, and a read of the old word in the cycle of its write, which only the flop array returns.
+     - medium
+     - Written flags replace the clear, an assertion keeps a clear and a decision write apart, and an elaboration check keeps the decision RAMs in flops.
+     - Assertion ``a_clear_alone`` and the elaboration check, ``make test-msgmem``.
+   * - DR-36
+     - The look-ahead of a step's next check is registered a cycle early. A flush between the look-up and its use would start a check of a flushed frame.
+     - high
+     - None needed. The CNP has no flush input and a slot is reused only after its check has ended. Assertions compare the early copy with the table and check that a started check is live.
+     - Assertions ``a_ahead_copy`` and ``a_start_live`` in ``make test-cnp`` and ``make test-dec_rate``.
+   * - DR-37
+     - Decision over the 32-entry window that holds the U block: at nm 4 eight blocks share a window, and entries of other blocks, some being written, must not become candidates.
+     - medium
+     - The candidate mask covers only the block's own entries.
+     - Duplicate-heavy nm 4 cases of ``make test-cnp``.
+   * - DR-38
+     - Clock gates on data banks: a bank whose gate enable misses a load term (a clear or a first load) keeps a stale word.
+     - medium
+     - Every gate enable is the old load condition of its bank. Valid bits and control state stay on the free clock with their reset.
+     - Unit tests of every gated unit in both simulators, ``make test-prim_clk_gate`` and the elementary-step proof.

@@ -75,8 +75,10 @@ module bxb_jobs_formal
     started <= 1'b1;
   end
 
-  assume_reset :
-  assume property (@(posedge clk) rst_n == started);
+  // Immediate, so that it holds at every step of the multiclock model too
+  always_comb begin
+    assume_reset : assume (rst_n == started);
+  end
 
   // ==========================================================================
   // Ring sizes and host pointers

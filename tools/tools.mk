@@ -17,6 +17,12 @@ POPPY_FLAGS ?= --timescale 1ns/1ps
 sim_run = $(POPPY) sim $(POPPY_FLAGS) -f $(1) --top $(2) --seed $(3) \
           $(if $(strip $(4)),--two-state=random:$(3) --two-state-scope $(4)) $(5)
 
+# $(call gls_run,LIBRARY_FILES,FILE_LIST,TOP,SEED,PLUSARGS)
+# A netlist run with the cell models' timing paths and checks off. Every
+# flop, latch and memory starts from X. The library files (cells, macro
+# models, the netlist) hold no top.
+gls_run     = $(POPPY) sim $(POPPY_FLAGS) -nospecify $(addprefix -v ,$(1)) -f $(2) --top $(3) --seed $(4) $(5)
+
 # $(call sim_status,FILE): option that makes a run write how it ended to FILE
 sim_status  = --status $(1)
 

@@ -315,6 +315,35 @@ pnr:
 	@$(call equiv_run,$(PNR_TOP),$(PNR_F),$(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v,$(BUILD)/syn/$(PNR_TOP)/stages,$(BUILD)/equiv/$(PNR_TOP)/route)
 
 # ============================================================================
+# Gate-level simulation
+# ============================================================================
+# The encoder unit test runs on the synthesized netlist, which is rebuilt
+# first, or on the netlist named by GLS_ENC_NETLIST (the routed one, say).
+# The netlist module is renamed bxb_enc_gates behind the shell in dv/gls.
+ASAP7_CELLS     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_MODELS    := $(sort $(wildcard $(ASAP7_CELLS)/*RVT*.v)) $(ASAP7_CELLS)/empty.v
+GLS_ENC_DIR      = $(BUILD)/gls/enc
+GLS_ENC_NETLIST ?=
+GLS_TIMEOUT     ?= 3600
+
+.PHONY: gls-enc
+gls-enc: enc-vectors
+ifeq ($(GLS_ENC_NETLIST),)
+	$(call synth_recipe,bxb_enc,rtl/bxb_enc.f)
+endif
+	@mkdir -p $(GLS_ENC_DIR)
+	@sed -E 's/^module bxb_enc([ (])/module bxb_enc_gates\1/' \
+	  $(or $(GLS_ENC_NETLIST),$(BUILD)/syn/bxb_enc/bxb_enc.v) > $(GLS_ENC_DIR)/bxb_enc_gates.v
+	@grep -q '^module bxb_enc_gates' $(GLS_ENC_DIR)/bxb_enc_gates.v \
+	  || { echo "FAIL gls-enc: the netlist has no module bxb_enc"; exit 1; }
+	@rc=0; timeout $(GLS_TIMEOUT) $(call gls_run,$(ASAP7_MODELS) rtl/macros/fakeregfile_128x64.sv \
+	  $(GLS_ENC_DIR)/bxb_enc_gates.v,dv/gls/enc_gls.f,tb_enc,1,) > $(GLS_ENC_DIR)/sim.log 2>&1 || rc=$$?; \
+	if [[ $$rc -eq 0 ]] && grep -q '^PASS' $(GLS_ENC_DIR)/sim.log \
+	  && grep -q 'known on [1-9][0-9]* cycles after reset, unknown on 0$$' $(GLS_ENC_DIR)/sim.log; \
+	then echo "PASS gls-enc ($(GLS_ENC_DIR)/sim.log)"; \
+	else echo "FAIL gls-enc ($(GLS_ENC_DIR)/sim.log)"; exit 1; fi
+
+# ============================================================================
 # Formatting
 # ============================================================================
 FORMAT_FILES := $(sort $(wildcard rtl/*.sv rtl/macros/*.sv dv/*/*.sv dv/*/*/*.sv))
@@ -341,7 +370,7 @@ check-tools:
 help:
 	@echo "make lint | test | elab | synth [SYN_WHOLE=1] | synth SYN_TOP=T SYN_F=F | synth-ecn"
 	@echo "make equiv SYN_TOP=T SYN_F=F"
-	@echo "make pnr PNR_TOP=T PNR_F=F"
+	@echo "make pnr PNR_TOP=T PNR_F=F | gls-enc [GLS_ENC_NETLIST=N]"
 	@echo "make format | format-check | clean"
 	@echo "make mutants | mutant-ID | mutants-all | mutants-record"
 	@echo "make coverage | formal | formal-NAME"

@@ -488,6 +488,14 @@ between the last beats of back-to-back codewords must be at most mb·Z
 cycles. ``make enc-long`` runs the same testbench outside CI on 32 further
 codes of random shape (mb from 2 to 12, mixed column weights).
 
+``make gls-enc`` runs the same testbench, seed 1, on the synthesized netlist
+of ``bxb_enc`` with the ASAP7 cell models, whose timing paths and checks are
+off. Every flop, latch and memory starts from X. The shell
+``dv/gls/bxb_enc_gates.sv`` takes the place of the RTL module and fails the
+run unless every valid and ready output of the unit is known on every cycle
+after reset is released. ``GLS_ENC_NETLIST`` names another netlist of the
+unit, such as the routed one.
+
 5 Cover points
 ==============
 

@@ -307,11 +307,11 @@ PNR_DIR  = $(abspath $(BUILD)/pnr/$(PNR_TOP))
 .PHONY: pnr
 pnr:
 	$(call synth_recipe,$(PNR_TOP),$(PNR_F))
-	@mkdir -p $(PNR_DIR)
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
 	@echo "layout of $(PNR_TOP) in $(PNR_DIR)"
 	@$(call pnr_run,$(abspath syn/config.mk),$(PNR_TOP),$(abspath $(BUILD)/syn/$(PNR_TOP)/$(PNR_TOP).v),$(PNR_DIR)) \
 	  > $(PNR_DIR)/flow.log 2>&1 || { tail -40 $(PNR_DIR)/flow.log; exit 1; }
-	@$(PYTHON) syn/pnr_summary.py $(PNR_DIR)/logs/asap7/$(PNR_TOP)/base
+	@$(PYTHON) syn/pnr_summary.py $(PNR_DIR) $(PNR_TOP) | tee $(PNR_DIR)/summary.txt; exit $${PIPESTATUS[0]}
 	@$(call equiv_run,$(PNR_TOP),$(PNR_F),$(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v,$(BUILD)/syn/$(PNR_TOP)/stages,$(BUILD)/equiv/$(PNR_TOP)/route)
 
 # ============================================================================

@@ -33,7 +33,14 @@ export GDS_ALLOW_EMPTY  = fake.*
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
+# A block with many ports for its area (bxb_load, 1,171 ports) runs out of
+# pin sites at 40 %, so it is laid out with CORE_UTILIZATION=15 given to make.
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
+
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+export POST_FINAL_REPORT_TCL = $(abspath $(BXB_SYN_DIR)/corner_metrics.tcl)

@@ -44,6 +44,9 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk']
+reset: {rst_n: 0}
+reset_cycles: 2
+threads: ${EQUIV_THREADS:-4}
 hints: ['in/stages']
 budget_wall_s: ${EQUIV_WALL_S:-1200}
 report_json: 'report.json'

@@ -416,7 +416,7 @@ module bxb_ecn_formal
       assert (!u_checker.full[cur_slot]
               || (age_t'(u_checker.age[cur_slot]) + age_t'(u_ecn.left) == cur_budget));
 
-      h_busy_head : assert (u_ecn.bubble[0].valid);
+      h_busy_head : assert (u_ecn.bubble_valid[0]);
     end
 
     if (rst_n && busy_first) begin
@@ -436,23 +436,25 @@ module bxb_ecn_formal
     end
 
     if (rst_n && !busy) begin
-      h_idle_empty : assert (!u_ecn.bubble[0].valid);
+      h_idle_empty : assert (!u_ecn.bubble_valid[0]);
     end
   end
 
   // Frontier: packed, ordered by sum then row, and every bubble the sum of
-  // arrived entries of the current check, with successor sums where they exist
+  // arrived entries of the current check, with successor sums where they exist.
+  // The valid bits are read from their own register, the fields through the
+  // step's view of the gated data.
   for (genvar k = 0; k < BUBBLES; k++) begin : g_bubble_inv
     always_comb begin
-      if (rst_n && (k + 1 < BUBBLES) && u_ecn.bubble[(k+1)%BUBBLES].valid) begin
-        h_packed : assert (u_ecn.bubble[k].valid);
+      if (rst_n && (k + 1 < BUBBLES) && u_ecn.bubble_valid[(k+1)%BUBBLES]) begin
+        h_packed : assert (u_ecn.bubble_valid[k]);
 
         h_ordered :
         assert ({u_ecn.bubble[k].sum, u_ecn.bubble[k].row}
                 <= {u_ecn.bubble[(k+1)%BUBBLES].sum, u_ecn.bubble[(k+1)%BUBBLES].row});
       end
 
-      if (rst_n && busy && u_ecn.bubble[k].valid) begin
+      if (rst_n && busy && u_ecn.bubble_valid[k]) begin
         h_bubble :
         assert ((COUNT_W'(u_ecn.bubble[k].row) < a_count[cur_slot])
                 && (COUNT_W'(u_ecn.bubble[k].col) < b_count[cur_slot])

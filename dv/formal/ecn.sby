@@ -8,10 +8,12 @@ bmc
 
 [options]
 prove: mode prove
-prove: depth 1
+prove: depth 2
+# The step's clock gates are read as a latch and an AND, so one cycle is two steps
+multiclock on
 prove: timeout 600
 bmc: mode bmc
-bmc: depth 8
+bmc: depth 16
 bmc: timeout 600
 
 [engines]
@@ -19,12 +21,13 @@ prove: smtbmc bitwuzla
 bmc: abc bmc3
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS bxb_pkg.sv bxb_gf_tables_pkg.sv bxb_ecn.sv bxb_ecn_checker.sv bxb_ecn_formal.sv --top bxb_ecn_formal
+read_slang -D FORMAL -D SYNTHESIS bxb_pkg.sv bxb_gf_tables_pkg.sv bxb_clk_gate.sv bxb_ecn.sv bxb_ecn_checker.sv bxb_ecn_formal.sv --top bxb_ecn_formal
 prep -top bxb_ecn_formal
 
 [files]
 rtl/bxb_pkg.sv
 rtl/bxb_gf_tables_pkg.sv
+rtl/bxb_clk_gate.sv
 rtl/bxb_ecn.sv
 dv/formal/bxb_ecn_checker.sv
 dv/formal/bxb_ecn_formal.sv

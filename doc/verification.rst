@@ -981,14 +981,14 @@ seeds on the RTL in the simulator and seed 1 in Verilator.
        Proved by ``make mutant-proof-M05``
    * - M06
      - Waived
-     - Every CNP lane loads its last flag from the same signal in the same
-       cycle, and the scheduler reads it only with an accepted output. Only
-       the value before the first output differs, and the flags have no
-       reset, so no test can see it. No eqy proof was run, because eqy
-       matches the two flags as separate points, so the scheduler input
-       comes from lane 0 in one design and from lane 1 in the other. Their
-       equality is a sequential invariant of the decoder core, which the
-       partitions of eqy do not carry
+     - Every CNP lane now reads the one first and last register of
+       ``bxb_cnp``, so lane 1's last flag is the same net as lane 0's.
+       ``make mutant-proof-M06`` flattens the decoder path and the CNP into
+       the decoder and reads the submodules that both designs share as
+       black boxes. It proved 148 of its 149 partitions, but the partition
+       that holds the message memory and most of the scheduler ended without
+       a result after 6 min in its SAT step at about 6 GB, when the
+       machine ran out of memory, so the row stays waived
    * - M13
      - Killed by ``msgmem_reduced``
      - At 16 lanes every output symbol has offset 0. The new test runs the
@@ -1245,21 +1245,21 @@ to a depth of 8 cycles from reset with ABC's BMC, as a quick check.
        set, the count lies between 1 and nm - 1, and its check is in
        extraction or its last pair is in the output stage
 
-A clock gate inside the step (``bxb_clk_gate``, a latch and an AND in
-simulation) cannot be read by the single-clock proof, because the prover's
-default flow has no model of a latch or a derived clock. With ``multiclock
-on`` the latch and the gated clock are modelled, each cycle takes two steps,
-and the induction needs depth 2. With the step as it is, ``ecn:prove`` with
-``multiclock on`` and depth 2 passed in about 4 minutes, so the invariants
-hold between clock edges as well. Invariants over registers behind a gate
-then also need the gate enable to be on whenever those registers load.
+The step holds four clock gates (``bxb_clk_gate``), on the frontier data,
+the row counts, the output pair and the emitted set. Both tasks read them as
+the RTL has them, with the latch and AND of the simulation model, and run
+with ``multiclock on``, so that the prover models the latch and every
+derived clock. The clock is then a free input that may also stay still, and
+one cycle takes at least two steps. The induction of ``ecn:prove`` runs at
+depth 2 steps, and ``ecn:bmc`` runs to 16 steps, which are the 8 cycles it
+covered before the gates. The ASAP7 cell that synthesis places instead of
+the model is not read by the proofs.
 
 9.3 Results
 -----------
 
 The results below were measured by the target named in each row on a shared
-8-core machine under a load average of about 20 to 30. ``make -k -j3 formal``
-then ran all five tasks to a pass in 218 s of wall time.
+8-core machine under a load average of about 10 to 17.
 
 .. list-table:: Formal results
    :header-rows: 1
@@ -1270,34 +1270,40 @@ then ran all five tasks to a pass in 218 s of wall time.
      - Notes
    * - ``rings:fetch``
      - Pass
-     - Unbounded proof by PDR of every fetch property, 20 s
+     - Unbounded proof by PDR of every fetch property, 7 s
        (``make formal-rings-fetch``)
    * - ``rings:cpl``
      - Pass
-     - Unbounded proof by PDR of every completion property, 171 s
+     - Unbounded proof by PDR of every completion property, 34 s
        (``make formal-rings-cpl``)
    * - ``rings:jobs``
      - Pass
      - Unbounded proof by induction of every job table property and
-       ``p_host_reuse``, 24 s (``make formal-rings-jobs``). PDR on the same
+       ``p_host_reuse``, 6 s (``make formal-rings-jobs``). PDR on the same
        task without the invariants had proved 20 of its 30 properties,
        including the fetch and completion checkers, when it timed out at
        300 s
    * - ``ecn:prove``
      - Pass
-     - Unbounded proof by induction of every property and invariant, 53 s
-       and 203 s in two runs (``make formal-ecn-prove``)
+     - Unbounded proof by induction of every property and invariant, with
+       the clock gates, 35 s and 56 s in two runs (``make formal-ecn-prove``)
    * - ``ecn:bmc``
      - Pass, bounded
-     - No property or invariant fails within 8 cycles of reset, 166 s
-       (``make formal-ecn-bmc``). Without the invariants it took 15 s on a
-       lighter load
+     - No property or invariant fails within 16 steps (8 cycles) of reset,
+       511 s and 215 s in two runs (``make formal-ecn-bmc``). The slower run
+       came close to the time-out of 600 s. Before the clock gates, at 8
+       steps without ``multiclock``, it took 166 s
 
 A cover run of task ``jobs``, with two cover statements added to a copy of
 its wrapper, reached a completion of a ring 1 job at step 16 and a third
 completion at step 20, so the constrained environment does fetch and
-complete jobs. Planted faults in copies of the units each made a proof fail. A step without
-its duplicate filter failed ``ecn:prove`` on ``p_distinct`` and ``ecn:bmc``
+complete jobs. Planted faults in copies of the units each made a proof fail.
+A step whose pair gate opens only after the first extraction of a check
+(enable ``extract && !first``) failed ``ecn:bmc`` at step 5 on
+``h_pair_entry`` and ``h_later_head_pair``, and the induction of
+``ecn:prove`` on ``h_pair_entry`` and ``h_pair_seen``, so the gated clock
+is modelled and not read as a free-running one. Before the gates, a step
+without its duplicate filter failed ``ecn:prove`` on ``p_distinct`` and ``ecn:bmc``
 at step 6. A step that allows nm + 5 extractions failed both tasks on the
 invariants ``h_busy_left`` and ``h_busy_age``. A job table that stores the
 slot plus one failed ``rings:jobs`` on ``h_entry``, and a bounded run of the

@@ -67,6 +67,51 @@ module bxb_sched_out
     return value;
   endfunction
 
+  // The hash is linear, so each bit after n words is the parity of a fixed
+  // set of input bits. The sets are built here at elaboration and the logic
+  // reads them as masks, which synthesis turns into balanced XOR trees where
+  // the chained word steps gave chains. The functions only run at
+  // elaboration and are kept out of line coverage.
+  typedef logic [3:0][31:0][127:0] data_masks_t;
+  typedef logic [3:0][31:0][31:0] shift_masks_t;
+
+  /* verilator coverage_off */
+  function automatic data_masks_t crc_data_masks();
+    data_masks_t masks;
+    logic [127:0] unit;
+    logic [31:0] value;
+    for (int unsigned bit_index = 0; bit_index < 128; bit_index++) begin
+      unit  = 128'(1) << bit_index;
+      value = '0;
+      for (int unsigned words = 0; words < 4; words++) begin
+        value = crc_word(value, unit[words*32+:32]);
+        for (int unsigned j = 0; j < 32; j++) begin
+          masks[words][j][bit_index] = value[j];
+        end
+      end
+    end
+    return masks;
+  endfunction
+
+  function automatic shift_masks_t crc_shift_masks();
+    shift_masks_t masks;
+    logic [31:0] value;
+    for (int unsigned bit_index = 0; bit_index < 32; bit_index++) begin
+      value = 32'(1) << bit_index;
+      for (int unsigned words = 0; words < 4; words++) begin
+        value = crc_word(value, '0);
+        for (int unsigned j = 0; j < 32; j++) begin
+          masks[words][j][bit_index] = value[j];
+        end
+      end
+    end
+    return masks;
+  endfunction
+  /* verilator coverage_on */
+
+  localparam data_masks_t CRC_DATA_MASKS = crc_data_masks();
+  localparam shift_masks_t CRC_SHIFT_MASKS = crc_shift_masks();
+
   // Information bits of 16 symbols, bit k of symbol i at i*m + k
   function automatic logic [127:0] pack_bits(input sym_t syms[OUT_SYMS], input field_e field);
     logic [127:0] bits;
@@ -162,9 +207,10 @@ module bxb_sched_out
   logic         crc_load;
   logic         crc_clk;
   logic         crc_pending;
-  logic [127:0] crc_bits;
   logic [  2:0] crc_words;
-  logic [ 31:0] crc_after   [5];
+  logic [ 31:0] crc_after   [1:4];
+  logic [ 31:0] data_after  [1:4];
+  logic [ 31:0] crc_data    [  4];
 
   assign info_bits = pack_bits(out_rd_sym, cur.field);
   assign info_beat = (push_word < info_beats);
@@ -178,18 +224,30 @@ module bxb_sched_out
       .clk_gated  (crc_clk)
   );
 
-  // The last four information bytes carry the received CRC and are not hashed
+  // The hash is linear, so the share of the data is formed ahead of the
+  // stage register for every count of words, and the loop through crc only
+  // shifts the old value and adds that share. The last four information bytes
+  // carry the received CRC and are not hashed.
+  always_comb begin
+    for (int unsigned words = 0; words < 4; words++) begin
+      for (int unsigned j = 0; j < 32; j++) begin
+        data_after[words+1][j] = ^(info_bits & CRC_DATA_MASKS[words][j]);
+      end
+    end
+  end
+
   always_ff @(posedge crc_clk) begin
-    crc_bits  <= info_bits;
+    for (int unsigned c = 0; c < 4; c++) begin
+      crc_data[c] <= data_after[c+1];
+    end
     crc_words <= chunks - 3'(info_last);
   end
 
-  // One result for every count of words, so that the hash is a flat XOR
-  // tree and the count only selects
   always_comb begin
-    crc_after[0] = crc;
-    for (int unsigned c = 0; c < 4; c++) begin
-      crc_after[c+1] = crc_word(crc_after[c], crc_bits[c*32+:32]);
+    for (int unsigned words = 0; words < 4; words++) begin
+      for (int unsigned j = 0; j < 32; j++) begin
+        crc_after[words+1][j] = ^(crc & CRC_SHIFT_MASKS[words][j]);
+      end
     end
   end
 
@@ -214,7 +272,7 @@ module bxb_sched_out
       rd_pending  <= out_rd_valid;
       crc_pending <= crc_load;
       if (crc_pending) begin
-        crc <= crc_after[crc_words];
+        crc <= crc_after[crc_words] ^ crc_data[2'(crc_words-3'd1)];
       end
       if (out_rd_valid) begin
         rd_word <= rd_word + 1'b1;

@@ -261,6 +261,43 @@ def rate_code(name, q, seed, tries=200):
     return best[1]
 
 
+def full_code(name, q, seed, tries=40):
+    """Z 16, 10 x 35 base matrix, row weight 7, every column of weight 2.
+
+    Layers 0 to 4 split the 35 block columns into disjoint sets, and so do
+    layers 5 to 9, so five consecutive checks read 560 distinct nodes and
+    fill the CNP credits at nm 17 to 32. Cell (a, j) of a 5 by 7 grid is a
+    column of layer a and of layer 5 + (a + j) mod 5. Cells j = 0 and 1 are
+    the parity columns, two in every layer, which form one cycle of ten
+    blocks that can be inverted.
+    """
+    rng = random.Random(seed)
+    cells = [(a, j) for j in range(7) for a in range(5)]
+    rows = [(a, 5 + (a + j) % 5) for a, j in cells]
+    best = None
+    for _ in range(tries):
+        info = list(range(25))
+        parity = list(range(25, 35))
+        rng.shuffle(info)
+        rng.shuffle(parity)
+        cols = parity + info
+        blocks = [Block(r, c, rng.randrange(16), rng.randrange(1, q))
+                  for c, pair in zip(cols, rows) for r in pair]
+        code = Code(q, 16, 10, 35, blocks, name=name)
+        if code.limit_errors():
+            continue
+        value = score(code, 8)
+        if best is not None and value <= best[0]:
+            continue
+        from bxbmodel.encoder import GeneralEncoder
+        try:
+            GeneralEncoder(code)
+        except ValueError:
+            continue
+        best = (value, code)
+    return best[1]
+
+
 def all_codes():
     codes = [reference_code(seed=64384)]
     codes.append(generic_code("gf16_z32_n384", 16, 32, 4, 12, [2] * 8, 2, seed=1632))
@@ -288,6 +325,10 @@ def all_codes():
     codes.append(rate_code("rate_gf16_z32_n512", 16, seed=1632512))
     codes.append(rate_code("rate_gf64_z32_n512", 64, seed=6432512))
     codes.append(rate_code("rate_gf256_z32_n512", 256, seed=25632512))
+
+    # Full CNP credits at nm 17 to 32, row weight 7
+    codes.append(full_code("full_gf64_z16_n560", 64, seed=6416560))
+    codes.append(full_code("full_gf256_z16_n560", 256, seed=25616560))
     return codes
 
 

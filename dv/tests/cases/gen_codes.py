@@ -261,29 +261,30 @@ def rate_code(name, q, seed, tries=200):
     return best[1]
 
 
-def full_code(name, q, seed, tries=40):
-    """Z 16, 10 x 35 base matrix, row weight 7, every column of weight 2.
+def full_code(name, q, seed, dc=7, tries=40):
+    """Z 16, row weight dc, every column of weight 2, in two halves of layers.
 
-    Layers 0 to 4 split the 35 block columns into disjoint sets, and so do
-    layers 5 to 9, so five consecutive checks read 560 distinct nodes and
-    fill the CNP credits at nm 17 to 32. Cell (a, j) of a 5 by 7 grid is a
-    column of layer a and of layer 5 + (a + j) mod 5. Cells j = 0 and 1 are
-    the parity columns, two in every layer, which form one cycle of ten
-    blocks that can be inverted.
+    Each half of L = 36 // dc layers splits the L·dc block columns into
+    disjoint sets, so L consecutive checks inside a half read distinct
+    nodes. Cell (a, j) of an L by dc grid is a column of layer a and of layer
+    L + (a + j) mod L. Cells j = 0 and 1 are the parity columns, two in every
+    layer, which form one cycle of 2L blocks that can be inverted.
     """
     rng = random.Random(seed)
-    cells = [(a, j) for j in range(7) for a in range(5)]
-    rows = [(a, 5 + (a + j) % 5) for a, j in cells]
+    layers = 36 // dc
+    nb, mb = layers * dc, 2 * layers
+    cells = [(a, j) for j in range(dc) for a in range(layers)]
+    rows = [(a, layers + (a + j) % layers) for a, j in cells]
     best = None
     for _ in range(tries):
-        info = list(range(25))
-        parity = list(range(25, 35))
+        info = list(range(nb - mb))
+        parity = list(range(nb - mb, nb))
         rng.shuffle(info)
         rng.shuffle(parity)
         cols = parity + info
         blocks = [Block(r, c, rng.randrange(16), rng.randrange(1, q))
                   for c, pair in zip(cols, rows) for r in pair]
-        code = Code(q, 16, 10, 35, blocks, name=name)
+        code = Code(q, 16, mb, nb, blocks, name=name)
         if code.limit_errors():
             continue
         value = score(code, 8)
@@ -326,9 +327,12 @@ def all_codes():
     codes.append(rate_code("rate_gf64_z32_n512", 64, seed=6432512))
     codes.append(rate_code("rate_gf256_z32_n512", 256, seed=25632512))
 
-    # Full CNP credits at nm 17 to 32, row weight 7
+    # Full CNP credits at nm 17 to 32, five checks of row weight 7 or six of
+    # row weight 6 on distinct nodes
     codes.append(full_code("full_gf64_z16_n560", 64, seed=6416560))
     codes.append(full_code("full_gf256_z16_n560", 256, seed=25616560))
+    codes.append(full_code("full_gf64_z16_n576", 64, seed=6416576, dc=6))
+    codes.append(full_code("full_gf256_z16_n576", 256, seed=25616576, dc=6))
     return codes
 
 

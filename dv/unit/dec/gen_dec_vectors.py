@@ -86,7 +86,16 @@ RATE_STEPS = [
     for q in (16, 64, 256) for nm in RATE_NMS if nm <= q
 ]
 
-SETS = {"ci": CI_STEPS, "long": LONG_STEPS, "rate": RATE_STEPS}
+# Full CNP credits at the nm of five checks in flight: five consecutive
+# checks of row weight 7, or six of row weight 6, on distinct nodes
+FULL_NMS = (17, 32)
+RATE_STEPS += [
+    Step(7, f"full_gf{q}_z16_n{n}", nm, RATE_ITERATIONS, 0, 4.0, 7500 + q + nm + 100 * (n - 560) // 16)
+    for n in (560, 576) for q in (64, 256) for nm in FULL_NMS
+]
+
+SETS = {"ci": CI_STEPS, "long": LONG_STEPS, "rate": RATE_STEPS,
+        "full": [s for s in RATE_STEPS if s.code.startswith("full")]}
 
 
 def offset_reset():

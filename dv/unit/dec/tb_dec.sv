@@ -590,19 +590,21 @@ module tb_dec;
   localparam int unsigned RATE_RING_ENTRIES = 160;
 
   bit          rate_check;
-  longint      rate_issue   [    $];
-  longint      rate_start   [    $];
-  longint      rate_credit  [    $];
-  longint      rate_write   [    $];
-  int unsigned rate_layer   [    $];
-  int unsigned rate_group   [    $];
-  int unsigned rate_dc      [    $];
+  longint      rate_issue       [    $];
+  longint      rate_start       [    $];
+  longint      rate_credit      [    $];
+  longint      rate_write       [    $];
+  int unsigned rate_layer       [    $];
+  int unsigned rate_group       [    $];
+  int unsigned rate_dc          [    $];
   int unsigned rate_written;
   int unsigned rate_ports;
   int unsigned rate_frames;
-  vnu_req_t    vnu_in_req   [LANES];
+  int unsigned rate_full_frames;
+  int unsigned rate_full_issues;
+  vnu_req_t    vnu_in_req       [LANES];
   dec_tag_t    vnu_in_tag;
-  msg_beat_t   cnp_in_beat  [LANES];
+  msg_beat_t   cnp_in_beat      [LANES];
   check_ctl_t  cnp_in_ctl;
   dec_tag_t    cnp_in_tag;
 
@@ -613,8 +615,10 @@ module tb_dec;
   assign cnp_in_tag  = `DEC_CNP_IN_TAG;
 
   initial begin
-    rate_check  = $test$plusargs("rate");
-    rate_frames = 0;
+    rate_check       = $test$plusargs("rate");
+    rate_frames      = 0;
+    rate_full_frames = 0;
+    rate_full_issues = 0;
   end
 
   function automatic void rate_open();
@@ -701,6 +705,17 @@ module tb_dec;
     int unsigned credits;
     longint      last_write    [];
     longint      ready         [];
+    int          last_reader   [];
+    int unsigned run_start;
+    int unsigned distinct_run;
+    int unsigned full_issues;
+    int unsigned full_counted;
+    longint      full_gap_min;
+    longint      full_gap_max;
+    longint      full_loop_max;
+    int unsigned in_flight     [];
+    int unsigned run_first     [];
+    bit          could_fill;
     int unsigned counted;
     int unsigned held;
     int unsigned over;
@@ -763,6 +778,34 @@ module tb_dec;
       end
     end
 
+    // Longest run of consecutive checks that read distinct nodes. Credits
+    // are the only limit on such a run, so the credits must fill when it is
+    // as long as they are.
+    last_reader = new[code.n()];
+    foreach (last_reader[n]) last_reader[n] = -1;
+    run_first    = new[checks];
+    run_start    = 0;
+    distinct_run = 0;
+    for (int unsigned k = 0; k < checks; k++) begin
+      for (int unsigned p = 0; p < rate_dc[k]; p++) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          int unsigned node;
+          node = rate_node(code, k, p, lane);
+          if (last_reader[node] >= int'(run_start)) run_start = last_reader[node] + 1;
+          last_reader[node] = k;
+        end
+      end
+      run_first[k] = run_start;
+      if (k - run_start + 1 > distinct_run) distinct_run = k - run_start + 1;
+    end
+
+    // Checks in flight at each issue, this one included
+    in_flight = new[checks];
+    for (int unsigned k = 0; k < checks; k++) begin
+      in_flight[k] = 1;
+      for (int unsigned j = 0; j < k; j++) if (rate_credit[j] > rate_issue[k]) in_flight[k]++;
+    end
+
     // Intervals after the warm-up whose check was free of hazards in time
     counted      = 0;
     held         = 0;
@@ -779,6 +822,9 @@ module tb_dec;
     issue_early  = 0;
     run          = 1;
     run_max      = 1;
+    full_counted = 0;
+    full_gap_min = longint'(limit) * 1000;
+    full_gap_max = 0;
     for (int unsigned k = 1; k < checks; k++) begin
       interval  = rate_start[k] - rate_start[k-1];
       issue_gap = rate_issue[k] - rate_issue[k-1];
@@ -801,6 +847,13 @@ module tb_dec;
       if (issue_gap < issue_min) issue_min = issue_gap;
       if (issue_gap > issue_max) issue_max = issue_gap;
       if (issue_gap > longint'(limit)) issue_over++;
+
+      // Issues that follow one at full credits
+      if (in_flight[k-1] == credits) begin
+        full_counted++;
+        if (issue_gap < full_gap_min) full_gap_min = issue_gap;
+        if (issue_gap > full_gap_max) full_gap_max = issue_gap;
+      end
     end
 
     // Credit loop and checks in flight at each issue
@@ -808,14 +861,19 @@ module tb_dec;
     offset_min    = rate_start[0] - rate_issue[0];
     offset_max    = offset_min;
     in_flight_max = 0;
+    full_issues   = 0;
+    full_loop_max = 0;
     for (int unsigned k = 0; k < checks; k++) begin
-      int unsigned in_flight;
       if (rate_credit[k] - rate_issue[k] > loop_max) loop_max = rate_credit[k] - rate_issue[k];
       if (rate_start[k] - rate_issue[k] < offset_min) offset_min = rate_start[k] - rate_issue[k];
       if (rate_start[k] - rate_issue[k] > offset_max) offset_max = rate_start[k] - rate_issue[k];
-      in_flight = 1;
-      for (int unsigned j = 0; j < k; j++) if (rate_credit[j] > rate_issue[k]) in_flight++;
-      if (in_flight > in_flight_max) in_flight_max = in_flight;
+      if (in_flight[k] > in_flight_max) in_flight_max = in_flight[k];
+      if (in_flight[k] == credits) begin
+        full_issues++;
+        if (rate_credit[k] - rate_issue[k] > full_loop_max) begin
+          full_loop_max = rate_credit[k] - rate_issue[k];
+        end
+      end
     end
 
     $display(
@@ -832,6 +890,10 @@ module tb_dec;
     $display(
         "tb_dec: rate frame %0d: issue to credit at most %0d cycles against %0d (%0d credits), at most %0d checks in flight",
         frame.id, loop_max, credits * limit, credits, in_flight_max);
+    $display(
+        "tb_dec: rate frame %0d: %0d consecutive checks on distinct nodes at most, %0d issues at full credits, interval after them %0d to %0d over %0d hazard-free intervals, their issue to credit at most %0d",
+        frame.id, distinct_run, full_issues, (full_counted != 0) ? full_gap_min : 0, full_gap_max,
+        full_counted, full_loop_max);
 
     if (counted < RATE_COUNTED_MIN) begin
       mismatch(frame_index, $sformatf(
@@ -866,6 +928,28 @@ module tb_dec;
     if (in_flight_max > credits) begin
       mismatch(frame_index, $sformatf(
                "rate: %0d checks in flight with %0d credits", in_flight_max, credits));
+    end
+    // The credits can fill when a check leads as many checks on distinct
+    // nodes as credits and its loop is longer than the intervals of the
+    // others. Which checks lead such a run depends on the data, so full
+    // credits are required once over the run.
+    could_fill = 1'b0;
+    for (int unsigned k = 0; k + credits <= checks; k++) begin
+      if (run_first[k+credits-1] <= k &&
+          rate_credit[k] - rate_issue[k] > longint'((credits - 1) * limit)) begin
+        could_fill = 1'b1;
+      end
+    end
+    if (could_fill) rate_full_frames++;
+    rate_full_issues += full_issues;
+    if (distinct_run >= credits && !could_fill) begin
+      $display(
+          "tb_dec: rate frame %0d: credits cannot fill, no check that leads %0d checks on distinct nodes takes more than %0d cycles to its credit",
+          frame.id, credits, (credits - 1) * limit);
+    end
+    if (distinct_run > credits && full_issues != 0 && full_counted == 0) begin
+      mismatch(frame_index, $sformatf(
+               "rate: no hazard-free interval after an issue at %0d checks in flight", credits));
     end
     if (loop_max > longint'(credits * limit)) begin
       mismatch(frame_index, $sformatf(
@@ -1117,6 +1201,14 @@ module tb_dec;
     repeat (200) @(posedge clk);
     close_frame(started - 1);
     rate_close(started - 1);
+    if (rate_check && rate_full_frames != 0 && rate_full_issues == 0) begin
+      mismatch(-1, $sformatf(
+               "rate: credits never full, though %0d frames could fill them", rate_full_frames));
+    end
+    if (rate_check) begin
+      $display("tb_dec: rate: %0d issues at full credits in %0d frames that could fill them",
+               rate_full_issues, rate_full_frames);
+    end
     if (rate_check && rate_frames != frames.size()) begin
       mismatch(-1, $sformatf("rate measured in %0d of %0d frames", rate_frames, frames.size()));
     end

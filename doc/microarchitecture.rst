@@ -338,7 +338,8 @@ measurement and the pipeline depth.
 
 At the scheduler the rate is measured by ``make test-dec_rate``, which runs
 the decoder core on the three rate codes of the test cases (dc = 8 in every
-row) and compares every message with the model. The interval between checks
+row) and on the four full-credit codes (dc = 7 and 6, Z = 16), and compares
+every message with the model. The interval between checks
 at the CNP input is counted after the first 12 checks of each frame, and only
 where no layer hazard held the group. The measured figures are listed below
 in cycles.
@@ -357,8 +358,8 @@ in cycles.
    32    36      36                         119              108              180
    ====  ======  ========  ===============  ===============  ===============  ======
 
-The issue is taken from the scheduler's issue pulse. Each case counts 63
-intervals, and every one of them is exactly nm + 4 at the scheduler and at
+The issue is taken from the scheduler's issue pulse. Each case of dc = 8
+counts 63 intervals, and every one of them is exactly nm + 4 at the scheduler and at
 the CNP input in every field. The first beat of a check reaches the CNP input
 18 cycles after its issue in every case. A layer hazard held 21 groups of each
 frame, two in every iteration, and the credits held none. The longest run of
@@ -367,16 +368,52 @@ issues at nm + 4 is four checks, and at most four checks were in flight
 interval other than nm + 4 where no hazard held the group, with more checks in
 flight than credits, or with an issue-to-credit time above its budget.
 
-No code within the limits of the code table fills the credits. A check of
-dc = 8 reads 128 distinct nodes, so five consecutive checks make 640 node
-reads, more than the 576 nodes of the largest code, and two of them share a
-node. The later one is issued only after the earlier one has written that
-node, which is after the node's port has left the CNP, so at dc = 8 a fifth
-check can join four in flight only in the few cycles between the exit of an
-early port and the credit of its check. Ten checks in flight at nm 12 and
-twelve at nm 4 would need 640 and 768 distinct node reads even at the
-smallest row weight of 4. The credit loop at full occupancy therefore stays
-the computed figure of the table above and is not measured in the decoder.
+At dc = 8 the credits cannot fill. A check of row weight dc reads 16·dc
+distinct nodes, so five consecutive checks of dc = 8 make 640 node reads,
+more than the 576 nodes of the largest code, and a layer hazard holds the
+later of two checks that share a node until the node is written. Ten checks
+in flight at nm 12 and twelve at nm 4 would need 640 and 768 distinct node
+reads even at the smallest row weight of 4.
+
+At nm 17 to 32 and a smaller row weight five checks can read distinct
+nodes, because the checks of one layer never share a node and neither do
+consecutive layers on disjoint block columns. The full-credit codes have
+Z = 16, so a layer is one check, with runs of five layers of dc = 7 or six
+layers of dc = 6 on disjoint block columns. They run at nm 17 and 32 with
+87 and 110 counted intervals per frame, and the figures are listed below in
+cycles.
+
+.. table:: Rate at the scheduler, full-credit codes
+
+   ====  =======  ==  ===========  =========  ========  ===============  ======
+   nm    Field    dc  Checks on    Checks in  Interval  Issue to credit  Budget
+                      distinct     flight
+                      nodes
+   ====  =======  ==  ===========  =========  ========  ===============  ======
+   17    GF(64)   7   5            5          21        89               105
+   17    GF(256)  7   5            4          21        80               105
+   17    GF(64)   6   6            4          21        80               105
+   17    GF(256)  6   6            4          21        78               105
+   32    GF(64)   7   5            4          36        113              180
+   32    GF(256)  7   5            3          36        102              180
+   32    GF(64)   6   6            3          36        107              180
+   32    GF(256)  6   6            3          36        98               180
+   ====  =======  ==  ===========  =========  ========  ===============  ======
+
+Every counted interval was exactly nm + 4. The credits fill only when the
+check that leads a run of five on distinct nodes takes more than four
+intervals from issue to credit, which depends on the data. That happened
+once, in the GF(64) frame at nm 17 and dc = 7, where the fifth check was
+issued on time with four in flight and the leading check returned its
+credit 88 cycles after its issue, against a budget of 105. The sixth check
+of that run shares a node and was held by a layer hazard, so the interval
+after an issue at full credits was not measured. Everywhere else the
+issue-to-credit time stays within four intervals (84 cycles at nm 17 and
+144 at nm 32), so the credits never hold an issue. The testbench requires
+an issue at full credits over the run whenever such a leading check takes
+longer than four intervals. At nm 20 to 32 the credit loop at full
+occupancy is not reached in the decoder, and the computed loop of the table
+"Credit loop at dc = 8" remains its bound.
 
 2.3.7 Lifetimes
 ~~~~~~~~~~~~~~~

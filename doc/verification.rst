@@ -715,7 +715,7 @@ the ``random`` set, in one process beside the other tests' sets.
 
 The decoder-core test of ``dv/unit/dec`` compares the same interfaces at 16
 lanes in the simulator. ``make test-dec_rate`` runs it on 14 frames of dc = 8
-codes and also measures the interval between checks at the scheduler's issue
+codes and 8 frames of the full-credit codes, and also measures the interval between checks at the scheduler's issue
 pulse and at the CNP input, the issue-to-credit time and the checks in flight
 (microarchitecture, section 2.3.6). Their Verilator build does not fit in the
 build machine's memory and is listed as a known failure.

@@ -261,6 +261,44 @@ def rate_code(name, q, seed, tries=200):
     return best[1]
 
 
+def full_code(name, q, seed, dc=7, tries=40):
+    """Z 16, row weight dc, every column of weight 2, in two halves of layers.
+
+    Each half of L = 36 // dc layers splits the L·dc block columns into
+    disjoint sets, so L consecutive checks inside a half read distinct
+    nodes. Cell (a, j) of an L by dc grid is a column of layer a and of layer
+    L + (a + j) mod L. Cells j = 0 and 1 are the parity columns, two in every
+    layer, which form one cycle of 2L blocks that can be inverted.
+    """
+    rng = random.Random(seed)
+    layers = 36 // dc
+    nb, mb = layers * dc, 2 * layers
+    cells = [(a, j) for j in range(dc) for a in range(layers)]
+    rows = [(a, layers + (a + j) % layers) for a, j in cells]
+    best = None
+    for _ in range(tries):
+        info = list(range(nb - mb))
+        parity = list(range(nb - mb, nb))
+        rng.shuffle(info)
+        rng.shuffle(parity)
+        cols = parity + info
+        blocks = [Block(r, c, rng.randrange(16), rng.randrange(1, q))
+                  for c, pair in zip(cols, rows) for r in pair]
+        code = Code(q, 16, mb, nb, blocks, name=name)
+        if code.limit_errors():
+            continue
+        value = score(code, 8)
+        if best is not None and value <= best[0]:
+            continue
+        from bxbmodel.encoder import GeneralEncoder
+        try:
+            GeneralEncoder(code)
+        except ValueError:
+            continue
+        best = (value, code)
+    return best[1]
+
+
 def all_codes():
     codes = [reference_code(seed=64384)]
     codes.append(generic_code("gf16_z32_n384", 16, 32, 4, 12, [2] * 8, 2, seed=1632))
@@ -288,6 +326,13 @@ def all_codes():
     codes.append(rate_code("rate_gf16_z32_n512", 16, seed=1632512))
     codes.append(rate_code("rate_gf64_z32_n512", 64, seed=6432512))
     codes.append(rate_code("rate_gf256_z32_n512", 256, seed=25632512))
+
+    # Full CNP credits at nm 17 to 32, five checks of row weight 7 or six of
+    # row weight 6 on distinct nodes
+    codes.append(full_code("full_gf64_z16_n560", 64, seed=6416560))
+    codes.append(full_code("full_gf256_z16_n560", 256, seed=25616560))
+    codes.append(full_code("full_gf64_z16_n576", 64, seed=6416576, dc=6))
+    codes.append(full_code("full_gf256_z16_n576", 256, seed=25616576, dc=6))
     return codes
 
 

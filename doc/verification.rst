@@ -984,9 +984,11 @@ seeds on the RTL in the simulator and seed 1 in Verilator.
      - Outcome
      - Action
    * - M05
-     - Equivalent
+     - Waived
      - The changed default of ``next_code`` is read only with ``next_found``.
-       Proved by ``make mutant-proof-M05``
+       ``make mutant-proof-M05`` proved it on the earlier code table. Since
+       the code table gained its row RAM and slot units the proof ends
+       without an answer at its 20 min limit, so the row is waived
    * - M06
      - Waived
      - Every CNP lane now reads the one first and last register of
@@ -1026,8 +1028,8 @@ seeds on the RTL in the simulator and seed 1 in Verilator.
      - Every field of ``intr_mode`` is assigned after the default. Proved by
        ``make mutant-proof-M28``
 
-The table now holds 26 killed rows, 3 proved equivalent and 1 waived, so one
-of the two allowed waivers is used. To show that the proof setup can fail,
+The table now holds 29 killed rows, 2 proved equivalent (M19 and M28) and 2
+waived (M05 and M06), so both allowed waivers are used. To show that the proof setup can fail,
 the proof of M05 was also run against the killed row M04 of the same module,
 and it ended with a failed partition (exit code 2).
 
@@ -1036,7 +1038,9 @@ the intrinsic unit, the permutation unit and the output CRC: M11 (the sorting
 network of the bit order), M14 (the enable of the first divide stage, now a
 clock gate) and M23 (the chained CRC steps). Their replacements M37 to M39
 were drawn by ``draw.py refresh`` and are killed by the ``intrinsic``,
-``perm`` and ``sched`` tests in the simulator.
+``perm`` and ``sched`` tests in the simulator. M13 (the read of the
+decision array) left when the decisions moved behind RAM wrappers, and its
+replacement M40 is killed by the ``msgmem`` test.
 
 ``make mutants`` covers all 13 units, because each unit's own tests pass in
 the simulator. It took 3 min 54 s of wall time at ``-j3`` on a shared

@@ -50,6 +50,7 @@ core clock with one active-low asynchronous reset.
 | dv/mutants/ | mutant table (deliberate test bugs applied to copies of the RTL), draw script and runner |
 | dv/formal/ | proofs of the rings and the elementary step, with their checkers |
 | dv/coverage/ | coverage report script, exclusions and cover points |
+| dv/gls/ | shell that runs the encoder unit test on the synthesized netlist |
 | doc/ | specification: interface, algorithm, microarchitecture, design review, verification |
 | sw/ | register header |
 | syn/ | constraints, synthesis report reader and layout settings |
@@ -57,19 +58,20 @@ core clock with one active-low asynchronous reset.
 
 ## Running
 
-The checks that CI runs are
+CI runs one make call, so that every job shares the job slots of `nproc`:
 
 ```
-make lint test elab mutants coverage
-make formal-ecn-bmc formal-rings-fetch formal-rings-cpl
+make -k -j"$(nproc)" vbuild-top_ref_ebn0 vbuild-cnp lint test elab mutants coverage \
+  formal-ecn-prove formal-ecn-bmc formal-rings-fetch formal-rings-cpl formal-rings-jobs
 ```
 
 `make test-NAME` runs one unit or top-level test (`top_NAME`) in the
 simulator and `make vtest-NAME` in Verilator. The Verilator builds count line,
 branch and cover point coverage, and `make coverage` merges the counts of
-every Verilator run and checks them against the targets. `make formal` runs
-every proof, and `make synth`, `make synth-ecn`,
-`make pnr` and `make equiv` the implementation flow (see Synthesis below);
+every Verilator run and checks them against the targets, file by file. `make
+formal` runs every proof. The implementation flow is `make synth` (the three
+parts below), `make synth-units` (every unit alone), `make synth-ecn`, `make
+pnr`, `make equiv` and `make gls-enc` (see Synthesis and Layout below).
 tools/README.rst lists the tools behind each target and their versions.
 `.ci/run` installs the packages it needs and runs the checks.
 
@@ -80,35 +82,43 @@ beside each.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Reference frame interval, 10 iterations, next frame loading | at most 4,500 cycles | 2,457.5 cycles | `make test-top_throughput` |
+| Reference frame interval, 10 iterations, next frame loading | at most 4,500 cycles | 2,458.3 cycles | `make test-top_throughput` |
 | Fixed-point FER where the floating-point EMS has FER 1e-2, 3,000 frames | at most 2e-2 | 1.33e-2 at 1.802 dB (float EMS 1.07e-2), offset table of this release | `make model-fer` |
-| Encoder codeword interval, reference code back to back, at the encoder's ports | at most mb·Z = 192 cycles | 68 cycles | `make test-enc` |
 | Encoder codeword interval, reference code back to back, at the top's ports, no decode traffic | at most mb·Z = 192 cycles | 68.0 cycles | `make enc-rate` |
-| Encoder alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +318 ps netlist, +140 ps estimate | `make synth SYN_TOP=bxb_enc SYN_F=rtl/bxb_enc.f` |
 | CNP interval, dc = 8, stall case (GF(64), nm 32), mean and worst over 50 checks | nm+4 = 36 | 36, 36 | `make test-cnp` |
 | CNP interval, dc = 8, duplicate-heavy inputs at nm 4, 12, 17, 20, 24, 32 in every field that allows them, worst over 50 checks | nm+4 | nm+4 in every case (8, 16, 21, 24, 28, 36) | `make test-cnp` |
 | CNP interval, dc 4 to 7, duplicate-heavy inputs at nm 4 and 32, worst over 50 checks | nm+4 | 8 and 36 | `make test-cnp` |
-| CNP interval at the scheduler, dc = 8, nm 4, 12, 17, 20, 24, 32 in every field that allows them, 63 intervals per case free of layer hazards | nm+4 | nm+4 in every interval of every case (8, 16, 21, 24, 28, 36) | `make test-dec_rate` |
-| Issue to credit at the scheduler, dc = 8, same cases, at most four checks in flight | at most the credits times nm+4 | 62 to 119 cycles against 96 to 180; 91 (GF(64)) and 87 (GF(256)) against 105 at nm = 17 | `make test-dec_rate` |
-| One CNP lane, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | −223 ps netlist, +41 ps estimate | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
-| One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 59,976 | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
-| Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +277 ps | `make synth-ecn` |
-| Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack | slack ≥ 0 | −1,244 ps (code-table row RAM), see Synthesis | `make synth-part-bxb_top` |
-| Full-size block, ASAP7 slow corner, 2.5 ns, layout estimate | slack ≥ 0 | +32 ps (CNP lane) | `make synth` |
-| Mutants, 33 rows | every row killed, at most two waived | 29 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| Ring proofs (fetch and completion rings) | proved | proved, unbounded | `make formal` |
-| Elementary step at GF(16), nm = 4: sorted, distinct, within nm+4 cycles | proved | bounded at depth 8 only | `make formal` |
-| RTL line and branch coverage, with every cover point of the test plan | 90% each, every point hit | 96.4% of lines, 94.8% of branches, all 22 points hit | `make coverage` |
+| Issue interval at the scheduler, dc = 8, nm 4, 12, 17, 20, 24, 32 in every field that allows them, 63 hazard-free intervals per case | nm+4 | nm+4 in every interval of every case | `make test-dec_rate` |
+| Issue interval at the scheduler, full-credit codes (dc 6 and 7, Z = 16), nm 17 and 32, GF(64) and GF(256) | nm+4 | nm+4 in every hazard-free interval (21, 36) | `make test-dec_rate` |
+| Issue to credit at the scheduler | at most the credits times nm+4 | 62 to 119 cycles against 96 to 180 at dc = 8; five checks in flight once (GF(64), nm 17, dc 7) with 88 cycles against 105 | `make test-dec_rate` |
+| Random regression with decode and encode jobs, aborts, bus errors and code swaps | every job and codeword checked | seeds 1 to 3 pass in both simulators, 18 to 21 codewords per seed, each checked by galois | `make test-top_random`, `make vtest-top_random` |
+| Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every part | slack ≥ 0 | +38.2 ps (top), +77.8 ps (VNU lane), +54.7 ps (CNP lane) | `make synth` |
+| Every unit alone, ASAP7 slow corner, 2.5 ns, netlist slack with the SDC's port budgets | slack ≥ 0 | +197.5 ps or more in every unit (table below) | `make synth-units` |
+| Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +512.0 ps | `make synth-ecn` |
+| Flops behind a clock gate, whole block | | 1,059,244 of 1,207,228 (87.7%) | `make synth` |
+| One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 59,078 | `make synth-part-bxb_cnp_lane` |
+| Mutants, 33 rows | every row killed or proved equivalent, at most two waived | 29 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| Ring proofs (fetch and completion rings, and the job table between them) | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
+| Elementary step at GF(16), nm = 4: sorted, distinct, within nm+4 cycles | proved | proved, unbounded (induction), with the step's clock gates | `make formal-ecn-prove` |
+| RTL line and branch coverage, with every cover point of the test plan | 90% each, every point hit | COVERAGE_FIGURE | `make coverage` |
+| CI time, 8 cores | at most 30 minutes | CI_TIME_8 | `.ci/run` |
+| CI time, two CPUs | at most 100 minutes | not measured | `.ci/run` under `taskset -c 0,1` |
+| Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack | bxb_load only (table below); bxb_enc fails on 286 router DRC violations | `make pnr` |
+| Equivalence of routed and synthesized netlists | proved | bxb_load routed netlist proved; bxb_enc synthesized netlist gave no answer in 1,200 s | `make pnr`, `make equiv` |
+| Gate-level test of the synthesized netlist, from X | passes, control outputs known after reset | encoder unit test passes on the encoder netlist; the whole block was not run | `make gls-enc` |
 
-The full-size block has not been laid out (`make pnr`), so the 400 MHz
-target is not shown for it after routing. The encoder figure was taken before
-the synthesis script gained its per-unit reports.
+The encoder, CNP and VNU figures of the unit tests were measured again after
+the changes of this release and are unchanged. The block is not marked
+release 1.0, because it has not been laid out, proved equal to its RTL or
+simulated at gate level as a whole (see Layout and the known issues).
 
 The load and decode cycles of every test code at nm 4, 16 and 32 are listed
 below, as measured by `make load-rate` in the simulator at the full
 configuration with a fast memory and the reset offset table. Each case
 sends two frames of one code and nm at 10 fixed iterations to an idle
-decoder. The load runs from the first LLR read address to the frame start,
+decoder. The table was measured before the code-table row responses took a
+second cycle, which makes every frame start one cycle later, and was not
+measured again. The load runs from the first LLR read address to the frame start,
 the decode from the frame start to the first decision write address, and the
 frame interval from one frame start to the next while the second frame
 loads. The load finishes inside the decode where the interval does not
@@ -149,16 +159,20 @@ the same, so every job decodes to the same result); the decoder-core tests
 `make synth` synthesizes the default configuration (16 lanes, nm 32, 16
 codes) with the ASAP7 slow-corner RVT libraries against the 2.5 ns clock and
 port budgets of `syn/bxb.sdc`. Arrays that the RAM wrapper maps to macros
-enter as the platform's fakeram and fakeregfile macros. The SDC holds no
-timing exception other than the false path from the asynchronous reset.
+enter as the platform's fakeram and fakeregfile macros, and the clock gate
+wrapper enters as the platform's integrated clock gate cell. The SDC holds no
+timing exception other than the false path from the asynchronous reset, and
+the checks of the clock gates stay on.
 
-The whole block does not fit one synthesis run on the build machine. With
-the previous CNP storage, a run of the whole block stopped out of memory at
-its 11 GiB limit after 8 minutes of word-level optimization, with 42% of its
-gates in the 416 copies of the CNP entry ring. The entry-addressed rings hold
-fewer flops but more read logic (619,303 cells per lane against 426,757), and
-the whole block was not tried again with them. `make synth` therefore runs three
-parts from the same file list and SDC, listed below.
+Synthesis aims at 0.85 of the period. The netlist slack, with ideal clocks
+and wire loads by fan-out, lies 250 to 420 ps below the layout estimate on
+wide datapaths, and synthesis stopped improving a path once the estimate met
+the period. With the aim the VNU lane went from −375 ps to +124 ps before any
+change of its RTL.
+
+The whole block does not fit one synthesis run on the build machine (a run
+with the previous CNP storage stopped out of memory at 11 GiB), so `make
+synth` runs three parts from the same file list and SDC.
 
 | Part | Contents |
 |---|---|
@@ -170,106 +184,102 @@ The lanes of each unit are identical and take only their own inputs, so a
 lane run stands for all 16. Ports of a black box are timed in the top run
 against fixed budgets (outputs valid at 0.4 of the period, inputs due at 0.6)
 and in the lane run against the SDC's port budgets. `make synth SYN_WHOLE=1`
-synthesizes the whole block in one run, for use once the CNP storage is
-reduced. `syn/syn_report.py` reads the reports in `build/syn/parts` and
-prints the tables below, the macros and the 20 worst paths.
+synthesizes the whole block in one run. `syn/syn_report.py` reads the reports
+and prints the tables below, the macros and the 20 worst paths. It counts a
+flop as gated where its clock pin is driven through a clock gate cell in the
+netlist.
 
-Two slacks are given. The netlist slack is the worst setup slack of the
-synthesized netlist with ideal clocks and wire loads by fan-out. Synthesis
-leaves the buffering of wide nets and the sizing of cells on late paths to
-layout, so this figure is pessimistic where one cell drives many pins. The
-estimate adds wires, clock tree and port buffers as synthesis expects layout
-to build them; synthesis trades the time left over against area, so a met
-estimate lies only a few tens of picoseconds above zero. The router's timing
-at both corners remains the sign-off. `make synth` fails on a negative
-netlist slack.
+The netlist slack is the worst setup slack of the synthesized netlist with
+ideal clocks and wire loads by fan-out. The estimate adds wires, clock tree
+and port buffers as synthesis expects layout to build them. The router's
+timing at both corners remains the sign-off. `make synth` and `make
+synth-units` fail on a negative netlist slack.
 
-### Area and flops
+### Parts
 
-The table below gives each unit's own cells (a kept unit inside another is
-listed apart), measured with `make synth`.
+The figures of the three parts, measured with `make synth`, are given below.
 
-| Unit | Cells | Flops | Area (µm²) | Macros |
-|---|---:|---:|---:|---|
-| bxb_regs | 18,858 | 4,732 | 3,040.6 | |
-| bxb_codetab | 23,455 | 4,428 | 15,074.0 | 42 fakeregfile_128x64 |
-| bxb_load | 487 | 136 | 81.0 | |
-| bxb_ratemat | 8,107 | 1,383 | 1,087.4 | |
-| bxb_dma | 16,092 | 3,710 | 3,085.0 | 3 fakeregfile_128x64 |
-| bxb_intrinsic | 105,313 | 23,361 | 16,029.7 | |
-| bxb_sched | 114,209 | 16,761 | 16,446.4 | |
-| bxb_msgmem | 297,090 | 73,937 | 122,076.2 | 128 fakeregfile_128x64, 192 fakeregfile_64x64 |
-| bxb_perm | 187,731 | 28,821 | 25,636.2 | |
-| bxb_vnu, tag line | 516 | 250 | 84.7 | |
-| bxb_vnu, 16 lanes | 1,934,160 | 146,832 | 233,707.6 | |
-| bxb_cnp, outside the lanes | 12,975 | 4,127 | 1,943.0 | |
-| bxb_cnp, 16 lanes | 9,908,848 | 959,616 | 1,307,118.9 | |
-| bxb_dec, the encoder and bxb_top glue | 59,989 | 9,554 | 9,375.0 | 4 fakeregfile_128x64 |
-| Total | 12,687,083 | 1,277,481 | 1,754,690.6 | 369 macros |
+| Part | Copies | Cells | Flops | Area (µm²) | Netlist slack (ps) | Estimate (ps) | Gated flops |
+|---|---:|---:|---:|---:|---:|---:|---:|
+| bxb_top | 1 | 587,245 | 114,124 | 187,574.5 | +38.2 | +18.5 | 79,852 (70.0%) |
+| bxb_vnu_lane | 16 | 118,739 each | 9,241 each | 14,487.5 each | +77.8 | +3.8 | 99.8% |
+| bxb_cnp_lane | 16 | 385,337 each | 59,078 each | 52,688.1 each | +54.7 | +8.7 | 88.0% |
+| Total | | 8,652,461 | 1,207,228 | 1,262,383.6 | | | 1,059,244 (87.7%) |
 
-The rows of the units in the top run were measured again with `make
-synth-part-bxb_top` after the code-table read address was registered. The
-bxb_codetab row was measured with the same target after the window write was
-registered as well. The
-encoder, which is not a kept unit, now sits in the glue row. `make
-synth-part-bxb_vnu_lane` gave the VNU lane figures above again, unchanged. The
-CNP lane rows come from `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f`
-on the entry-addressed rings (619,303 cells, 59,976 flops and 81,694.9 µm² per
-lane, counted 16 times).
+The worst path of the top part runs in the DMA read unit (`u_dma/u_rd.drain_ptr`
+to `u_rd.issued`), that of the VNU lane in the union network
+(`u_union_net.g_level[6]` to `g_level[11]`) and that of the CNP lane from the
+decision window of a port to its group minima (`u_dec.window` to
+`u_dec.part_u`). The block holds 369 macros: 160 fakeregfile_128x64 and 192
+fakeregfile_64x64 in the message memory, 42 in the code table, 3 in the DMA
+and 4 in the encoder.
 
-### Timing
+Gating the CNP lane's ring rows and elementary-step banks took the lane from
+385,532 cells and 52,968.9 µm² (the same RTL with load enables in place of the
+gates) to 385,337 cells and 52,688.1 µm². Before this release the lane held
+619,303 cells and 81,694.9 µm² at −223.1 ps. The CNP ring gates cover one row
+of 16 entries, the unit of one ring write, with a load enable per entry behind
+the gate.
 
-The worst slack of each part, measured with `make synth`, is given below.
+### Units alone
 
-| Part | Netlist slack (ps) | Estimate (ps) | Worst netlist path |
-|---|---:|---:|---|
-| bxb_top | −1,244.2 | +88.5 | `u_dec/u_path.u_sched/u_table.sweep` to the read address of the code-table row macros |
-| bxb_vnu_lane | −375.3 | +38.1 | `u_union_net.g_level[6]` to `u_union_net.g_level[11]` (union network) |
-| bxb_cnp_lane | −223.1 | +41.0 | `g_ring[3].u_ring.sym_q` to `g_dec[3].u_dec.part_u[4]` (decision unit group minima) |
+Each unit synthesized alone from `rtl/bxb_top.f`, with its lanes as black
+boxes where it has them, times its ports against the SDC's budgets. The
+figures, measured with `make synth-units`, are given below.
 
-The bxb_top row was measured with `make synth-part-bxb_top` with
-`SYN_THREADS=2`. The code-table window read address leaves registers, and the
-window write is registered inside the RAM wrapper, with one copy of the write
-address and data for every eight macros (microarchitecture, section 7.5). No
-path to a window macro is among the 20 worst netlist paths of the top run.
-Before the write change, all 20 started at `u_regs/ct_sel_code[1]` and ended
-on `waddr_in[6]` of window macros, at −2,402.4 ps, on one unbuffered net.
+| Unit | Cells | Flops | Gated flops | Netlist slack (ps) |
+|---|---:|---:|---:|---:|
+| bxb_regs (with bxb_codetab) | 46,816 | 11,020 | 3,725 (33.8%) | +268.3 |
+| bxb_codetab | 30,309 | 6,284 | 2,528 (40.2%) | +278.2 |
+| bxb_load | 1,595 | 374 | 0 | +746.9 |
+| bxb_ratemat | 8,420 | 1,432 | 893 (62.4%) | +341.1 |
+| bxb_intrinsic | 102,354 | 23,889 | 21,008 (87.9%) | +368.1 |
+| bxb_dma | 16,218 | 3,890 | 741 (19.0%) | +346.9 |
+| bxb_dec (lanes boxed) | 352,722 | 64,439 | 53,456 (83.0%) | +197.5 |
+| bxb_sched | 116,340 | 17,548 | 8,737 (49.8%) | +379.2 |
+| bxb_msgmem | 65,265 | 18,049 | 16,128 (89.4%) | +275.5 |
+| bxb_perm | 166,690 | 28,868 | 28,862 (100.0%) | +236.1 |
+| bxb_vnu (lanes boxed) | 68 | 20 | 10 | +1,607.7 |
+| bxb_cnp (lanes boxed) | 2,781 | 507 | 0 | +784.8 |
+| bxb_enc | 51,693 | 9,439 | 0 | +266.4 |
 
-The 20 worst paths now end on the other code-table RAM, which holds the row
-records (`u_rows`, 18 macros). Eighteen start at
-`u_dec/u_path.u_sched/u_table.sweep` and end on `raddr_in[6]`, at
-−1,244.2 ps. The row address is formed by an adder from the decoder's request
-and reaches the 18 macros on one net with a slew of 2.6 ns. The other two end
-on `waddr_in[5]` of the same RAM, at −1,172.7 ps. The worst estimated path of
-the top run is from `u_msgmem/out_rd_sym[117]` to the output CRC of the
-scheduler (`u_out.crc[23]`), at +88.5 ps.
+Every unit meets its port budgets alone, so no register was added between
+units where a path is combinational on both sides (the handshakes between the
+DMA, the rate matcher, the load stage, the registers and the decoder, the
+code-table response into the decoder, and `div_h` and `div_rot` into the
+permutation unit).
 
-Each unit was also synthesized alone with `make synth SYN_TOP=UNIT
-SYN_F=rtl/bxb_top.f`, which times its ports against the SDC's budgets. The
-table below gives the figures before and after the timing changes of this
-release.
+The timing changes of this release are listed below.
 
-| Unit | Before (netlist / estimate, ps) | After (netlist / estimate, ps) | Worst netlist path after |
-|---|---|---|---|
-| bxb_vnu_lane | −392.2 / +6.6 | −375.3 / +38.1 | `u_union_net.g_level[6]` to `u_union_net.g_level[11]` (union network) |
-| bxb_intrinsic | −203.3 / +19 | −71.2 / +3 | frontier loop, `frontier[0]` to `frontier[14]` |
-| bxb_sched | −499.8 / −231 | −452.2 / −197 | output-stage CRC from the `out_rd_sym` port |
-| bxb_dma | +5.2 / +103 | unchanged | 64-bit burst address, `addr[12]` to `addr[63]` |
-| bxb_perm | +1.3 / +50 | unchanged | `div_in_h` port to the divide matrix |
-| bxb_msgmem | +80.9 / +140 | unchanged | `half` port to the channel records |
-| bxb_ratemat | +385.5 / +327 | unchanged | `u_llr.count` to `u_llr.window` |
-| bxb_load | +746.9 / +657 | unchanged | `dec_result` port to `result` port |
-| bxb_regs with bxb_codetab | −4,188.0 / +9 | not run again | code-table macro read address, before it was registered |
+| Path before | Change |
+|---|---|
+| Code-table row RAM address, −1,244 ps | read and write registered inside the RAM wrapper, one copy per tile row of 6 macros, the adder ahead of the register; row responses come two cycles after the request |
+| VNU union network, −375 ps | sort keys without their valid bit; stage plan and latency 10 kept |
+| CNP decision group minima, −223 ps | the U minimum is taken over the 32-entry window that holds the block |
+| CNP `slot_mode` into a step's frontier, −203 ps | each step looks up its next check a cycle early |
+| CNP outputs combinational on `out_slot`, `out_port`, `out_beat` | the output beat is registered in the lane |
+| Scheduler output CRC from `out_rd_sym`, −452 ps | the data share of the CRC is formed ahead of a stage register through parity masks, and the loop only shifts the old value |
+| Intrinsic frontier loop, −71 ps | the child sums of the next head are registered and the bit order is sorted by ranks |
+| Message memory, 73,937 flops | channel records in the intrinsic RAM word, decisions in gated RAM wrappers (18,049 flops) |
 
-The VNU sorting networks are registered every five comparator levels instead
-of seven, which raises the VNU latency from 8 to 10 cycles. The intrinsic
-search keeps the magnitudes at the top bit and the next one in each frontier
-set, so its loop holds no lookup. The scheduler splits the port placement
-at its stage register (the division by three moves after it) and keeps a
-local copy of the circulant size, which takes its placement paths from
-−111 ps to +479 ps in the estimate. In the top run the scheduler's CRC path
-starts at the message memory's output register and meets the estimate; alone
-it misses only through the SDC's input budget.
+## Layout, equivalence and gate level
+
+`make pnr PNR_TOP=T PNR_F=F` synthesizes one unit and lays it out with the
+stock flow from `syn/config.mk` and the same SDC, then proves the routed
+netlist equal to its RTL. `syn/pnr_summary.py` reads the reports of both
+corners and fails on a missing report or value. The runs made so far are
+listed below. The whole block was not laid out, because it does not fit one
+synthesis run, and the unit-by-unit layout of every unit is still to be run.
+
+| Unit | Configuration | Cells | Macros | Die (µm) | WC setup / hold (ps) | BC setup / hold (ps) | Router DRC | Make target |
+|---|---|---|---|---|---|---|---|---|
+| bxb_load | utilization 15%, density 0.60 | 2,795 | 0 | 43.85 × 43.85 | +746.8 / +73.1 | +849.1 / +24.0 | 0 | `make pnr PNR_TOP=bxb_load PNR_F=rtl/bxb_top.f CORE_UTILIZATION=15` |
+| bxb_enc | utilization 40%, density 0.60, halo 2 µm | 58,973 at global route | 4 fakeregfile_128x64 | 150.23 × 150.23 | not signed off | not signed off | 286 | `make pnr PNR_TOP=bxb_enc PNR_F=rtl/bxb_enc.f` (fails) |
+
+The routed netlist of bxb_load was proved equal to its RTL. `make gls-enc`
+runs the encoder unit test on the synthesized encoder netlist with the ASAP7
+cell models, started from X in every flop, latch and RAM; 82 codewords match
+the model and every valid and ready output is known after reset.
 
 ## Known issues
 
@@ -279,126 +289,85 @@ reports them apart from new failures.
 - The decoder-core tests (`dec` and `dec_rate`) do not run in Verilator.
   Verilator writes the scheduled code of every module instance apart, so its
   C++ grows with the lane count. Verilating the 16-lane core of the `dec`
-  test (`make vbuild-dec` with `dec_VREFUSE` taken out) took 20 minutes at a
-  peak of about 3.7 GB and wrote 418 MB of C++ in 626 files. The verilator
-  process holds that memory while the C++ compiles, and the compile was
-  stopped unfinished on the shared machine, so its own peak is not known.
+  test took 20 minutes at a peak of about 3.7 GB and wrote 418 MB of C++ in
+  626 files, and its compile did not finish on the shared machine.
 - The throughput test fails in Verilator, because the 4-lane build there runs
   at a quarter of the rate; the 16-lane figure above is measured in the
   simulator.
-- One CNP lane on the entry-addressed rings misses 2.5 ns at the ASAP7 slow
-  corner by 223 ps in the synthesized netlist with an ideal clock, and meets
-  it by 41 ps in the layout estimate (`make synth SYN_TOP=bxb_cnp_lane
-  SYN_F=rtl/bxb_cnp.f`, which fails on the negative netlist slack). This is
-  the second and last synthesis run of the lane. The worst netlist paths run
-  from the U ring symbols (`g_ring[3].u_ring.sym_q`) to the 16-entry group
-  minima of a decision unit (`g_dec[3].u_dec.part_u`, 223 ps short) and from
-  the check-table input `slot_mode` into the frontier of an elementary step
-  (`g_step[8].u_ecn.bubble`, 203 ps short). The latest path of the estimate
-  runs from `slot_base` through the output beat read to `out_entries`. The
-  lane outputs still depend combinationally on its inputs `out_slot`,
-  `out_port` and `out_beat`.
-- A CNP lane holds 59,976 flops, more than half of the 82,500 of the
-  previous storage and above 40,000. The input rings (160 entries each, set
-  by the credit loop) and the state of the 18 elementary steps are most of
-  it (microarchitecture, section 2.3.8).
-- The CNP keeps nm+4 at dc = 8 in the CNP unit test in every case,
-  including the stall case, and the scheduler issues a check every nm+4
-  cycles at dc = 8 wherever no layer hazard holds it (`make test-dec_rate`).
-  In the rate codes of that test a layer hazard holds the scheduler twice
-  per iteration, so at most four checks were in flight there and the
-  credits never held an issue. A CNP slowed at its outputs leaves those
-  intervals at nm+4 and is found there only by the test's issue-to-credit
-  budget check. The credit loop at full occupancy (five checks at nm ≥ 17,
-  3 cycles of margin at nm = 17) is computed from the CNP latency, not
-  measured at the scheduler. GF(16) is rate-tested at nm 4, 12 and 16 in
-  the CNP test and at nm 4 and 12 at the scheduler, because nm cannot
-  exceed q.
-- The Verilator model of the CNP testbench is large (76 MB of C++ in 130
-  files at 4 lanes) and 90 % of its build is the C++ compile. The table
-  below gives the build settings that were tried, each given to the build
-  through `cnp_VOPTS` and measured once with `make vbuild-cnp` on the shared
-  machine (load average 15 to 35), with the CPU time of seed 1 of the test.
-  Keeping the lane modules and the elementary step apart from their parents
-  (`no_inline`) changes nothing, because they are not inlined. A
-  hierarchical build (`hier_block` on the lanes) still elaborated the lanes
-  into the top model. The CNP unit test is now built at `-O1`, which takes
-  27 % less CPU time to build and runs faster. The top-level testbench build
-  was not measured and keeps the default settings.
-
-  | Setting | Build wall time | Build CPU time | Peak of one process | Run CPU time |
-  |---|---:|---:|---:|---:|
-  | default (`-Os`, 2 compile units) | 11:04 | 838 s | 1.13 GB | 45 to 47 s |
-  | `--output-groups 0` (one compile unit per file) | stopped after 5 minutes with 7 of 133 objects built | | | |
-  | `-MAKEFLAGS OPT_FAST=-O0` | 4:13 | 238 s | 1.14 GB | 298 s |
-  | `-MAKEFLAGS OPT_FAST=-O1` (now the setting of this test) | 10:41 | 612 s | 1.18 GB | 37 s |
-- Verilator 5.052 keeps one past value for every generate copy of `$rose`
-  on a signal local to the loop, so the CNP lane's message check takes its
-  rise from a register instead. No other `$rose`, `$past`, `$stable` or
-  `$changed` of the RTL or the testbenches sits inside a generate loop.
-- The whole block does not fit one synthesis run on the build machine, so
-  `make synth` runs it in three parts (see Synthesis). It has not been laid
-  out or checked for equivalence at full size.
-- Every part meets 2.5 ns in the layout estimate of synthesis, but the
-  synthesized netlist misses it with ideal clocks: by 1,244 ps on the read
-  address of the code-table row RAM, which reaches 18 macros on one
-  unbuffered net (`make synth-part-bxb_top`). The window RAM of the code
-  table, which missed by 2,600 ps on its read address and then by 2,402 ps on
-  its write address, now takes both from registers. The netlist also misses by
-  375 ps in the VNU lane (union network, five comparator levels of 18-bit
-  keys, unsized cells) and by 223 ps in the CNP lane. Alone, the intrinsic
-  unit misses by 71 ps (frontier loop) and the scheduler by 452 ps, through
-  the SDC's input budget on the message memory's registered output.
-- The message memory holds 73,937 flops: the channel records (2 × 36 × 49
-  bits per bank, 56,448 in all) and the decisions (2 × 36 × 8 bits per bank,
-  9,216 in all) are flop arrays beside the RAM wrapper, and the channel
-  records are read and written like a 1R1W RAM.
-- Many ports between units are combinational on both sides: the valid and
-  ready signals between the DMA, the rate matcher, the load stage, the
-  registers and the decoder, the code-table response into the decoder, and
-  inside the decoder the divide coefficient and rotation from the scheduler
-  into the permutation unit (`div_h`, `div_rot`). None of them appears among
-  the worst paths of the top run, whose estimate is +61 ps at worst, so no
-  register was added. The divide coefficient path is the closest: the
-  permutation unit alone meets 2.5 ns by 1.3 ps from `div_in_h` with the
-  SDC's input budget.
+- The interrupt test fails in the simulator (`top_irq` seed 1, listed in
+  `dv/known_failures.txt`) since the code-table row responses take two
+  cycles. Its interrupt model reports no mismatch, but never sees CPL or ERR
+  enabled while set, which the test requires of its own stimulus. The run
+  passes at the commit before that change and fails at it; the cause was not
+  found. The Verilator run at 4 lanes passes.
+- The top-level testbench holds the synchronized reset high for its first
+  nanosecond, before any clock edge. From a random start the synchronizer's
+  output can already be low, and a flop whose asynchronous reset starts low
+  sees no edge in simulation, so without this hold it kept its start value
+  until the first clock edge.
+- The block is not laid out. bxb_load is the only unit laid out clean. The
+  bxb_enc layout ends with 286 router DRC violations on M4 and M5 at the pin
+  edges of its register files (three runs with halos of 2, 5 and 10 µm), so
+  its final report and sign-off timing are missing. The equivalence proof of
+  the bxb_enc netlist gave no answer in 1,200 s twice (1,185 registers
+  unpaired), which counts as a failure. The gate-level test covers the
+  encoder only.
+- CI_TIME_ISSUE
+- A CNP lane holds 59,078 flops, above 40,000. The input rings (160 entries
+  each, set by the credit loop) and the state of the 18 elementary steps are
+  most of it (microarchitecture, section 2.3.8).
+- The CNP ring clock gates cover a row of 16 entries with a load enable per
+  entry behind the gate. With one gate per entry the simulator failed
+  internally twice and `make test-dec_rate` ran past its time limit.
+- The VNU lane meets 2.5 ns only with synthesis aimed at 0.85 of the period.
+  Registering its networks every four or three comparator levels did not meet
+  without the aim (−240 and −304 ps), and the deeper pipeline would have
+  broken the credit loop at nm 17 (design review DR-30).
+- The credit loop at full occupancy was reached once, at GF(64), nm 17 and
+  dc 7, and whether it is reached depends on the frame's data. The interval
+  after an issue at full credits was not measured, because the sixth check
+  of that code waits on a layer hazard. At nm 20 to 32 the credits never
+  fill in the test codes, and the computed loop (CNP test plus 21 cycles)
+  remains the bound. At dc = 8 no code within the code table's limits can
+  fill the credits (microarchitecture, section 2.3.6).
+- Mutants M05 and M06 are waived. M06 is equivalent by construction (every
+  CNP lane reads the one last flag of bxb_cnp), but `make mutant-proof-M06`
+  proves 148 of its 149 partitions and the message-memory partition runs out
+  of memory. The M05 proof no longer closes in its 20 minutes since the code
+  table gained its row RAM and slot units. The equivalence proofs run outside
+  CI.
+- `make formal-ecn-bmc` (16 steps, 8 cycles) took 215 to 511 s on a loaded
+  machine against its 600 s time-out. The proofs read the clock gate's
+  latch-and-AND model, not the ASAP7 cell. `p_progress` covers checks whose
+  operands are complete at start, and `p_entry_pair` and the step's
+  induction invariants run only in the proof. The ring proofs are safety
+  proofs: each completion is the oldest fetched job, once and in slot order,
+  but that every job completes is not proved. A ring clear in them keeps the
+  ring size.
+- Left on the free-running clock: the DMA read FIFO (2,080 flops) and the
+  job queue memory (1,384 flops) in the FIFO primitive, the fetch buffers of
+  the register file (776 flops), and the scheduler's code tables. The
+  code-table row RAM keeps one copy of the 384-bit write data per tile row
+  (about 768 flops more than one shared copy).
 - A code whose first parity column has three blocks of distinct shifts is
   not encodable, even when its first-parity circulant is invertible
   (interface specification, section 5.5).
 - The offset table is swept at every field and nm with 500 paired frames per
   offset near FER 1e-2, which resolves a FER difference of about 1.3e-2 only.
-  Neighbouring offsets closer than that are not told apart, some points ended
-  well below FER 1e-2 where offsets tie and the smaller wins, and the GF(16)
+  Neighbouring offsets closer than that are not told apart, and the GF(16)
   entries vary from one nm to the next by more than the curve would suggest.
   The package header lists every point with its errors.
 - At an iteration limit of one or two, the load of a 576-symbol code at
   nm 32 (1,183 cycles in `make load-rate`) is by count longer than the
   decode, so it is not hidden. Such limits were not measured.
-- The elementary-step proof (sorted and distinct outputs within nm+4 cycles
-  at GF(16) and nm = 4) is only bounded: a bounded run reaches depth 8, short
-  of the end of a check at about 10 cycles, and the unbounded engine timed
-  out at 180 s with 3 of 12 properties proved. `make formal` therefore
-  fails, and CI runs the bounded elementary-step check and the two ring
-  proofs. The ring proofs do not cover the job table between fetch and
-  completion. A ring clear in them keeps the ring size.
-- `make coverage` merges the Verilator runs of `make test`, whose builds
-  carry the coverage counters, so every Verilator build is slower (the
-  top-level testbench build is the longest step of CI). The decoder-core
-  tests have no Verilator build and take no part, and the known failure
-  `top_throughput/verilator-1` stops on its error without writing counts.
-  `bxb_vnu_sortnet.sv` (20% of lines) and `bxb_cnp_lane.sv` (57%) stay
-  below 90%, and no test or exclusion was added for them (verification,
-  section 10.2).
+- Verilator 5.052 keeps one past value for every generate copy of `$rose`
+  on a signal local to the loop, so the CNP lane's message check takes its
+  rise from a register instead.
 - The interrupt test does not take the edge at which a register write is
   performed from the interface specification (section 9.1). It learns it
-  from the writes whose edge `irq` shows and places the other writes there,
-  which decides whether a W1C met a setting event at the same edge
+  from the writes whose edge `irq` shows and places the other writes there
   (verification, section 2.1).
-- The wrapper property `p_host_reuse` of the ring proofs exists only in the
-  proof, because the wrapper does not run in the simulator.
-- The reset synchronizer's simulation model follows `rst_n` until the first
-  assertion or clock edge, so that units started from a random state see a
-  reset edge; synthesis takes the plain last stage.
-- Mutant M06 is waived (every CNP lane loads its last flag from the same
-  signal in the same cycle); the three equivalence proofs run outside CI.
+- A `random` run can exceed the 20-minute run limit of the make target on a
+  heavily loaded machine (one run took 22 minutes after an internal restart
+  of the simulator).
 - The register block writes one completion record at a time.

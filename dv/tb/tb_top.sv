@@ -304,13 +304,13 @@ module tb_top;
     // A flop whose asynchronous reset starts low sees no edge in simulation
     // and keeps its start value until the first clock edge, where silicon
     // holds it cleared by the level. From a random start the synchronizer's
-    // output may already be low, so it is held high for the first
-    // nanosecond, before any clock edge, and every later low is an edge.
+    // output may already be low, so it is held high until the reset input
+    // has fallen, before any clock edge, and its release is always an edge.
     force dut.rst_core_n = 1'b1;
     #1;
-    release dut.rst_core_n;
-    #1;
     axil.rst_n = 1'b0;
+    #1;
+    release dut.rst_core_n;
     if (!$value$plusargs("test=%s", test_name)) test_name = "ref_ebn0";
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
     if (!$value$plusargs("vectors=%s", vector_dir)) vector_dir = {"build/tb/vectors/", test_name};

@@ -100,8 +100,8 @@ beside each.
 | Mutants, 33 rows | every row killed or proved equivalent, at most two waived | 29 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Ring proofs (fetch and completion rings, and the job table between them) | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
 | Elementary step at GF(16), nm = 4: sorted, distinct, within nm+4 cycles | proved | proved, unbounded (induction), with the step's clock gates | `make formal-ecn-prove` |
-| RTL line and branch coverage, with every cover point of the test plan | 90% each, every point hit | COVERAGE_FIGURE | `make coverage` |
-| CI time, 8 cores | at most 30 minutes | CI_TIME_8 | `.ci/run` |
+| RTL line and branch coverage, with every cover point of the test plan | 90% each, every point hit | not measured on this release's RTL (the previous release: 96.4% of lines, 94.8% of branches, all 22 points hit) | `make coverage` |
+| CI time, 8 cores | at most 30 minutes | not measured | `.ci/run` |
 | CI time, two CPUs | at most 100 minutes | not measured | `.ci/run` under `taskset -c 0,1` |
 | Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack | bxb_load only (table below); bxb_enc fails on 286 router DRC violations | `make pnr` |
 | Equivalence of routed and synthesized netlists | proved | bxb_load routed netlist proved; bxb_enc synthesized netlist gave no answer in 1,200 s | `make pnr`, `make equiv` |
@@ -312,7 +312,16 @@ reports them apart from new failures.
   the bxb_enc netlist gave no answer in 1,200 s twice (1,185 registers
   unpaired), which counts as a failure. The gate-level test covers the
   encoder only.
-- CI_TIME_ISSUE
+- CI time was not measured on this release. The one full `.ci/run` on the
+  merged RTL took 50 min 47 s on the 8-core machine while other work loaded
+  it (load 16 to 30), and some of its jobs were killed for memory, so it is
+  no measurement of either limit. The three largest lint runs (bxb_top,
+  bxb_dec, bxb_cnp) take about 6.5 GB each and run side by side under
+  `make -j"$(nproc)"`, which leaves little room on a machine of 24 GB. The
+  top-level Verilator build is compiled at -O1, chosen from the CNP figures
+  and not measured against -Os on the top. Coverage was therefore not
+  measured on this release's RTL either; `make coverage` now fails on any
+  RTL file under 90% of lines or branches.
 - A CNP lane holds 59,078 flops, above 40,000. The input rings (160 entries
   each, set by the credit loop) and the state of the 18 elementary steps are
   most of it (microarchitecture, section 2.3.8).

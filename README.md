@@ -299,7 +299,8 @@ reports them apart from new failures.
   cycles. Its interrupt model reports no mismatch, but never sees CPL or ERR
   enabled while set, which the test requires of its own stimulus. The run
   passes at the commit before that change and fails at it; the cause was not
-  found. The Verilator run at 4 lanes passes.
+  found. Seed 2 in the simulator and both Verilator runs at 4 lanes pass and
+  see each case, so the stimulus of seed 1 is the likely cause.
 - The top-level testbench holds the synchronized reset high for its first
   nanosecond, before any clock edge. From a random start the synchronizer's
   output can already be low, and a flop whose asynchronous reset starts low

@@ -76,23 +76,6 @@ module bxb_sched_out
   typedef logic [3:0][31:0][31:0] shift_masks_t;
 
   /* verilator coverage_off */
-  function automatic data_masks_t crc_data_masks();
-    data_masks_t masks;
-    logic [127:0] unit;
-    logic [31:0] value;
-    for (int unsigned bit_index = 0; bit_index < 128; bit_index++) begin
-      unit  = 128'(1) << bit_index;
-      value = '0;
-      for (int unsigned words = 0; words < 4; words++) begin
-        value = crc_word(value, unit[words*32+:32]);
-        for (int unsigned j = 0; j < 32; j++) begin
-          masks[words][j][bit_index] = value[j];
-        end
-      end
-    end
-    return masks;
-  endfunction
-
   function automatic shift_masks_t crc_shift_masks();
     shift_masks_t masks;
     logic [31:0] value;
@@ -107,10 +90,24 @@ module bxb_sched_out
     end
     return masks;
   endfunction
+
+  // A data word enters the hash like the old value, so word w of n words
+  // takes the shift of n - w words
+  function automatic data_masks_t crc_data_masks(input shift_masks_t shift);
+    data_masks_t masks;
+    for (int unsigned words = 0; words < 4; words++) begin
+      for (int unsigned j = 0; j < 32; j++) begin
+        for (int unsigned word = 0; word < 4; word++) begin
+          masks[words][j][word*32+:32] = (word <= words) ? shift[(words-word)%4][j] : '0;
+        end
+      end
+    end
+    return masks;
+  endfunction
   /* verilator coverage_on */
 
-  localparam data_masks_t CRC_DATA_MASKS = crc_data_masks();
   localparam shift_masks_t CRC_SHIFT_MASKS = crc_shift_masks();
+  localparam data_masks_t CRC_DATA_MASKS = crc_data_masks(CRC_SHIFT_MASKS);
 
   // Information bits of 16 symbols, bit k of symbol i at i*m + k
   function automatic logic [127:0] pack_bits(input sym_t syms[OUT_SYMS], input field_e field);

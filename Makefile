@@ -67,6 +67,8 @@ unit_dir   = $(BUILD)/test/$(1)
 unit_vbuild = $(or $($(1)_VSHARE),$(1))
 unit_vdir   = $(call unit_dir,$(call unit_vbuild,$(1)))/verilator
 unit_scope = $(if $(filter undefined,$(origin $(1)_DUT)),$($(1)_TOP).dut,$($(1)_DUT))
+# Verilator seeds of a test, NAME_VSEEDS where it names fewer than NAME_SEEDS
+unit_vseeds = $(or $($(1)_VSEEDS),$($(1)_SEEDS))
 
 include dv/tb/test.mk
 
@@ -146,8 +148,8 @@ vbuild-$(1): vgen-$(1) $(VRT_STAMP)
 test-$(1): $(foreach seed,$($(1)_SEEDS),prun-$(1)-$(seed))
 	@$(call check_status,$(foreach seed,$($(1)_SEEDS),$(call unit_dir,$(1))/sim-$(seed).status))
 
-vtest-$(1): $(foreach seed,$($(1)_SEEDS),vrun-$(1)-$(seed))
-	@$(call check_status,$(foreach seed,$($(1)_SEEDS),$(call unit_dir,$(1))/verilator-$(seed).status))
+vtest-$(1): $(foreach seed,$(call unit_vseeds,$(1)),vrun-$(1)-$(seed))
+	@$(call check_status,$(foreach seed,$(call unit_vseeds,$(1)),$(call unit_dir,$(1))/verilator-$(seed).status))
 endef
 
 $(foreach test,$(UNIT_TESTS),$(eval $(call unit_rules,$(test))))
@@ -158,9 +160,10 @@ $(foreach test,$(EXTRA_TESTS),$(eval $(call unit_rules,$(test))))
 # Runs that fail today and are kept, one per line as TEST/RUN with a reason
 KNOWN_FAILURES := dv/known_failures.txt
 
-ALL_RUNS   := $(foreach test,$(UNIT_TESTS),$(foreach seed,$($(test)_SEEDS),prun-$(test)-$(seed) vrun-$(test)-$(seed)))
-ALL_STATUS := $(foreach test,$(UNIT_TESTS),$(foreach seed,$($(test)_SEEDS), \
-                $(call unit_dir,$(test))/sim-$(seed).status $(call unit_dir,$(test))/verilator-$(seed).status))
+ALL_RUNS   := $(foreach test,$(UNIT_TESTS),$(foreach seed,$($(test)_SEEDS),prun-$(test)-$(seed)) \
+                $(foreach seed,$(call unit_vseeds,$(test)),vrun-$(test)-$(seed)))
+ALL_STATUS := $(foreach test,$(UNIT_TESTS),$(foreach seed,$($(test)_SEEDS),$(call unit_dir,$(test))/sim-$(seed).status) \
+                $(foreach seed,$(call unit_vseeds,$(test)),$(call unit_dir,$(test))/verilator-$(seed).status))
 
 # ============================================================================
 # Model tests

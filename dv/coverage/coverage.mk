@@ -15,8 +15,8 @@ COV_SOURCES    := $(sort $(wildcard rtl/*.sv rtl/macros/*.sv))
 # with a Verilator build takes part, the top-level ones at the reduced
 # configuration of their own runs.
 COV_TESTS      ?= $(foreach test,$(UNIT_TESTS),$(if $($(test)_VREFUSE),,$(test)))
-COV_RUN_NAMES  := $(foreach test,$(COV_TESTS),$(foreach seed,$($(test)_SEEDS),$(test)/verilator-$(seed)))
-COV_RUNS       := $(foreach test,$(COV_TESTS),$(foreach seed,$($(test)_SEEDS),vrun-$(test)-$(seed)))
+COV_RUN_NAMES  := $(foreach test,$(COV_TESTS),$(foreach seed,$(call unit_vseeds,$(test)),$(test)/verilator-$(seed)))
+COV_RUNS       := $(foreach test,$(COV_TESTS),$(foreach seed,$(call unit_vseeds,$(test)),vrun-$(test)-$(seed)))
 
 # A run that failed fails the target unless it is a known failure, whose
 # counts still take part where it wrote them. A known failure that stopped on

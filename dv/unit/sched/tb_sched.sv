@@ -19,7 +19,7 @@ module tb_sched;
 
   localparam cfg_t CFG = CFG_DEFAULT;
   localparam int unsigned LANES = CFG.lanes;
-  localparam int unsigned FRAMES = 8;
+  localparam int unsigned FRAMES = 9;
   localparam int unsigned CYCLES_MAX = 400000;
 
   // ==========================================================================
@@ -204,6 +204,7 @@ module tb_sched;
     bit           crc_check;
     bit           write_err;
     bit           abort;
+    bit           abort_sweep;
     int           abort_group;
     logic  [63:0] dec_addr;
     beat_t        intr        [576] [  2];
@@ -278,7 +279,8 @@ module tb_sched;
     f.early_stop = (kind != 2 && kind != 7);
     f.crc_check = (kind == 2) ? 1'b1 : 1'($urandom());
     f.write_err = (kind == 5);
-    f.abort = (kind == 3);
+    f.abort = (kind == 3 || kind == 8);
+    f.abort_sweep = (kind == 8);
     f.abort_group = $urandom_range(1, 2 * f.code.mb * f.groups());
     f.dec_addr = {$urandom(), $urandom()} & ~64'hF;
     for (int n = 0; n < f.code.n(); n++) begin
@@ -302,7 +304,7 @@ module tb_sched;
       for (int n = 0; n < f.code.n(); n++) f.target[2][n] = 0;
     end else if (kind == 2) begin
       plant_crc(f, f.iters);
-    end else if (kind != 3) begin
+    end else if (!f.abort) begin
       int t;
       t = $urandom_range(1, f.iters);
       for (int n = 0; n < f.code.n(); n++) f.target[t][n] = 0;
@@ -428,6 +430,8 @@ module tb_sched;
   int unsigned hazard_stalls;
   int unsigned held_cycles;
   int unsigned free_cycles;
+  int unsigned record_waits;
+  int unsigned result_hold;
 
   initial begin
     clk = 1'b0;
@@ -583,6 +587,22 @@ module tb_sched;
       zero_answers     = 0;
       abort_sent       = 0;
       last_group_cycle = -1000;
+      // Abort in the cycle after the start, while the code table sweep runs,
+      // and keep the output stage busy with the previous frame's result, so
+      // that the stopped frame's record has to wait
+      if (dec_frame.abort_sweep) begin
+        abort_sent  = 1;
+        result_hold = cycles + 64;
+        fork
+          begin
+            #1;
+            abort_valid = 1'b1;
+            abort_seq   = SEQ_W'(dec_frame.index);
+            @(posedge clk);
+            #1 abort_valid = 1'b0;
+          end
+        join_none
+      end
     end
   end
 
@@ -661,6 +681,11 @@ module tb_sched;
     port        = (vnu_beat_index / f.beats());
     beat        = vnu_beat_index % f.beats();
     checks++;
+
+    // A frame stopped in the sweep issues nothing
+    if (f.abort_sweep) begin
+      fail($sformatf("frame %0d read a group after its abort in the sweep", f.index));
+    end
 
     // Order of groups, ports and beats
     if (vnu_in_tag.layer != layer || vnu_in_tag.group != g || vnu_in_tag.port != port) begin
@@ -1031,6 +1056,7 @@ module tb_sched;
       hazard_stalls++;
     end
     if (rst_n && cnp_out_valid && !cnp_out_ready) held_cycles++;
+    if (rst_n && dut.u_sched.rec_valid && !dut.u_sched.rec_ready) record_waits++;
     // Without early stop the zero test holds no write
     if (rst_n && cnp_out_valid && out_busy && !frames[out_check.frame].early_stop) begin
       free_cycles++;
@@ -1126,7 +1152,7 @@ module tb_sched;
     if (!rst_n) begin
       result_ready <= 1'b0;
     end else begin
-      result_ready <= 1'($urandom_range(0, 1));
+      result_ready <= (cycles >= result_hold) && 1'($urandom_range(0, 1));
       if (result_valid && result_ready) begin
         frame_c  f;
         status_e status;
@@ -1155,6 +1181,10 @@ module tb_sched;
                ));
         end
         if (f.crc_check && f.index == 2 && !crc_ok) fail("frame 2 should carry a matching CRC");
+        if (f.abort_sweep && result.iters != 0) begin
+          fail($sformatf(
+               "frame %0d stopped in the sweep after %0d iterations", f.index, result.iters));
+        end
         $display(
             "frame %0d: code %0dx%0d Z %0d GF(%0d) nm %0d, status %0d after %0d iterations at cycle %0d",
             f.index, f.code.mb, f.code.nb, f.code.z, 1 << field_m(f.code.field), f.nm,
@@ -1176,6 +1206,8 @@ module tb_sched;
     started       = 0;
     hazard_stalls = 0;
     held_cycles   = 0;
+    record_waits  = 0;
+    result_hold   = 0;
     free_cycles   = 0;
     in_port       = 0;
     in_beat       = 0;
@@ -1188,7 +1220,7 @@ module tb_sched;
     // Frame kinds: 0 early stop with the next iteration in flight, 1 random,
     // 2 CRC at the limit, 3 abort, 4 same code after the abort, 5 two beats
     // with a write error, 6 every node in consecutive layers, 7 no early stop
-    // with the next iteration in flight
+    // with the next iteration in flight, 8 abort during the code table sweep
     for (int i = 0; i < FRAMES; i++) begin
       frames[i] = make_frame(i, i, (i > 0) ? frames[i-1].code : null);
     end
@@ -1205,6 +1237,7 @@ module tb_sched;
     if (dut.u_sched.u_hazard.empty !== 1'b1) fail("pending bits left after the last frame");
     if (hazard_stalls == 0) fail("no hazard stall was exercised");
     if (held_cycles == 0) fail("no write was held for a zero test");
+    if (record_waits == 0) fail("no frame record waited for the output stage");
     if (free_cycles == 0) fail("no write of a frame without early stop");
     if (checks < 300) fail($sformatf("only %0d checks made", checks));
     if (errors == 0) begin

@@ -1416,9 +1416,39 @@ line with its reason. They are given below.
    * - ``bxb_pkg.sv``, ``bxb_host_pkg.sv``, ``bxb_enc_pkg.sv``,
        ``bxb_ram_pkg.sv``, ``bxb_sched_pkg.sv`` may hold no point
      - Types, constants and functions, in which Verilator placed no counter
+   * - ``bxb_intrinsic.sv`` line 121
+     - Lane select of a one-lane build, and both configurations have 4 or
+       16 lanes
+   * - ``bxb_ram_sp.sv`` line 45
+     - Zero of an enabled read past ``DEPTH``, which ``a_addr_range`` rules
+       out, kept only as a defensive default
+   * - ``bxb_msgmem.sv`` lines 71 to 72
+     - Edge address, whose one-beat arm no build at ``nm_max`` 32 takes and
+       whose two-beat arm ends in a return
+   * - ``bxb_msgmem.sv`` line 81
+     - Intrinsic address of a one-beat build, which no build at ``nm_max``
+       32 takes
+   * - ``bxb_cnp_dec.sv`` lines 72 to 73
+     - Gamma of a list of all q symbols, an arm that ends in a return and is
+       taken by the checks with nm = q
+   * - ``bxb_cnp_dec.sv`` lines 238 to 239
+     - Candidate pick, whose first arm ends in a return
+   * - ``bxb_cnp_dec.sv`` line 255
+     - Odd-width arm of the 32-entry minimum tree, whose widths 32, 16 and 8
+       are all even
+   * - ``bxb_cnp_dec.sv`` line 315
+     - Odd-width arm of the four-part tree, whose widths 4 and 2 are both
+       even
 
 A rule of the scope ``empty`` only lets a file hold no point, and a point
 that such a file gains later still counts.
+
+Verilator 5.052 places no increment in an ``if`` arm of a function that ends
+in a ``return``, so such an arm reads as never taken even where it runs on
+every call. A small module whose function took such an arm on most calls
+gave the same zero count. The three arms of this kind are excluded, because
+no test can raise their counts. A rule excludes whole lines, so the other
+arm of each of these ``if`` statements is left out with it.
 
 ``COV_TESTS`` selects the tests. By default every test with a Verilator
 build takes part, which leaves out ``dec``, whose 16-lane build does not fit

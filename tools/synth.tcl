@@ -4,7 +4,8 @@
 # Words: top, file list, SDC, output folder, then the Liberty files with the
 # macros last, because the first file sets the time unit. SYN_KEEP names the
 # modules that stay apart for the per-unit report, SYN_BLACKBOX the modules
-# that are left as empty instances, SYN_THREADS the threads.
+# that are left as empty instances, SYN_PARAMS the parameters of the top as
+# NAME=VALUE words, SYN_THREADS the threads.
 
 lassign $argv top file_list sdc_file out_dir
 set lib_files [lrange $argv 4 end]
@@ -48,6 +49,10 @@ set blackboxes {}
 if {[info exists ::env(SYN_BLACKBOX)]} {
   set blackboxes $::env(SYN_BLACKBOX)
 }
+set params {}
+if {[info exists ::env(SYN_PARAMS)]} {
+  set params $::env(SYN_PARAMS)
+}
 set threads 2
 if {[info exists ::env(SYN_THREADS)] && $::env(SYN_THREADS) ne ""} {
   set threads $::env(SYN_THREADS)
@@ -68,6 +73,9 @@ foreach define $defines {
 }
 foreach module $blackboxes {
   lappend read_args -blackbox $module
+}
+foreach param $params {
+  lappend read_args -parameter $param
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
 set_design_rules -same_polarity

@@ -20,8 +20,10 @@ sim_run = $(POPPY) sim $(POPPY_FLAGS) -f $(1) --top $(2) --seed $(3) \
 # $(call gls_run,LIBRARY_FILES,FILE_LIST,TOP,SEED,PLUSARGS)
 # A netlist run with the cell models' timing paths and checks off. Every
 # flop, latch and memory starts from X. The library files (cells, macro
-# models, the netlist) hold no top.
-gls_run     = $(POPPY) sim $(POPPY_FLAGS) -nospecify $(addprefix -v ,$(1)) -f $(2) --top $(3) --seed $(4) $(5)
+# models, the netlist) hold no top. GLS_THREADS caps the threads of a run.
+GLS_THREADS ?=
+gls_run     = $(POPPY) sim $(POPPY_FLAGS) -nospecify $(if $(GLS_THREADS),--threads $(GLS_THREADS)) \
+              $(addprefix -v ,$(1)) -f $(2) --top $(3) --seed $(4) $(5)
 
 # $(call sim_status,FILE): option that makes a run write how it ended to FILE
 sim_status  = --status $(1)
@@ -59,8 +61,10 @@ CLOCK_GATE_CELL ?= ICGx1_ASAP7_75t_R
 elab_run = $(GATESYN) lint $(addprefix --top ,$(2)) --rules chip --no-latches --blackbox $(CLOCK_GATE_CELL) \
            -D BXB_ASAP7_MACROS $(addprefix --ours ,$(MACRO_MODELS)) -f $(1)
 
-# $(call synth_run,TOP,FILE_LIST,SDC,OUT_DIR,KEPT_MODULES,BLACK_BOXES)
-synth_run = SYN_KEEP='$(5)' SYN_BLACKBOX='$(6)' SYN_THREADS='$(SYN_THREADS)' \
+# $(call synth_run,TOP,FILE_LIST,SDC,OUT_DIR,KEPT_MODULES,BLACK_BOXES[,TOP_PARAMETERS])
+# The parameters are NAME=VALUE words. A value may be a sized literal, which
+# holds a single quote, so the words go in double quotes.
+synth_run = SYN_KEEP='$(5)' SYN_BLACKBOX='$(6)' SYN_PARAMS="$(7)" SYN_THREADS='$(SYN_THREADS)' \
             $(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4) $(SYN_LIBS_WC) $(SYN_MACRO_LIBS)
 
 # $(call synth_slack,OUT_DIR): prints the worst slack, fails if it is missing

@@ -82,6 +82,13 @@ def plan_ref_ebn0():
     return [REFERENCE], frames
 
 
+def plan_gls_ref():
+    """The last three frames of ref_ebn0: a CRC failure, the iteration limit
+    and an early stop, which every check of that test needs."""
+    codes, frames = plan_ref_ebn0()
+    return codes, frames[-3:]
+
+
 def plan_fields():
     codes = ["gf16_z32_n384", "gf256_z16_n128", "gf64_mixed_z32_n384",
              "gf16_dv3_z48_n384", "gf64_dv3_z16_n192", "gf256_z48_n576"]
@@ -337,6 +344,7 @@ PLANS = {
 # Plans of tests outside CI, written only when named
 EXTRA_PLANS = {
     "load_rate": plan_load_rate,
+    "gls_ref": plan_gls_ref,
 }
 
 

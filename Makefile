@@ -273,13 +273,13 @@ SYN_UNITS := bxb_regs bxb_codetab bxb_load bxb_ratemat bxb_intrinsic bxb_dma \
              bxb_dec bxb_sched bxb_msgmem bxb_perm bxb_vnu bxb_cnp
 SYN_KEEP  ?= $(SYN_UNITS)
 
-# $(call synth_build,TOP,FILE_LIST,OUT_DIR,KEPT_MODULES,BLACK_BOXES)
+# $(call synth_build,TOP,FILE_LIST,OUT_DIR,KEPT_MODULES,BLACK_BOXES[,TOP_PARAMETERS])
 # Runs synthesis and fails only where it cannot run.
 define synth_build
 @test -f $(2) || { echo "synthesis: $(2) is missing"; exit 1; }
 @rm -rf $(3) && mkdir -p $(3)
 @echo "synthesis of $(1) from $(2)$(if $(5), with $(5) as black boxes)"
-@$(call synth_run,$(1),$(2),$(SYN_SDC),$(3),$(4),$(5)) > $(3)/synth.log 2>&1 \
+@$(call synth_run,$(1),$(2),$(SYN_SDC),$(3),$(4),$(5),$(6)) > $(3)/synth.log 2>&1 \
   || { cat $(3)/synth.log; exit 1; }
 endef
 
@@ -415,6 +415,62 @@ endif
 	then echo "PASS gls-enc ($(GLS_ENC_DIR)/sim.log)"; \
 	else echo "FAIL gls-enc ($(GLS_ENC_DIR)/sim.log)"; exit 1; fi
 
+# The whole block runs a top-level test on its netlist at CFG_REDUCED (four
+# lanes), synthesized in the parts of make synth: the wrapper
+# dv/gls/bxb_top_reduced.sv with the lanes as black boxes, then one VNU lane
+# and one CNP lane with the parameters that the top netlist gives its boxes.
+# The joined netlist runs the reference-code test on the last three frames
+# of ref_ebn0 (vectors gls_ref), behind the shell dv/gls/bxb_top_gates.sv.
+# GLS_TOP_REUSE=1 runs the netlists already in GLS_TOP_SYN.
+GLS_TOP_DIR      = $(BUILD)/gls/top
+GLS_TOP_SYN      = $(GLS_TOP_DIR)/syn
+GLS_TOP_REUSE   ?= 0
+GLS_TOP_TEST    ?= ref_ebn0
+GLS_TOP_VECTORS ?= gls_ref
+GLS_TOP_TIMEOUT ?= 5400
+GLS_TOP_NETLIST  = $(GLS_TOP_SYN)/bxb_top_reduced/bxb_top_reduced.v
+GLS_TOP_LANES    = $(foreach box,$(SYN_BOXES),$(GLS_TOP_SYN)/$(box)/$(box).v)
+GLS_TOP_MACROS  := $(filter-out %/$(CLOCK_GATE_CELL).sv,$(MACRO_MODELS))
+
+ifeq ($(filter $(GLS_TOP_VECTORS),$(TOP_TESTS)),)
+$(eval $(call top_vectors,$(GLS_TOP_VECTORS)))
+endif
+
+# $(call gls_lane_synth,LANE): one lane with the parameters of its boxes
+define gls_lane_synth
+@$(PYTHON) dv/gls/gls_netlist.py params $(GLS_TOP_NETLIST) $(1) > $(GLS_TOP_SYN)/$(1).params
+$(call synth_build,$(1),rtl/bxb_top.f,$(GLS_TOP_SYN)/$(1),,,$$(cat $(GLS_TOP_SYN)/$(1).params))
+@grep -E '^(cells|registers|cpu|peak memory) ' $(GLS_TOP_SYN)/$(1)/results.rpt
+endef
+
+# The lane runs wait for the top netlist, which gives their parameters
+.PHONY: gls-top-synth gls-top
+gls-top-synth:
+	@mkdir -p $(GLS_TOP_SYN)
+	@{ cat rtl/bxb_top.f; echo dv/gls/bxb_top_reduced.sv; } > $(GLS_TOP_SYN)/bxb_top_reduced.f
+	$(call synth_build,bxb_top_reduced,$(GLS_TOP_SYN)/bxb_top_reduced.f,$(GLS_TOP_SYN)/bxb_top_reduced,$(filter-out $(SYN_BOXES),$(SYN_KEEP)),$(SYN_BOXES))
+	@grep -E '^(cells|registers|cpu|peak memory) ' $(GLS_TOP_SYN)/bxb_top_reduced/results.rpt
+	$(call gls_lane_synth,bxb_vnu_lane)
+	$(call gls_lane_synth,bxb_cnp_lane)
+
+gls-top: tb-vectors-$(GLS_TOP_VECTORS)
+ifneq ($(GLS_TOP_REUSE),1)
+	@$(MAKE) --no-print-directory gls-top-synth
+endif
+	@$(PYTHON) dv/gls/gls_netlist.py join --top $(GLS_TOP_NETLIST) --top-module bxb_top_reduced \
+	  --name bxb_top_gates --out $(GLS_TOP_DIR)/bxb_top_gates.v \
+	  $(foreach box,$(SYN_BOXES),--part $(box):$(GLS_TOP_SYN)/$(box)/$(box).v:$(GLS_TOP_SYN)/$(box).params)
+	@echo "gate-level run of top_$(GLS_TOP_TEST) on vectors $(GLS_TOP_VECTORS), log in $(GLS_TOP_DIR)/sim.log"
+	@rc=0; /usr/bin/time -f '%e s, peak memory %M KB' -o $(GLS_TOP_DIR)/sim.time \
+	  timeout $(GLS_TOP_TIMEOUT) $(call gls_run,$(ASAP7_MODELS) $(GLS_TOP_MACROS) $(GLS_TOP_DIR)/bxb_top_gates.v \
+	  $(GLS_TOP_LANES),dv/gls/top_gls.f,tb_top,1,+test=$(GLS_TOP_TEST) +vectors=$(TB_VECTOR_DIR)/$(GLS_TOP_VECTORS)) \
+	  > $(GLS_TOP_DIR)/sim.log 2>&1 || rc=$$?; \
+	echo "simulation: $$(tail -n 1 $(GLS_TOP_DIR)/sim.time)"; \
+	if [[ $$rc -eq 0 ]] && grep -q '^PASS' $(GLS_TOP_DIR)/sim.log \
+	  && grep -q 'known on [1-9][0-9]* cycles after reset, unknown on 0$$' $(GLS_TOP_DIR)/sim.log; \
+	then echo "PASS gls-top ($(GLS_TOP_DIR)/sim.log)"; \
+	else echo "FAIL gls-top ($(GLS_TOP_DIR)/sim.log)"; exit 1; fi
+
 # ============================================================================
 # Formatting
 # ============================================================================
@@ -442,7 +498,7 @@ check-tools:
 help:
 	@echo "make lint | test | elab | synth [SYN_WHOLE=1] | synth SYN_TOP=T SYN_F=F | synth-ecn | synth-units"
 	@echo "make equiv SYN_TOP=T SYN_F=F"
-	@echo "make pnr PNR_TOP=T PNR_F=F | gls-enc [GLS_ENC_NETLIST=N]"
+	@echo "make pnr PNR_TOP=T PNR_F=F | gls-enc [GLS_ENC_NETLIST=N] | gls-top [GLS_TOP_REUSE=1]"
 	@echo "make format | format-check | clean"
 	@echo "make mutants | mutant-ID | mutants-all | mutants-record"
 	@echo "make coverage | formal | formal-NAME"

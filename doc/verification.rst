@@ -509,6 +509,34 @@ run unless every valid and ready output of the unit is known on every cycle
 after reset is released. ``GLS_ENC_NETLIST`` names another netlist of the
 unit, such as the routed one.
 
+4.2 Gate-level test of the block
+--------------------------------
+
+``make gls-top`` runs the reference-code test on the synthesized netlist of
+the whole block at the reduced configuration (``CFG_REDUCED``, four lanes).
+The block is synthesized in the parts of ``make synth``. The wrapper
+``dv/gls/bxb_top_reduced.sv`` is synthesized with the VNU and CNP lanes as
+black boxes, then one VNU lane and one CNP lane with the parameters that the
+top netlist gives their boxes. ``dv/gls/gls_netlist.py`` joins the three
+netlists and fails unless every box of a lane carries the parameters that
+the lane was synthesized with, each lane netlist defines its module once and
+no module is defined in two netlists.
+
+The joined netlist stands behind the shell ``dv/gls/bxb_top_gates.sv`` in
+place of ``bxb_top``, with the ASAP7 cell models and the macro models, and
+every flop, latch and memory starts from X. The shell fails the run unless
+every control output is known on every cycle after reset is released. These
+are the valid and ready outputs of both AXI ports and ``irq``.
+
+The run takes the vectors ``gls_ref``, which are the last three frames of
+``ref_ebn0`` (a CRC failure, a frame at the iteration limit and an early
+stop), so every check of that test applies. The netlist keeps none of the
+decoder nets that the message monitors watch, so
+``dv/gls/bxb_tb_msg_mon_gates.sv`` takes their place and no message trace is
+compared. Completions, statuses, iteration counts and decisions are checked
+as in the RTL runs. ``GLS_TOP_REUSE=1`` runs the netlists of an earlier
+synthesis again.
+
 5 Cover points
 ==============
 

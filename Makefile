@@ -431,6 +431,7 @@ GLS_TOP_TIMEOUT ?= 5400
 GLS_TOP_NETLIST  = $(GLS_TOP_SYN)/bxb_top_reduced/bxb_top_reduced.v
 GLS_TOP_LANES    = $(foreach box,$(SYN_BOXES),$(GLS_TOP_SYN)/$(box)/$(box).v)
 GLS_TOP_MACROS  := $(filter-out %/$(CLOCK_GATE_CELL).sv,$(MACRO_MODELS))
+GLS_TOP_LOG      = $(GLS_TOP_DIR)/sim-$(GLS_TOP_VECTORS)
 
 ifeq ($(filter $(GLS_TOP_VECTORS),$(TOP_TESTS)),)
 $(eval $(call top_vectors,$(GLS_TOP_VECTORS)))
@@ -460,16 +461,16 @@ endif
 	@$(PYTHON) dv/gls/gls_netlist.py join --top $(GLS_TOP_NETLIST) --top-module bxb_top_reduced \
 	  --name bxb_top_gates --out $(GLS_TOP_DIR)/bxb_top_gates.v \
 	  $(foreach box,$(SYN_BOXES),--part $(box):$(GLS_TOP_SYN)/$(box)/$(box).v:$(GLS_TOP_SYN)/$(box).params)
-	@echo "gate-level run of top_$(GLS_TOP_TEST) on vectors $(GLS_TOP_VECTORS), log in $(GLS_TOP_DIR)/sim.log"
-	@rc=0; /usr/bin/time -f '%e s, peak memory %M KB' -o $(GLS_TOP_DIR)/sim.time \
+	@echo "gate-level run of top_$(GLS_TOP_TEST) on vectors $(GLS_TOP_VECTORS), log in $(GLS_TOP_LOG).log"
+	@rc=0; /usr/bin/time -f '%e s, peak memory %M KB' -o $(GLS_TOP_LOG).time \
 	  timeout $(GLS_TOP_TIMEOUT) $(call gls_run,$(ASAP7_MODELS) $(GLS_TOP_MACROS) $(GLS_TOP_DIR)/bxb_top_gates.v \
 	  $(GLS_TOP_LANES),dv/gls/top_gls.f,tb_top,1,+test=$(GLS_TOP_TEST) +vectors=$(TB_VECTOR_DIR)/$(GLS_TOP_VECTORS)) \
-	  > $(GLS_TOP_DIR)/sim.log 2>&1 || rc=$$?; \
-	echo "simulation: $$(tail -n 1 $(GLS_TOP_DIR)/sim.time)"; \
-	if [[ $$rc -eq 0 ]] && grep -q '^PASS' $(GLS_TOP_DIR)/sim.log \
-	  && grep -q 'known on [1-9][0-9]* cycles after reset, unknown on 0$$' $(GLS_TOP_DIR)/sim.log; \
-	then echo "PASS gls-top ($(GLS_TOP_DIR)/sim.log)"; \
-	else echo "FAIL gls-top ($(GLS_TOP_DIR)/sim.log)"; exit 1; fi
+	  > $(GLS_TOP_LOG).log 2>&1 || rc=$$?; \
+	echo "simulation: $$(tail -n 1 $(GLS_TOP_LOG).time)"; \
+	if [[ $$rc -eq 0 ]] && grep -q '^PASS' $(GLS_TOP_LOG).log \
+	  && grep -q 'known on [1-9][0-9]* cycles after reset, unknown on 0$$' $(GLS_TOP_LOG).log; \
+	then echo "PASS gls-top ($(GLS_TOP_LOG).log)"; \
+	else echo "FAIL gls-top ($(GLS_TOP_LOG).log)"; exit 1; fi
 
 # ============================================================================
 # Formatting

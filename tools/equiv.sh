@@ -30,6 +30,29 @@ gatesyn ref --top "$top" "${lib_args[@]}" -D BXB_ASAP7_MACROS \
   -o "$work/in/ref.v" --findings "$work/in/ref.found" -f "$file_list" > "$work/ref.log" 2>&1 \
   || { cat "$work/ref.log"; exit 1; }
 cp "$netlist" "$work/in/net.v"
+
+# An x of the reference (a read past the end of an array, a case arm that
+# no value reaches) holds any value the netlist takes under EQUIV_X=any,
+# and the findings behind it are printed. The default keeps x free, so the
+# netlist has to agree whatever an x holds.
+x_found=$(grep -E '^(x|undriven|full_case|parallel_case) ' "$work/in/ref.found" | tr '\n' ',' | sed 's/,$//; s/,/, /g' || true)
+case "${EQUIV_X:-free}" in
+  free)
+    golden_x=free
+    if [[ -n "$x_found" ]]; then
+      echo "equivalence: x kept free; the reference findings name $x_found"
+    fi
+    ;;
+  any)
+    golden_x=dont_care
+    echo "equivalence: x taken as any value for ${x_found:-no findings}"
+    ;;
+  *)
+    echo "equivalence: EQUIV_X is free or any, not ${EQUIV_X}"
+    exit 1
+    ;;
+esac
+
 cp -r "$stages" "$work/in/stages"
 
 joined=$(IFS=,; echo "${lib_items[*]}")
@@ -41,7 +64,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${joined}]
 mode: replace
-golden_x: free
+golden_x: ${golden_x}
 coarse_cells: true
 clock: ['clk']
 reset: {rst_n: 0}

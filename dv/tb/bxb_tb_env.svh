@@ -30,6 +30,7 @@ class bxb_tb_env;
   bit                           in_reset;
   int unsigned                  epoch;
   bit                           service_poll;
+  bit                           collecting;
   int unsigned                  irq_events;
   int unsigned                  next_job_id;
   int unsigned                  errors;
@@ -321,7 +322,9 @@ class bxb_tb_env;
         waited++;
       end
       if (vif.irq === 1'b1) irq_events++;
+      collecting = 1;
       collect();
+      collecting = 0;
     end
   endtask
 

@@ -93,26 +93,43 @@ class test_irq extends bxb_tb_test;
     racing = 0;
   endtask
 
-  // CPL set by a masked completion, then enabled
+  // CPL set by a masked completion, then enabled. The service is stopped
+  // and the CPL of the last timer event is cleared before the completion,
+  // so the bit is set by that completion and nothing clears it before the
+  // enable.
   task unmask_after_set();
-    bxb_tb_job list[$];
+    bxb_tb_job   list       [$];
+    int unsigned events;
+    int unsigned unmasked;
     int unsigned waited = 0;
     wait_quiet();
+    unmasked = model.unmasked_while_set[0];
     env.service_poll = 0;
     env.host.write_ok(REG_IRQ_COUNT, 1);
     env.host.write_ok(REG_IRQ_TIMER, 0);
     env.host.write_ok(REG_IRQ_ENABLE, 0);
+    wait_service();
+    env.host.write_ok(REG_IRQ_STATUS, 32'h1);
+    events = model.count_events;
     list.push_back(env.make_job(env.rng.range(0, 5), env.rng.range(0, 1), 0));
     env.submit(list[0]);
-    while (!model.status_known_set() [0] && waited < 50000) begin
+    while (!(model.count_events > events && model.status_known_set() [0]) && waited < 50000) begin
       env.wait_cycles(1);
       waited++;
     end
-    check(model.status_known_set() [0], "CPL not set by a masked completion");
+    check(model.count_events > events && model.status_known_set() [0],
+          "CPL not set by a masked completion");
     env.wait_cycles(env.rng.range(1, 50));
     env.host.write_ok(REG_IRQ_ENABLE, 1);
+    check(model.unmasked_while_set[0] > unmasked,
+          "CPL set by a masked completion not enabled while set");
     env.wait_jobs(list);
     env.service_poll = 1;
+  endtask
+
+  // A collection already under way ends before the stimulus goes on
+  task wait_service();
+    while (env.collecting) env.wait_cycles(1);
   endtask
 
   task wait_quiet();
@@ -153,16 +170,20 @@ class test_irq extends bxb_tb_test;
 
   // A failed record write sets ERR and halts the completion ring until
   // reset. The first round has ERR enabled when it is set, the second
-  // enables it afterwards.
+  // enables it afterwards. Polling is stopped in both, so that only an
+  // interrupt starts the service and a masked ERR stays set until enabled.
   task error_round(bit err_enabled);
     bit          [ 1:0] enable = {err_enabled, env.rng.chance(50)};
     bit          [31:0] value;
     int unsigned        errors_before = model.err_events;
+    int unsigned        unmasked = model.unmasked_while_set[1];
     int unsigned        waited = 0;
     bxb_tb_job          job;
 
     wait_quiet();
+    env.service_poll = 0;
     env.host.write_ok(REG_IRQ_ENABLE, enable);
+    wait_service();
     env.cq_region.write_errors = 1;
     job = env.make_job(env.rng.range(0, 5), env.rng.range(0, 1), 0);
     job.expect_kind = EXPECT_LOST;
@@ -178,12 +199,15 @@ class test_irq extends bxb_tb_test;
     env.host.read_ok(REG_IRQ_STATUS, value);
     if (!err_enabled) begin
       env.host.write_ok(REG_IRQ_ENABLE, {1'b1, enable[0]});
+      check(model.unmasked_while_set[1] > unmasked,
+            "ERR set by a failed record write not enabled while set");
       env.wait_cycles(env.rng.range(1, 20));
     end
     env.host.write_ok(REG_IRQ_STATUS, 32'h2);
     env.wait_cycles(100);
     env.host.read_ok(REG_IRQ_STATUS, value);
     env.reset_device(4);
+    env.service_poll = 1;
     env.setup(3, 3, 4, 1, 0);
     env.program_code(0, 0);
   endtask

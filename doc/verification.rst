@@ -423,15 +423,20 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
        ``CPL`` aimed at the edge of each timer event of 8 cycles or more, or
        0 to 2 cycles after a record write response. Then six single
        completions with ``IRQ_TIMER`` of 120, each met by a W1C aimed 2 to 4
-       cycles before its timer event, one completion with ``CPL`` masked
-       that is enabled once the bit is set, and two failed completion record
-       writes, each followed by a reset: the first with ``ERR`` enabled, the
-       second with ``ERR`` masked and enabled once it is set
+       cycles before its timer event, and one completion with ``CPL``
+       masked that is enabled once it has set the bit. Before that
+       completion the host's service is stopped and ``CPL`` is cleared, so
+       only the completion sets the bit. Last come two failed completion
+       record writes with the host's polling stopped, each followed by a
+       reset: the first with ``ERR`` enabled, the second with ``ERR`` masked
+       and enabled once it is set
      - ``irq`` in every cycle and every ``IRQ_STATUS`` and ``IRQ_ENABLE``
        read against the interrupt model (section 2.1), ``GLOBAL_ERR`` after
        each failed record write. Count, timer and error events, clears of
        both bits, every enable value, each bit enabled while set and a W1C
-       at the edge of a setting event all occur
+       at the edge of a setting event all occur. The enables after the
+       masked completion and the masked ``ERR`` must each be seen as a bit
+       enabled while set
    * - ``priority``
      - Both rings filled while stopped and started by one write; ring 0 work
        submitted while ring 1 holds four jobs in flight and more waiting,
@@ -684,15 +689,16 @@ results of ``make test`` are listed below.
    * - ``irq``
      - 1, 2
      - Pass in the simulator (``make test-top_irq``). Per run: 15 count, 26
-       timer and 2 error events, about 400 ``IRQ_STATUS`` and 70
+       timer and 2 error events, 410 to 462 ``IRQ_STATUS`` and 76 to 81
        ``IRQ_ENABLE`` reads, over 30 clears of ``CPL``, 2 of ``ERR``, every
-       enable value written at least 12 times, ``CPL`` enabled while set 1
-       to 3 times and ``ERR`` once, and 6 W1C writes at the edge of a
+       enable value written at least 16 times, ``CPL`` enabled while set 1
+       or 2 times and ``ERR`` once, and 5 or 7 W1C writes at the edge of a
        setting event. Every write edge that ``irq`` showed fell one edge
        after the edge that ends the last request handshake cycle. Pass in
-       Verilator (``make vtest-top_irq``) with 15 count, 27 timer and 2
-       error events, 6 and 8 W1C writes at the edge of a setting event,
-       and the same write edge in every run
+       Verilator (``make vtest-top_irq``) with 15 count, 26 timer and 2
+       error events, ``CPL`` enabled while set 2 or 3 times and ``ERR``
+       once, 4 and 7 W1C writes at the edge of a setting event, and the
+       same write edge in every run
    * - ``priority``
      - 1
      - Pass in the simulator (``make test-top_priority``), 11 ring 0 jobs

@@ -73,61 +73,44 @@ module bxb_rings_formal
   ring_idx_t ring_unread[RINGS];
   logic [63:0] ring_base_held[RINGS];
   logic [63:0] cq_base_held;
+  logic [RINGS-1:0] consume_allowed;
 
-  assign ring_log2[0] = RING0_LOG2;
-  assign ring_log2[1] = RING1_LOG2;
-
-  // Size writes reach the units only where the interface accepts them: a
-  // ring while it is stopped and holds no job in flight, the completion ring
-  // while both are stopped and no job is in flight. Any other size write is
-  // refused and has no effect. A clear keeps the ring size.
-  for (genvar ring = 0; ring < RINGS; ring++) begin : g_clear
-    assign ring_clear[ring] = clear_request[ring] && !ring_enable[ring] && !ring_busy[ring];
-  end
-  assign cq_clear = cq_clear_request && (ring_enable == '0) && !any_busy;
-
-  // Bases are set before the rings are enabled and then kept
-  always_ff @(posedge clk) begin
-    if (!started) begin
-      ring_base_held <= ring_base;
-      cq_base_held   <= cq_base;
-    end
+  // The host consumes only what the fetch has passed
+  for (genvar ring = 0; ring < RINGS; ring++) begin : g_consume
+    assign consume_allowed[ring] = ((fetch_idx[ring] - host_cons[ring]) & ring_mask(
+        ring_log2[ring]
+    )) > ring_unread[ring];
   end
 
-  // The host posts a slot only while the ring has a free slot past its own
-  // consumer copy, and consumes only what the fetch has passed.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cq_cons <= '0;
-      for (int ring = 0; ring < RINGS; ring++) begin
-        ring_prod[ring] <= '0;
-        host_cons[ring] <= '0;
-      end
-    end else begin
-      for (int ring = 0; ring < RINGS; ring++) begin
-        if (ring_clear[ring]) begin
-          ring_prod[ring] <= '0;
-          host_cons[ring] <= '0;
-        end else begin
-          if (post[ring] && (((ring_prod[ring] + 1'b1) & ring_mask(
-                  ring_log2[ring]
-              )) != host_cons[ring])) begin
-            ring_prod[ring] <= (ring_prod[ring] + 1'b1) & ring_mask(ring_log2[ring]);
-          end
-          if (consume[ring] && (((fetch_idx[ring] - host_cons[ring]) & ring_mask(
-                  ring_log2[ring]
-              )) > ring_unread[ring])) begin
-            host_cons[ring] <= (host_cons[ring] + 1'b1) & ring_mask(ring_log2[ring]);
-          end
-        end
-      end
-      if (cq_clear) begin
-        cq_cons <= '0;
-      end else if (cq_consume && (cq_cons != cq_prod)) begin
-        cq_cons <= (cq_cons + 1'b1) & ring_mask(CQ_LOG2);
-      end
-    end
-  end
+  bxb_host_model #(
+      .RING0_LOG2(RING0_LOG2),
+      .RING1_LOG2(RING1_LOG2),
+      .CQ_LOG2   (CQ_LOG2)
+  ) u_host (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .started         (started),
+      .ring_enable     (ring_enable),
+      .ring_base       (ring_base),
+      .post            (post),
+      .consume         (consume),
+      .cq_consume      (cq_consume),
+      .cq_base         (cq_base),
+      .clear_request   (clear_request),
+      .cq_clear_request(cq_clear_request),
+      .consume_allowed (consume_allowed),
+      .ring_busy       (ring_busy),
+      .any_busy        (any_busy),
+      .cq_prod         (cq_prod),
+      .ring_log2       (ring_log2),
+      .ring_prod       (ring_prod),
+      .host_cons       (host_cons),
+      .cq_cons         (cq_cons),
+      .ring_clear      (ring_clear),
+      .cq_clear        (cq_clear),
+      .ring_base_held  (ring_base_held),
+      .cq_base_held    (cq_base_held)
+  );
 
 `ifndef RINGS_NO_FETCH
   // ==========================================================================

@@ -23,11 +23,11 @@ cpl:   abc pdr
 jobs:  smtbmc bitwuzla
 
 [script]
-fetch: read_slang -D FORMAL -D SYNTHESIS -D RINGS_NO_CPL bxb_pkg.sv bxb_host_pkg.sv bxb_regs_fetch.sv bxb_regs_cpl.sv bxb_regs_fetch_checker.sv bxb_regs_cpl_checker.sv bxb_rings_formal.sv --top bxb_rings_formal
-cpl:   read_slang -D FORMAL -D SYNTHESIS -D RINGS_NO_FETCH bxb_pkg.sv bxb_host_pkg.sv bxb_regs_fetch.sv bxb_regs_cpl.sv bxb_regs_fetch_checker.sv bxb_regs_cpl_checker.sv bxb_rings_formal.sv --top bxb_rings_formal
+fetch: read_slang -D FORMAL -D SYNTHESIS -D RINGS_NO_CPL bxb_pkg.sv bxb_host_pkg.sv bxb_regs_fetch.sv bxb_regs_cpl.sv bxb_regs_fetch_checker.sv bxb_regs_cpl_checker.sv bxb_host_model.sv bxb_rings_formal.sv --top bxb_rings_formal
+cpl:   read_slang -D FORMAL -D SYNTHESIS -D RINGS_NO_FETCH bxb_pkg.sv bxb_host_pkg.sv bxb_regs_fetch.sv bxb_regs_cpl.sv bxb_regs_fetch_checker.sv bxb_regs_cpl_checker.sv bxb_host_model.sv bxb_rings_formal.sv --top bxb_rings_formal
 fetch: prep -top bxb_rings_formal
 cpl:   prep -top bxb_rings_formal
-jobs:  read_slang -D FORMAL -D SYNTHESIS bxb_pkg.sv bxb_host_pkg.sv bxb_clk_gate.sv bxb_fifo.sv bxb_regs_fetch.sv bxb_regs_cpl.sv bxb_regs_check.sv bxb_regs_jobs.sv bxb_regs_jobs_checker.sv bxb_jobs_formal.sv --top bxb_jobs_formal
+jobs:  read_slang -D FORMAL -D SYNTHESIS bxb_pkg.sv bxb_host_pkg.sv bxb_clk_gate.sv bxb_fifo.sv bxb_regs_fetch.sv bxb_regs_cpl.sv bxb_regs_check.sv bxb_regs_jobs.sv bxb_regs_jobs_checker.sv bxb_host_model.sv bxb_jobs_formal.sv --top bxb_jobs_formal
 jobs:  prep -top bxb_jobs_formal
 
 [files]
@@ -42,5 +42,6 @@ rtl/bxb_regs_jobs.sv
 dv/formal/bxb_regs_fetch_checker.sv
 dv/formal/bxb_regs_cpl_checker.sv
 dv/formal/bxb_regs_jobs_checker.sv
+dv/formal/bxb_host_model.sv
 dv/formal/bxb_rings_formal.sv
 dv/formal/bxb_jobs_formal.sv

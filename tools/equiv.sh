@@ -3,9 +3,16 @@
 # equiv.sh : equivalence of a netlist against its RTL
 # ============================================================================
 # Words: top, file list, netlist, stages folder of its synthesis, work folder,
-# then the Liberty files (cells first, macros last).
+# then the Liberty files (cells first, macros last). EQUIV_BOXES names the
+# modules that both sides leave as black boxes, EQUIV_THREADS the threads,
+# EQUIV_WALL_S and EQUIV_RSS_GB the budgets of the proof.
+#
+# The work folder gets summary.txt, one line of key=value: verdict, exit
+# code, wall time, peak memory, unpaired registers and the x rule. Only exit
+# 0 is a proof; 2 (no answer) and every other code fail.
 set -euo pipefail
 
+script_dir=$(dirname "$(realpath "${BASH_SOURCE[0]}")")
 top=$1
 file_list=$2
 netlist=$3
@@ -14,10 +21,26 @@ work=$5
 shift 5
 libs=("$@")
 
+boxes=${EQUIV_BOXES:-}
+threads=${EQUIV_THREADS:-4}
+wall_s=${EQUIV_WALL_S:-1200}
+rss_gb=${EQUIV_RSS_GB:-10}
+
 # Inputs sit one folder below the real work folder
 rm -rf "$work"
 mkdir -p "$work/in"
 work=$(realpath "$work")
+summary=$work/summary.txt
+
+fail_early() {
+  echo "verdict=${1// /_} rc=$2 wall_s=0 peak_mb=0 unpaired=unknown golden_x=unknown" > "$summary"
+  echo "equivalence of $top: $1"
+  exit "$2"
+}
+
+for input in "$file_list" "$netlist" "$stages/hints.lec"; do
+  [[ -e $input ]] || fail_early "missing $input" 1
+done
 
 lib_args=()
 lib_items=()
@@ -25,12 +48,37 @@ for lib in "${libs[@]}"; do
   lib_args+=(--lib "$lib")
   lib_items+=("'$lib'")
 done
+box_args=()
+for box in $boxes; do
+  box_args+=(--blackbox "$box")
+done
 
-gatesyn ref --top "$top" "${lib_args[@]}" -D BXB_ASAP7_MACROS \
+gatesyn ref --top "$top" "${lib_args[@]}" "${box_args[@]}" -D BXB_ASAP7_MACROS \
   -o "$work/in/ref.v" --findings "$work/in/ref.found" -f "$file_list" > "$work/ref.log" 2>&1 \
-  || { cat "$work/ref.log"; exit 1; }
+  || { cat "$work/ref.log"; fail_early "no reference" 1; }
+
+# Every box named must be a box of the reference, or the proof would cover
+# less than the caller thinks
+for box in $boxes; do
+  grep -qx "box $box" "$work/in/ref.found" || fail_early "$box is no black box of $top" 1
+done
+
+# The netlist writes the same parameters on every copy of a box, which the
+# box file of the reference lacks; more than one set is refused
 cp "$netlist" "$work/in/net.v"
+for box in $boxes; do
+  sets=$(grep -oE "^ *$box #\(.*\) " "$work/in/net.v" | sed -E 's/\) [^)]*$/)/' | sort -u | wc -l)
+  [[ $sets -le 1 ]] || fail_early "$box has $sets parameter sets in the netlist" 1
+  sed -i -E "s/^( *$box) #\(.*\) (\\\\?[^ ]+ +\()$/\1 \2/" "$work/in/net.v"
+done
 cp -r "$stages" "$work/in/stages"
+
+# An x of the RTL (a read past an end, say) lets the netlist take any value
+# there, so the job must say so, or the proof would ask for every value
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/in/ref.found"; then
+  golden_x=dont_care
+fi
 
 joined=$(IFS=,; echo "${lib_items[*]}")
 cat > "$work/job.yaml" << JOB
@@ -41,19 +89,27 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${joined}]
 mode: replace
-golden_x: free
+golden_x: ${golden_x}
 coarse_cells: true
 clock: ['clk']
 reset: {rst_n: 0}
 reset_cycles: 2
-threads: ${EQUIV_THREADS:-4}
+threads: ${threads}
 hints: ['in/stages']
-budget_wall_s: ${EQUIV_WALL_S:-1200}
+budget_wall_s: ${wall_s}
+budget_rss_gb: ${rss_gb}
 report_json: 'report.json'
 JOB
 
 cd "$work"
 rc=0
-eqcheck --config job.yaml > equiv.log 2>&1 || rc=$?
-grep -m 1 'Verdict:' equiv.log | sed 's/^.*Verdict: /equivalence: /' || echo "equivalence: no verdict ($work/equiv.log)"
+/usr/bin/time -f 'wall_s=%e peak_kb=%M' -o time.txt eqcheck --config job.yaml > equiv.log 2>&1 || rc=$?
+
+wall=$(sed -n 's/^wall_s=\([0-9.]*\).*/\1/p' time.txt)
+peak_kb=$(sed -n 's/.*peak_kb=\([0-9]*\).*/\1/p' time.txt)
+verdict=$(grep -m 1 'Verdict:' equiv.log | sed -E 's/^.*Verdict: ([A-Z_ -]*[A-Z]) \(exit.*/\1/' | tr ' ' '_' || true)
+[[ -n $verdict ]] || verdict=no_verdict
+unpaired=$(python3 "$script_dir/equiv_unpaired.py" report.json 2> /dev/null || echo unknown)
+echo "verdict=$verdict rc=$rc wall_s=${wall:-0} peak_mb=$(( ${peak_kb:-0} / 1024 )) unpaired=$unpaired golden_x=$golden_x" > "$summary"
+echo "equivalence of $top: $(cat "$summary")"
 exit $rc

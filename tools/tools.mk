@@ -69,9 +69,23 @@ synth_slack = tools/synth_slack.sh $(1)
 # ----------------------------------------------------------------------------
 # Equivalence (eqcheck, with the reference written by gatesyn)
 # ----------------------------------------------------------------------------
-# $(call equiv_run,TOP,FILE_LIST,NETLIST,STAGES_DIR,WORK_DIR)
-# Only exit 0 is a proof; 2 is no answer and fails like a difference.
-equiv_run = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(SYN_LIBS_WC) $(SYN_MACRO_LIBS)
+EQUIV_THREADS ?= 4
+EQUIV_WALL_S  ?= 1200
+EQUIV_RSS_GB  ?= 10
+
+# $(call equiv_run,TOP,FILE_LIST,NETLIST,STAGES_DIR,WORK_DIR,BLACK_BOXES)
+# Only exit 0 is a proof; 2 is no answer and fails like a difference. The
+# work folder gets summary.txt with the verdict, wall time, peak memory and
+# unpaired registers.
+equiv_run = EQUIV_BOXES='$(6)' EQUIV_THREADS='$(EQUIV_THREADS)' EQUIV_WALL_S='$(EQUIV_WALL_S)' \
+            EQUIV_RSS_GB='$(EQUIV_RSS_GB)' \
+            tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(SYN_LIBS_WC) $(SYN_MACRO_LIBS)
+
+# $(call equiv_summary,WORK_DIR): the summary line of a proof
+equiv_summary = cat $(1)/summary.txt 2> /dev/null || echo "verdict=not_run"
+
+# $(call equiv_passed,WORK_DIR): true only for a proof
+equiv_passed = grep -q ' rc=0 ' $(1)/summary.txt 2> /dev/null
 
 # ----------------------------------------------------------------------------
 # Router (laypnr under the stock OpenROAD flow)

@@ -364,9 +364,41 @@ synth-units-report:
 # ============================================================================
 # Equivalence of the synthesized netlist
 # ============================================================================
-.PHONY: equiv
+# The parts of make synth are proved one after the other, smallest first, and
+# the top keeps the lanes as black boxes, compared at their pins. A part that
+# gives no answer fails like a difference and is listed at the end.
+EQUIV_PARTS    := bxb_vnu_lane bxb_top bxb_cnp_lane
+EQUIV_PART_DIR  = $(BUILD)/equiv/parts
+
+.PHONY: equiv equiv-summary
+ifeq ($(SYN_TOP)$(SYN_WHOLE),bxb_top0)
+equiv:
+	@rc=0; for part in $(EQUIV_PARTS); do \
+	  $(MAKE) --no-print-directory equiv-part-$$part || rc=1; done; \
+	$(MAKE) --no-print-directory equiv-summary; exit $$rc
+else
 equiv: synth
-	@$(call equiv_run,$(SYN_TOP),$(SYN_F),$(BUILD)/syn/$(SYN_TOP)/$(SYN_TOP).v,$(BUILD)/syn/$(SYN_TOP)/stages,$(BUILD)/equiv/$(SYN_TOP)/synth)
+	@$(call equiv_run,$(SYN_TOP),$(SYN_F),$(BUILD)/syn/$(SYN_TOP)/$(SYN_TOP).v,$(BUILD)/syn/$(SYN_TOP)/stages,$(BUILD)/equiv/$(SYN_TOP)/synth,$(SYN_BLACKBOX))
+endif
+
+# equiv-part-NAME synthesizes the part and proves it, equiv-proof-NAME proves
+# the netlist that the last synthesis of the part left
+define equiv_part_rule
+.PHONY: equiv-part-$(1) equiv-proof-$(1)
+equiv-part-$(1): synth-part-$(1)
+	@$$(MAKE) --no-print-directory equiv-proof-$(1)
+
+equiv-proof-$(1):
+	@$$(call equiv_run,$(1),rtl/bxb_top.f,$$(SYN_PART_DIR)/$(1)/$(1).v,$$(SYN_PART_DIR)/$(1)/stages,$$(EQUIV_PART_DIR)/$(1),$$(if $$(filter bxb_top,$(1)),$$(SYN_BOXES)))
+endef
+
+$(foreach part,$(EQUIV_PARTS),$(eval $(call equiv_part_rule,$(part))))
+
+equiv-summary:
+	@bad=0; for part in $(EQUIV_PARTS); do \
+	  $(call equiv_passed,$(EQUIV_PART_DIR)/$$part) && result=PASS || { result=FAIL; bad=1; }; \
+	  echo "$$result $$part: $$($(call equiv_summary,$(EQUIV_PART_DIR)/$$part))"; \
+	done; exit $$bad
 
 # ============================================================================
 # Layout
@@ -441,7 +473,7 @@ check-tools:
 
 help:
 	@echo "make lint | test | elab | synth [SYN_WHOLE=1] | synth SYN_TOP=T SYN_F=F | synth-ecn | synth-units"
-	@echo "make equiv SYN_TOP=T SYN_F=F"
+	@echo "make equiv [SYN_WHOLE=1] | equiv SYN_TOP=T SYN_F=F | equiv-part-NAME | equiv-proof-NAME"
 	@echo "make pnr PNR_TOP=T PNR_F=F | gls-enc [GLS_ENC_NETLIST=N]"
 	@echo "make format | format-check | clean"
 	@echo "make mutants | mutant-ID | mutants-all | mutants-record"

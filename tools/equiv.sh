@@ -103,13 +103,15 @@ JOB
 
 cd "$work"
 rc=0
-/usr/bin/time -f 'wall_s=%e peak_kb=%M' -o time.txt eqcheck --config job.yaml > equiv.log 2>&1 || rc=$?
+# The verbose log counts the registers that the ladder leaves without partner
+EQCHECK_VERBOSE=1 /usr/bin/time -f 'wall_s=%e peak_kb=%M' -o time.txt \
+  eqcheck --config job.yaml > equiv.log 2>&1 || rc=$?
 
 wall=$(sed -n 's/^wall_s=\([0-9.]*\).*/\1/p' time.txt)
 peak_kb=$(sed -n 's/.*peak_kb=\([0-9]*\).*/\1/p' time.txt)
 verdict=$(grep -m 1 'Verdict:' equiv.log | sed -E 's/^.*Verdict: ([A-Z_ -]*[A-Z]) \(exit.*/\1/' | tr ' ' '_' || true)
 [[ -n $verdict ]] || verdict=no_verdict
-unpaired=$(python3 "$script_dir/equiv_unpaired.py" report.json 2> /dev/null || echo unknown)
+unpaired=$(python3 "$script_dir/equiv_unpaired.py" report.json equiv.log 2> /dev/null || echo unknown)
 echo "verdict=$verdict rc=$rc wall_s=${wall:-0} peak_mb=$(( ${peak_kb:-0} / 1024 )) unpaired=$unpaired golden_x=$golden_x" > "$summary"
 echo "equivalence of $top: $(cat "$summary")"
 exit $rc

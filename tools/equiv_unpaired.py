@@ -4,13 +4,20 @@
 # ============================================================================
 """Prints the number of registers without a partner in an eqcheck report.
 
-The count comes from the register lists of the report, or else from the
-reason unmatched-registers. A proof with neither prints 0; a report that
-says nothing of registers and is no proof prints unknown.
+The count comes from the register lists of the report, else from the reason
+unmatched-registers, else from the last count in the verbose log given as
+the second argument. A proof with none of these prints 0; a run that says
+nothing of registers and is no proof prints unknown.
 """
 
 import json
+import re
 import sys
+
+LOG_COUNTS = (
+    re.compile(r"(\d+) registers have no partner"),
+    re.compile(r"(\d+) of \d+ stores on their own"),
+)
 
 
 def register_lists(node):
@@ -40,6 +47,15 @@ def main():
         if reason.get("code") == "unmatched-registers":
             print(reason.get("objects_count", "unknown"))
             return 0
+
+    if len(sys.argv) > 2:
+        with open(sys.argv[2], encoding="utf-8", errors="replace") as handle:
+            log = handle.read()
+        for pattern in LOG_COUNTS:
+            counts = pattern.findall(log)
+            if counts:
+                print(counts[-1])
+                return 0
 
     print(0 if report.get("exit_code") == 0 else "unknown")
     return 0

@@ -67,7 +67,7 @@ done
 # box file of the reference lacks; more than one set is refused
 cp "$netlist" "$work/in/net.v"
 for box in $boxes; do
-  sets=$(grep -oE "^ *$box #\(.*\) " "$work/in/net.v" | sed -E 's/\) [^)]*$/)/' | sort -u | wc -l)
+  sets=$( (grep -oE "^ *$box #\(.*\) " "$work/in/net.v" || true) | sed -E 's/\) [^)]*$/)/' | sort -u | wc -l)
   [[ $sets -le 1 ]] || fail_early "$box has $sets parameter sets in the netlist" 1
   sed -i -E "s/^( *$box) #\(.*\) (\\\\?[^ ]+ +\()$/\1 \2/" "$work/in/net.v"
 done

@@ -3,8 +3,9 @@
 # ============================================================================
 # Words: top, file list, SDC, output folder, then the Liberty files with the
 # macros last, because the first file sets the time unit. SYN_KEEP names the
-# modules that stay apart for the per-unit report, SYN_BLACKBOX the modules
-# that are left as empty instances, SYN_THREADS the threads.
+# modules that stay apart for the per-unit report, SYN_KEEP_PORTS=1 keeps
+# their ports as the RTL has them, SYN_BLACKBOX the modules that are left as
+# empty instances, SYN_THREADS the threads.
 
 lassign $argv top file_list sdc_file out_dir
 set lib_files [lrange $argv 4 end]
@@ -44,6 +45,10 @@ set keep_modules {}
 if {[info exists ::env(SYN_KEEP)]} {
   set keep_modules $::env(SYN_KEEP)
 }
+set keep_ports 0
+if {[info exists ::env(SYN_KEEP_PORTS)] && $::env(SYN_KEEP_PORTS) eq "1"} {
+  set keep_ports 1
+}
 set blackboxes {}
 if {[info exists ::env(SYN_BLACKBOX)]} {
   set blackboxes $::env(SYN_BLACKBOX)
@@ -72,9 +77,15 @@ foreach module $blackboxes {
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
 set_design_rules -same_polarity
 
-# Modules kept by name may lose unread ports, but no logic crosses them
+# Modules kept by name may lose unread ports and take in constants, so only
+# the whole netlist can be proved against the RTL. With their ports kept
+# nothing crosses their borders, and each one can be proved alone.
 if {[llength $keep_modules] > 0} {
-  set_keep_hierarchy {*}$keep_modules
+  if {$keep_ports} {
+    set_keep_hierarchy -ports {*}$keep_modules
+  } else {
+    set_keep_hierarchy {*}$keep_modules
+  }
 }
 
 read_rtl {*}$read_args $sources

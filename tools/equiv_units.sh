@@ -1,0 +1,95 @@
+#!/usr/bin/env bash
+# ============================================================================
+# equiv_units.sh : equivalence of a hierarchical netlist, unit by unit
+# ============================================================================
+# Words: top, file list, netlist, stages folder of its synthesis, work folder,
+# then the Liberty files. EQUIV_UNITS names the modules that the netlist keeps
+# with the ports of the RTL; EQUIV_BOXES the black boxes of the whole.
+#
+# Each kept unit is proved alone against its RTL at the parameters of its
+# place in the top, with the kept units below it as black boxes, and the top
+# is proved with every kept unit under it as a black box. The netlist must
+# keep the RTL's ports on every unit (set_keep_hierarchy -ports), so that the
+# boxes meet at the same pins on both sides. Every job runs equiv.sh in
+# WORK/NAME; the work folder gets summary.txt with one line per job.
+set -euo pipefail
+
+script_dir=$(dirname "$(realpath "${BASH_SOURCE[0]}")")
+top=$1
+file_list=$2
+netlist=$3
+stages=$4
+work=$5
+shift 5
+libs=("$@")
+
+units=${EQUIV_UNITS:-}
+boxes=${EQUIV_BOXES:-}
+
+rm -rf "$work"
+mkdir -p "$work"
+summary=$work/summary.txt
+: > "$summary"
+
+lib_args=()
+for lib in "${libs[@]}"; do
+  lib_args+=(--lib "$lib")
+done
+box_args=()
+for box in $boxes; do
+  box_args+=(--blackbox "$box")
+done
+
+# Units at the parameters of their places, one module each
+gatesyn elab --top "$top" --keep-hier --no-params "${lib_args[@]}" "${box_args[@]}" -D BXB_ASAP7_MACROS \
+  -o "$work/elab.v" -f "$file_list" > "$work/elab.log" 2>&1 \
+  || { cat "$work/elab.log"; echo "unit=$top verdict=no_elaboration rc=1" >> "$summary"; exit 1; }
+
+# The boxes of the whole, as ports alone, stand beside the elaborated text
+gatesyn ref --top "$top" "${lib_args[@]}" "${box_args[@]}" -D BXB_ASAP7_MACROS \
+  -o "$work/whole.v" -f "$file_list" > "$work/whole.log" 2>&1 \
+  || { cat "$work/whole.log"; echo "unit=$top verdict=no_reference rc=1" >> "$summary"; exit 1; }
+rm -f "$work/whole.v"
+realpath "$work/elab.v" "$work/whole.v.boxes" > "$work/elab.f"
+
+# Module text of the netlist, and the units and boxes that a module holds
+module_text() {
+  awk -v name="$1" '
+    $1 == "module" { split($2, word, "("); inside = (word[1] == name) }
+    inside { print }
+    $1 == "endmodule" { inside = 0 }' "$2"
+}
+held_inside() {
+  local text=$1
+  local unit
+  for unit in $units $boxes; do
+    if grep -qE "^ *$unit( |$)" <<< "$text"; then
+      echo "$unit"
+    fi
+  done
+}
+
+rc=0
+for part in $top $units; do
+  text=$(module_text "$part" "$netlist")
+  if [[ -z $text ]]; then
+    echo "unit=$part verdict=missing_in_netlist rc=1" >> "$summary"
+    rc=1
+    continue
+  fi
+
+  mkdir -p "$work/$part"
+  printf '%s\n' "$text" > "$work/$part/net.v"
+  inner=$(held_inside "$text" | tr '\n' ' ')
+  inner=${inner% }
+
+  # The elaborated text serves the top too, since boxes take no type parameters
+  part_rc=0
+  EQUIV_BOXES="$inner" "$script_dir/equiv.sh" "$part" "$work/elab.f" "$work/$part/net.v" \
+    "$stages" "$work/$part/job" "${libs[@]}" || part_rc=$?
+  echo "unit=$part boxes=${inner// /,} $(cat "$work/$part/job/summary.txt" 2> /dev/null || echo "verdict=no_summary rc=$part_rc")" >> "$summary"
+  [[ $part_rc -eq 0 ]] || rc=1
+done
+
+cat "$summary"
+exit $rc

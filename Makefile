@@ -273,13 +273,13 @@ SYN_UNITS := bxb_regs bxb_codetab bxb_load bxb_ratemat bxb_intrinsic bxb_dma \
              bxb_dec bxb_sched bxb_msgmem bxb_perm bxb_vnu bxb_cnp
 SYN_KEEP  ?= $(SYN_UNITS)
 
-# $(call synth_build,TOP,FILE_LIST,OUT_DIR,KEPT_MODULES,BLACK_BOXES)
+# $(call synth_build,TOP,FILE_LIST,OUT_DIR,KEPT_MODULES,BLACK_BOXES,KEEP_PORTS)
 # Runs synthesis and fails only where it cannot run.
 define synth_build
 @test -f $(2) || { echo "synthesis: $(2) is missing"; exit 1; }
 @rm -rf $(3) && mkdir -p $(3)
 @echo "synthesis of $(1) from $(2)$(if $(5), with $(5) as black boxes)"
-@$(call synth_run,$(1),$(2),$(SYN_SDC),$(3),$(4),$(5)) > $(3)/synth.log 2>&1 \
+@$(call synth_run,$(1),$(2),$(SYN_SDC),$(3),$(4),$(5),$(6)) > $(3)/synth.log 2>&1 \
   || { cat $(3)/synth.log; exit 1; }
 endef
 
@@ -294,8 +294,11 @@ endef
 # entry rings in flops, so by default it is synthesized in parts from the
 # same file list and SDC: the top with the VNU and CNP lanes as black boxes,
 # then one VNU lane and one CNP lane alone, each standing for its 16
-# identical copies. SYN_WHOLE=1 takes the whole block in one run.
+# identical copies. SYN_WHOLE=1 takes the whole block in one run. The top
+# part keeps the RTL's ports on its units, so that make equiv can prove them
+# one by one (SYN_KEEP_PORTS=0 lets synthesis cut them).
 SYN_WHOLE     ?= 0
+SYN_KEEP_PORTS ?= 1
 SYN_BOXES     := bxb_vnu_lane bxb_cnp_lane
 SYN_PARTS     := bxb_top bxb_vnu_lane bxb_cnp_lane
 SYN_COPIES    := bxb_vnu_lane:16 bxb_cnp_lane:16
@@ -315,7 +318,7 @@ endif
 define synth_part_rule
 .PHONY: synth-part-$(1)
 synth-part-$(1):
-	$$(call synth_build,$(1),rtl/bxb_top.f,$$(SYN_PART_DIR)/$(1),$$(if $$(filter bxb_top,$(1)),$$(filter-out $$(SYN_BOXES),$$(SYN_KEEP))),$$(if $$(filter bxb_top,$(1)),$$(SYN_BOXES)))
+	$$(call synth_build,$(1),rtl/bxb_top.f,$$(SYN_PART_DIR)/$(1),$$(if $$(filter bxb_top,$(1)),$$(filter-out $$(SYN_BOXES),$$(SYN_KEEP))),$$(if $$(filter bxb_top,$(1)),$$(SYN_BOXES)),$$(if $$(filter bxb_top,$(1)),$$(SYN_KEEP_PORTS)))
 	@$$(call synth_slack,$$(SYN_PART_DIR)/$(1)) > $$(SYN_PART_DIR)/$(1)/slack.txt 2>&1 \
 	  && echo PASS > $$(SYN_PART_DIR)/$(1)/slack.status || echo FAIL > $$(SYN_PART_DIR)/$(1)/slack.status
 	@echo "$$$$(cat $$(SYN_PART_DIR)/$(1)/slack.status) $(1): $$$$(head -n 1 $$(SYN_PART_DIR)/$(1)/slack.txt)"
@@ -365,10 +368,15 @@ synth-units-report:
 # Equivalence of the synthesized netlist
 # ============================================================================
 # The parts of make synth are proved one after the other, smallest first, and
-# the top keeps the lanes as black boxes, compared at their pins. A part that
-# gives no answer fails like a difference and is listed at the end.
-EQUIV_PARTS    := bxb_vnu_lane bxb_top bxb_cnp_lane
-EQUIV_PART_DIR  = $(BUILD)/equiv/parts
+# the top keeps the lanes as black boxes, compared at their pins. The top is
+# too large for one proof, so each of its kept units is proved alone, with
+# the units below it as black boxes, and then the top with its units as black
+# boxes; EQUIV_TOP_WHOLE=1 proves it in one job instead. A part that gives no
+# answer fails like a difference and is listed at the end.
+EQUIV_PARTS     := bxb_vnu_lane bxb_top bxb_cnp_lane
+EQUIV_PART_DIR   = $(BUILD)/equiv/parts
+EQUIV_TOP_WHOLE ?= 0
+EQUIV_TOP_UNITS  = $(filter-out $(SYN_BOXES),$(SYN_KEEP))
 
 .PHONY: equiv equiv-summary
 ifeq ($(SYN_TOP)$(SYN_WHOLE),bxb_top0)
@@ -389,7 +397,11 @@ equiv-part-$(1): synth-part-$(1)
 	@$$(MAKE) --no-print-directory equiv-proof-$(1)
 
 equiv-proof-$(1):
+ifeq ($(1)$$(EQUIV_TOP_WHOLE),bxb_top0)
+	@$$(call equiv_units_run,$(1),rtl/bxb_top.f,$$(SYN_PART_DIR)/$(1)/$(1).v,$$(SYN_PART_DIR)/$(1)/stages,$$(EQUIV_PART_DIR)/$(1),$$(EQUIV_TOP_UNITS),$$(SYN_BOXES))
+else
 	@$$(call equiv_run,$(1),rtl/bxb_top.f,$$(SYN_PART_DIR)/$(1)/$(1).v,$$(SYN_PART_DIR)/$(1)/stages,$$(EQUIV_PART_DIR)/$(1),$$(if $$(filter bxb_top,$(1)),$$(SYN_BOXES)))
+endif
 endef
 
 $(foreach part,$(EQUIV_PARTS),$(eval $(call equiv_part_rule,$(part))))
@@ -397,7 +409,7 @@ $(foreach part,$(EQUIV_PARTS),$(eval $(call equiv_part_rule,$(part))))
 equiv-summary:
 	@bad=0; for part in $(EQUIV_PARTS); do \
 	  $(call equiv_passed,$(EQUIV_PART_DIR)/$$part) && result=PASS || { result=FAIL; bad=1; }; \
-	  echo "$$result $$part: $$($(call equiv_summary,$(EQUIV_PART_DIR)/$$part))"; \
+	  echo "$$result $$part"; $(call equiv_summary,$(EQUIV_PART_DIR)/$$part) | sed 's/^/  /'; \
 	done; exit $$bad
 
 # ============================================================================

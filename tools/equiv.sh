@@ -8,8 +8,9 @@
 # EQUIV_WALL_S and EQUIV_RSS_GB the budgets of the proof.
 #
 # The work folder gets summary.txt, one line of key=value: verdict, exit
-# code, wall time, peak memory, unpaired registers and the x rule. Only exit
-# 0 is a proof; 2 (no answer) and every other code fail.
+# code, wall time, peak memory, unpaired registers (see equiv_unpaired.py)
+# and the x rule. Only exit 0 is a proof; 2 (no answer) and every other
+# code fail.
 set -euo pipefail
 
 script_dir=$(dirname "$(realpath "${BASH_SOURCE[0]}")")
@@ -33,7 +34,7 @@ work=$(realpath "$work")
 summary=$work/summary.txt
 
 fail_early() {
-  echo "verdict=${1// /_} rc=$2 wall_s=0 peak_mb=0 unpaired=unknown golden_x=unknown" > "$summary"
+  echo "verdict=${1// /_} rc=$2 wall_s=0 peak_mb=0 unpaired=unknown ladder_alone=unknown golden_x=unknown" > "$summary"
   echo "equivalence of $top: $1"
   exit "$2"
 }
@@ -111,7 +112,8 @@ wall=$(sed -n 's/^wall_s=\([0-9.]*\).*/\1/p' time.txt)
 peak_kb=$(sed -n 's/.*peak_kb=\([0-9]*\).*/\1/p' time.txt)
 verdict=$(grep -m 1 'Verdict:' equiv.log | sed -E 's/^.*Verdict: ([A-Z_ -]*[A-Z]) \(exit.*/\1/' | tr ' ' '_' || true)
 [[ -n $verdict ]] || verdict=no_verdict
-unpaired=$(python3 "$script_dir/equiv_unpaired.py" report.json equiv.log 2> /dev/null || echo unknown)
-echo "verdict=$verdict rc=$rc wall_s=${wall:-0} peak_mb=$(( ${peak_kb:-0} / 1024 )) unpaired=$unpaired golden_x=$golden_x" > "$summary"
+registers=$(python3 "$script_dir/equiv_unpaired.py" report.json equiv.log 2> /dev/null \
+  || echo "unpaired=unknown ladder_alone=unknown")
+echo "verdict=$verdict rc=$rc wall_s=${wall:-0} peak_mb=$(( ${peak_kb:-0} / 1024 )) $registers golden_x=$golden_x" > "$summary"
 echo "equivalence of $top: $(cat "$summary")"
 exit $rc

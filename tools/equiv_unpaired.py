@@ -2,22 +2,22 @@
 # ============================================================================
 # equiv_unpaired.py : unpaired registers in an equivalence report
 # ============================================================================
-"""Prints the number of registers without a partner in an eqcheck report.
+"""Prints the registers without a partner in an eqcheck report and log.
 
-The count comes from the register lists of the report, else from the reason
-unmatched-registers, else from the last count in the verbose log given as
-the second argument. A proof with none of these prints 0; a run that says
-nothing of registers and is no proof prints unknown.
+unpaired counts those that the verdict rests on: the register lists of the
+report, else the reason unmatched-registers, else the last such count in
+the verbose log given as the second argument (0 for a proof that names
+none, unknown otherwise). ladder_alone counts the registers that the guide
+of the synthesis stages could not link by name; the search may still pair
+them, so it is no fault by itself.
 """
 
 import json
 import re
 import sys
 
-LOG_COUNTS = (
-    re.compile(r"(\d+) registers have no partner"),
-    re.compile(r"(\d+) of \d+ stores on their own"),
-)
+UNPAIRED_LOG = re.compile(r"(\d+) registers have no partner")
+LADDER_LOG = re.compile(r"(\d+) of \d+ stores on their own")
 
 
 def register_lists(node):
@@ -33,31 +33,33 @@ def register_lists(node):
             yield from register_lists(value)
 
 
-def main():
-    with open(sys.argv[1], encoding="utf-8") as handle:
-        report = json.load(handle)
-
+def unpaired_count(report, log):
+    """Registers without a partner that the verdict names."""
     # Last record wins, as later steps of the search repeat the count
     records = list(register_lists(report))
     if records:
-        print(len(records[-1]["unpaired"]))
-        return 0
+        return len(records[-1]["unpaired"])
 
     for reason in report.get("reasons") or []:
         if reason.get("code") == "unmatched-registers":
-            print(reason.get("objects_count", "unknown"))
-            return 0
+            return reason.get("objects_count", "unknown")
 
+    counts = UNPAIRED_LOG.findall(log)
+    if counts:
+        return counts[-1]
+    return 0 if report.get("exit_code") == 0 else "unknown"
+
+
+def main():
+    with open(sys.argv[1], encoding="utf-8") as handle:
+        report = json.load(handle)
+    log = ""
     if len(sys.argv) > 2:
         with open(sys.argv[2], encoding="utf-8", errors="replace") as handle:
             log = handle.read()
-        for pattern in LOG_COUNTS:
-            counts = pattern.findall(log)
-            if counts:
-                print(counts[-1])
-                return 0
 
-    print(0 if report.get("exit_code") == 0 else "unknown")
+    ladder = LADDER_LOG.findall(log)
+    print(f"unpaired={unpaired_count(report, log)} ladder_alone={ladder[-1] if ladder else 'unknown'}")
     return 0
 
 

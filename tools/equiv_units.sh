@@ -6,12 +6,13 @@
 # then the Liberty files. EQUIV_UNITS names the modules that the netlist keeps
 # with the ports of the RTL; EQUIV_BOXES the black boxes of the whole.
 #
-# Each kept unit is proved alone against its RTL at the parameters of its
-# place in the top, with the kept units below it as black boxes, and the top
-# is proved with every kept unit under it as a black box. The netlist must
-# keep the RTL's ports on every unit (set_keep_hierarchy -ports), so that the
-# boxes meet at the same pins on both sides. Every job runs equiv.sh in
-# WORK/NAME; the work folder gets summary.txt with one line per job.
+# Each unit is proved alone against its RTL at the parameters of its place
+# in the top, with the units below it as black boxes, and the top is proved
+# with every unit under it as a black box. Other modules of the netlist stay
+# with the job that holds them. The netlist must keep the RTL's ports on
+# every unit (set_keep_hierarchy -ports), so that the boxes meet at the same
+# pins on both sides. Every job runs equiv.sh in WORK/NAME/job; the work
+# folder gets summary.txt with one line per job.
 set -euo pipefail
 
 script_dir=$(dirname "$(realpath "${BASH_SOURCE[0]}")")
@@ -52,36 +53,16 @@ gatesyn ref --top "$top" "${lib_args[@]}" "${box_args[@]}" -D BXB_ASAP7_MACROS \
 rm -f "$work/whole.v"
 realpath "$work/elab.v" "$work/whole.v.boxes" > "$work/elab.f"
 
-# Module text of the netlist, and the units and boxes that a module holds
-module_text() {
-  awk -v name="$1" '
-    $1 == "module" { split($2, word, "("); inside = (word[1] == name) }
-    inside { print }
-    $1 == "endmodule" { inside = 0 }' "$2"
-}
-held_inside() {
-  local text=$1
-  local unit
-  for unit in $units $boxes; do
-    if grep -qE "^ *$unit( |$)" <<< "$text"; then
-      echo "$unit"
-    fi
-  done
-}
-
 rc=0
 for part in $top $units; do
-  text=$(module_text "$part" "$netlist")
-  if [[ -z $text ]]; then
+  # The part with the modules below it that are no unit, and what it holds
+  mkdir -p "$work/$part"
+  if ! inner=$(python3 "$script_dir/netlist_part.py" "$netlist" "$part" "$work/$part/net.v" $units $boxes); then
     echo "unit=$part verdict=missing_in_netlist rc=1" >> "$summary"
     rc=1
     continue
   fi
-
-  mkdir -p "$work/$part"
-  printf '%s\n' "$text" > "$work/$part/net.v"
-  inner=$(held_inside "$text" | tr '\n' ' ')
-  inner=${inner% }
+  inner=$(echo $inner)
 
   # The elaborated text serves the top too, since boxes take no type parameters
   part_rc=0

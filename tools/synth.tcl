@@ -3,9 +3,9 @@
 # ============================================================================
 # Words: top, file list, SDC, output folder, then the Liberty files with the
 # macros last, because the first file sets the time unit. SYN_KEEP names the
-# modules that stay apart for the per-unit report, SYN_KEEP_PORTS=1 keeps
-# their ports as the RTL has them, SYN_BLACKBOX the modules that are left as
-# empty instances, SYN_THREADS the threads.
+# modules that stay apart for the per-unit report, SYN_KEEP_PORTS those of
+# them that keep the ports of the RTL, SYN_BLACKBOX the modules that are left
+# as empty instances, SYN_THREADS the threads.
 
 lassign $argv top file_list sdc_file out_dir
 set lib_files [lrange $argv 4 end]
@@ -45,9 +45,9 @@ set keep_modules {}
 if {[info exists ::env(SYN_KEEP)]} {
   set keep_modules $::env(SYN_KEEP)
 }
-set keep_ports 0
-if {[info exists ::env(SYN_KEEP_PORTS)] && $::env(SYN_KEEP_PORTS) eq "1"} {
-  set keep_ports 1
+set keep_ports {}
+if {[info exists ::env(SYN_KEEP_PORTS)]} {
+  set keep_ports $::env(SYN_KEEP_PORTS)
 }
 set blackboxes {}
 if {[info exists ::env(SYN_BLACKBOX)]} {
@@ -80,12 +80,17 @@ set_design_rules -same_polarity
 # Modules kept by name may lose unread ports and take in constants, so only
 # the whole netlist can be proved against the RTL. With their ports kept
 # nothing crosses their borders, and each one can be proved alone.
-if {[llength $keep_modules] > 0} {
-  if {$keep_ports} {
-    set_keep_hierarchy -ports {*}$keep_modules
-  } else {
-    set_keep_hierarchy {*}$keep_modules
+set keep_plain {}
+foreach module $keep_modules {
+  if {[lsearch -exact $keep_ports $module] < 0} {
+    lappend keep_plain $module
   }
+}
+if {[llength $keep_plain] > 0} {
+  set_keep_hierarchy {*}$keep_plain
+}
+if {[llength $keep_ports] > 0} {
+  set_keep_hierarchy -ports {*}$keep_ports
 }
 
 read_rtl {*}$read_args $sources

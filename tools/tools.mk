@@ -59,9 +59,9 @@ CLOCK_GATE_CELL ?= ICGx1_ASAP7_75t_R
 elab_run = $(GATESYN) lint $(addprefix --top ,$(2)) --rules chip --no-latches --blackbox $(CLOCK_GATE_CELL) \
            -D BXB_ASAP7_MACROS $(addprefix --ours ,$(MACRO_MODELS)) -f $(1)
 
-# $(call synth_run,TOP,FILE_LIST,SDC,OUT_DIR,KEPT_MODULES,BLACK_BOXES,KEEP_PORTS)
-# KEEP_PORTS=1 keeps the RTL's ports on the kept modules, so that each one
-# can be proved alone.
+# $(call synth_run,TOP,FILE_LIST,SDC,OUT_DIR,KEPT_MODULES,BLACK_BOXES,PORT_MODULES)
+# PORT_MODULES, kept modules too, keep the RTL's ports, so that each one can
+# be proved alone.
 synth_run = SYN_KEEP='$(5)' SYN_BLACKBOX='$(6)' SYN_KEEP_PORTS='$(7)' SYN_THREADS='$(SYN_THREADS)' \
             $(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4) $(SYN_LIBS_WC) $(SYN_MACRO_LIBS)
 
@@ -84,9 +84,9 @@ equiv_run = EQUIV_BOXES='$(6)' EQUIV_THREADS='$(EQUIV_THREADS)' EQUIV_WALL_S='$(
             tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(SYN_LIBS_WC) $(SYN_MACRO_LIBS)
 
 # $(call equiv_units_run,TOP,FILE_LIST,NETLIST,STAGES_DIR,WORK_DIR,UNITS,BLACK_BOXES)
-# Proves each kept unit of a netlist alone, at the parameters of its place,
-# and the top with the units as black boxes. The netlist must keep the RTL's
-# ports on the units (KEEP_PORTS of synth_run).
+# Proves each unit of a netlist alone, at the parameters of its place, and
+# the top with the units as black boxes. The netlist must keep the RTL's
+# ports on the units (PORT_MODULES of synth_run).
 equiv_units_run = EQUIV_UNITS='$(6)' EQUIV_BOXES='$(7)' EQUIV_THREADS='$(EQUIV_THREADS)' \
                   EQUIV_WALL_S='$(EQUIV_WALL_S)' EQUIV_RSS_GB='$(EQUIV_RSS_GB)' \
                   tools/equiv_units.sh $(1) $(2) $(3) $(4) $(5) $(SYN_LIBS_WC) $(SYN_MACRO_LIBS)

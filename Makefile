@@ -294,11 +294,11 @@ endef
 # entry rings in flops, so by default it is synthesized in parts from the
 # same file list and SDC: the top with the VNU and CNP lanes as black boxes,
 # then one VNU lane and one CNP lane alone, each standing for its 16
-# identical copies. SYN_WHOLE=1 takes the whole block in one run. The top
-# part keeps the RTL's ports on its units, so that make equiv can prove them
-# one by one (SYN_KEEP_PORTS=0 lets synthesis cut them).
-SYN_WHOLE     ?= 0
-SYN_KEEP_PORTS ?= 1
+# identical copies. SYN_WHOLE=1 takes the whole block in one run. Units of
+# the top part named in SYN_PORT_UNITS keep the RTL's ports, so that make
+# equiv can prove them one by one.
+SYN_WHOLE      ?= 0
+SYN_PORT_UNITS ?=
 SYN_BOXES     := bxb_vnu_lane bxb_cnp_lane
 SYN_PARTS     := bxb_top bxb_vnu_lane bxb_cnp_lane
 SYN_COPIES    := bxb_vnu_lane:16 bxb_cnp_lane:16
@@ -318,7 +318,7 @@ endif
 define synth_part_rule
 .PHONY: synth-part-$(1)
 synth-part-$(1):
-	$$(call synth_build,$(1),rtl/bxb_top.f,$$(SYN_PART_DIR)/$(1),$$(if $$(filter bxb_top,$(1)),$$(filter-out $$(SYN_BOXES),$$(SYN_KEEP))),$$(if $$(filter bxb_top,$(1)),$$(SYN_BOXES)),$$(if $$(filter bxb_top,$(1)),$$(SYN_KEEP_PORTS)))
+	$$(call synth_build,$(1),rtl/bxb_top.f,$$(SYN_PART_DIR)/$(1),$$(if $$(filter bxb_top,$(1)),$$(filter-out $$(SYN_BOXES),$$(SYN_KEEP))),$$(if $$(filter bxb_top,$(1)),$$(SYN_BOXES)),$$(if $$(filter bxb_top,$(1)),$$(SYN_PORT_UNITS)))
 	@$$(call synth_slack,$$(SYN_PART_DIR)/$(1)) > $$(SYN_PART_DIR)/$(1)/slack.txt 2>&1 \
 	  && echo PASS > $$(SYN_PART_DIR)/$(1)/slack.status || echo FAIL > $$(SYN_PART_DIR)/$(1)/slack.status
 	@echo "$$$$(cat $$(SYN_PART_DIR)/$(1)/slack.status) $(1): $$$$(head -n 1 $$(SYN_PART_DIR)/$(1)/slack.txt)"
@@ -368,15 +368,13 @@ synth-units-report:
 # Equivalence of the synthesized netlist
 # ============================================================================
 # The parts of make synth are proved one after the other, smallest first, and
-# the top keeps the lanes as black boxes, compared at their pins. The top is
-# too large for one proof, so each of its kept units is proved alone, with
-# the units below it as black boxes, and then the top with its units as black
-# boxes; EQUIV_TOP_WHOLE=1 proves it in one job instead. A part that gives no
-# answer fails like a difference and is listed at the end.
+# the top keeps the lanes as black boxes, compared at their pins. Where
+# SYN_PORT_UNITS names units, each of them is proved alone, with the units
+# below it as black boxes, and then the top with them as black boxes. A part
+# that gives no answer fails like a difference and is listed at the end.
 EQUIV_PARTS     := bxb_vnu_lane bxb_top bxb_cnp_lane
 EQUIV_PART_DIR   = $(BUILD)/equiv/parts
-EQUIV_TOP_WHOLE ?= 0
-EQUIV_TOP_UNITS  = $(filter-out $(SYN_BOXES),$(SYN_KEEP))
+EQUIV_TOP_WHOLE  = $(if $(strip $(SYN_PORT_UNITS)),0,1)
 
 .PHONY: equiv equiv-summary
 ifeq ($(SYN_TOP)$(SYN_WHOLE),bxb_top0)
@@ -398,7 +396,7 @@ equiv-part-$(1): synth-part-$(1)
 
 equiv-proof-$(1):
 ifeq ($(1)$$(EQUIV_TOP_WHOLE),bxb_top0)
-	@$$(call equiv_units_run,$(1),rtl/bxb_top.f,$$(SYN_PART_DIR)/$(1)/$(1).v,$$(SYN_PART_DIR)/$(1)/stages,$$(EQUIV_PART_DIR)/$(1),$$(EQUIV_TOP_UNITS),$$(SYN_BOXES))
+	@$$(call equiv_units_run,$(1),rtl/bxb_top.f,$$(SYN_PART_DIR)/$(1)/$(1).v,$$(SYN_PART_DIR)/$(1)/stages,$$(EQUIV_PART_DIR)/$(1),$$(SYN_PORT_UNITS),$$(SYN_BOXES))
 else
 	@$$(call equiv_run,$(1),rtl/bxb_top.f,$$(SYN_PART_DIR)/$(1)/$(1).v,$$(SYN_PART_DIR)/$(1)/stages,$$(EQUIV_PART_DIR)/$(1),$$(if $$(filter bxb_top,$(1)),$$(SYN_BOXES)))
 endif

@@ -273,7 +273,7 @@ SYN_UNITS := bxb_regs bxb_codetab bxb_load bxb_ratemat bxb_intrinsic bxb_dma \
              bxb_dec bxb_sched bxb_msgmem bxb_perm bxb_vnu bxb_cnp
 SYN_KEEP  ?= $(SYN_UNITS)
 
-# $(call synth_build,TOP,FILE_LIST,OUT_DIR,KEPT_MODULES,BLACK_BOXES,KEEP_PORTS)
+# $(call synth_build,TOP,FILE_LIST,OUT_DIR,KEPT_MODULES,BLACK_BOXES,PORT_MODULES)
 # Runs synthesis and fails only where it cannot run.
 define synth_build
 @test -f $(2) || { echo "synthesis: $(2) is missing"; exit 1; }

@@ -113,7 +113,7 @@ peak_kb=$(sed -n 's/.*peak_kb=\([0-9]*\).*/\1/p' time.txt)
 verdict=$(grep -m 1 'Verdict:' equiv.log | sed -E 's/^.*Verdict: ([A-Z_ -]*[A-Z]) \(exit.*/\1/' | tr ' ' '_' || true)
 [[ -n $verdict ]] || verdict=no_verdict
 registers=$(python3 "$script_dir/equiv_unpaired.py" report.json equiv.log 2> /dev/null \
-  || echo "unpaired=unknown ladder_alone=unknown")
+  || echo "unpaired=unknown ladder_alone=unknown checker_peak_mb=unknown")
 echo "verdict=$verdict rc=$rc wall_s=${wall:-0} peak_mb=$(( ${peak_kb:-0} / 1024 )) $registers golden_x=$golden_x" > "$summary"
 echo "equivalence of $top: $(cat "$summary")"
 exit $rc

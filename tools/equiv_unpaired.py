@@ -9,7 +9,8 @@ report, else the reason unmatched-registers, else the last such count in
 the verbose log given as the second argument (0 for a proof that names
 none, unknown otherwise). ladder_alone counts the registers that the guide
 of the synthesis stages could not link by name; the search may still pair
-them, so it is no fault by itself.
+them, so it is no fault by itself. checker_peak_mb is the peak memory that
+the report gives.
 """
 
 import json
@@ -58,8 +59,11 @@ def main():
         with open(sys.argv[2], encoding="utf-8", errors="replace") as handle:
             log = handle.read()
 
+    # The checker's own peak counts its helper processes too
     ladder = LADDER_LOG.findall(log)
-    print(f"unpaired={unpaired_count(report, log)} ladder_alone={ladder[-1] if ladder else 'unknown'}")
+    peak = (report.get("resources") or {}).get("peak_rss_mb", "unknown")
+    print(f"unpaired={unpaired_count(report, log)} ladder_alone={ladder[-1] if ladder else 'unknown'} "
+          f"checker_peak_mb={peak}")
     return 0
 
 

@@ -367,8 +367,8 @@ synth-units-report:
 # ============================================================================
 # Equivalence of the synthesized netlist
 # ============================================================================
-# The parts of make synth are proved one after the other, smallest first, and
-# the top keeps the lanes as black boxes, compared at their pins. Where
+# The parts of make synth are proved one after the other (VNU lane, top, CNP
+# lane), and the top keeps the lanes as black boxes, compared at their pins. Where
 # SYN_PORT_UNITS names units, each of them is proved alone, with the units
 # below it as black boxes, and then the top with them as black boxes. A part
 # that gives no answer fails like a difference and is listed at the end.
@@ -407,7 +407,7 @@ $(foreach part,$(EQUIV_PARTS),$(eval $(call equiv_part_rule,$(part))))
 equiv-summary:
 	@bad=0; for part in $(EQUIV_PARTS); do \
 	  $(call equiv_passed,$(EQUIV_PART_DIR)/$$part) && result=PASS || { result=FAIL; bad=1; }; \
-	  echo "$$result $$part"; $(call equiv_summary,$(EQUIV_PART_DIR)/$$part) | sed 's/^/  /'; \
+	  echo "$$result $$part"; { $(call equiv_summary,$(EQUIV_PART_DIR)/$$part); } | sed 's/^/  /'; \
 	done; exit $$bad
 
 # ============================================================================

@@ -276,13 +276,13 @@ SYN_UNITS := bxb_regs bxb_codetab bxb_load bxb_ratemat bxb_intrinsic bxb_dma \
              bxb_dec bxb_sched bxb_msgmem bxb_perm bxb_vnu bxb_cnp
 SYN_KEEP  ?= $(SYN_UNITS)
 
-# $(call synth_build,TOP,FILE_LIST,OUT_DIR,KEPT_MODULES,BLACK_BOXES[,TOP_PARAMETERS])
+# $(call synth_build,TOP,FILE_LIST,OUT_DIR,KEPT_MODULES,BLACK_BOXES[,PORT_MODULES[,TOP_PARAMETERS]])
 # Runs synthesis and fails only where it cannot run.
 define synth_build
 @test -f $(2) || { echo "synthesis: $(2) is missing"; exit 1; }
 @rm -rf $(3) && mkdir -p $(3)
 @echo "synthesis of $(1) from $(2)$(if $(5), with $(5) as black boxes)"
-@$(call synth_run,$(1),$(2),$(SYN_SDC),$(3),$(4),$(5),$(6)) > $(3)/synth.log 2>&1 \
+@$(call synth_run,$(1),$(2),$(SYN_SDC),$(3),$(4),$(5),$(6),$(7)) > $(3)/synth.log 2>&1 \
   || { cat $(3)/synth.log; exit 1; }
 endef
 
@@ -297,8 +297,11 @@ endef
 # entry rings in flops, so by default it is synthesized in parts from the
 # same file list and SDC: the top with the VNU and CNP lanes as black boxes,
 # then one VNU lane and one CNP lane alone, each standing for its 16
-# identical copies. SYN_WHOLE=1 takes the whole block in one run.
-SYN_WHOLE     ?= 0
+# identical copies. SYN_WHOLE=1 takes the whole block in one run. Units of
+# the top part named in SYN_PORT_UNITS keep the RTL's ports, so that make
+# equiv can prove them one by one.
+SYN_WHOLE      ?= 0
+SYN_PORT_UNITS ?=
 SYN_BOXES     := bxb_vnu_lane bxb_cnp_lane
 SYN_PARTS     := bxb_top bxb_vnu_lane bxb_cnp_lane
 SYN_COPIES    := bxb_vnu_lane:16 bxb_cnp_lane:16
@@ -318,7 +321,7 @@ endif
 define synth_part_rule
 .PHONY: synth-part-$(1)
 synth-part-$(1):
-	$$(call synth_build,$(1),rtl/bxb_top.f,$$(SYN_PART_DIR)/$(1),$$(if $$(filter bxb_top,$(1)),$$(filter-out $$(SYN_BOXES),$$(SYN_KEEP))),$$(if $$(filter bxb_top,$(1)),$$(SYN_BOXES)))
+	$$(call synth_build,$(1),rtl/bxb_top.f,$$(SYN_PART_DIR)/$(1),$$(if $$(filter bxb_top,$(1)),$$(filter-out $$(SYN_BOXES),$$(SYN_KEEP))),$$(if $$(filter bxb_top,$(1)),$$(SYN_BOXES)),$$(if $$(filter bxb_top,$(1)),$$(SYN_PORT_UNITS)))
 	@$$(call synth_slack,$$(SYN_PART_DIR)/$(1)) > $$(SYN_PART_DIR)/$(1)/slack.txt 2>&1 \
 	  && echo PASS > $$(SYN_PART_DIR)/$(1)/slack.status || echo FAIL > $$(SYN_PART_DIR)/$(1)/slack.status
 	@echo "$$$$(cat $$(SYN_PART_DIR)/$(1)/slack.status) $(1): $$$$(head -n 1 $$(SYN_PART_DIR)/$(1)/slack.txt)"
@@ -367,9 +370,48 @@ synth-units-report:
 # ============================================================================
 # Equivalence of the synthesized netlist
 # ============================================================================
-.PHONY: equiv
+# The parts of make synth are proved one after the other (VNU lane, top, CNP
+# lane), and the top keeps the lanes as black boxes, compared at their pins. Where
+# SYN_PORT_UNITS names units, each of them is proved alone, with the units
+# below it as black boxes, and then the top with them as black boxes. A part
+# that gives no answer fails like a difference and is listed at the end.
+EQUIV_PARTS     := bxb_vnu_lane bxb_top bxb_cnp_lane
+EQUIV_PART_DIR   = $(BUILD)/equiv/parts
+EQUIV_TOP_WHOLE  = $(if $(strip $(SYN_PORT_UNITS)),0,1)
+
+.PHONY: equiv equiv-summary
+ifeq ($(SYN_TOP)$(SYN_WHOLE),bxb_top0)
+equiv:
+	@rc=0; for part in $(EQUIV_PARTS); do \
+	  $(MAKE) --no-print-directory equiv-part-$$part || rc=1; done; \
+	$(MAKE) --no-print-directory equiv-summary; exit $$rc
+else
 equiv: synth
-	@$(call equiv_run,$(SYN_TOP),$(SYN_F),$(BUILD)/syn/$(SYN_TOP)/$(SYN_TOP).v,$(BUILD)/syn/$(SYN_TOP)/stages,$(BUILD)/equiv/$(SYN_TOP)/synth)
+	@$(call equiv_run,$(SYN_TOP),$(SYN_F),$(BUILD)/syn/$(SYN_TOP)/$(SYN_TOP).v,$(BUILD)/syn/$(SYN_TOP)/stages,$(BUILD)/equiv/$(SYN_TOP)/synth,$(SYN_BLACKBOX))
+endif
+
+# equiv-part-NAME synthesizes the part and proves it, equiv-proof-NAME proves
+# the netlist that the last synthesis of the part left
+define equiv_part_rule
+.PHONY: equiv-part-$(1) equiv-proof-$(1)
+equiv-part-$(1): synth-part-$(1)
+	@$$(MAKE) --no-print-directory equiv-proof-$(1)
+
+equiv-proof-$(1):
+ifeq ($(1)$$(EQUIV_TOP_WHOLE),bxb_top0)
+	@$$(call equiv_units_run,$(1),rtl/bxb_top.f,$$(SYN_PART_DIR)/$(1)/$(1).v,$$(SYN_PART_DIR)/$(1)/stages,$$(EQUIV_PART_DIR)/$(1),$$(SYN_PORT_UNITS),$$(SYN_BOXES))
+else
+	@$$(call equiv_run,$(1),rtl/bxb_top.f,$$(SYN_PART_DIR)/$(1)/$(1).v,$$(SYN_PART_DIR)/$(1)/stages,$$(EQUIV_PART_DIR)/$(1),$$(if $$(filter bxb_top,$(1)),$$(SYN_BOXES)))
+endif
+endef
+
+$(foreach part,$(EQUIV_PARTS),$(eval $(call equiv_part_rule,$(part))))
+
+equiv-summary:
+	@bad=0; for part in $(EQUIV_PARTS); do \
+	  $(call equiv_passed,$(EQUIV_PART_DIR)/$$part) && result=PASS || { result=FAIL; bad=1; }; \
+	  echo "$$result $$part"; { $(call equiv_summary,$(EQUIV_PART_DIR)/$$part); } | sed 's/^/  /'; \
+	done; exit $$bad
 
 # ============================================================================
 # Layout
@@ -443,7 +485,7 @@ endif
 # $(call gls_lane_synth,LANE): one lane with the parameters of its boxes
 define gls_lane_synth
 @$(PYTHON) dv/gls/gls_netlist.py params $(GLS_TOP_NETLIST) $(1) > $(GLS_TOP_SYN)/$(1).params
-$(call synth_build,$(1),rtl/bxb_top.f,$(GLS_TOP_SYN)/$(1),,,$$(cat $(GLS_TOP_SYN)/$(1).params))
+$(call synth_build,$(1),rtl/bxb_top.f,$(GLS_TOP_SYN)/$(1),,,,$$(cat $(GLS_TOP_SYN)/$(1).params))
 @grep -E '^(cells|registers|cpu|peak memory) ' $(GLS_TOP_SYN)/$(1)/results.rpt
 endef
 
@@ -501,7 +543,7 @@ check-tools:
 
 help:
 	@echo "make lint | test | elab | synth [SYN_WHOLE=1] | synth SYN_TOP=T SYN_F=F | synth-ecn | synth-units"
-	@echo "make equiv SYN_TOP=T SYN_F=F"
+	@echo "make equiv [SYN_WHOLE=1] | equiv SYN_TOP=T SYN_F=F | equiv-part-NAME | equiv-proof-NAME"
 	@echo "make pnr PNR_TOP=T PNR_F=F | gls-enc [GLS_ENC_NETLIST=N] | gls-top [GLS_TOP_REUSE=1]"
 	@echo "make format | format-check | clean"
 	@echo "make mutants | mutant-ID | mutants-all | mutants-record"

@@ -61,10 +61,11 @@ CLOCK_GATE_CELL ?= ICGx1_ASAP7_75t_R
 elab_run = $(GATESYN) lint $(addprefix --top ,$(2)) --rules chip --no-latches --blackbox $(CLOCK_GATE_CELL) \
            -D BXB_ASAP7_MACROS $(addprefix --ours ,$(MACRO_MODELS)) -f $(1)
 
-# $(call synth_run,TOP,FILE_LIST,SDC,OUT_DIR,KEPT_MODULES,BLACK_BOXES[,TOP_PARAMETERS])
-# The parameters are NAME=VALUE words. A value may be a sized literal, which
-# holds a single quote, so the words go in double quotes.
-synth_run = SYN_KEEP='$(5)' SYN_BLACKBOX='$(6)' SYN_PARAMS="$(7)" SYN_THREADS='$(SYN_THREADS)' \
+# $(call synth_run,TOP,FILE_LIST,SDC,OUT_DIR,KEPT_MODULES,BLACK_BOXES[,PORT_MODULES[,TOP_PARAMETERS]])
+# PORT_MODULES, kept modules too, keep the RTL's ports, so that each one can
+# be proved alone. The parameters are NAME=VALUE words. A value may be a
+# sized literal, which holds a single quote, so the words go in double quotes.
+synth_run = SYN_KEEP='$(5)' SYN_BLACKBOX='$(6)' SYN_KEEP_PORTS='$(7)' SYN_PARAMS="$(8)" SYN_THREADS='$(SYN_THREADS)' \
             $(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4) $(SYN_LIBS_WC) $(SYN_MACRO_LIBS)
 
 # $(call synth_slack,OUT_DIR): prints the worst slack, fails if it is missing
@@ -73,9 +74,31 @@ synth_slack = tools/synth_slack.sh $(1)
 # ----------------------------------------------------------------------------
 # Equivalence (eqcheck, with the reference written by gatesyn)
 # ----------------------------------------------------------------------------
-# $(call equiv_run,TOP,FILE_LIST,NETLIST,STAGES_DIR,WORK_DIR)
-# Only exit 0 is a proof; 2 is no answer and fails like a difference.
-equiv_run = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(SYN_LIBS_WC) $(SYN_MACRO_LIBS)
+EQUIV_THREADS ?= 4
+EQUIV_WALL_S  ?= 1200
+EQUIV_RSS_GB  ?= 10
+
+# $(call equiv_run,TOP,FILE_LIST,NETLIST,STAGES_DIR,WORK_DIR,BLACK_BOXES)
+# Only exit 0 is a proof; 2 is no answer and fails like a difference. The
+# work folder gets summary.txt with the verdict, wall time, peak memory and
+# unpaired registers.
+equiv_run = EQUIV_BOXES='$(6)' EQUIV_THREADS='$(EQUIV_THREADS)' EQUIV_WALL_S='$(EQUIV_WALL_S)' \
+            EQUIV_RSS_GB='$(EQUIV_RSS_GB)' \
+            tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(SYN_LIBS_WC) $(SYN_MACRO_LIBS)
+
+# $(call equiv_units_run,TOP,FILE_LIST,NETLIST,STAGES_DIR,WORK_DIR,UNITS,BLACK_BOXES)
+# Proves each unit of a netlist alone, at the parameters of its place, and
+# the top with the units as black boxes. The netlist must keep the RTL's
+# ports on the units (PORT_MODULES of synth_run).
+equiv_units_run = EQUIV_UNITS='$(6)' EQUIV_BOXES='$(7)' EQUIV_THREADS='$(EQUIV_THREADS)' \
+                  EQUIV_WALL_S='$(EQUIV_WALL_S)' EQUIV_RSS_GB='$(EQUIV_RSS_GB)' \
+                  tools/equiv_units.sh $(1) $(2) $(3) $(4) $(5) $(SYN_LIBS_WC) $(SYN_MACRO_LIBS)
+
+# $(call equiv_summary,WORK_DIR): the summary lines of a proof
+equiv_summary = cat $(1)/summary.txt 2> /dev/null || echo "verdict=not_run"
+
+# $(call equiv_passed,WORK_DIR): true only if every job of the summary is a proof
+equiv_passed = test -s $(1)/summary.txt && ! grep -qv ' rc=0 ' $(1)/summary.txt
 
 # ----------------------------------------------------------------------------
 # Router (laypnr under the stock OpenROAD flow)

@@ -371,20 +371,57 @@ equiv: synth
 # ============================================================================
 # Layout
 # ============================================================================
-PNR_TOP ?= $(SYN_TOP)
-PNR_F   ?= rtl/$(PNR_TOP).f
-PNR_DIR  = $(abspath $(BUILD)/pnr/$(PNR_TOP))
+PNR_TOP  ?= $(SYN_TOP)
+PNR_F    ?= rtl/$(PNR_TOP).f
+PNR_DIR   = $(abspath $(BUILD)/pnr/$(PNR_TOP))
+
+# A unit at a reduced configuration enters through a wrapper from syn/layout
+# that only sets its CFG, such as PNR_WRAP=syn/layout/bxb_lay_perm.sv. The
+# wrapper is read after the sources of PNR_F.
+PNR_WRAP ?=
+PNR_LIST  = $(if $(PNR_WRAP),$(BUILD)/pnr/$(PNR_TOP).f,$(PNR_F))
 
 # The block is synthesized first, then laid out from that netlist
 .PHONY: pnr
 pnr:
-	$(call synth_recipe,$(PNR_TOP),$(PNR_F))
+ifneq ($(PNR_WRAP),)
+	@test -f $(PNR_WRAP) || { echo "layout: $(PNR_WRAP) is missing"; exit 1; }
+	@mkdir -p $(BUILD)/pnr
+	@cat $(PNR_F) > $(PNR_LIST) && echo $(PNR_WRAP) >> $(PNR_LIST)
+endif
+	$(call synth_recipe,$(PNR_TOP),$(PNR_LIST))
 	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
 	@echo "layout of $(PNR_TOP) in $(PNR_DIR)"
 	@$(call pnr_run,$(abspath syn/config.mk),$(PNR_TOP),$(abspath $(BUILD)/syn/$(PNR_TOP)/$(PNR_TOP).v),$(PNR_DIR)) \
 	  > $(PNR_DIR)/flow.log 2>&1 || { tail -40 $(PNR_DIR)/flow.log; exit 1; }
 	@$(PYTHON) syn/pnr_summary.py $(PNR_DIR) $(PNR_TOP) | tee $(PNR_DIR)/summary.txt; exit $${PIPESTATUS[0]}
-	@$(call equiv_run,$(PNR_TOP),$(PNR_F),$(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v,$(BUILD)/syn/$(PNR_TOP)/stages,$(BUILD)/equiv/$(PNR_TOP)/route)
+	@$(call equiv_run,$(PNR_TOP),$(PNR_LIST),$(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v,$(BUILD)/syn/$(PNR_TOP)/stages,$(BUILD)/equiv/$(PNR_TOP)/route)
+
+# Elaboration of every layout wrapper, one top a run, with the rules of make
+# elab. The elaboration check skips the $error of a generate block, so slang
+# elaborates each wrapper as well. Its warnings are left to make lint, which
+# judges the RTL at the configurations of rtl/*.f.
+LAYOUT_WRAPPERS := $(basename $(notdir $(wildcard syn/layout/bxb_lay_*.sv)))
+LAYOUT_LIST     := $(BUILD)/elab/layout.f
+
+$(LAYOUT_LIST): rtl/bxb_top.f $(wildcard syn/layout/bxb_lay_*.sv)
+	@mkdir -p $(@D)
+	@cat rtl/bxb_top.f > $@ && printf '%s\n' $(sort $(wildcard syn/layout/bxb_lay_*.sv)) >> $@
+
+define elab_layout_rule
+.PHONY: elab-layout-$(1)
+elab-layout-$(1): $(LAYOUT_LIST)
+	@$$(call elab_run,$(LAYOUT_LIST),$(1)) > $(BUILD)/elab/$(1).log 2>&1 \
+	  || { cat $(BUILD)/elab/$(1).log; echo "elab $(1): refused"; exit 1; }
+	@$(SLANG) -q -f $(LAYOUT_LIST) --top $(1) > $(BUILD)/elab/$(1).slang.log 2>&1 \
+	  || { cat $(BUILD)/elab/$(1).slang.log; echo "elab $(1): refused"; exit 1; }
+	@echo "elab $(1): clean"
+endef
+
+$(foreach wrapper,$(LAYOUT_WRAPPERS),$(eval $(call elab_layout_rule,$(wrapper))))
+
+.PHONY: elab-layout
+elab-layout: $(addprefix elab-layout-,$(LAYOUT_WRAPPERS))
 
 # ============================================================================
 # Gate-level simulation
@@ -418,7 +455,7 @@ endif
 # ============================================================================
 # Formatting
 # ============================================================================
-FORMAT_FILES := $(sort $(wildcard rtl/*.sv rtl/macros/*.sv dv/*/*.sv dv/*/*/*.sv))
+FORMAT_FILES := $(sort $(wildcard rtl/*.sv rtl/macros/*.sv dv/*/*.sv dv/*/*/*.sv syn/layout/*.sv))
 
 .PHONY: format format-check
 format:

@@ -54,6 +54,21 @@ package bxb_pkg;
     ecn_bubbles: 9,
     jobs_max:    4
   };
+
+  // Four lanes and nm up to 16, for unit layouts within the layout size limit
+  localparam cfg_t CFG_LAYOUT = '{
+    lanes:       4,
+    ports:       8,
+    nm_max:      16,
+    n_max:       576,
+    edge_max:    1152,
+    mb_max:      12,
+    nb_max:      36,
+    iter_max:    32,
+    codes:       16,
+    ecn_bubbles: 9,
+    jobs_max:    4
+  };
   // verilog_format: on
 
   // ==========================================================================

@@ -397,6 +397,12 @@ endif
 	@$(PYTHON) syn/pnr_summary.py $(PNR_DIR) $(PNR_TOP) | tee $(PNR_DIR)/summary.txt; exit $${PIPESTATUS[0]}
 	@$(call equiv_run,$(PNR_TOP),$(PNR_LIST),$(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v,$(BUILD)/syn/$(PNR_TOP)/stages,$(BUILD)/equiv/$(PNR_TOP)/route)
 
+# Equivalence of the routed netlist alone, for a run whose sign-off failed
+.PHONY: pnr-equiv
+pnr-equiv:
+	@test -f $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v || { echo "pnr-equiv: no routed netlist of $(PNR_TOP)"; exit 1; }
+	@$(call equiv_run,$(PNR_TOP),$(PNR_LIST),$(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v,$(BUILD)/syn/$(PNR_TOP)/stages,$(BUILD)/equiv/$(PNR_TOP)/route)
+
 # Elaboration of every layout wrapper, one top a run, with the rules of make
 # elab. The elaboration check skips the $error of a generate block, so slang
 # elaborates each wrapper as well. Its warnings are left to make lint, which

@@ -381,6 +381,9 @@ PNR_DIR   = $(abspath $(BUILD)/pnr/$(PNR_TOP))
 PNR_WRAP ?=
 PNR_LIST  = $(if $(PNR_WRAP),$(BUILD)/pnr/$(PNR_TOP).f,$(PNR_F))
 
+# PNR_EQUIV=0 leaves the equivalence proof to a later make pnr-equiv
+PNR_EQUIV ?= 1
+
 # The block is synthesized first, then laid out from that netlist
 .PHONY: pnr
 pnr:
@@ -395,7 +398,9 @@ endif
 	@$(call pnr_run,$(abspath syn/config.mk),$(PNR_TOP),$(abspath $(BUILD)/syn/$(PNR_TOP)/$(PNR_TOP).v),$(PNR_DIR)) \
 	  > $(PNR_DIR)/flow.log 2>&1 || { tail -40 $(PNR_DIR)/flow.log; exit 1; }
 	@$(PYTHON) syn/pnr_summary.py $(PNR_DIR) $(PNR_TOP) | tee $(PNR_DIR)/summary.txt; exit $${PIPESTATUS[0]}
+ifneq ($(PNR_EQUIV),0)
 	@$(call equiv_run,$(PNR_TOP),$(PNR_LIST),$(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v,$(BUILD)/syn/$(PNR_TOP)/stages,$(BUILD)/equiv/$(PNR_TOP)/route)
+endif
 
 # Equivalence of the routed netlist alone, for a run whose sign-off failed
 .PHONY: pnr-equiv

@@ -79,7 +79,8 @@ equiv_run = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(SYN_LIBS_WC) $(SYN_MACRO_L
 LAYPNR      ?= $(shell command -v laypnr)
 PNR_CORES   ?= $(shell nproc)
 
-# $(call pnr_run,CONFIG,TOP,NETLIST,WORK_DIR)
+# $(call pnr_run,CONFIG,TOP,NETLIST,WORK_DIR,SETTINGS)
+# SETTINGS are flow variables as VAR='VALUE' words, ahead of those of CONFIG.
 pnr_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) \
           DESIGN_NAME=$(2) SYNTH_NETLIST_FILES=$(3) WORK_HOME=$(4) \
-          OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES)
+          OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) $(5)

@@ -364,27 +364,69 @@ synth-units-report:
 # ============================================================================
 # Equivalence of the synthesized netlist
 # ============================================================================
-.PHONY: equiv
-equiv: synth
+.PHONY: equiv-synth
+equiv-synth: synth
 	@$(call equiv_run,$(SYN_TOP),$(SYN_F),$(BUILD)/syn/$(SYN_TOP)/$(SYN_TOP).v,$(BUILD)/syn/$(SYN_TOP)/stages,$(BUILD)/equiv/$(SYN_TOP)/synth)
 
 # ============================================================================
 # Layout
 # ============================================================================
-PNR_TOP ?= $(SYN_TOP)
-PNR_F   ?= rtl/$(PNR_TOP).f
-PNR_DIR  = $(abspath $(BUILD)/pnr/$(PNR_TOP))
+# The runs are listed in syn/pnr_runs.mk. A run synthesizes its top from its
+# file list, lays it out with the stock flow from syn/config.mk and the same
+# SDC, then proves the routed netlist equal to its RTL. Each step adds its
+# wall time in seconds to times.txt, and the proof writes its verdict to
+# equiv.txt, both read by syn/pnr_summary.py.
+include syn/pnr_runs.mk
 
-# The block is synthesized first, then laid out from that netlist
-.PHONY: pnr
+PNR_BUILD     = $(abspath $(BUILD)/pnr)
+PNR_TABLE     = $(PYTHON) syn/pnr_summary.py $(PNR_BUILD) $(foreach run,$(1),$(run):$($(run).top))
+pnr_netlist   = $(PNR_BUILD)/$(1)/results/asap7/$($(1).top)/base/6_final.v
+pnr_check_run = [[ -n "$(filter $(1),$(PNR_RUNS))" ]] || { echo "layout: no run $(1) in syn/pnr_runs.mk"; exit 1; }
+elapsed       = echo "$(1) $$(( $$(date +%s) - start ))" >> $(PNR_BUILD)/$(2)/times.txt
+
+# Flow variables of a run: every field but top and files
+pnr_settings  = $(foreach field,$(filter-out $(1).top $(1).files,$(filter $(1).%,$(.VARIABLES))),$(patsubst $(1).%,%,$(field))='$($(field))')
+
+# Every run, one at a time, then the table, which fails on any run that
+# left no reports or missed a bound
+.PHONY: pnr equiv
 pnr:
-	$(call synth_recipe,$(PNR_TOP),$(PNR_F))
-	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
-	@echo "layout of $(PNR_TOP) in $(PNR_DIR)"
-	@$(call pnr_run,$(abspath syn/config.mk),$(PNR_TOP),$(abspath $(BUILD)/syn/$(PNR_TOP)/$(PNR_TOP).v),$(PNR_DIR)) \
-	  > $(PNR_DIR)/flow.log 2>&1 || { tail -40 $(PNR_DIR)/flow.log; exit 1; }
-	@$(PYTHON) syn/pnr_summary.py $(PNR_DIR) $(PNR_TOP) | tee $(PNR_DIR)/summary.txt; exit $${PIPESTATUS[0]}
-	@$(call equiv_run,$(PNR_TOP),$(PNR_F),$(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v,$(BUILD)/syn/$(PNR_TOP)/stages,$(BUILD)/equiv/$(PNR_TOP)/route)
+	@for run in $(PNR_RUNS); do $(MAKE) --no-print-directory pnr-$$run; done; \
+	$(call PNR_TABLE,$(PNR_RUNS)) | tee $(PNR_BUILD)/summary.txt; exit $${PIPESTATUS[0]}
+
+# A failed flow leaves the proof undone and the run's table failing
+pnr-%:
+	@$(call pnr_check_run,$*)
+	@rm -rf $(PNR_BUILD)/$* && mkdir -p $(PNR_BUILD)/$*/syn
+	@echo "layout run $*: synthesis of $($*.top) from $($*.files)"
+	@start=$$(date +%s); \
+	$(call synth_run,$($*.top),$($*.files),$(SYN_SDC),$(PNR_BUILD)/$*/syn,,) > $(PNR_BUILD)/$*/syn/synth.log 2>&1 \
+	  || { tail -40 $(PNR_BUILD)/$*/syn/synth.log; exit 1; }; \
+	$(call elapsed,synthesis,$*)
+	@$(call synth_slack,$(PNR_BUILD)/$*/syn)
+	@echo "layout run $*: flow in $(PNR_BUILD)/$*$(if $(call pnr_settings,$*), with $(call pnr_settings,$*))"
+	@start=$$(date +%s); rc=0; \
+	$(call pnr_run,$(abspath syn/config.mk),$($*.top),$(PNR_BUILD)/$*/syn/$($*.top).v,$(PNR_BUILD)/$*,$(call pnr_settings,$*)) \
+	  > $(PNR_BUILD)/$*/flow.log 2>&1 || rc=$$?; \
+	$(call elapsed,layout,$*); \
+	if [[ $$rc -ne 0 ]]; then tail -20 $(PNR_BUILD)/$*/flow.log; echo "layout run $*: the flow failed"; fi
+	@-$(MAKE) --no-print-directory equiv-$*
+	@$(call PNR_TABLE,$*) | tee $(PNR_BUILD)/$*/summary.txt; exit $${PIPESTATUS[0]}
+
+# Proof of a routed netlist against the RTL of its run
+equiv:
+	@bad=0; for run in $(PNR_RUNS); do $(MAKE) --no-print-directory equiv-$$run || bad=1; done; exit $$bad
+
+equiv-%:
+	@$(call pnr_check_run,$*)
+	@sed -i '/^equivalence /d' $(PNR_BUILD)/$*/times.txt 2> /dev/null; rm -f $(PNR_BUILD)/$*/equiv.txt
+	@start=$$(date +%s); rc=0; \
+	if [[ -f $(call pnr_netlist,$*) ]]; then \
+	  $(call equiv_run,$($*.top),$($*.files),$(call pnr_netlist,$*),$(PNR_BUILD)/$*/syn/stages,$(PNR_BUILD)/$*/equiv) || rc=$$?; \
+	  if [[ $$rc -eq 0 ]]; then echo pass; else echo "fail $$rc"; fi > $(PNR_BUILD)/$*/equiv.txt; \
+	else echo "fail, no routed netlist" > $(PNR_BUILD)/$*/equiv.txt; rc=1; fi; \
+	$(call elapsed,equivalence,$*); \
+	echo "layout run $*: equivalence $$(cat $(PNR_BUILD)/$*/equiv.txt)"; exit $$rc
 
 # ============================================================================
 # Gate-level simulation
@@ -441,8 +483,9 @@ check-tools:
 
 help:
 	@echo "make lint | test | elab | synth [SYN_WHOLE=1] | synth SYN_TOP=T SYN_F=F | synth-ecn | synth-units"
-	@echo "make equiv SYN_TOP=T SYN_F=F"
-	@echo "make pnr PNR_TOP=T PNR_F=F | gls-enc [GLS_ENC_NETLIST=N]"
+	@echo "make equiv-synth SYN_TOP=T SYN_F=F"
+	@echo "make pnr | pnr-RUN | equiv | equiv-RUN, RUN in: $(PNR_RUNS)"
+	@echo "make gls-enc [GLS_ENC_NETLIST=N]"
 	@echo "make format | format-check | clean"
 	@echo "make mutants | mutant-ID | mutants-all | mutants-record"
 	@echo "make coverage | formal | formal-NAME"

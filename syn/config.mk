@@ -2,7 +2,8 @@
 # config.mk : layout settings of one block on ASAP7
 # ============================================================================
 # The block comes in as a synthesized netlist (SYNTH_NETLIST_FILES) and its
-# name as DESIGN_NAME, both given by the top Makefile.
+# name as DESIGN_NAME, both given by the top Makefile. A value that a run of
+# syn/pnr_runs.mk gives takes the place of the one set here.
 
 BXB_SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 
@@ -33,8 +34,6 @@ export GDS_ALLOW_EMPTY  = fake.*
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-# A block with many ports for its area (bxb_load, 1,171 ports) runs out of
-# pin sites at 40 %, so it is laid out with CORE_UTILIZATION=15 given to make.
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2

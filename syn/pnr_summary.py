@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 # ============================================================================
-# pnr_summary.py : sign-off figures of one layout run
+# pnr_summary.py : sign-off table of the layout runs
 # ============================================================================
-"""Prints the figures of one layout and fails on a missing report, key or
-line, or on a figure out of bounds. Words: run folder, top."""
+"""Prints one row per layout run and fails on a missing report, figure or
+line, or on a figure out of bounds. Words: build folder, then NAME:TOP of
+each run."""
 
 import json
 import re
@@ -11,112 +12,153 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+ROUTE, FINAL = "5_2_route.json", "6_report.json"
+STEPS = ("synthesis", "layout", "equivalence")
 
-# Report, key, label, bound
-CHECKS = [
-    ("5_2_route.json", "detailedroute__route__drc_errors", "router DRC errors", "zero"),
-    ("5_2_route.json", "detailedroute__antenna__violating__nets", "antenna nets", "zero"),
-    ("6_report.json", "finish__timing__drv__setup_violation_count", "setup violations", "zero"),
-    ("6_report.json", "finish__timing__drv__hold_violation_count", "hold violations", "zero"),
-] + [
-    ("6_report.json", f"finish__timing__{check}__{kind}__corner:{corner}",
-     f"{corner} {check} {'worst' if kind == 'ws' else 'total'} slack (ps)", "nonnegative")
-    for corner in CORNERS for check in ("setup", "hold") for kind in ("ws", "tns")
-]
-
-FIGURES = [
-    ("5_2_route.json", "detailedroute__route__wirelength", "wire length (um)"),
-    ("6_report.json", "finish__design__instance__count__stdcell", "cells (without fill)"),
-    ("6_report.json", "finish__design__instance__count__macros", "macros"),
-    ("6_report.json", "finish__design__instance__utilization", "utilization"),
-]
-
-ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.", re.M)
 DIE = re.compile(r"^DIEAREA \( 0 0 \) \( (\d+) (\d+) \) ;$", re.M)
 UNITS = re.compile(r"^UNITS DISTANCE MICRONS (\d+) ;$", re.M)
+VERDICT = re.compile(r"^(pass|fail \d+|fail, no routed netlist)$")
+STEP_TIME = re.compile(r"^(\w+) (\d+)$")
+
+# Figures that are bounds only: report, key, label, bound
+CHECKS = [
+    (ROUTE, "detailedroute__antenna__violating__nets", "antenna nets", "zero"),
+    (FINAL, "finish__timing__drv__setup_violation_count", "setup violations", "zero"),
+    (FINAL, "finish__timing__drv__hold_violation_count", "hold violations", "zero"),
+] + [
+    (FINAL, f"finish__timing__{check}__tns__corner:{corner}",
+     f"{corner} {check} total negative slack", "nonnegative")
+    for corner in CORNERS for check in ("setup", "hold")
+]
+
+COLUMNS = ["Run", "Top", "Cells", "Macros", "Die (um)"] + [
+    f"{corner} {check} (ps)" for corner in CORNERS for check in ("setup", "hold")
+] + ["DRC", "Unrouted", "Equivalence", "Flow (min)", "Total (min)"]
 
 
 class Missing(Exception):
     pass
 
 
-def load(path: Path) -> dict:
-    try:
-        return json.loads(path.read_text())
-    except (OSError, ValueError) as error:
-        raise Missing(f"{path}: {error}") from error
+class Run:
+    def __init__(self, build: Path, name: str, top: str):
+        self.name, self.top = name, top
+        self.folder = build / name
+        self.logs = self.folder / "logs" / "asap7" / top / "base"
+        self.results = self.folder / "results" / "asap7" / top / "base"
+        self.reports = {}
+        self.faults = []
 
+    def report(self, file_name: str) -> dict:
+        if file_name not in self.reports:
+            path = self.logs / file_name
+            try:
+                self.reports[file_name] = json.loads(path.read_text())
+            except OSError:
+                self.reports[file_name] = Missing(f"no {file_name}")
+            except ValueError as error:
+                self.reports[file_name] = Missing(f"{file_name} unparsed ({error})")
+        found = self.reports[file_name]
+        if isinstance(found, Missing):
+            raise found
+        return found
 
-def pick(reports: dict, file_name: str, key: str):
-    value = reports[file_name].get(key)
-    if not isinstance(value, (int, float)):
-        raise Missing(f"{file_name} has no figure {key}")
-    return value
+    def figure(self, file_name: str, key: str):
+        value = self.report(file_name).get(key)
+        if not isinstance(value, (int, float)):
+            raise Missing(f"{file_name} has no figure {key}")
+        return value
 
-
-def run_time(log_dir: Path) -> float:
-    logs = sorted(log_dir.glob("*.log"))
-    if not logs:
-        raise Missing(f"{log_dir} holds no log")
-    seconds = 0.0
-    for log in logs:
-        found = ELAPSED.findall(log.read_text())
-        if len(found) != 1:
-            raise Missing(f"{log}: {len(found)} elapsed-time lines, one expected")
-        hours, minutes, secs = found[0]
-        seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
-    return seconds
-
-
-def die_size(def_path: Path) -> tuple:
-    try:
-        text = def_path.read_text()
-    except OSError as error:
-        raise Missing(f"{def_path}: {error}") from error
-    die, units = DIE.search(text), UNITS.search(text)
-    if not die or not units:
-        raise Missing(f"{def_path}: no DIEAREA or UNITS line")
-    scale = int(units.group(1))
-    return int(die.group(1)) / scale, int(die.group(2)) / scale
-
-
-def main() -> int:
-    run_dir, top = Path(sys.argv[1]), sys.argv[2]
-    log_dir = run_dir / "logs" / "asap7" / top / "base"
-    result_dir = run_dir / "results" / "asap7" / top / "base"
-    reports = {}
-    failed = False
-
-    def show(label, get, bound=None):
-        nonlocal failed
+    def cell(self, label: str, get, bound=None) -> str:
         try:
             value = get()
         except Missing as error:
-            print(f"{label:<30} missing: {error}")
-            failed = True
-            return
-        good = bound is None or (value == 0 if bound == "zero" else value >= 0)
-        shown = f"{value:.1f}" if isinstance(value, float) else str(value)
-        print(f"{label:<30} {shown}{'' if good else '  (fails)'}")
-        failed |= not good
+            if f"{error}" not in self.faults:
+                self.faults.append(f"{error}")
+            return "missing"
+        if bound == "zero" and value != 0 or bound == "nonnegative" and value < 0:
+            self.faults.append(f"{label} {value}")
+        return f"{value:+.1f}" if isinstance(value, float) else str(value)
 
-    for name in ("5_2_route.json", "6_report.json"):
+    def die(self) -> str:
+        path = self.results / "6_final.def"
         try:
-            reports[name] = load(log_dir / name)
-        except Missing as error:
-            print(f"layout summary: {error}")
-            reports[name] = {}
-            failed = True
-    for file_name, key, label in FIGURES:
-        show(label, lambda: pick(reports, file_name, key))
-    show("die (um)", lambda: "{:.2f} x {:.2f}".format(*die_size(result_dir / "6_final.def")))
-    show("run time of the flow (s)", lambda: round(run_time(log_dir)))
-    show("nets left to the router", lambda: pick(reports, "6_report.json", "finish__design__nets")
-         - pick(reports, "5_2_route.json", "detailedroute__route__net")
-         - pick(reports, "5_2_route.json", "detailedroute__route__net__special"), "zero")
-    for file_name, key, label, bound in CHECKS:
-        show(label, lambda: pick(reports, file_name, key), bound)
-    return 1 if failed else 0
+            text = path.read_text()
+        except OSError as error:
+            raise Missing(f"no {path.name}") from error
+        die, units = DIE.search(text), UNITS.search(text)
+        if not die or not units:
+            raise Missing(f"{path.name} has no DIEAREA or UNITS line")
+        scale = int(units.group(1))
+        return f"{int(die.group(1)) / scale:.2f} x {int(die.group(2)) / scale:.2f}"
+
+    def verdict(self) -> str:
+        path = self.folder / "equiv.txt"
+        try:
+            lines = path.read_text().splitlines()
+        except OSError as error:
+            raise Missing(f"no {path.name}") from error
+        if len(lines) != 1 or not VERDICT.match(lines[0]):
+            raise Missing(f"{path.name}: unparsed {lines}")
+        if lines[0] != "pass":
+            self.faults.append(f"equivalence {lines[0]}")
+        return lines[0]
+
+    def times(self) -> dict:
+        path = self.folder / "times.txt"
+        try:
+            lines = path.read_text().splitlines()
+        except OSError as error:
+            raise Missing(f"no {path.name}") from error
+        seconds = {}
+        for line in lines:
+            match = STEP_TIME.match(line)
+            if not match or match.group(1) not in STEPS or match.group(1) in seconds:
+                raise Missing(f"{path.name}: unparsed line '{line}'")
+            seconds[match.group(1)] = int(match.group(2))
+        if set(seconds) != set(STEPS):
+            raise Missing(f"{path.name} lacks {sorted(set(STEPS) - set(seconds))}")
+        return seconds
+
+    def row(self) -> list:
+        cells = [self.name, self.top]
+        cells.append(self.cell("cells", lambda: self.figure(FINAL, "finish__design__instance__count__stdcell")))
+        cells.append(self.cell("macros", lambda: self.figure(FINAL, "finish__design__instance__count__macros")))
+        cells.append(self.cell("die", self.die))
+        for corner in CORNERS:
+            for check in ("setup", "hold"):
+                key = f"finish__timing__{check}__ws__corner:{corner}"
+                cells.append(self.cell(f"{corner} {check} worst slack",
+                                       lambda key=key: self.figure(FINAL, key), "nonnegative"))
+        cells.append(self.cell("router DRC", lambda: self.figure(ROUTE, "detailedroute__route__drc_errors"), "zero"))
+        cells.append(self.cell("unrouted nets", lambda: self.figure(FINAL, "finish__design__nets")
+                               - self.figure(ROUTE, "detailedroute__route__net")
+                               - self.figure(ROUTE, "detailedroute__route__net__special"), "zero"))
+        for file_name, key, label, bound in CHECKS:
+            self.cell(label, lambda file_name=file_name, key=key: self.figure(file_name, key), bound)
+        cells.append(self.cell("equivalence", self.verdict))
+        cells.append(self.cell("flow time", lambda: f"{self.times()['layout'] / 60:.1f}"))
+        cells.append(self.cell("run time", lambda: f"{sum(self.times().values()) / 60:.1f}"))
+        return cells
+
+
+def main() -> int:
+    build = Path(sys.argv[1])
+    runs = [Run(build, *spec.split(":", 1)) for spec in sys.argv[2:]]
+    if not runs:
+        print("layout table: no runs given")
+        return 1
+
+    rows = [COLUMNS] + [run.row() for run in runs]
+    widths = [max(len(row[index]) for row in rows) for index in range(len(COLUMNS))]
+    for row in rows:
+        print("  ".join(text.ljust(width) for text, width in zip(row, widths)).rstrip())
+
+    failing = [run for run in runs if run.faults]
+    for run in failing:
+        print(f"FAIL {run.name}: " + "; ".join(run.faults))
+    print(f"layout table: {len(runs)} runs, {len(failing)} failing")
+    return 1 if failing else 0
 
 
 if __name__ == "__main__":

@@ -1,0 +1,45 @@
+# ============================================================================
+# pnr_runs.mk : layout runs of the block
+# ============================================================================
+# A run is named in PNR_RUNS and described by variables NAME.FIELD. The field
+# top names the module laid out (a wrapper module for a reduced configuration)
+# and files its file list. Any other field in capitals is a variable of the
+# layout flow, given to it for this run only and taking the place of the value
+# in syn/config.mk. `make pnr-NAME` runs one, into build/pnr/NAME.
+
+# ----------------------------------------------------------------------------
+# bxb_load
+# ----------------------------------------------------------------------------
+# 1,171 ports on a small block, so the die is set by its pin sites
+PNR_RUNS              += load
+load.top               = bxb_load
+load.files             = rtl/bxb_top.f
+load.CORE_UTILIZATION  = 15
+
+# ----------------------------------------------------------------------------
+# bxb_ratemat
+# ----------------------------------------------------------------------------
+PNR_RUNS              += ratemat
+ratemat.top            = bxb_ratemat
+ratemat.files          = rtl/bxb_top.f
+
+# ----------------------------------------------------------------------------
+# bxb_dma
+# ----------------------------------------------------------------------------
+PNR_RUNS              += dma
+dma.top                = bxb_dma
+dma.files              = rtl/bxb_top.f
+
+# ----------------------------------------------------------------------------
+# bxb_codetab
+# ----------------------------------------------------------------------------
+PNR_RUNS              += codetab
+codetab.top            = bxb_codetab
+codetab.files          = rtl/bxb_top.f
+
+# ----------------------------------------------------------------------------
+# bxb_regs, with bxb_codetab inside
+# ----------------------------------------------------------------------------
+PNR_RUNS              += regs
+regs.top               = bxb_regs
+regs.files             = rtl/bxb_top.f

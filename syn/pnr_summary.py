@@ -40,6 +40,12 @@ class Missing(Exception):
     pass
 
 
+class NoFigure(Missing):
+    def __init__(self, file_name: str, key: str):
+        super().__init__(f"{file_name} has no figure {key}")
+        self.file_name, self.key = file_name, key
+
+
 class Run:
     def __init__(self, build: Path, name: str, top: str):
         self.name, self.top = name, top
@@ -48,6 +54,7 @@ class Run:
         self.results = self.folder / "results" / "asap7" / top / "base"
         self.reports = {}
         self.faults = []
+        self.absent = {}
 
     def report(self, file_name: str) -> dict:
         if file_name not in self.reports:
@@ -66,12 +73,15 @@ class Run:
     def figure(self, file_name: str, key: str):
         value = self.report(file_name).get(key)
         if not isinstance(value, (int, float)):
-            raise Missing(f"{file_name} has no figure {key}")
+            raise NoFigure(file_name, key)
         return value
 
     def cell(self, label: str, get, bound=None) -> str:
         try:
             value = get()
+        except NoFigure as error:
+            self.absent.setdefault(error.file_name, []).append(error.key)
+            return "missing"
         except Missing as error:
             if f"{error}" not in self.faults:
                 self.faults.append(f"{error}")
@@ -139,6 +149,8 @@ class Run:
         cells.append(self.cell("equivalence", self.verdict))
         cells.append(self.cell("flow time", lambda: f"{self.times()['layout'] / 60:.1f}"))
         cells.append(self.cell("run time", lambda: f"{sum(self.times().values()) / 60:.1f}"))
+        for file_name, keys in self.absent.items():
+            self.faults.append(f"{file_name} lacks {len(keys)} figures ({keys[0]} first)")
         return cells
 
 

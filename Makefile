@@ -384,8 +384,10 @@ pnr_netlist   = $(PNR_BUILD)/$(1)/results/asap7/$($(1).top)/base/6_final.v
 pnr_check_run = [[ -n "$(filter $(1),$(PNR_RUNS))" ]] || { echo "layout: no run $(1) in syn/pnr_runs.mk"; exit 1; }
 elapsed       = echo "$(1) $$(( $$(date +%s) - start ))" >> $(PNR_BUILD)/$(2)/times.txt
 
-# Flow variables of a run: every field but top and files
-pnr_settings  = $(foreach field,$(filter-out $(1).top $(1).files,$(filter $(1).%,$(.VARIABLES))),$(patsubst $(1).%,%,$(field))='$($(field))')
+# Flow variables of a run: every field in capitals, and the router's
+# arguments for wires off the tracks where off_track is set
+pnr_settings  = $(foreach field,$(filter-out $(1).top $(1).files $(1).off_track,$(filter $(1).%,$(.VARIABLES))),$(patsubst $(1).%,%,$(field))='$($(field))') \
+                $(if $($(1).off_track),$(PNR_OFF_TRACK))
 
 # Every run, one at a time, then the table, which fails on any run that
 # left no reports or missed a bound

@@ -391,10 +391,15 @@ pnr_settings  = $(foreach field,$(filter-out $(1).top $(1).files $(1).off_track,
 
 # Every run, one at a time, then the table, which fails on any run that
 # left no reports or missed a bound
-.PHONY: pnr equiv
+.PHONY: pnr pnr-table equiv
 pnr:
 	@for run in $(PNR_RUNS); do $(MAKE) --no-print-directory pnr-$$run; done; \
-	$(call PNR_TABLE,$(PNR_RUNS)) | tee $(PNR_BUILD)/summary.txt; exit $${PIPESTATUS[0]}
+	$(MAKE) --no-print-directory pnr-table
+
+# The table of the runs as they stand, without running them
+pnr-table:
+	@mkdir -p $(PNR_BUILD)
+	@$(call PNR_TABLE,$(PNR_RUNS)) | tee $(PNR_BUILD)/summary.txt; exit $${PIPESTATUS[0]}
 
 # A failed flow leaves the proof undone and the run's table failing
 pnr-%:
@@ -486,7 +491,7 @@ check-tools:
 help:
 	@echo "make lint | test | elab | synth [SYN_WHOLE=1] | synth SYN_TOP=T SYN_F=F | synth-ecn | synth-units"
 	@echo "make equiv-synth SYN_TOP=T SYN_F=F"
-	@echo "make pnr | pnr-RUN | equiv | equiv-RUN, RUN in: $(PNR_RUNS)"
+	@echo "make pnr | pnr-RUN | pnr-table | equiv | equiv-RUN, RUN in: $(PNR_RUNS)"
 	@echo "make gls-enc [GLS_ENC_NETLIST=N]"
 	@echo "make format | format-check | clean"
 	@echo "make mutants | mutant-ID | mutants-all | mutants-record"

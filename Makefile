@@ -379,14 +379,14 @@ EQUIV_PARTS     := bxb_vnu_lane bxb_top bxb_cnp_lane
 EQUIV_PART_DIR   = $(BUILD)/equiv/parts
 EQUIV_TOP_WHOLE  = $(if $(strip $(SYN_PORT_UNITS)),0,1)
 
-.PHONY: equiv equiv-summary
+.PHONY: equiv-synth equiv-summary
 ifeq ($(SYN_TOP)$(SYN_WHOLE),bxb_top0)
-equiv:
+equiv-synth:
 	@rc=0; for part in $(EQUIV_PARTS); do \
 	  $(MAKE) --no-print-directory equiv-part-$$part || rc=1; done; \
 	$(MAKE) --no-print-directory equiv-summary; exit $$rc
 else
-equiv: synth
+equiv-synth: synth
 	@$(call equiv_run,$(SYN_TOP),$(SYN_F),$(BUILD)/syn/$(SYN_TOP)/$(SYN_TOP).v,$(BUILD)/syn/$(SYN_TOP)/stages,$(BUILD)/equiv/$(SYN_TOP)/synth,$(SYN_BLACKBOX))
 endif
 
@@ -416,42 +416,74 @@ equiv-summary:
 # ============================================================================
 # Layout
 # ============================================================================
-PNR_TOP  ?= $(SYN_TOP)
-PNR_F    ?= rtl/$(PNR_TOP).f
-PNR_DIR   = $(abspath $(BUILD)/pnr/$(PNR_TOP))
+# The runs are listed in syn/pnr_runs.mk. A run synthesizes its top from its
+# file list, lays it out with the stock flow from syn/config.mk and the same
+# SDC, then proves the routed netlist equal to its RTL. Each step adds its
+# wall time in seconds to times.txt, and the proof writes its verdict to
+# equiv.txt, both read by syn/pnr_summary.py.
+include syn/pnr_runs.mk
 
-# A unit at a reduced configuration enters through a wrapper from syn/layout
-# that only sets its CFG, such as PNR_WRAP=syn/layout/bxb_lay_perm.sv. The
-# wrapper is read after the sources of PNR_F.
-PNR_WRAP ?=
-PNR_LIST  = $(if $(PNR_WRAP),$(BUILD)/pnr/$(PNR_TOP).f,$(PNR_F))
+PNR_BUILD     = $(abspath $(BUILD)/pnr)
+PNR_TABLE     = $(PYTHON) syn/pnr_summary.py $(PNR_BUILD) $(foreach run,$(1),$(run):$($(run).top))
+pnr_netlist   = $(PNR_BUILD)/$(1)/results/asap7/$($(1).top)/base/6_final.v
+# A run at a reduced configuration reads its wrapper (field wrap) after its files
+pnr_files     = $(if $($(1).wrap),$(PNR_BUILD)/$(1)/files.f,$($(1).files))
+pnr_check_run = [[ -n "$(filter $(1),$(PNR_RUNS))" ]] || { echo "layout: no run $(1) in syn/pnr_runs.mk"; exit 1; }
+elapsed       = echo "$(1) $$(( $$(date +%s) - start ))" >> $(PNR_BUILD)/$(2)/times.txt
 
-# PNR_EQUIV=0 leaves the equivalence proof to a later make pnr-equiv
-PNR_EQUIV ?= 1
+# Flow variables of a run: every field in capitals, and the router's
+# arguments for wires off the tracks where off_track is set
+pnr_settings  = $(foreach field,$(filter-out $(1).top $(1).files $(1).wrap $(1).off_track,$(filter $(1).%,$(.VARIABLES))),$(patsubst $(1).%,%,$(field))='$($(field))') \
+                $(if $($(1).off_track),$(PNR_OFF_TRACK))
 
-# The block is synthesized first, then laid out from that netlist
-.PHONY: pnr
+# Every run, one at a time, then the table, which fails on any run that
+# left no reports or missed a bound
+.PHONY: pnr pnr-table equiv
 pnr:
-ifneq ($(PNR_WRAP),)
-	@test -f $(PNR_WRAP) || { echo "layout: $(PNR_WRAP) is missing"; exit 1; }
-	@mkdir -p $(BUILD)/pnr
-	@cat $(PNR_F) > $(PNR_LIST) && echo $(PNR_WRAP) >> $(PNR_LIST)
-endif
-	$(call synth_recipe,$(PNR_TOP),$(PNR_LIST))
-	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
-	@echo "layout of $(PNR_TOP) in $(PNR_DIR)"
-	@$(call pnr_run,$(abspath syn/config.mk),$(PNR_TOP),$(abspath $(BUILD)/syn/$(PNR_TOP)/$(PNR_TOP).v),$(PNR_DIR)) \
-	  > $(PNR_DIR)/flow.log 2>&1 || { tail -40 $(PNR_DIR)/flow.log; exit 1; }
-	@$(PYTHON) syn/pnr_summary.py $(PNR_DIR) $(PNR_TOP) | tee $(PNR_DIR)/summary.txt; exit $${PIPESTATUS[0]}
-ifneq ($(PNR_EQUIV),0)
-	@$(call equiv_run,$(PNR_TOP),$(PNR_LIST),$(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v,$(BUILD)/syn/$(PNR_TOP)/stages,$(BUILD)/equiv/$(PNR_TOP)/route)
-endif
+	@for run in $(PNR_RUNS); do $(MAKE) --no-print-directory pnr-$$run; done; \
+	$(MAKE) --no-print-directory pnr-table
 
-# Equivalence of the routed netlist alone, for a run whose sign-off failed
-.PHONY: pnr-equiv
-pnr-equiv:
-	@test -f $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v || { echo "pnr-equiv: no routed netlist of $(PNR_TOP)"; exit 1; }
-	@$(call equiv_run,$(PNR_TOP),$(PNR_LIST),$(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v,$(BUILD)/syn/$(PNR_TOP)/stages,$(BUILD)/equiv/$(PNR_TOP)/route)
+# The table of the runs as they stand, without running them
+pnr-table:
+	@mkdir -p $(PNR_BUILD)
+	@$(call PNR_TABLE,$(PNR_RUNS)) | tee $(PNR_BUILD)/summary.txt; exit $${PIPESTATUS[0]}
+
+# A failed flow leaves the proof undone and the run's table failing
+pnr-%:
+	@$(call pnr_check_run,$*)
+	@rm -rf $(PNR_BUILD)/$* && mkdir -p $(PNR_BUILD)/$*/syn
+	@$(if $($*.wrap),cat $($*.files) > $(call pnr_files,$*) && echo $($*.wrap) >> $(call pnr_files,$*))
+	@echo "layout run $*: synthesis of $($*.top) from $(call pnr_files,$*)"
+	@start=$$(date +%s); \
+	$(call synth_run,$($*.top),$(call pnr_files,$*),$(SYN_SDC),$(PNR_BUILD)/$*/syn,,) > $(PNR_BUILD)/$*/syn/synth.log 2>&1 \
+	  || { tail -40 $(PNR_BUILD)/$*/syn/synth.log; exit 1; }; \
+	$(call elapsed,synthesis,$*)
+	@$(call synth_slack,$(PNR_BUILD)/$*/syn)
+	@echo "layout run $*: flow in $(PNR_BUILD)/$*$(if $(call pnr_settings,$*), with $(call pnr_settings,$*))"
+	@start=$$(date +%s); rc=0; \
+	$(call pnr_run,$(abspath syn/config.mk),$($*.top),$(PNR_BUILD)/$*/syn/$($*.top).v,$(PNR_BUILD)/$*,$(call pnr_settings,$*)) \
+	  > $(PNR_BUILD)/$*/flow.log 2>&1 || rc=$$?; \
+	$(call elapsed,layout,$*); \
+	if [[ $$rc -ne 0 ]]; then tail -20 $(PNR_BUILD)/$*/flow.log; echo "layout run $*: the flow failed"; fi
+	@-$(MAKE) --no-print-directory equiv-$*
+	@$(call PNR_TABLE,$*) | tee $(PNR_BUILD)/$*/summary.txt; exit $${PIPESTATUS[0]}
+
+# Proof of every routed netlist against the RTL of its run, then of the
+# synthesized netlist of every part of make synth
+equiv:
+	@bad=0; for run in $(PNR_RUNS); do $(MAKE) --no-print-directory equiv-$$run || bad=1; done; \
+	$(MAKE) --no-print-directory equiv-synth || bad=1; exit $$bad
+
+equiv-%:
+	@$(call pnr_check_run,$*)
+	@sed -i '/^equivalence /d' $(PNR_BUILD)/$*/times.txt 2> /dev/null; rm -f $(PNR_BUILD)/$*/equiv.txt
+	@start=$$(date +%s); rc=0; \
+	if [[ -f $(call pnr_netlist,$*) ]]; then \
+	  $(call equiv_run,$($*.top),$(call pnr_files,$*),$(call pnr_netlist,$*),$(PNR_BUILD)/$*/syn/stages,$(PNR_BUILD)/$*/equiv) || rc=$$?; \
+	  if [[ $$rc -eq 0 ]]; then echo pass; else echo "fail $$rc"; fi > $(PNR_BUILD)/$*/equiv.txt; \
+	else echo "fail, no routed netlist" > $(PNR_BUILD)/$*/equiv.txt; rc=1; fi; \
+	$(call elapsed,equivalence,$*); \
+	echo "layout run $*: equivalence $$(cat $(PNR_BUILD)/$*/equiv.txt)"; exit $$rc
 
 # Elaboration of every layout wrapper, one top a run, with the rules of make
 # elab. The elaboration check skips the $error of a generate block, so slang
@@ -591,8 +623,9 @@ check-tools:
 
 help:
 	@echo "make lint | test | elab | synth [SYN_WHOLE=1] | synth SYN_TOP=T SYN_F=F | synth-ecn | synth-units"
-	@echo "make equiv [SYN_WHOLE=1] | equiv SYN_TOP=T SYN_F=F | equiv-part-NAME | equiv-proof-NAME"
-	@echo "make pnr PNR_TOP=T PNR_F=F | gls-enc [GLS_ENC_NETLIST=N] | gls-top [GLS_TOP_REUSE=1]"
+	@echo "make equiv-synth [SYN_WHOLE=1] | equiv-synth SYN_TOP=T SYN_F=F | equiv-part-NAME | equiv-proof-NAME"
+	@echo "make pnr | pnr-RUN | pnr-table | equiv | equiv-RUN | elab-layout, RUN in: $(PNR_RUNS)"
+	@echo "make gls-enc [GLS_ENC_NETLIST=N] | gls-top [GLS_TOP_REUSE=1]"
 	@echo "make format | format-check | clean"
 	@echo "make mutants | mutant-ID | mutants-all | mutants-record"
 	@echo "make coverage | formal | formal-NAME"

@@ -2,7 +2,8 @@
 # config.mk : layout settings of one block on ASAP7
 # ============================================================================
 # The block comes in as a synthesized netlist (SYNTH_NETLIST_FILES) and its
-# name as DESIGN_NAME, both given by the top Makefile.
+# name as DESIGN_NAME, both given by the top Makefile. A value that a run of
+# syn/pnr_runs.mk gives takes the place of the one set here.
 
 BXB_SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 
@@ -27,14 +28,13 @@ BXB_MACROS := $(sort $(shell grep -o -h -E '\b(fakeram7|fakeregfile)_[0-9]+x[0-9
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(BXB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(BXB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
+export POST_MACRO_PLACE_TCL = $(abspath $(BXB_SYN_DIR)/macro_pins.tcl)
 export GDS_ALLOW_EMPTY  = fake.*
 
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-# A block with many ports for its area (bxb_load, 1,171 ports) runs out of
-# pin sites at 40 %, so it is laid out with CORE_UTILIZATION=15 given to make.
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2

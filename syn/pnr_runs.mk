@@ -1,0 +1,158 @@
+# ============================================================================
+# pnr_runs.mk : layout runs of the block
+# ============================================================================
+# A run is named in PNR_RUNS and described by variables NAME.FIELD. The field
+# top names the module laid out (a wrapper module for a reduced configuration)
+# and files its file list. Any field in capitals is a variable of the layout
+# flow, given to it for this run only and taking the place of the value in
+# syn/config.mk. The field off_track, when set, lets the router leave the
+# tracks to reach pins. `make pnr-NAME` runs one, into build/pnr/NAME.
+
+# ----------------------------------------------------------------------------
+# bxb_load
+# ----------------------------------------------------------------------------
+# 1,171 ports on a small block, so the die is set by its pin sites
+PNR_RUNS                  += load
+load.top                   = bxb_load
+load.files                 = rtl/bxb_top.f
+load.CORE_UTILIZATION      = 15
+
+# ----------------------------------------------------------------------------
+# bxb_ratemat
+# ----------------------------------------------------------------------------
+PNR_RUNS                  += ratemat
+ratemat.top                = bxb_ratemat
+ratemat.files              = rtl/bxb_top.f
+
+# ----------------------------------------------------------------------------
+# bxb_dma
+# ----------------------------------------------------------------------------
+PNR_RUNS                  += dma
+dma.top                    = bxb_dma
+dma.files                  = rtl/bxb_top.f
+
+# ----------------------------------------------------------------------------
+# bxb_codetab
+# ----------------------------------------------------------------------------
+# 42 register files. The placer may turn the pin columns of two of them to
+# face each other, so each keeps 8 um clear on its sides for the pins to
+# fan out, which takes a lower utilization.
+PNR_RUNS                  += codetab
+codetab.top                = bxb_codetab
+codetab.files              = rtl/bxb_top.f
+codetab.CORE_UTILIZATION   = 25
+codetab.MACRO_PLACE_HALO   = 8 4
+
+# ----------------------------------------------------------------------------
+# bxb_regs, with bxb_codetab inside
+# ----------------------------------------------------------------------------
+# The register files of bxb_codetab with the same clearance, and the router
+# free to leave the tracks to reach their pins
+PNR_RUNS                  += regs
+regs.top                   = bxb_regs
+regs.files                 = rtl/bxb_top.f
+regs.CORE_UTILIZATION      = 25
+regs.MACRO_PLACE_HALO      = 8 4
+regs.off_track             = 1
+
+# ----------------------------------------------------------------------------
+# bxb_enc
+# ----------------------------------------------------------------------------
+# The M4 rails of a fakeregfile_128x64 end 0.024 um past its pins, so a via
+# dropped on a pin from M5 breaks M4 spacing. M5 is kept off the pin edges.
+PNR_RUNS                  += enc
+enc.top                    = bxb_enc
+enc.files                  = rtl/bxb_enc.f
+enc.POST_MACRO_PLACE_TCL   = $(abspath syn/pnr_macro_pins.tcl)
+
+# ----------------------------------------------------------------------------
+# Elementary step and VNU sort network
+# ----------------------------------------------------------------------------
+PNR_RUNS                  += ecn
+ecn.top                    = bxb_ecn
+ecn.files                  = rtl/bxb_ecn.f
+
+PNR_RUNS                  += vnu_sortnet
+vnu_sortnet.top            = bxb_vnu_sortnet
+vnu_sortnet.files          = rtl/bxb_vnu.f
+
+# ----------------------------------------------------------------------------
+# CNP lane submodules
+# ----------------------------------------------------------------------------
+# Utilization follows the port count, at about 6 pins per um of die edge
+PNR_RUNS                  += cnp_dec
+cnp_dec.top                = bxb_cnp_dec
+cnp_dec.files              = rtl/bxb_cnp.f
+cnp_dec.CORE_UTILIZATION   = 7
+
+PNR_RUNS                  += cnp_ring
+cnp_ring.top               = bxb_cnp_ring
+cnp_ring.files             = rtl/bxb_cnp.f
+cnp_ring.CORE_UTILIZATION  = 7
+
+PNR_RUNS                  += cnp_port
+cnp_port.top               = bxb_cnp_port
+cnp_port.files             = rtl/bxb_cnp.f
+cnp_port.CORE_UTILIZATION  = 2
+
+# ----------------------------------------------------------------------------
+# Scheduler submodules
+# ----------------------------------------------------------------------------
+# bxb_sched holds 101,481 cells even at CFG_LAYOUT, so its submodules are
+# laid out one by one
+PNR_RUNS                  += sched_frame
+sched_frame.top            = bxb_sched_frame
+sched_frame.files          = rtl/bxb_dec.f
+sched_frame.CORE_UTILIZATION = 15
+
+PNR_RUNS                  += sched_out
+sched_out.top              = bxb_sched_out
+sched_out.files            = rtl/bxb_dec.f
+
+PNR_RUNS                  += sched_write
+sched_write.top            = bxb_sched_write
+sched_write.files          = rtl/bxb_dec.f
+sched_write.CORE_UTILIZATION = 1
+
+PNR_RUNS                  += sched_hazard
+sched_hazard.top           = bxb_sched_hazard
+sched_hazard.files         = rtl/bxb_dec.f
+
+PNR_RUNS                  += sched_issue
+sched_issue.top            = bxb_sched_issue
+sched_issue.files          = rtl/bxb_dec.f
+sched_issue.CORE_UTILIZATION = 3
+
+PNR_RUNS                  += sched_table
+sched_table.top            = bxb_sched_table
+sched_table.files          = rtl/bxb_dec.f
+sched_table.CORE_UTILIZATION = 4
+
+PNR_RUNS                  += sched_synd
+sched_synd.top             = bxb_sched_synd
+sched_synd.files           = rtl/bxb_dec.f
+
+# ----------------------------------------------------------------------------
+# Decoder units at the layout configuration (4 lanes, nm up to 16)
+# ----------------------------------------------------------------------------
+PNR_RUNS                  += intrinsic
+intrinsic.top              = bxb_lay_intrinsic
+intrinsic.files            = rtl/bxb_intrinsic.f
+intrinsic.wrap             = syn/layout/bxb_lay_intrinsic.sv
+
+PNR_RUNS                  += perm
+perm.top                   = bxb_lay_perm
+perm.files                 = rtl/bxb_dec.f
+perm.wrap                  = syn/layout/bxb_lay_perm.sv
+perm.CORE_UTILIZATION      = 5
+
+PNR_RUNS                  += vnu_lane
+vnu_lane.top               = bxb_lay_vnu_lane
+vnu_lane.files             = rtl/bxb_vnu.f
+vnu_lane.wrap              = syn/layout/bxb_lay_vnu_lane.sv
+
+PNR_RUNS                  += msgmem
+msgmem.top                 = bxb_lay_msgmem
+msgmem.files               = rtl/bxb_dec.f
+msgmem.wrap                = syn/layout/bxb_lay_msgmem.sv
+msgmem.POST_MACRO_PLACE_TCL = $(abspath syn/pnr_macro_pins.tcl)

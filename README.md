@@ -82,6 +82,7 @@ beside each.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
+| RTL against the fixed-point model on every message entry, decision and iteration count, all three fields | no mismatching frame | no mismatch in any top-level test; `top_fields` compares 12 frames over GF(16), GF(64) and GF(256) (1,464 VNU-output and 1,464 message-write port messages), `top_ref_ebn0` 21 frames (3,420 each) | `make test-top_fields`, `make test-top_ref_ebn0` |
 | Reference frame interval, 10 iterations, next frame loading | at most 4,500 cycles | 2,458.3 cycles | `make test-top_throughput` |
 | Fixed-point FER where the floating-point EMS has FER 1e-2, 3,000 frames | at most 2e-2 | 1.33e-2 at 1.802 dB (float EMS 1.07e-2), offset table of this release | `make model-fer` |
 | Encoder codeword interval, reference code back to back, at the top's ports, no decode traffic | at most mb·Z = 192 cycles | 68.0 cycles | `make enc-rate` |
@@ -100,12 +101,12 @@ beside each.
 | Mutants, 33 rows | every row killed or proved equivalent, at most two waived | 29 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Ring proofs (fetch and completion rings, and the job table between them) | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
 | Elementary step at GF(16), nm = 4: sorted, distinct, within nm+4 cycles | proved | proved, unbounded (induction), with the step's clock gates | `make formal-ecn-prove` |
-| RTL line and branch coverage, with every cover point of the test plan | 90% each, every point hit | not measured on this release's RTL (the previous release: 96.4% of lines, 94.8% of branches, all 22 points hit) | `make coverage` |
+| RTL line and branch coverage, with every cover point of the test plan | 90% of lines and of branches in every RTL file, every point hit | COVERAGE_ROW | `make coverage` |
 | CI time, 8 cores | at most 30 minutes | not measured | `.ci/run` |
 | CI time, two CPUs | at most 100 minutes | not measured | `.ci/run` under `taskset -c 0,1` |
-| Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack | bxb_load only (table below); bxb_enc fails on 286 router DRC violations | `make pnr` |
-| Equivalence of routed and synthesized netlists | proved | bxb_load routed netlist proved; bxb_enc synthesized netlist gave no answer in 1,200 s | `make pnr`, `make equiv` |
-| Gate-level test of the synthesized netlist, from X | passes, control outputs known after reset | encoder unit test passes on the encoder netlist; the whole block was not run | `make gls-enc` |
+| Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack at WC and BC | 22 runs (table below): every net routed and no router DRC violation in any run; every run meets setup and hold at both corners but perm (BC hold −4.1 ps on 263 endpoints, two attempts) | `make pnr`, `make pnr-NAME` |
+| Equivalence of every routed netlist and of the synthesized netlist of every part | proved | all 22 routed netlists proved; of the parts, the VNU lane proved, the top and the CNP lane no answer (listed in the known issues) | `make equiv`, `make equiv-NAME`, `make equiv-synth` |
+| Gate-level test of the synthesized netlist, from X | passes, control outputs known after reset | `top_ref_ebn0` passes on the netlist of the whole block at CFG_REDUCED (4 lanes, 2,354,662 cells) on 3 frames, with every control output known on all 9,465 cycles after reset; the encoder unit test passes on the synthesized and on the routed encoder netlist (82 codewords, outputs known on 11,713 cycles); the 16-lane block was not simulated | `make gls-top`, `make gls-enc` |
 
 The encoder, CNP and VNU figures of the unit tests were measured again after
 the changes of this release and are unchanged. The block is not marked
@@ -264,22 +265,95 @@ The timing changes of this release are listed below.
 
 ## Layout, equivalence and gate level
 
-`make pnr PNR_TOP=T PNR_F=F` synthesizes one unit and lays it out with the
-stock flow from `syn/config.mk` and the same SDC, then proves the routed
-netlist equal to its RTL. `syn/pnr_summary.py` reads the reports of both
-corners and fails on a missing report or value. The runs made so far are
-listed below. The whole block was not laid out, because it does not fit one
-synthesis run, and the unit-by-unit layout of every unit is still to be run.
+The layout runs are listed in `syn/pnr_runs.mk`, one block each. `make
+pnr-NAME` synthesizes the run's top, lays it out with the stock flow from
+`syn/config.mk` and `syn/bxb.sdc`, proves the routed netlist equal to its RTL
+and prints the run's row. `make pnr` runs every run and prints the table, and
+`syn/pnr_summary.py` fails on a missing report, figure or verdict. A run
+at a reduced size reads a wrapper from `syn/layout/` that only sets the
+unit's configuration to `CFG_LAYOUT` (4 lanes, nm up to 16, every other limit
+as in `CFG_DEFAULT`); `make elab-layout` elaborates every wrapper.
 
-| Unit | Configuration | Cells | Macros | Die (µm) | WC setup / hold (ps) | BC setup / hold (ps) | Router DRC | Make target |
-|---|---|---|---|---|---|---|---|---|
-| bxb_load | utilization 15%, density 0.60 | 2,795 | 0 | 43.85 × 43.85 | +746.8 / +73.1 | +849.1 / +24.0 | 0 | `make pnr PNR_TOP=bxb_load PNR_F=rtl/bxb_top.f CORE_UTILIZATION=15` |
-| bxb_enc | utilization 40%, density 0.60, halo 2 µm | 58,973 at global route | 4 fakeregfile_128x64 | 150.23 × 150.23 | not signed off | not signed off | 286 | `make pnr PNR_TOP=bxb_enc PNR_F=rtl/bxb_enc.f` (fails) |
+The whole block is not laid out in one run. It does not fit one synthesis
+run, and a unit that holds a CNP lane is far past 40,000 cells at any
+configuration, because the lane's 160-entry input rings are set by the
+credit loop and do not shrink with the lanes or nm. So the CNP lane is laid
+out as its submodules (decision unit, ring, port, elementary step), the
+scheduler as its seven submodules (it holds 101,481 cells even at
+`CFG_LAYOUT`), and the intrinsic, permutation, message-memory and VNU-lane
+units at `CFG_LAYOUT`. A register-file macro is moved after placement so
+that its pins lie between the M5 tracks and on the M4 tracks
+(`syn/macro_pins.tcl`), or, in the encoder and message memory, M5 is kept
+off its pin edge (`syn/pnr_macro_pins.tcl`), because its M4 rails end
+0.024 µm past the pins.
 
-The routed netlist of bxb_load was proved equal to its RTL. `make gls-enc`
-runs the encoder unit test on the synthesized encoder netlist with the ASAP7
-cell models, started from X in every flop, latch and RAM; 82 codewords match
-the model and every valid and ready output is known after reset.
+The runs are listed below. Every run ends with every net routed. The slack
+is the worst of the run at each corner at 2.5 ns, with the SDC unchanged.
+The runs from `ecn` down were made with the same settings through the
+single-run form of `make pnr` before the run list took its present form, and
+the proofs of codetab, regs, cnp_dec, cnp_port, sched_write, sched_issue and
+sched_synd were made again on their routed netlists (`make equiv-NAME`) after
+the proof took an open value of the RTL as any value. Before, they gave no
+answer within 1,200 s; after, each took under 51 s.
+
+| Run | Top | Configuration | Cells | Macros | Die (µm) | WC setup / hold (ps) | BC setup / hold (ps) | Router DRC | Routed netlist equal to RTL |
+|---|---|---|---:|---|---|---|---|---:|---|
+| load | bxb_load | full, utilization 15% | 2,795 | 0 | 43.85 × 43.85 | +746.8 / +73.1 | +849.1 / +24.0 | 0 | proved |
+| ratemat | bxb_ratemat | full, 40% | 10,213 | 0 | 57.04 × 57.04 | +858.4 / +54.8 | +906.1 / +13.8 | 0 | proved |
+| dma | bxb_dma | full, 40% | 20,932 | 3 fakeregfile_128x64 | 92.88 × 92.88 | +566.2 / +55.0 | +898.5 / +14.2 | 0 | proved |
+| codetab | bxb_codetab | full, 25%, halo 8 × 4 µm | 51,111 | 42 fakeregfile_128x64 | 259.34 × 259.34 | +406.7 / +53.6 | +681.8 / +3.8 | 0 | proved |
+| regs | bxb_regs with bxb_codetab | full, 25%, halo 8 × 4 µm, router off the tracks at pins | 72,550 | 42 fakeregfile_128x64 | 280.94 × 280.94 | +639.4 / +37.2 | +868.3 / +7.7 | 0 | proved |
+| enc | bxb_enc | full, 40%, M5 off the pin edges | 59,164 | 4 fakeregfile_128x64 | 150.23 × 150.23 | +763.3 / +53.3 | +861.5 / +13.3 | 0 | proved |
+| ecn | bxb_ecn | full, 40% | 4,962 | 0 | 43.06 × 43.06 | +571.7 / +41.8 | +771.4 / +12.0 | 0 | proved |
+| vnu_sortnet | bxb_vnu_sortnet | module defaults, 40% | 1,140 | 0 | 20.34 × 20.34 | +385.9 / +31.8 | +1,055.2 / +2.3 | 0 | proved |
+| cnp_dec | bxb_cnp_dec | full, 7% | 7,929 | 0 | 91.53 × 91.53 | +366.8 / +63.9 | +688.8 / +18.5 | 0 | proved |
+| cnp_ring | bxb_cnp_ring | full, depth 64, 7% | 10,161 | 0 | 113.12 × 113.12 | +491.9 / +73.7 | +729.5 / +23.0 | 0 | proved |
+| cnp_port | bxb_cnp_port | full, port 0, 2% | 15,822 | 0 | 215.08 × 215.08 | +319.5 / +54.3 | +634.1 / +13.6 | 0 | proved |
+| sched_frame | bxb_sched_frame | full, 15% | 895 | 0 | 26.40 × 26.40 | +789.9 / +70.8 | +870.6 / +22.1 | 0 | proved |
+| sched_out | bxb_sched_out | full, 40% | 6,626 | 0 | 49.83 × 49.83 | +982.7 / +71.1 | +1,355.8 / +21.9 | 0 | proved |
+| sched_write | bxb_sched_write | full, 1% | 15,955 | 0 | 249.39 × 249.39 | +199.4 / +54.5 | +577.5 / +17.5 | 0 | proved |
+| sched_hazard | bxb_sched_hazard | full, 40% | 12,557 | 0 | 65.23 × 65.23 | +988.3 / +60.5 | +1,348.4 / +15.7 | 0 | proved |
+| sched_issue | bxb_sched_issue | full, 3% | 21,618 | 0 | 224.56 × 224.56 | +414.8 / +26.1 | +737.3 / +9.6 | 0 | proved |
+| sched_table | bxb_sched_table | full, 4% | 49,413 | 0 | 316.50 × 316.50 | +969.1 / +60.4 | +1,359.4 / +17.2 | 0 | proved |
+| sched_synd | bxb_sched_synd | full, 40% | 68,117 | 0 | 153.00 × 153.00 | +1,127.9 / +33.9 | +1,437.7 / +11.9 | 0 | proved |
+| intrinsic | bxb_lay_intrinsic | CFG_LAYOUT, 40% | 22,178 | 0 | 87.27 × 87.27 | +1,105.5 / +27.9 | +1,416.9 / +1.4 | 0 | proved |
+| perm | bxb_lay_perm | CFG_LAYOUT, 5% | 70,643 | 0 | 319.13 × 319.13 | +921.6 / +23.6 | +1,364.2 / **−4.1** | 0 | proved |
+| vnu_lane | bxb_lay_vnu_lane | CFG_LAYOUT, 40% | 46,540 | 0 | 117.14 × 117.14 | +370.6 / +23.9 | +1,068.2 / +2.1 | 0 | proved |
+| msgmem | bxb_lay_msgmem | CFG_LAYOUT, 40%, M5 off the pin edges | 105,472 | 108 fakeregfile_128x64 | 317.24 × 317.24 | +318.6 / +86.6 | +979.7 / +31.5 | 0 | proved |
+
+Utilization is set from the port count where it is low, at about 6 pins per
+µm of die edge. The run times lay between 1.6 minutes (load) and 23 minutes
+of flow (codetab) on two cores. No run covers bxb_top, bxb_dec,
+bxb_dec_path, bxb_sched, bxb_vnu, bxb_cnp and bxb_cnp_lane as a whole. The
+router refuses a black box without an abstract view, so these levels, which
+hold little logic of their own, cannot be laid out around their lanes.
+
+`make equiv-synth` proves the synthesized netlist of each part of `make
+synth` (VNU lane, top with the lanes as black boxes, CNP lane) equal to its
+RTL, and `make equiv` runs the routed proofs and then these. A proof lets the
+netlist take any value where the RTL leaves one open (a read past the end of
+an array), and a proof without an answer within its budget fails.
+
+| Part | Verdict | Time | Peak memory | Make target |
+|---|---|---|---|---|
+| bxb_vnu_lane | proved | 99.8 s | 2.2 GB | `make equiv-part-bxb_vnu_lane` |
+| bxb_top, lanes as black boxes | no answer, the 10 GB budget ran out | 449 s | 9.5 GB | `make equiv-part-bxb_top` |
+| bxb_cnp_lane | no answer in 1,200 s, stopped at clock-gate cells of the ring rows and elementary-step frontiers | 1,183 s | 8.5 GB | `make equiv-part-bxb_cnp_lane` |
+
+`make gls-top` synthesizes the whole block at `CFG_REDUCED` (4 lanes) in the
+three parts of `make synth`, each lane with the parameters its boxes carry
+in the top netlist, and joins them (2,354,662 cells, 347,012 registers). The
+netlist ran `top_ref_ebn0` on the last three frames of its vectors (a CRC
+failure, the iteration limit and an early stop) with the ASAP7 cell models,
+every flop, latch and RAM started from X. Every completion, status,
+iteration count and decision matched the model, and every control output
+(the valid and ready signals of both AXI ports and `irq`) was known on all
+9,465 cycles after reset. The target took 983 s, of which the simulation
+took 449 s at 3.9 GB. Message traces are not compared at gate level.
+`make gls-enc` runs the encoder unit test on the synthesized encoder
+netlist, or on the one named by `GLS_ENC_NETLIST`. Both the synthesized and
+the routed netlist passed (82 codewords, every valid and ready output known
+on all 11,713 cycles after reset).
 
 ## Known issues
 
@@ -294,35 +368,47 @@ reports them apart from new failures.
 - The throughput test fails in Verilator, because the 4-lane build there runs
   at a quarter of the rate; the 16-lane figure above is measured in the
   simulator.
-- The interrupt test fails in the simulator (`top_irq` seed 1, listed in
-  `dv/known_failures.txt`) since the code-table row responses take two
-  cycles. Its interrupt model reports no mismatch, but never sees CPL or ERR
-  enabled while set, which the test requires of its own stimulus. The run
-  passes at the commit before that change and fails at it; the cause was not
-  found. Seed 2 in the simulator and both Verilator runs at 4 lanes pass and
-  see each case, so the stimulus of seed 1 is the likely cause.
 - The top-level testbench holds the synchronized reset high for its first
   nanosecond, before any clock edge. From a random start the synchronizer's
   output can already be low, and a flop whose asynchronous reset starts low
   sees no edge in simulation, so without this hold it kept its start value
   until the first clock edge.
-- The block is not laid out. bxb_load is the only unit laid out clean. The
-  bxb_enc layout ends with 286 router DRC violations on M4 and M5 at the pin
-  edges of its register files (three runs with halos of 2, 5 and 10 µm), so
-  its final report and sign-off timing are missing. The equivalence proof of
-  the bxb_enc netlist gave no answer in 1,200 s twice (1,185 registers
-  unpaired), which counts as a failure. The gate-level test covers the
-  encoder only.
-- CI time was not measured on this release. The one full `.ci/run` on the
-  merged RTL took 50 min 47 s on the 8-core machine while other work loaded
-  it (load 16 to 30), and some of its jobs were killed for memory, so it is
-  no measurement of either limit. The three largest lint runs (bxb_top,
-  bxb_dec, bxb_cnp) take about 6.5 GB each and run side by side under
-  `make -j"$(nproc)"`, which leaves little room on a machine of 24 GB. The
-  top-level Verilator build is compiled at -O1, chosen from the CNP figures
-  and not measured against -Os on the top. Coverage was therefore not
-  measured on this release's RTL either; `make coverage` now fails on any
-  RTL file under 90% of lines or branches.
+- The block is not laid out whole, and bxb_top, bxb_dec, bxb_dec_path,
+  bxb_sched, bxb_vnu, bxb_cnp and bxb_cnp_lane lie in no layout run as a
+  whole (see Layout, equivalence and gate level).
+- The perm run at `CFG_LAYOUT` misses hold at the fast corner by 4.1 ps on
+  263 endpoints after two attempts (−13.8 ps at 3% utilization). Its 9,084
+  ports need a 319 µm die, and the clock tree across it outruns the input
+  hold budget of 0.15 of the period.
+- Of the synthesized parts only the VNU lane is proved equal to its RTL.
+  The top part ran out of the proof's 10 GB budget, and the CNP lane proof
+  gave no answer in 1,200 s, stopping on the clock-gate cells of its ring
+  rows and elementary-step frontiers. A unit-by-unit proof of the top
+  (`SYN_PORT_UNITS`) keeps the units' ports, which cost the top part its
+  slack (−111.2 ps in bxb_regs), so it is off by default and was not run to
+  the end. Every routed netlist of the layout runs is proved.
+- Several RTL reads can pass the end of an array in cycles whose value is
+  not used (`bxb_cnp_dec.sv` `u_ldr`, the 12-slot arrays behind
+  `out_count` and `out_decision` of `bxb_cnp_port.sv`, the `row_table` reads
+  of `bxb_sched_write.sv` and `bxb_sched_issue.sv`, the `rd_edge` reads of
+  `bxb_msgmem.sv`). Synthesis warns on them, and the equivalence proofs take
+  the RTL's value there as open, so they hold only while the tests and
+  assertions keep those indices in range. The proofs also start from two
+  cycles of reset and compare cells coarsely.
+- The gate-level test of the whole block runs at 4 lanes on three frames of
+  one seed, with zero delay and without message-trace comparison. The
+  16-lane netlist (about 8.7 million cells) was not simulated, because
+  scaling the 4-lane run gives about 13 to 14 GB.
+- CI_ISSUE
+- Verilator 5.052 counts no `if` arm that ends in a `return` inside a
+  function. Three such arms, in `bxb_msgmem.sv` and `bxb_cnp_dec.sv`, are
+  excluded from coverage with that reason, which drops their other arm as
+  well. `bxb_codetab_enc.sv` (33 of 36 branches) and `bxb_sched_out.sv` (24
+  of 26) are one branch above the 90% limit.
+- `make elab` passes a `$error` inside a generate block, so `make
+  elab-layout` runs slang on the layout wrappers as well. A slang run on the
+  top-level testbench list stops on `dv/formal/bxb_regs_bind.sv`, which only
+  the simulator reads.
 - A CNP lane holds 59,078 flops, above 40,000. The input rings (160 entries
   each, set by the credit loop) and the state of the 18 elementary steps are
   most of it (microarchitecture, section 2.3.8).

@@ -239,6 +239,12 @@ endef
 
 $(foreach build,$(RTL_BUILDS),$(foreach top,$(call build_tops,$(build)),$(eval $(call lint_rules,$(build),$(top)))))
 
+# The Verilator lints of the three largest builds take about 6.5 GB each, so
+# they run one after another; side by side with the test builds they ran a
+# machine of 24 GB out of memory. CI names the last of the chain first.
+lint-bxb_dec-bxb_dec: | lint-bxb_cnp-bxb_cnp
+lint-bxb_top-bxb_top: | lint-bxb_dec-bxb_dec
+
 .PHONY: lint
 lint: $(LINT_TARGETS)
 

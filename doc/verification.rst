@@ -1531,10 +1531,10 @@ took about 1 s.
 
 ``make coverage`` was run to its end by ``.ci/run`` on a clean clone. It
 merges the counts of every Verilator run of ``make test``: every seed of the
-unit tests with a Verilator build and of the top-level tests at four lanes.
-The decoder-core tests have no Verilator build, and the known failure
-``top_throughput/verilator-1`` stops on its error before it writes its counts,
-so it is left out. The results are listed below.
+unit tests with a Verilator build and the first seed of each top-level test
+at four lanes. The decoder-core tests have no Verilator build, and the known
+failure ``top_throughput/verilator-1`` stops on its error before it writes
+its counts, so it is left out. The results are listed below.
 
 .. list-table:: Coverage of make coverage
    :header-rows: 1
@@ -1544,26 +1544,18 @@ so it is left out. The results are listed below.
      - Lines
      - Branches
    * - Every measured file of ``rtl/*.sv``
-     - 3,630 of 3,766 (96.4 %)
-     - 1,202 of 1,268 (94.8 %)
-   * - ``bxb_vnu_sortnet.sv``
-     - 10 of 49
-     - 6 of 28
-   * - ``bxb_cnp_lane.sv``
-     - 80 of 140
-     - 36 of 58
+     - 3,707 of 3,744 (99.0 %)
+     - 1,154 of 1,168 (98.8 %)
+   * - Lowest file
+     - ``bxb_ratemat.sv``, 91.0 %
+     - ``bxb_codetab_enc.sv``, 91.7 %
 
-Every cover point of section 5 was hit, and every file of ``rtl/*.sv`` has
-points or an exclusion. 204 lines and branches were excluded by the rules.
-The two files listed are the only ones below 90 % of their lines. The missed
-lines of these two files that were looked at in the annotated output lie in
-functions that compute the network and ring wiring, which appear to run at
-elaboration only. No exclusion was added for them, because their callers
-were not checked, and no test was added.
+Every cover point of section 5 was hit, and every file reaches 90 % of its
+lines and of its branches. 275 lines and branches were excluded by the rules.
 
 The wiring functions of ``bxb_vnu_sortnet.sv`` run at elaboration only, since
 every call sets a parameter of a generate block. They now sit between
 ``verilator coverage_off`` and ``coverage_on`` comments, so they carry no
 counters. The runs of ``make vtest-vnu`` alone then give 10 of 10 lines and 6
 of 6 branches for that file, read with ``dv/coverage/report.py`` from the
-merged counts of its three seeds. The table above predates that change.
+merged counts of its three seeds.

@@ -294,8 +294,10 @@ off its pin edge (`syn/pnr_macro_pins.tcl`), because its M4 rails end
 
 The runs are listed below. Every run ends with every net routed. The slack
 is the worst of the run at each corner at 2.5 ns, with the SDC unchanged.
-The runs from `ecn` down were made with the same settings through the
-single-run form of `make pnr` before the run list took its present form, and
+The runs from `enc` down were made with the same settings through the
+single-run form of `make pnr` before the run list took its present form
+(vnu_sortnet and intrinsic were made again through the list, with the same
+figures), and
 the proofs of codetab, regs, cnp_dec, cnp_port, sched_write, sched_issue and
 sched_synd were made again on their routed netlists (`make equiv-NAME`) after
 the proof took an open value of the RTL as any value. Before, they gave no

@@ -67,7 +67,10 @@ unit_dir   = $(BUILD)/test/$(1)
 unit_vbuild = $(or $($(1)_VSHARE),$(1))
 unit_vdir   = $(call unit_dir,$(call unit_vbuild,$(1)))/verilator
 unit_scope = $(if $(filter undefined,$(origin $(1)_DUT)),$($(1)_TOP).dut,$($(1)_DUT))
-# Verilator seeds of a test, NAME_VSEEDS where it names fewer than NAME_SEEDS
+# Seeds of a test in each simulator. NAME_SEEDS are all of its seeds, and
+# NAME_PSEEDS and NAME_VSEEDS split them between the simulator and Verilator
+# where set, so that each seed runs once.
+unit_pseeds = $(or $($(1)_PSEEDS),$($(1)_SEEDS))
 unit_vseeds = $(or $($(1)_VSEEDS),$($(1)_SEEDS))
 
 include dv/tb/test.mk
@@ -145,8 +148,8 @@ vbuild-$(1): vgen-$(1) $(VRT_STAMP)
 	  >> $(call unit_dir,$(1))/verilator/build.log 2>&1 \
 	  || echo "FAIL verilator build $(1) ($(call unit_dir,$(1))/verilator/build.log)"; fi
 
-test-$(1): $(foreach seed,$($(1)_SEEDS),prun-$(1)-$(seed))
-	@$(call check_status,$(foreach seed,$($(1)_SEEDS),$(call unit_dir,$(1))/sim-$(seed).status))
+test-$(1): $(foreach seed,$(call unit_pseeds,$(1)),prun-$(1)-$(seed))
+	@$(call check_status,$(foreach seed,$(call unit_pseeds,$(1)),$(call unit_dir,$(1))/sim-$(seed).status))
 
 vtest-$(1): $(foreach seed,$(call unit_vseeds,$(1)),vrun-$(1)-$(seed))
 	@$(call check_status,$(foreach seed,$(call unit_vseeds,$(1)),$(call unit_dir,$(1))/verilator-$(seed).status))
@@ -160,9 +163,9 @@ $(foreach test,$(EXTRA_TESTS),$(eval $(call unit_rules,$(test))))
 # Runs that fail today and are kept, one per line as TEST/RUN with a reason
 KNOWN_FAILURES := dv/known_failures.txt
 
-ALL_RUNS   := $(foreach test,$(UNIT_TESTS),$(foreach seed,$($(test)_SEEDS),prun-$(test)-$(seed)) \
+ALL_RUNS   := $(foreach test,$(UNIT_TESTS),$(foreach seed,$(call unit_pseeds,$(test)),prun-$(test)-$(seed)) \
                 $(foreach seed,$(call unit_vseeds,$(test)),vrun-$(test)-$(seed)))
-ALL_STATUS := $(foreach test,$(UNIT_TESTS),$(foreach seed,$($(test)_SEEDS),$(call unit_dir,$(test))/sim-$(seed).status) \
+ALL_STATUS := $(foreach test,$(UNIT_TESTS),$(foreach seed,$(call unit_pseeds,$(test)),$(call unit_dir,$(test))/sim-$(seed).status) \
                 $(foreach seed,$(call unit_vseeds,$(test)),$(call unit_dir,$(test))/verilator-$(seed).status))
 
 # ============================================================================
@@ -239,14 +242,19 @@ endef
 
 $(foreach build,$(RTL_BUILDS),$(foreach top,$(call build_tops,$(build)),$(eval $(call lint_rules,$(build),$(top)))))
 
-# The Verilator lints of the three largest builds take about 6.5 GB each, so
-# they run one after another; side by side with the test builds they ran a
-# machine of 24 GB out of memory. CI names the last of the chain first.
-lint-bxb_dec-bxb_dec: | lint-bxb_cnp-bxb_cnp
-lint-bxb_top-bxb_top: | lint-bxb_dec-bxb_dec
+# The bxb_top lint reads bxb_dec and bxb_cnp at the configuration of their
+# own builds, so make lint leaves those two builds to it; make
+# lint-bxb_dec-bxb_dec and lint-bxb_cnp-bxb_cnp still run them alone.
+LINT_IN_TOP := lint-bxb_cnp-bxb_cnp lint-bxb_dec-bxb_dec
+
+# The Verilator lint of bxb_top peaks at about 6.5 GB. Where the same make
+# call builds the two largest test models, it waits for their verilation,
+# so that the largest memory users do not run side by side.
+LINT_AFTER := $(patsubst vbuild-%,vgen-%,$(filter vbuild-top_ref_ebn0 vbuild-cnp,$(MAKECMDGOALS)))
+lint-bxb_top-bxb_top: | $(LINT_AFTER)
 
 .PHONY: lint
-lint: $(LINT_TARGETS)
+lint: $(filter-out $(LINT_IN_TOP),$(LINT_TARGETS))
 
 # ============================================================================
 # Elaboration check

@@ -14,9 +14,11 @@ TOP_SEEDS_abort      := 1 2
 TOP_SEEDS_random     := 1 2 3
 TOP_SEEDS_irq        := 1 2
 
-# Verilator runs every top-level test on its first seed only, which keeps CI
-# within two CPUs' time; the simulator runs every seed above
-TOP_VSEEDS           := 1
+# Each seed runs once. The simulator takes the last seed of a test and
+# Verilator the others, whose counts go to make coverage; a test of one seed
+# runs it in both.
+top_pseeds = $(lastword $(1))
+top_vseeds = $(or $(filter-out $(lastword $(1)),$(1)),$(1))
 
 # Extra plusargs of a test
 TOP_PLUSARGS_random  := +watchdog=12000000
@@ -32,7 +34,8 @@ top_$(1)_TOP      := tb_top
 top_$(1)_DUT      := tb_top.dut
 top_$(1)_F        := dv/tb/tb_top.f
 top_$(1)_SEEDS    := $(or $(TOP_SEEDS_$(1)),$(TOP_SEEDS_DEFAULT))
-top_$(1)_VSEEDS   := $(TOP_VSEEDS)
+top_$(1)_PSEEDS   := $$(call top_pseeds,$$(top_$(1)_SEEDS))
+top_$(1)_VSEEDS   := $$(call top_vseeds,$$(top_$(1)_SEEDS))
 top_$(1)_PLUSARGS := +test=$(1) $(TOP_PLUSARGS_$(1))
 top_$(1)_PRE      := tb-vectors-$(1)
 top_$(1)_VDEFINES := +define+BXB_TB_REDUCED

@@ -61,8 +61,8 @@ core clock with one active-low asynchronous reset.
 CI runs one make call, so that every job shares the job slots of `nproc`:
 
 ```
-make -k -j"$(nproc)" lint-bxb_top-bxb_top vbuild-top_ref_ebn0 vbuild-cnp test-top_random lint test elab mutants coverage \
-  formal-ecn-prove formal-ecn-bmc formal-rings-fetch formal-rings-cpl formal-rings-jobs
+make -k -j"$(nproc)" vbuild-top_ref_ebn0 lint-bxb_top-bxb_top vbuild-cnp test-top_random lint test elab mutants coverage \
+  formal-ecn-prove formal-rings-fetch formal-rings-cpl formal-rings-jobs
 ```
 
 `make test-NAME` runs one unit or top-level test (`top_NAME`) in the

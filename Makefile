@@ -28,6 +28,10 @@ include $(sort $(wildcard dv/unit/*/test.mk))
 NPROC            := $(shell nproc 2> /dev/null || echo 2)
 DRY_RUN          := $(findstring n,$(firstword -$(MAKEFLAGS)))
 VERILATOR_GROUPS ?= $(NPROC)
+# The C++ is compiled at -O0 unless NAME_VMAKE says otherwise. A unit test
+# build compiled in a third of its processor time at -O0 against the
+# default -Os, and its runs take a second or two either way.
+VERILATOR_VMAKE  ?= OPT_FAST=-O0
 TB_WAIVERS       := dv/tb_waivers.vlt
 VERILATOR_TEST   := $(VERILATOR) --cc --exe --main --timing --assert -Wall \
                     --x-initial unique --x-assign unique --timescale 1ns/1ps \
@@ -121,30 +125,42 @@ vrun-$(1)-$(2): vbuild-$(call unit_vbuild,$(1)) $($(1)_PRE)
 	$(call record,$(call unit_dir,$(1))/verilator-$(2).log,$(call unit_dir,$(1))/verilator-$(2).status,verilator $(1) seed $(2))
 endef
 
+# $(call vgen_recipe,TEST): Verilator writes the C++ of a test build
+define vgen_recipe
+@mkdir -p $(call unit_dir,$(1))/verilator
+@rm -f $(call unit_dir,$(1))/verilator/sim $(call unit_dir,$(1))/verilator/verilated
+@if [[ -n "$($(1)_VREFUSE)" ]]; then \
+  echo "not built: $($(1)_VREFUSE)" > $(call unit_dir,$(1))/verilator/build.log; \
+  echo "FAIL verilator build $(1): $($(1)_VREFUSE)"; \
+elif $(VERILATOR_TEST) $(VERILATOR_COV) $($(1)_VOPTS) $($(1)_VDEFINES) -f $(call unit_list,$(1)) --top-module $($(1)_TOP) \
+  --Mdir $(call unit_dir,$(1))/verilator/obj -o ../sim \
+  > $(call unit_dir,$(1))/verilator/build.log 2>&1; then \
+  touch $(call unit_dir,$(1))/verilator/verilated; \
+else echo "FAIL verilator build $(1) ($(call unit_dir,$(1))/verilator/build.log)"; fi
+endef
+
 define unit_rules
 .PHONY: test-$(1) vtest-$(1) vgen-$(1) vbuild-$(1)
 $(foreach seed,$($(1)_SEEDS),$(eval $(call seed_rules,$(1),$(seed))))
 
-# Verilation and compile are apart, so that the compile can wait for the
-# shared run-time objects while the C++ is written, and only the runs wait
-# for the vectors of a test. Make runs every recipe line that names $$(MAKE)
-# even under make -n, so the compile line checks DRY_RUN itself.
+# make vgen-NAME only writes the C++. make vbuild-NAME writes it and
+# compiles it in the same job, with the run-time objects made first where
+# no build has made them yet. Make starts a target whose prerequisites were
+# still running only after it has started every other job it can, so a
+# compile that waited for its verilation as a prerequisite started late in
+# CI. The compile runs as a make of its own under this one, and make runs
+# every recipe line that names $$(MAKE) even under make -n, so those lines
+# check DRY_RUN themselves.
 vgen-$(1):
-	@mkdir -p $(call unit_dir,$(1))/verilator
-	@rm -f $(call unit_dir,$(1))/verilator/sim $(call unit_dir,$(1))/verilator/verilated
-	@if [[ -n "$($(1)_VREFUSE)" ]]; then \
-	  echo "not built: $($(1)_VREFUSE)" > $(call unit_dir,$(1))/verilator/build.log; \
-	  echo "FAIL verilator build $(1): $($(1)_VREFUSE)"; \
-	elif $(VERILATOR_TEST) $(VERILATOR_COV) $($(1)_VOPTS) $($(1)_VDEFINES) -f $(call unit_list,$(1)) --top-module $($(1)_TOP) \
-	  --Mdir $(call unit_dir,$(1))/verilator/obj -o ../sim \
-	  > $(call unit_dir,$(1))/verilator/build.log 2>&1; then \
-	  touch $(call unit_dir,$(1))/verilator/verilated; \
-	else echo "FAIL verilator build $(1) ($(call unit_dir,$(1))/verilator/build.log)"; fi
+	$$(call vgen_recipe,$(1))
 
-vbuild-$(1): vgen-$(1) $(VRT_STAMP)
+vbuild-$(1):
+	$$(call vgen_recipe,$(1))
+	@if [[ -z "$(DRY_RUN)" && -f $(call unit_dir,$(1))/verilator/verilated && ! -f $(VRT_STAMP) ]]; then \
+	  mkdir -p $(dir $(VRT_DIR)) && flock $(VRT_DIR).lock $(MAKE) -s --no-print-directory $(VRT_STAMP); fi
 	@if [[ -z "$(DRY_RUN)" && -f $(call unit_dir,$(1))/verilator/verilated ]]; then \
 	  $(call vrt_share,$(call unit_dir,$(1))/verilator/obj,$($(1)_VMAKE)) \
-	  $(MAKE) --no-print-directory -C $(call unit_dir,$(1))/verilator/obj -f V$($(1)_TOP).mk $($(1)_VMAKE) \
+	  $(MAKE) --no-print-directory -C $(call unit_dir,$(1))/verilator/obj -f V$($(1)_TOP).mk $(VERILATOR_VMAKE) $($(1)_VMAKE) \
 	  >> $(call unit_dir,$(1))/verilator/build.log 2>&1 \
 	  || echo "FAIL verilator build $(1) ($(call unit_dir,$(1))/verilator/build.log)"; fi
 
@@ -246,12 +262,6 @@ $(foreach build,$(RTL_BUILDS),$(foreach top,$(call build_tops,$(build)),$(eval $
 # own builds, so make lint leaves those two builds to it; make
 # lint-bxb_dec-bxb_dec and lint-bxb_cnp-bxb_cnp still run them alone.
 LINT_IN_TOP := lint-bxb_cnp-bxb_cnp lint-bxb_dec-bxb_dec
-
-# The Verilator lint of bxb_top peaks at about 6.5 GB. Where the same make
-# call builds the two largest test models, it waits for their verilation,
-# so that the largest memory users do not run side by side.
-LINT_AFTER := $(patsubst vbuild-%,vgen-%,$(filter vbuild-top_ref_ebn0 vbuild-cnp,$(MAKECMDGOALS)))
-lint-bxb_top-bxb_top: | $(LINT_AFTER)
 
 .PHONY: lint
 lint: $(filter-out $(LINT_IN_TOP),$(LINT_TARGETS))

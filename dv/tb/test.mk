@@ -26,8 +26,8 @@ TOP_PLUSARGS_random  := +watchdog=12000000
 # A registered test may name its own file list; the others use dv/unit/NAME/NAME.f
 unit_list = $(or $($(1)_F),dv/unit/$(1)/$(1).f)
 
-# The shared build compiles its C++ at -O1 instead of the default -Os, as
-# the CNP unit test does, where it took a quarter less compile time
+# The shared build compiles its C++ at -O1 rather than the default -O0,
+# because its runs take minutes
 define top_test
 UNIT_TESTS += top_$(1)
 top_$(1)_TOP      := tb_top

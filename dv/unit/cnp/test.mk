@@ -2,6 +2,7 @@ UNIT_TESTS += cnp
 cnp_TOP   := tb_cnp
 cnp_SEEDS := 1 2 3
 
-# The C++ of this model is built at -O1 instead of the default -Os, which
-# takes less compile time and gives a faster run
+# The C++ of this model is built at -O1 rather than the default -O0,
+# because its runs take about a minute; against -Os it took a quarter less
+# compile time
 cnp_VMAKE := OPT_FAST=-O1

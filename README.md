@@ -61,7 +61,7 @@ core clock with one active-low asynchronous reset.
 CI runs one make call, so that every job shares the job slots of `nproc`:
 
 ```
-make -k -j"$(nproc)" vbuild-top_ref_ebn0 lint-bxb_top-bxb_top vbuild-cnp test-top_random lint test elab mutants coverage \
+make -k -j"$(nproc)" vbuild-top_ref_ebn0 vbuild-cnp lint-bxb_top-bxb_top test-top_random lint test elab mutants coverage \
   formal-ecn-prove formal-rings-fetch formal-rings-cpl formal-rings-jobs
 ```
 

@@ -1338,7 +1338,9 @@ The results below were measured by the target named in each row on a shared
      - No property or invariant fails within 16 steps (8 cycles) of reset,
        511 s and 215 s in two runs (``make formal-ecn-bmc``). The slower run
        came close to the time-out of 600 s. Before the clock gates, at 8
-       steps without ``multiclock``, it took 166 s
+       steps without ``multiclock``, it took 166 s. Not run in CI, because
+       it checks the assertions that ``ecn:prove`` proves unbounded, from
+       the same files and script
 
 A cover run of task ``jobs``, with two cover statements added to a copy of
 its wrapper, reached a completion of a ring 1 job at step 16 and a third
@@ -1401,13 +1403,15 @@ runs ``dv/coverage/report.py`` on the result. No second build is made, so in
 CI the target shares its runs with ``make test``. ``VERILATOR_COV=`` on the
 make command line builds without the counters.
 
-Each build is written once by Verilator (``make vgen-NAME``) and its C++ is
-compiled by a make of its own under the calling one (``make vbuild-NAME``),
-so the compile jobs take job slots of ``make -j`` rather than adding to
-them. The C++ is split into as many files of each kind as the
-machine has processors (``VERILATOR_GROUPS``). The run-time objects of
-Verilator are compiled once into ``build/verilator/runtime`` and copied into
-every build with the same settings.
+Each build is written by Verilator and compiled in one job (``make
+vbuild-NAME``, while ``make vgen-NAME`` only writes the C++). The compile is
+a make of its own under the calling one, so its jobs take job slots of
+``make -j`` rather than adding to them. The C++ is split into as many files
+of each kind as the machine has processors (``VERILATOR_GROUPS``) and
+compiled at -O0, the CNP unit and top-level builds at -O1 (section 10.3).
+The run-time objects of Verilator are compiled once into
+``build/verilator/runtime``, by the first build that needs them, and copied
+into every build with the same settings.
 
 A point counts as hit when any instance of it was hit, and a source line
 takes the count of the narrowest block or branch that holds it. The script

@@ -61,9 +61,45 @@ core clock with one active-low asynchronous reset.
 CI runs one make call, so that every job shares the job slots of `nproc`:
 
 ```
-make -k -j"$(nproc)" vbuild-top_ref_ebn0 vbuild-cnp lint-bxb_top-bxb_top test-top_random lint test elab mutants coverage \
+make -k -j"$(nproc)" lint-bxb_top-bxb_top dec-rate-vectors tb-vectors-random tb-vectors dec-vectors codetab-vectors \
+  enc-vectors vbuild-top_ref_ebn0 vbuild-cnp test-top_random lint test elab mutants coverage \
   formal-ecn-prove formal-rings-fetch formal-rings-cpl formal-rings-jobs
 ```
+
+The `bxb_top` lint, which peaks at about 6.5 GB, starts first beside the
+test vectors (at most 1 GB), whose generation takes longer. On two CPUs it
+therefore never runs beside a large Verilator build, whose verilation and
+compile jobs take up to 2.8 GB each. The two largest builds follow, before
+the short jobs.
+
+CI leaves out three runs that other targets cover:
+
+- `make lint` lints the shipped build, `bxb_top`, in full with Verilator and
+  slang, but not the `bxb_cnp` and `bxb_dec` builds alone. The `bxb_top` lint
+  reads their modules at the same configuration (`CFG_DEFAULT`). Only the tag
+  type of `bxb_cnp` differs, an 8-bit vector in its own build and the
+  decoder's group tag in `bxb_top`. `make lint-bxb_cnp-bxb_cnp` and `make
+  lint-bxb_dec-bxb_dec` still lint them alone.
+- `make formal-ecn-bmc` is not run. It reads the same files with the same
+  script, assumptions and assertions as `make formal-ecn-prove`, which proves
+  every one of them unbounded by induction, so the 16-step check finds
+  nothing that the proof does not. `make formal` runs both.
+- Each seed of a top-level test runs in one simulator only. Verilator runs
+  every seed but the last, and its counts go to coverage. The simulator runs
+  the last seed, and a test of one seed runs in both. The unit tests run
+  every seed in both.
+
+The split of the top-level seeds is listed below.
+
+| Test | Simulator | Verilator |
+|---|---|---|
+| `random` | 3 | 1, 2 |
+| `bus_errors`, `reset`, `abort`, `irq` | 2 | 1 |
+| the other twelve | 1 | 1 |
+
+Verilator compiles the C++ of the unit test builds at -O0, and that of the
+CNP unit test and the shared top-level build at -O1 (`VERILATOR_VMAKE` and
+`NAME_VMAKE`), in `nproc` files of each kind (`VERILATOR_GROUPS`).
 
 `make test-NAME` runs one unit or top-level test (`top_NAME`) in the
 simulator and `make vtest-NAME` in Verilator. The Verilator builds count line,
@@ -457,7 +493,8 @@ reports them apart from new failures.
   table gained its row RAM and slot units. The equivalence proofs run outside
   CI.
 - `make formal-ecn-bmc` (16 steps, 8 cycles) took 215 to 511 s on a loaded
-  machine against its 600 s time-out. The proofs read the clock gate's
+  machine against its 600 s time-out, and CI leaves it to `make
+  formal-ecn-prove` (see Running). The proofs read the clock gate's
   latch-and-AND model, not the ASAP7 cell. `p_progress` covers checks whose
   operands are complete at start, and `p_entry_pair` and the step's
   induction invariants run only in the proof. The ring proofs are safety

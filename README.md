@@ -68,7 +68,7 @@ make -k -j"$(nproc)" lint-bxb_top-bxb_top dec-rate-vectors tb-vectors-random tb-
 
 The `bxb_top` lint, which peaks at about 6.5 GB, starts first beside the
 test vectors (at most 1 GB), whose generation takes longer. On two CPUs it
-therefore never runs beside a large Verilator build, whose verilation and
+therefore does not run beside a large Verilator build, whose verilation and
 compile jobs take up to 2.8 GB each. The two largest builds follow, before
 the short jobs.
 
@@ -99,7 +99,8 @@ The split of the top-level seeds is listed below.
 
 Verilator compiles the C++ of the unit test builds at -O0, and that of the
 CNP unit test and the shared top-level build at -O1 (`VERILATOR_VMAKE` and
-`NAME_VMAKE`), in `nproc` files of each kind (`VERILATOR_GROUPS`).
+`NAME_VMAKE`), in `nproc` files of each kind (`VERILATOR_GROUPS`), as measured in
+doc/verification.rst, section 10.3.
 
 `make test-NAME` runs one unit or top-level test (`top_NAME`) in the
 simulator and `make vtest-NAME` in Verilator. The Verilator builds count line,
@@ -128,7 +129,7 @@ beside each.
 | Issue interval at the scheduler, dc = 8, nm 4, 12, 17, 20, 24, 32 in every field that allows them, 63 hazard-free intervals per case | nm+4 | nm+4 in every interval of every case | `make test-dec_rate` |
 | Issue interval at the scheduler, full-credit codes (dc 6 and 7, Z = 16), nm 17 and 32, GF(64) and GF(256) | nm+4 | nm+4 in every hazard-free interval (21, 36) | `make test-dec_rate` |
 | Issue to credit at the scheduler | at most the credits times nm+4 | 62 to 119 cycles against 96 to 180 at dc = 8; five checks in flight once (GF(64), nm 17, dc 7) with 88 cycles against 105 | `make test-dec_rate` |
-| Random regression with decode and encode jobs, aborts, bus errors and code swaps | every job and codeword checked | seeds 1 to 3 pass in the simulator and seed 1 in Verilator, the seed CI runs there (seeds 2 and 3 also passed in Verilator in a full run of this release before they left CI), 18 to 21 codewords per seed, each checked by galois | `make test-top_random`, `make vtest-top_random`, `make vrun-top_random-2` |
+| Random regression with decode and encode jobs, aborts, bus errors and code swaps | every job and codeword checked | seed 3 passes in the simulator and seeds 1 and 2 in Verilator, as CI splits them (seeds 1 and 2 passed in the simulator and seed 3 in Verilator in earlier runs of this release), 18 to 21 codewords per seed, each checked by galois | `make test-top_random`, `make vtest-top_random`, `make vrun-top_random-2` |
 | Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every part | slack ≥ 0 | +38.2 ps (top), +77.8 ps (VNU lane), +54.7 ps (CNP lane) | `make synth` |
 | Every unit alone, ASAP7 slow corner, 2.5 ns, netlist slack with the SDC's port budgets | slack ≥ 0 | +197.5 ps or more in every unit (table below) | `make synth-units` |
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +512.0 ps | `make synth-ecn` |
@@ -137,9 +138,9 @@ beside each.
 | Mutants, 33 rows | every row killed or proved equivalent, at most two waived | 29 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Ring proofs (fetch and completion rings, and the job table between them) | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
 | Elementary step at GF(16), nm = 4: sorted, distinct, within nm+4 cycles | proved | proved, unbounded (induction), with the step's clock gates | `make formal-ecn-prove` |
-| RTL line and branch coverage, with every cover point of the test plan | 90% of lines and of branches in every RTL file, every point hit | 99.0% of lines (3,707 of 3,744) and 98.8% of branches (1,154 of 1,168); every file at 90% or more (lowest: `bxb_ratemat.sv` 91.0% of lines, `bxb_codetab_enc.sv` 91.7% of branches); all 22 cover points hit; 275 lines and branches excluded with their reasons | `make coverage` | `make coverage` |
-| CI time, 8 cores | at most 30 minutes | 39 min 25 s (missed) | `.ci/run` |
-| CI time, two CPUs | at most 100 minutes | not finished at 100 minutes (missed), stopped there with 143 of about 254 runs done | `.ci/run` under `taskset -c 0,1` |
+| RTL line and branch coverage, with every cover point of the test plan | 90% of lines and of branches in every RTL file, every point hit | 99.1% of lines (3,709 of 3,744) and 98.8% of branches (1,154 of 1,168); every file at 90% or more (lowest: `bxb_ratemat.sv` 92.1% of lines, `bxb_codetab_enc.sv` 91.7% of branches); all 22 cover points hit; 275 lines and branches excluded with their reasons | `make coverage` | `make coverage` |
+| CI time, 8 cores | at most 30 minutes | not measured since the cuts of commit 54017c8; 39 min 25 s before them (missed) | `.ci/run` |
+| CI time, two CPUs | at most 100 minutes | 104 min 57 s (missed), passed, on commit 54017c8 with the other six cores loaded (see Known issues) | `.ci/run` under `taskset -c 0,1` |
 | Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack at WC and BC | 22 runs (table below): every net routed and no router DRC violation in any run; every run meets setup and hold at both corners but perm (BC hold −4.1 ps on 263 endpoints, two attempts) | `make pnr`, `make pnr-NAME` |
 | Equivalence of every routed netlist and of the synthesized netlist of every part | proved | all 22 routed netlists proved; of the parts, the VNU lane proved, the top and the CNP lane no answer (listed in the known issues) | `make equiv`, `make equiv-NAME`, `make equiv-synth` |
 | Gate-level test of the synthesized netlist, from X | passes, control outputs known after reset | `top_ref_ebn0` passes on the netlist of the whole block at CFG_REDUCED (4 lanes, 2,354,662 cells) on 3 frames, with every control output known on all 9,465 cycles after reset; the encoder unit test passes on the synthesized and on the routed encoder netlist (82 codewords, outputs known on 11,713 cycles); the 16-lane block was not simulated | `make gls-top`, `make gls-enc` |
@@ -442,24 +443,36 @@ reports them apart from new failures.
   one seed, with zero delay and without message-trace comparison. The
   16-lane netlist (about 8.7 million cells) was not simulated, because
   scaling the 4-lane run gives about 13 to 14 GB.
-- CI does not finish within 100 minutes on two CPUs. A `.ci/run` held to
-  cores 0 and 1 (`taskset -c 0,1`, so `nproc` gave 2) had, at 100 minutes,
-  finished lint, elab and the five proofs, 143 of about 254 simulator and
-  Verilator runs and 23 of 29 mutant runs, and had not reached coverage; it
-  was stopped there. Six Verilator runs of top-level tests that also run in
-  the simulator were dropped before that run, so each top-level test runs
-  once in Verilator (`top_random` seeds 2 and 3, and seed 2 of `top_bus_errors`,
-  `top_reset`, `top_abort` and `top_irq`); coverage still meets its targets
-  from the runs left. On two CPUs the three largest Verilator lints took 471,
-  581 and 568 s, and the top-level Verilator build 202 s to verilate and
-  about 1,450 s of compile in two C++ groups. The run was made on the commit
-  that dropped the seeds, before the lints ran one after another.
-  On the 8-core machine, with nothing else running but two short layout
-  runs on other cores in its last seven minutes, `.ci/run` passed in 39 min
-  25 s against 30. After its first 29 minutes only the chain of the three
-  largest lints was left, which took the last 10 minutes alone. These lints
-  run one after another, because side by side they had run an earlier CI
-  run out of memory.
+- CI misses 100 minutes on two CPUs by about five. `.ci/run` on a fresh
+  clone of commit 54017c8, held to cores 0 and 1 (`taskset -c 0,1`, so
+  `nproc` gave 2) with an empty HOME, passed in 104 min 57 s: 231 runs
+  passed, none failed, the 5 listed known failures, coverage, four proofs
+  and 29 killed mutants. It took 11,167 s of user and 321 s of system
+  processor time (182% of two CPUs), and the sampled memory of its processes
+  peaked at 7.4 GB, with the `bxb_top` lint beside the vectors. The other
+  six cores ran layouts, proofs and a simulator soak throughout (load
+  average 5 to 27), so the time on an idle machine may differ. The
+  processor time per kind of job is listed below.
+
+  | Jobs | Processor time |
+  |---|---|
+  | Simulator runs of top-level tests (17) | 2,119 s |
+  | Verilator runs of top-level tests (18) | 2,018 s |
+  | Top-level Verilator build (196 s verilation, 1,400 s compile at -O1) | 1,596 s |
+  | Test vectors | 1,020 s |
+  | CNP Verilator build | 1,002 s |
+  | Other Verilator builds, at -O0 | 903 s |
+  | Unit test runs, simulator and Verilator | 1,324 s |
+  | `bxb_top` lint, Verilator and slang | 633 s |
+  | Mutants | 545 s |
+  | Other lints, elab, proofs, model tests | 282 s |
+
+  The CNP unit test runs for 35 to 50 s a seed in the simulator and 128 to
+  181 s in Verilator. Its Verilator counts of seed 3 alone gave the same
+  merged coverage (3,709 lines and 1,154 branches, every point hit), so
+  running seeds 1 and 2 in the simulator only would save about 300 s of
+  processor time, which was not measured in a CI run. The 8-core time was
+  not measured after these changes.
 - Verilator 5.052 counts no `if` arm that ends in a `return` inside a
   function. Three such arms, in `bxb_msgmem.sv` and `bxb_cnp_dec.sv`, are
   excluded from coverage with that reason, which drops their other arm as

@@ -442,12 +442,13 @@ elapsed       = echo "$(1) $$(( $$(date +%s) - start ))" >> $(PNR_BUILD)/$(2)/ti
 pnr_settings  = $(foreach field,$(filter-out $(1).top $(1).files $(1).wrap $(1).off_track,$(filter $(1).%,$(.VARIABLES))),$(patsubst $(1).%,%,$(field))='$($(field))') \
                 $(if $($(1).off_track),$(PNR_OFF_TRACK))
 
-# Every run, one at a time, then the table, which fails on any run that
-# left no reports or missed a bound
+# Every run, then the table, which fails on any run that left no reports or
+# missed a bound. The runs are independent, so make -j lays out several at
+# once, each with PNR_CORES threads.
 .PHONY: pnr pnr-table equiv
 pnr:
-	@for run in $(PNR_RUNS); do $(MAKE) --no-print-directory pnr-$$run; done; \
-	$(MAKE) --no-print-directory pnr-table
+	@rc=0; $(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_RUNS)) || rc=1; \
+	$(MAKE) --no-print-directory pnr-table || rc=1; exit $$rc
 
 # The table of the runs as they stand, without running them
 pnr-table:
@@ -477,8 +478,8 @@ pnr-%:
 # Proof of every routed netlist against the RTL of its run, then of the
 # synthesized netlist of every part of make synth
 equiv:
-	@bad=0; for run in $(PNR_RUNS); do $(MAKE) --no-print-directory equiv-$$run || bad=1; done; \
-	$(MAKE) --no-print-directory equiv-synth || bad=1; exit $$bad
+	@rc=0; $(MAKE) --no-print-directory -k $(addprefix equiv-,$(PNR_RUNS)) || rc=1; \
+	$(MAKE) --no-print-directory equiv-synth || rc=1; exit $$rc
 
 equiv-%:
 	@$(call pnr_check_run,$*)

@@ -273,7 +273,8 @@ The timing changes of this release are listed below.
 The layout runs are listed in `syn/pnr_runs.mk`, one block each. `make
 pnr-NAME` synthesizes the run's top, lays it out with the stock flow from
 `syn/config.mk` and `syn/bxb.sdc`, proves the routed netlist equal to its RTL
-and prints the run's row. `make pnr` runs every run and prints the table, and
+and prints the run's row. `make pnr` runs every run and prints the table (`make -jN pnr`
+lays out N runs at once), and
 `syn/pnr_summary.py` fails on a missing report, figure or verdict. A run
 at a reduced size reads a wrapper from `syn/layout/` that only sets the
 unit's configuration to `CFG_LAYOUT` (4 lanes, nm up to 16, every other limit

@@ -156,3 +156,13 @@ msgmem.top                 = bxb_lay_msgmem
 msgmem.files               = rtl/bxb_dec.f
 msgmem.wrap                = syn/layout/bxb_lay_msgmem.sv
 msgmem.POST_MACRO_PLACE_TCL = $(abspath syn/pnr_macro_pins.tcl)
+
+# ----------------------------------------------------------------------------
+# Reset synchronizer
+# ----------------------------------------------------------------------------
+# Two flops and three ports, so the die is set by the power grid, not by
+# the cells
+PNR_RUNS                  += rst_sync
+rst_sync.top               = bxb_rst_sync
+rst_sync.files             = rtl/bxb_top.f
+rst_sync.CORE_UTILIZATION  = 1

@@ -140,11 +140,16 @@ intrinsic.top              = bxb_lay_intrinsic
 intrinsic.files            = rtl/bxb_intrinsic.f
 intrinsic.wrap             = syn/layout/bxb_lay_intrinsic.sv
 
+# 9,084 ports set the die, and the clock tree across it outruns the input
+# hold budget. The last hold repair times estimated wires, and the routed
+# ones took up to 14 ps of BC hold from ends repaired to 0, so this run
+# repairs hold to 15 ps (the unit is ps) at both corners.
 PNR_RUNS                  += perm
 perm.top                   = bxb_lay_perm
 perm.files                 = rtl/bxb_dec.f
 perm.wrap                  = syn/layout/bxb_lay_perm.sv
 perm.CORE_UTILIZATION      = 5
+perm.HOLD_SLACK_MARGIN     = 15
 
 PNR_RUNS                  += vnu_lane
 vnu_lane.top               = bxb_lay_vnu_lane

@@ -104,19 +104,19 @@ beside each.
 | RTL line and branch coverage, with every cover point of the test plan | 90% of lines and of branches in every RTL file, every point hit | 99.0% of lines (3,707 of 3,744) and 98.8% of branches (1,154 of 1,168); every file at 90% or more (lowest: `bxb_ratemat.sv` 91.0% of lines, `bxb_codetab_enc.sv` 91.7% of branches); all 22 cover points hit; 275 lines and branches excluded with their reasons | `make coverage` | `make coverage` |
 | CI time, 8 cores | at most 30 minutes | 39 min 25 s (missed) | `.ci/run` |
 | CI time, two CPUs | at most 100 minutes | not finished at 100 minutes (missed), stopped there with 143 of about 254 runs done | `.ci/run` under `taskset -c 0,1` |
-| Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack at WC and BC | 22 runs (table below): every net routed and no router DRC violation in any run; every run meets setup and hold at both corners but perm (BC hold −4.1 ps on 263 endpoints, two attempts) | `make pnr`, `make pnr-NAME` |
+| Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack at WC and BC | 22 runs (table below): every net routed and no router DRC violation in any run; every run meets setup and hold at both corners, perm with its 15 ps hold margin (BC hold +10.9 ps) | `make pnr`, `make pnr-NAME` |
 | Equivalence of every routed netlist and of the synthesized netlist of every part | proved | all 22 routed netlists proved; of the parts, the VNU lane proved, the top and the CNP lane no answer (listed in the known issues) | `make equiv`, `make equiv-NAME`, `make equiv-synth` |
 | Gate-level test of the synthesized netlist, from X | passes, control outputs known after reset | `top_ref_ebn0` passes on the netlist of the whole block at CFG_REDUCED (4 lanes, 2,354,662 cells) on 3 frames, with every control output known on all 9,465 cycles after reset; the encoder unit test passes on the synthesized and on the routed encoder netlist (82 codewords, outputs known on 11,713 cycles); the 16-lane block was not simulated | `make gls-top`, `make gls-enc` |
 
 The encoder, CNP and VNU figures of the unit tests were measured again after
 the changes of this release and are unchanged. The block is not marked
 release 1.0, because it does not yet pass the layout sign-off a release
-needs. The perm run misses hold at the fast corner by 4.1 ps, bxb_top,
-bxb_dec and a whole CNP lane lie in no layout run, the synthesized top part
-and CNP lane are not proved equal to their RTL, and `make pnr` and `make
-equiv` were not run end to end through the run list (each run was made on
-its own). No data corruption or hang is known. The `VERSION` register reads
-0x00010000 (1.0), the version the release will carry.
+needs. bxb_top, bxb_dec and a whole CNP lane lie in no layout run, the
+synthesized top part and CNP lane are not proved equal to their RTL, and
+`make pnr` and `make equiv` were not run end to end through the run list
+(each run was made on its own). No data corruption or hang is known. The
+`VERSION` register reads 0x00010000 (1.0), the version the release will
+carry.
 
 The load and decode cycles of every test code at nm 4, 16 and 32 are listed
 below, as measured by `make load-rate` in the simulator at the full
@@ -294,10 +294,14 @@ off its pin edge (`syn/pnr_macro_pins.tcl`), because its M4 rails end
 
 The runs are listed below. Every run ends with every net routed. The slack
 is the worst of the run at each corner at 2.5 ns, with the SDC unchanged.
-The runs from `enc` down were made with the same settings through the
+Hold is repaired after the clock tree and on global routes at both corners,
+to 0 ps in every run but perm, which repairs to 15 ps
+(`perm.HOLD_SLACK_MARGIN`). The routed wires of its port-bound die take a
+few ps of fast-corner hold after the last repair, which sees estimated wires
+only. The runs from `enc` down were made with the same settings through the
 single-run form of `make pnr` before the run list took its present form
 (vnu_sortnet and intrinsic were made again through the list, with the same
-figures), and
+figures), perm was made again through the list with its hold margin, and
 the proofs of codetab, regs, cnp_dec, cnp_port, sched_write, sched_issue and
 sched_synd were made again on their routed netlists (`make equiv-NAME`) after
 the proof took an open value of the RTL as any value. Before, they gave no
@@ -324,16 +328,17 @@ answer within 1,200 s; after, each took under 51 s.
 | sched_table | bxb_sched_table | full, 4% | 49,413 | 0 | 316.50 × 316.50 | +969.1 / +60.4 | +1,359.4 / +17.2 | 0 | proved |
 | sched_synd | bxb_sched_synd | full, 40% | 68,117 | 0 | 153.00 × 153.00 | +1,127.9 / +33.9 | +1,437.7 / +11.9 | 0 | proved |
 | intrinsic | bxb_lay_intrinsic | CFG_LAYOUT, 40% | 22,178 | 0 | 87.27 × 87.27 | +1,105.5 / +27.9 | +1,416.9 / +1.4 | 0 | proved |
-| perm | bxb_lay_perm | CFG_LAYOUT, 5% | 70,643 | 0 | 319.13 × 319.13 | +921.6 / +23.6 | +1,364.2 / **−4.1** | 0 | proved |
+| perm | bxb_lay_perm | CFG_LAYOUT, 5%, hold margin 15 ps | 70,660 | 0 | 319.13 × 319.13 | +922.5 / +50.4 | +1,364.8 / +10.9 | 0 | proved |
 | vnu_lane | bxb_lay_vnu_lane | CFG_LAYOUT, 40% | 46,540 | 0 | 117.14 × 117.14 | +370.6 / +23.9 | +1,068.2 / +2.1 | 0 | proved |
 | msgmem | bxb_lay_msgmem | CFG_LAYOUT, 40%, M5 off the pin edges | 105,472 | 108 fakeregfile_128x64 | 317.24 × 317.24 | +318.6 / +86.6 | +979.7 / +31.5 | 0 | proved |
 
 Utilization is set from the port count where it is low, at about 6 pins per
 µm of die edge. The run times lay between 1.6 minutes (load) and 23 minutes
-of flow (codetab) on two cores. No run covers bxb_top, bxb_dec,
-bxb_dec_path, bxb_sched, bxb_vnu, bxb_cnp and bxb_cnp_lane as a whole. The
-router refuses a black box without an abstract view, so these levels, which
-hold little logic of their own, cannot be laid out around their lanes.
+of flow (codetab) on two cores, and perm took 9.1 minutes of flow on three.
+No run covers bxb_top, bxb_dec, bxb_dec_path, bxb_sched, bxb_vnu, bxb_cnp and
+bxb_cnp_lane as a whole. The router refuses a black box without an abstract
+view, so these levels, which hold little logic of their own, cannot be laid
+out around their lanes.
 
 `make equiv-synth` proves the synthesized netlist of each part of `make
 synth` (VNU lane, top with the lanes as black boxes, CNP lane) equal to its
@@ -383,10 +388,16 @@ reports them apart from new failures.
 - The block is not laid out whole, and bxb_top, bxb_dec, bxb_dec_path,
   bxb_sched, bxb_vnu, bxb_cnp and bxb_cnp_lane lie in no layout run as a
   whole (see Layout, equivalence and gate level).
-- The perm run at `CFG_LAYOUT` misses hold at the fast corner by 4.1 ps on
-  263 endpoints after two attempts (−13.8 ps at 3% utilization). Its 9,084
-  ports need a 319 µm die, and the clock tree across it outruns the input
-  hold budget of 0.15 of the period.
+- The perm run at `CFG_LAYOUT` meets hold at the fast corner only with its
+  15 ps repair margin, and 16,450 of its 70,660 cells are hold buffers. Its
+  9,084 ports need a 319 µm die, and the clock tree across it (up to 364 ps
+  at WC) outruns the input hold budget of 0.15 of the period. With a repair
+  margin of 0 it missed BC hold by 4.1 ps (−13.8 ps at 3% utilization).
+- A 15 ps hold margin for every run, tried in `syn/config.mk`, left codetab
+  with 1,296 router violations at its register-file pins (`make
+  pnr-codetab`), which routes clean without it, so the margin is set for perm
+  alone. With that margin `make pnr-NAME` met timing in vnu_sortnet,
+  intrinsic and vnu_lane (BC hold +15.7, +13.1 and +10.9 ps).
 - Of the synthesized parts only the VNU lane is proved equal to its RTL.
   The top part ran out of the proof's 10 GB budget, and the CNP lane proof
   gave no answer in 1,200 s, stopping on the clock-gate cells of its ring

@@ -76,6 +76,18 @@ high and returns U on ``out_valid`` a fixed number of cycles later
 type ``tag_t`` travels with every beat. It accepts a message every ceil(nm/16)
 cycles and has no backpressure.
 
+``bxb_vnu`` contains only instances and wiring. Its modules are listed below.
+
+.. table:: VNU modules
+
+   ================  ===========  ================================================
+   Module            Instances    Contents
+   ================  ===========  ================================================
+   bxb_vnu_lane      16           candidates, merge and union networks, output
+   bxb_vnu_sortnet   2 per lane   odd-even merge sort of 64 keys
+   bxb_vnu_tags      1            valid line and gated tag banks
+   ================  ===========  ================================================
+
 Each lane forms the candidates of V1 against V2, sorts them in a merge
 network, keeps the nm smallest, forms the union of that list with the
 intrinsic list and selects the nm smallest in a union network. Both networks
@@ -107,8 +119,8 @@ stage, merged list, output beat and tail) is clocked through its own
 ``bxb_clk_gate``, enabled by the valid that enters the bank. The valid bits
 and the local copy of the mode stay on the free clock with their reset. Data
 outside a valid beat therefore holds its last value, and ``out_msg`` is
-defined only with ``out_valid``. The tag line of ``bxb_vnu`` has one gate per
-stage in the same way.
+defined only with ``out_valid``. The tag line (``bxb_vnu_tags``) has one gate
+per stage in the same way.
 
 2.2 CNP
 -------

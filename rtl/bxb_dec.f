@@ -19,6 +19,7 @@ rtl/bxb_sched_frame.sv
 rtl/bxb_sched.sv
 rtl/bxb_vnu_sortnet.sv
 rtl/bxb_vnu_lane.sv
+rtl/bxb_vnu_tags.sv
 rtl/bxb_vnu.sv
 rtl/bxb_ecn.sv
 rtl/bxb_cnp_ring.sv

@@ -39,6 +39,7 @@ rtl/bxb_cnp_port.sv
 rtl/bxb_cnp_lane.sv
 rtl/bxb_cnp.sv
 rtl/bxb_vnu_lane.sv
+rtl/bxb_vnu_tags.sv
 rtl/bxb_vnu.sv
 rtl/bxb_perm_shift.sv
 rtl/bxb_perm_matrix.sv

@@ -156,3 +156,11 @@ msgmem.top                 = bxb_lay_msgmem
 msgmem.files               = rtl/bxb_dec.f
 msgmem.wrap                = syn/layout/bxb_lay_msgmem.sv
 msgmem.POST_MACRO_PLACE_TCL = $(abspath syn/pnr_macro_pins.tcl)
+
+# ----------------------------------------------------------------------------
+# VNU tag delay line, with the tag of the decoder
+# ----------------------------------------------------------------------------
+PNR_RUNS                  += vnu_tags
+vnu_tags.top               = bxb_lay_vnu_tags
+vnu_tags.files             = rtl/bxb_dec.f
+vnu_tags.wrap              = syn/layout/bxb_lay_vnu_tags.sv

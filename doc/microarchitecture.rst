@@ -133,6 +133,22 @@ pulse) when the last output beat of a check has left. Outputs leave with
 valid/ready, all lanes aligned, checks in input order, the ports of one check
 in any order and the beats of one port consecutive.
 
+``bxb_cnp`` contains only instances and wiring. Its modules are listed below.
+
+.. table:: CNP modules
+
+   ============  ============  ======================================================
+   Module        Instances     Contents
+   ============  ============  ======================================================
+   bxb_cnp_ctl   1             check table, block allocation, output order, output
+                               register (port, tag, first, last) and credit
+   bxb_cnp_lane  16            rings, steps and decision units of one lane
+   bxb_cnp_ring  26 per lane   ring of one message (section 2.3)
+   bxb_ecn       18 per lane   elementary step
+   bxb_cnp_port  8 per lane    output stage of one port
+   bxb_cnp_dec   1 per port    decision unit of the port
+   ============  ============  ======================================================
+
 2.3 CNP rings
 -------------
 
@@ -267,10 +283,10 @@ the row by the offset of the block inside it in steps of four entries, the
 smallest block. Entries past the count of the message are set to zero in
 every port before the port is chosen. The lane registers the chosen beat
 (count, entries and decision) when ``out_load`` is high. That register is
-part of the output register of ``bxb_cnp``, which keeps only the port, tag,
-``first`` and ``last`` beside it, so no cycle is added. The lane reports the
-decision state of every port and slot (``out_ready``, one word of ports per
-slot), and ``bxb_cnp`` selects the slot itself. No lane output depends on
+part of the output register of ``bxb_cnp``, whose port, tag, ``first`` and
+``last`` are held in ``bxb_cnp_ctl``, so no cycle is added. The lane reports
+the decision state of every port and slot (``out_ready``, one word of ports
+per slot), and ``bxb_cnp_ctl`` selects the slot. No lane output depends on
 ``out_slot``, ``out_port`` or ``out_beat`` without a register between.
 
 2.3.4 Credits

@@ -1444,7 +1444,8 @@ line with its reason. They are given below.
    * - ``bxb_gf_tables_pkg.sv``, ``bxb_offset_table_pkg.sv`` may hold no
        point
      - Packages of constant tables without statements
-   * - ``bxb_top.sv``, ``bxb_dec.sv``, ``bxb_sched.sv`` may hold no point
+   * - ``bxb_top.sv``, ``bxb_dec.sv``, ``bxb_sched.sv``, ``bxb_vnu.sv``,
+       ``bxb_cnp.sv`` may hold no point
      - Instances and continuous assignments only, which line coverage does
        not count
    * - ``bxb_pkg.sv``, ``bxb_host_pkg.sv``, ``bxb_enc_pkg.sv``,

@@ -6,4 +6,5 @@ rtl/bxb_cnp_ring.sv
 rtl/bxb_cnp_dec.sv
 rtl/bxb_cnp_port.sv
 rtl/bxb_cnp_lane.sv
+rtl/bxb_cnp_ctl.sv
 rtl/bxb_cnp.sv

@@ -26,6 +26,7 @@ rtl/bxb_cnp_ring.sv
 rtl/bxb_cnp_dec.sv
 rtl/bxb_cnp_port.sv
 rtl/bxb_cnp_lane.sv
+rtl/bxb_cnp_ctl.sv
 rtl/bxb_cnp.sv
 rtl/bxb_dec_path.sv
 rtl/bxb_dec.sv

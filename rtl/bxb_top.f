@@ -37,6 +37,7 @@ rtl/bxb_cnp_ring.sv
 rtl/bxb_cnp_dec.sv
 rtl/bxb_cnp_port.sv
 rtl/bxb_cnp_lane.sv
+rtl/bxb_cnp_ctl.sv
 rtl/bxb_cnp.sv
 rtl/bxb_vnu_lane.sv
 rtl/bxb_vnu_tags.sv

@@ -95,6 +95,14 @@ cnp_port.top               = bxb_cnp_port
 cnp_port.files             = rtl/bxb_cnp.f
 cnp_port.CORE_UTILIZATION  = 2
 
+# Check table, block allocation and output order of the CNP, with the tag of
+# the decoder. Its 2,096 ports are mostly the lanes' ready flags.
+PNR_RUNS                  += cnp_ctl
+cnp_ctl.top                = bxb_lay_cnp_ctl
+cnp_ctl.files              = rtl/bxb_dec.f
+cnp_ctl.wrap               = syn/layout/bxb_lay_cnp_ctl.sv
+cnp_ctl.CORE_UTILIZATION   = 7
+
 # ----------------------------------------------------------------------------
 # Scheduler submodules
 # ----------------------------------------------------------------------------

@@ -8,6 +8,7 @@ rtl/bxb_cnp_ring.sv
 rtl/bxb_cnp_dec.sv
 rtl/bxb_cnp_port.sv
 rtl/bxb_cnp_lane.sv
+rtl/bxb_cnp_ctl.sv
 rtl/bxb_cnp.sv
 dv/common/bxb_tb_ecn_ref_pkg.sv
 dv/unit/cnp/tb_cnp.sv

@@ -19,12 +19,14 @@ rtl/bxb_sched_frame.sv
 rtl/bxb_sched.sv
 rtl/bxb_vnu_sortnet.sv
 rtl/bxb_vnu_lane.sv
+rtl/bxb_vnu_tags.sv
 rtl/bxb_vnu.sv
 rtl/bxb_ecn.sv
 rtl/bxb_cnp_ring.sv
 rtl/bxb_cnp_dec.sv
 rtl/bxb_cnp_port.sv
 rtl/bxb_cnp_lane.sv
+rtl/bxb_cnp_ctl.sv
 rtl/bxb_cnp.sv
 rtl/bxb_dec_path.sv
 rtl/bxb_dec.sv

@@ -29,7 +29,7 @@ BXB_MACROS := $(sort $(shell grep -o -h -E '\b(fakeram7|fakeregfile)_[0-9]+x[0-9
 export ADDITIONAL_LEFS  = $(foreach macro,$(BXB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(BXB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO ?= 2 2
-export POST_MACRO_PLACE_TCL = $(abspath $(BXB_SYN_DIR)/macro_pins.tcl)
+export POST_MACRO_PLACE_TCL = $(abspath $(BXB_SYN_DIR)/pnr_macro_pins.tcl)
 export GDS_ALLOW_EMPTY  = fake.*
 
 # ----------------------------------------------------------------------------

@@ -46,24 +46,19 @@ codetab.MACRO_PLACE_HALO   = 8 4
 # ----------------------------------------------------------------------------
 # bxb_regs, with bxb_codetab inside
 # ----------------------------------------------------------------------------
-# The register files of bxb_codetab with the same clearance, and the router
-# free to leave the tracks to reach their pins
+# The register files of bxb_codetab with the same clearance
 PNR_RUNS                  += regs
 regs.top                   = bxb_regs
 regs.files                 = rtl/bxb_top.f
 regs.CORE_UTILIZATION      = 25
 regs.MACRO_PLACE_HALO      = 8 4
-regs.off_track             = 1
 
 # ----------------------------------------------------------------------------
 # bxb_enc
 # ----------------------------------------------------------------------------
-# The M4 rails of a fakeregfile_128x64 end 0.024 um past its pins, so a via
-# dropped on a pin from M5 breaks M4 spacing. M5 is kept off the pin edges.
 PNR_RUNS                  += enc
 enc.top                    = bxb_enc
 enc.files                  = rtl/bxb_enc.f
-enc.POST_MACRO_PLACE_TCL   = $(abspath syn/pnr_macro_pins.tcl)
 
 # ----------------------------------------------------------------------------
 # Elementary step and VNU sort network
@@ -168,7 +163,6 @@ PNR_RUNS                  += msgmem
 msgmem.top                 = bxb_lay_msgmem
 msgmem.files               = rtl/bxb_dec.f
 msgmem.wrap                = syn/layout/bxb_lay_msgmem.sv
-msgmem.POST_MACRO_PLACE_TCL = $(abspath syn/pnr_macro_pins.tcl)
 
 # ----------------------------------------------------------------------------
 # VNU tag delay line, with the tag of the decoder

@@ -287,11 +287,12 @@ credit loop and do not shrink with the lanes or nm. So the CNP lane is laid
 out as its submodules (decision unit, ring, port, elementary step), the
 scheduler as its seven submodules (it holds 101,481 cells even at
 `CFG_LAYOUT`), and the intrinsic, permutation, message-memory and VNU-lane
-units at `CFG_LAYOUT`. A register-file macro is moved after placement so
-that its pins lie between the M5 tracks and on the M4 tracks
-(`syn/macro_pins.tcl`), or, in the encoder and message memory, M5 is kept
-off its pin edge (`syn/pnr_macro_pins.tcl`), because its M4 rails end
-0.024 µm past the pins.
+units at `CFG_LAYOUT`. After macro placement, M5 is blocked over a strip
+along the pin edge of every register-file macro, 0.1 µm wider than the pin
+column on each side (`syn/pnr_macro_pins.tcl`), and the router reaches the
+pins along M4. The macro's own M4 rails end 0.024 µm past its pins, and the
+M4 pad of a via dropped onto a pin from M5 would come closer to a rail than
+the spacing rule allows.
 
 The runs are listed below. Every run ends with every net routed. The slack
 is the worst of the run at each corner at 2.5 ns, with the SDC unchanged.
@@ -299,23 +300,25 @@ Hold is repaired after the clock tree and on global routes at both corners,
 to 0 ps in every run but perm, which repairs to 15 ps
 (`perm.HOLD_SLACK_MARGIN`). The routed wires of its port-bound die take a
 few ps of fast-corner hold after the last repair, which sees estimated wires
-only. The runs from `enc` down were made with the same settings through the
-single-run form of `make pnr` before the run list took its present form
-(vnu_sortnet and intrinsic were made again through the list, with the same
-figures), perm was made again through the list with its hold margin, and
-the proofs of codetab, regs, cnp_dec, cnp_port, sched_write, sched_issue and
-sched_synd were made again on their routed netlists (`make equiv-NAME`) after
-the proof took an open value of the RTL as any value. Before, they gave no
-answer within 1,200 s; after, each took under 51 s.
+only. The five runs that hold register files (dma, codetab, regs, enc and
+msgmem) were made again through the list with the M5 strip, each by `make
+pnr-NAME`. The other runs from `ecn` down were made with the same settings
+through the single-run form of `make pnr` before the run list took its
+present form (vnu_sortnet and intrinsic were made again through the list,
+with the same figures), perm was made again through the list with its hold
+margin, and the proofs of cnp_dec, cnp_port, sched_write, sched_issue and
+sched_synd were made again on their routed netlists (`make equiv-NAME`)
+after the proof took an open value of the RTL as any value. Before, they
+gave no answer within 1,200 s; after, each took under 51 s.
 
 | Run | Top | Configuration | Cells | Macros | Die (µm) | WC setup / hold (ps) | BC setup / hold (ps) | Router DRC | Routed netlist equal to RTL |
 |---|---|---|---:|---|---|---|---|---:|---|
 | load | bxb_load | full, utilization 15% | 2,795 | 0 | 43.85 × 43.85 | +746.8 / +73.1 | +849.1 / +24.0 | 0 | proved |
 | ratemat | bxb_ratemat | full, 40% | 10,213 | 0 | 57.04 × 57.04 | +858.4 / +54.8 | +906.1 / +13.8 | 0 | proved |
-| dma | bxb_dma | full, 40% | 20,932 | 3 fakeregfile_128x64 | 92.88 × 92.88 | +566.2 / +55.0 | +898.5 / +14.2 | 0 | proved |
-| codetab | bxb_codetab | full, 25%, halo 8 × 4 µm | 51,111 | 42 fakeregfile_128x64 | 259.34 × 259.34 | +406.7 / +53.6 | +681.8 / +3.8 | 0 | proved |
-| regs | bxb_regs with bxb_codetab | full, 25%, halo 8 × 4 µm, router off the tracks at pins | 72,550 | 42 fakeregfile_128x64 | 280.94 × 280.94 | +639.4 / +37.2 | +868.3 / +7.7 | 0 | proved |
-| enc | bxb_enc | full, 40%, M5 off the pin edges | 59,164 | 4 fakeregfile_128x64 | 150.23 × 150.23 | +763.3 / +53.3 | +861.5 / +13.3 | 0 | proved |
+| dma | bxb_dma | full, 40% | 21,135 | 3 fakeregfile_128x64 | 92.88 × 92.88 | +564.7 / +54.9 | +901.4 / +14.0 | 0 | proved |
+| codetab | bxb_codetab | full, 25%, halo 8 × 4 µm | 50,737 | 42 fakeregfile_128x64 | 259.34 × 259.34 | +428.9 / +57.8 | +684.1 / +7.0 | 0 | proved |
+| regs | bxb_regs with bxb_codetab | full, 25%, halo 8 × 4 µm | 72,243 | 42 fakeregfile_128x64 | 280.94 × 280.94 | +664.2 / +34.1 | +868.0 / +3.7 | 0 | proved |
+| enc | bxb_enc | full, 40% | 59,164 | 4 fakeregfile_128x64 | 150.23 × 150.23 | +763.3 / +53.3 | +861.5 / +13.3 | 0 | proved |
 | ecn | bxb_ecn | full, 40% | 4,962 | 0 | 43.06 × 43.06 | +571.7 / +41.8 | +771.4 / +12.0 | 0 | proved |
 | vnu_sortnet | bxb_vnu_sortnet | module defaults, 40% | 1,140 | 0 | 20.34 × 20.34 | +385.9 / +31.8 | +1,055.2 / +2.3 | 0 | proved |
 | cnp_dec | bxb_cnp_dec | full, 7% | 7,929 | 0 | 91.53 × 91.53 | +366.8 / +63.9 | +688.8 / +18.5 | 0 | proved |
@@ -331,11 +334,14 @@ answer within 1,200 s; after, each took under 51 s.
 | intrinsic | bxb_lay_intrinsic | CFG_LAYOUT, 40% | 22,178 | 0 | 87.27 × 87.27 | +1,105.5 / +27.9 | +1,416.9 / +1.4 | 0 | proved |
 | perm | bxb_lay_perm | CFG_LAYOUT, 5%, hold margin 15 ps | 70,660 | 0 | 319.13 × 319.13 | +922.5 / +50.4 | +1,364.8 / +10.9 | 0 | proved |
 | vnu_lane | bxb_lay_vnu_lane | CFG_LAYOUT, 40% | 46,540 | 0 | 117.14 × 117.14 | +370.6 / +23.9 | +1,068.2 / +2.1 | 0 | proved |
-| msgmem | bxb_lay_msgmem | CFG_LAYOUT, 40%, M5 off the pin edges | 105,472 | 108 fakeregfile_128x64 | 317.24 × 317.24 | +318.6 / +86.6 | +979.7 / +31.5 | 0 | proved |
+| msgmem | bxb_lay_msgmem | CFG_LAYOUT, 40% | 105,472 | 108 fakeregfile_128x64 | 317.24 × 317.24 | +318.6 / +86.6 | +979.7 / +31.5 | 0 | proved |
 
 Utilization is set from the port count where it is low, at about 6 pins per
-µm of die edge. The run times lay between 1.6 minutes (load) and 23 minutes
-of flow (codetab) on two cores, and perm took 9.1 minutes of flow on three.
+µm of die edge. The runs made before the M5 strip took between 1.6 minutes
+(load) and 23 minutes of flow (codetab, then with its macros moved) on two
+cores, and perm took 9.1 minutes of flow on three. With the strip, the five
+register-file runs took between 3.0 minutes (dma) and 17.4 minutes (msgmem)
+of flow on two cores, and codetab took 7.1.
 No run covers bxb_top, bxb_dec, bxb_dec_path, bxb_sched, bxb_vnu, bxb_cnp and
 bxb_cnp_lane as a whole. The router refuses a black box without an abstract
 view, so these levels, which hold little logic of their own, cannot be laid
@@ -398,7 +404,9 @@ reports them apart from new failures.
   with 1,296 router violations at its register-file pins (`make
   pnr-codetab`), which routes clean without it, so the margin is set for perm
   alone. With that margin `make pnr-NAME` met timing in vnu_sortnet,
-  intrinsic and vnu_lane (BC hold +15.7, +13.1 and +10.9 ps).
+  intrinsic and vnu_lane (BC hold +15.7, +13.1 and +10.9 ps). The codetab
+  run still moved its register files onto the track pattern, and the margin
+  was not tried again with the M5 strip.
 - Of the synthesized parts only the VNU lane is proved equal to its RTL.
   The top part ran out of the proof's 10 GB budget, and the CNP lane proof
   gave no answer in 1,200 s, stopping on the clock-gate cells of its ring

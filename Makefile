@@ -437,10 +437,8 @@ pnr_files     = $(if $($(1).wrap),$(PNR_BUILD)/$(1)/files.f,$($(1).files))
 pnr_check_run = [[ -n "$(filter $(1),$(PNR_RUNS))" ]] || { echo "layout: no run $(1) in syn/pnr_runs.mk"; exit 1; }
 elapsed       = echo "$(1) $$(( $$(date +%s) - start ))" >> $(PNR_BUILD)/$(2)/times.txt
 
-# Flow variables of a run: every field in capitals, and the router's
-# arguments for wires off the tracks where off_track is set
-pnr_settings  = $(foreach field,$(filter-out $(1).top $(1).files $(1).wrap $(1).off_track,$(filter $(1).%,$(.VARIABLES))),$(patsubst $(1).%,%,$(field))='$($(field))') \
-                $(if $($(1).off_track),$(PNR_OFF_TRACK))
+# Flow variables of a run: every field in capitals
+pnr_settings  = $(foreach field,$(filter-out $(1).top $(1).files $(1).wrap,$(filter $(1).%,$(.VARIABLES))),$(patsubst $(1).%,%,$(field))='$($(field))')
 
 # Every run, then the table, which fails on any run that left no reports or
 # missed a bound. The runs are independent, so make -j lays out several at

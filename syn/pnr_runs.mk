@@ -5,8 +5,8 @@
 # top names the module laid out (a wrapper module for a reduced configuration)
 # and files its file list. Any field in capitals is a variable of the layout
 # flow, given to it for this run only and taking the place of the value in
-# syn/config.mk. The field off_track, when set, lets the router leave the
-# tracks to reach pins. `make pnr-NAME` runs one, into build/pnr/NAME.
+# syn/config.mk. The field wrap names a layout wrapper, read after the file
+# list. `make pnr-NAME` runs one, into build/pnr/NAME.
 
 # ----------------------------------------------------------------------------
 # bxb_load

@@ -112,6 +112,3 @@ pnr_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(
           DESIGN_NAME=$(2) SYNTH_NETLIST_FILES=$(3) WORK_HOME=$(4) \
           OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) $(5)
 
-# Router arguments of a run that lets wires leave the tracks to reach pins
-# between them (field off_track of a layout run)
-PNR_OFF_TRACK = DETAILED_ROUTE_ARGS='-spread_off_track -verbose 1 -drc_report_iter_step 5'

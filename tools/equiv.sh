@@ -4,13 +4,14 @@
 # ============================================================================
 # Words: top, file list, netlist, stages folder of its synthesis, work folder,
 # then the Liberty files (cells first, macros last). EQUIV_BOXES names the
-# modules that both sides leave as black boxes, EQUIV_THREADS the threads,
-# EQUIV_WALL_S and EQUIV_RSS_GB the budgets of the proof.
+# modules that both sides leave as black boxes, EQUIV_GATE_CELL the clock
+# gate cell, EQUIV_THREADS the threads, EQUIV_WALL_S and EQUIV_RSS_GB the
+# budgets of the proof.
 #
 # The work folder gets summary.txt, one line of key=value: verdict, exit
-# code, wall time, peak memory, unpaired registers (see equiv_unpaired.py)
-# and the x rule. Only exit 0 is a proof; 2 (no answer) and every other
-# code fail.
+# code, wall time, peak memory, unpaired registers (see equiv_unpaired.py),
+# the x rule and the number of clock gates boxed. Only exit 0 is a proof; 2
+# (no answer) and every other code fail.
 set -euo pipefail
 
 script_dir=$(dirname "$(realpath "${BASH_SOURCE[0]}")")
@@ -23,6 +24,7 @@ shift 5
 libs=("$@")
 
 boxes=${EQUIV_BOXES:-}
+gate_cell=${EQUIV_GATE_CELL:-}
 threads=${EQUIV_THREADS:-4}
 wall_s=${EQUIV_WALL_S:-1200}
 rss_gb=${EQUIV_RSS_GB:-10}
@@ -34,7 +36,7 @@ work=$(realpath "$work")
 summary=$work/summary.txt
 
 fail_early() {
-  echo "verdict=${1// /_} rc=$2 wall_s=0 peak_mb=0 unpaired=unknown ladder_alone=unknown golden_x=unknown" > "$summary"
+  echo "verdict=${1// /_} rc=$2 wall_s=0 peak_mb=0 unpaired=unknown ladder_alone=unknown golden_x=unknown gate_boxes=unknown" > "$summary"
   echo "equivalence of $top: $1"
   exit "$2"
 }
@@ -74,11 +76,44 @@ for box in $boxes; do
 done
 cp -r "$stages" "$work/in/stages"
 
+# Clock gates
+# The gate cell is a black box on both sides: in the reference it stands
+# where bxb_clk_gate places it, in the netlist where the router left it.
+# The checker reads a copy of its library in which the cell has its pins
+# alone, so its enable and clock pins are compared like those of a macro and
+# its gated clock is paired between the two. Only the cell is boxed, and the
+# logic in front of its pins stays in the proof. The checker counts every
+# gated clock as a clock of its own, and with free registers its rule
+# against pulses on clocks and resets refuses several clocks, so that rule
+# is off under the box.
+gate_boxes=0
+if [[ -n $gate_cell ]]; then
+  ref_gates=$(grep -cE "^ *$gate_cell " "$work/in/ref.v" || true)
+  net_gates=$(grep -cE "^ *$gate_cell " "$work/in/net.v" || true)
+  if [[ $ref_gates -ne $net_gates ]]; then
+    fail_early "$ref_gates clock gates in the reference, $net_gates in the netlist" 1
+  fi
+  gate_boxes=$net_gates
+fi
+if [[ $gate_boxes -gt 0 ]]; then
+  read -r gated_pin gate_lib gate_lib_box < <(python3 "$script_dir/gate_box.py" "$gate_cell" "$work/in" "${libs[@]}") \
+    || fail_early "no box view of $gate_cell" 1
+  for index in "${!libs[@]}"; do
+    [[ ${libs[$index]} != "$gate_lib" ]] || lib_items[$index]="'in/$(basename "$gate_lib_box")'"
+  done
+fi
+
 # An x of the RTL (a read past an end, say) lets the netlist take any value
 # there, so the job must say so, or the proof would ask for every value
 golden_x=free
 if grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/in/ref.found"; then
   golden_x=dont_care
+fi
+
+gate_job=
+if [[ $gate_boxes -gt 0 ]]; then
+  gate_job="box_controls: ['$gate_cell/$gated_pin']
+control_rule: off"
 fi
 
 joined=$(IFS=,; echo "${lib_items[*]}")
@@ -100,6 +135,7 @@ hints: ['in/stages']
 budget_wall_s: ${wall_s}
 budget_rss_gb: ${rss_gb}
 report_json: 'report.json'
+${gate_job}
 JOB
 
 cd "$work"
@@ -114,6 +150,6 @@ verdict=$(grep -m 1 'Verdict:' equiv.log | sed -E 's/^.*Verdict: ([A-Z_ -]*[A-Z]
 [[ -n $verdict ]] || verdict=no_verdict
 registers=$(python3 "$script_dir/equiv_unpaired.py" report.json equiv.log 2> /dev/null \
   || echo "unpaired=unknown ladder_alone=unknown checker_peak_mb=unknown")
-echo "verdict=$verdict rc=$rc wall_s=${wall:-0} peak_mb=$(( ${peak_kb:-0} / 1024 )) $registers golden_x=$golden_x" > "$summary"
+echo "verdict=$verdict rc=$rc wall_s=${wall:-0} peak_mb=$(( ${peak_kb:-0} / 1024 )) $registers golden_x=$golden_x gate_boxes=$gate_boxes" > "$summary"
 echo "equivalence of $top: $(cat "$summary")"
 exit $rc

@@ -53,7 +53,8 @@ SYN_MACRO_LIBS ?= $(sort $(wildcard $(ASAP7_LIB)/fakeregfile_*.lib) \
 
 MACRO_MODELS   ?= $(sort $(wildcard rtl/macros/*.sv))
 
-# Cell behind bxb_clk_gate, a black box in the elaboration check
+# Cell behind bxb_clk_gate, a black box in the elaboration check and in
+# every equivalence proof
 CLOCK_GATE_CELL ?= ICGx1_ASAP7_75t_R
 
 # $(call elab_run,FILE_LIST,TOPS)
@@ -81,16 +82,16 @@ EQUIV_RSS_GB  ?= 10
 # $(call equiv_run,TOP,FILE_LIST,NETLIST,STAGES_DIR,WORK_DIR,BLACK_BOXES)
 # Only exit 0 is a proof; 2 is no answer and fails like a difference. The
 # work folder gets summary.txt with the verdict, wall time, peak memory and
-# unpaired registers.
-equiv_run = EQUIV_BOXES='$(6)' EQUIV_THREADS='$(EQUIV_THREADS)' EQUIV_WALL_S='$(EQUIV_WALL_S)' \
-            EQUIV_RSS_GB='$(EQUIV_RSS_GB)' \
+# unpaired registers. The clock gate cell is a black box on both sides.
+equiv_run = EQUIV_BOXES='$(6)' EQUIV_GATE_CELL='$(CLOCK_GATE_CELL)' EQUIV_THREADS='$(EQUIV_THREADS)' \
+            EQUIV_WALL_S='$(EQUIV_WALL_S)' EQUIV_RSS_GB='$(EQUIV_RSS_GB)' \
             tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(SYN_LIBS_WC) $(SYN_MACRO_LIBS)
 
 # $(call equiv_units_run,TOP,FILE_LIST,NETLIST,STAGES_DIR,WORK_DIR,UNITS,BLACK_BOXES)
 # Proves each unit of a netlist alone, at the parameters of its place, and
 # the top with the units as black boxes. The netlist must keep the RTL's
 # ports on the units (PORT_MODULES of synth_run).
-equiv_units_run = EQUIV_UNITS='$(6)' EQUIV_BOXES='$(7)' EQUIV_THREADS='$(EQUIV_THREADS)' \
+equiv_units_run = EQUIV_UNITS='$(6)' EQUIV_BOXES='$(7)' EQUIV_GATE_CELL='$(CLOCK_GATE_CELL)' EQUIV_THREADS='$(EQUIV_THREADS)' \
                   EQUIV_WALL_S='$(EQUIV_WALL_S)' EQUIV_RSS_GB='$(EQUIV_RSS_GB)' \
                   tools/equiv_units.sh $(1) $(2) $(3) $(4) $(5) $(SYN_LIBS_WC) $(SYN_MACRO_LIBS)
 

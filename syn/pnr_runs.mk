@@ -96,6 +96,15 @@ cnp_port.files             = rtl/bxb_cnp.f
 cnp_port.CORE_UTILIZATION  = 2
 
 # ----------------------------------------------------------------------------
+# CNP lane whole
+# ----------------------------------------------------------------------------
+# The 993 ports need only about 41 um of die edge, and the cells of the
+# lane fill a die of 367 um at 40%, so the default utilization stands
+PNR_RUNS                  += cnp_lane
+cnp_lane.top               = bxb_cnp_lane
+cnp_lane.files             = rtl/bxb_cnp.f
+
+# ----------------------------------------------------------------------------
 # Scheduler submodules
 # ----------------------------------------------------------------------------
 # bxb_sched holds 101,481 cells even at CFG_LAYOUT, so its submodules are

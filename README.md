@@ -282,19 +282,23 @@ as in `CFG_DEFAULT`); `make elab-layout` elaborates every wrapper.
 The whole block is not laid out in one run. It does not fit one synthesis
 run, and a unit that holds a CNP lane is far past 40,000 cells at any
 configuration, because the lane's 160-entry input rings are set by the
-credit loop and do not shrink with the lanes or nm. So the CNP lane is laid
-out as its submodules (decision unit, ring, port, elementary step), the
-scheduler as its seven submodules (it holds 101,481 cells even at
-`CFG_LAYOUT`), and the intrinsic, permutation, message-memory and VNU-lane
-units at `CFG_LAYOUT`. A register-file macro is moved after placement so
-that its pins lie between the M5 tracks and on the M4 tracks
-(`syn/macro_pins.tcl`), or, in the encoder and message memory, M5 is kept
-off its pin edge (`syn/pnr_macro_pins.tcl`), because its M4 rails end
-0.024 µm past the pins.
+credit loop and do not shrink with the lanes or nm. The CNP lane is laid
+out whole at the full configuration (run cnp_lane) and as its submodules
+(decision unit, ring, port, elementary step), the scheduler as its seven
+submodules (it holds 101,481 cells even at `CFG_LAYOUT`), and the
+intrinsic, permutation, message-memory and VNU-lane units at `CFG_LAYOUT`.
+A register-file macro is moved after placement so that its pins lie between
+the M5 tracks and on the M4 tracks (`syn/macro_pins.tcl`), or, in the
+encoder and message memory, M5 is kept off its pin edge
+(`syn/pnr_macro_pins.tcl`), because its M4 rails end 0.024 µm past the
+pins.
 
-The runs are listed below. Every run ends with every net routed. The slack
-is the worst of the run at each corner at 2.5 ns, with the SDC unchanged.
-The runs from `enc` down were made with the same settings through the
+The runs are listed below, each row measured by `make pnr-RUN`. The
+cnp_lane row comes from `make pnr-cnp_lane PNR_CORES=4 SYN_THREADS=4`, its
+proof from `make equiv-cnp_lane`. Every run ends with every net routed. The
+slack is the worst of the run at each corner at 2.5 ns, with the SDC
+unchanged.
+The runs from `enc` to `msgmem` were made with the same settings through the
 single-run form of `make pnr` before the run list took its present form
 (vnu_sortnet and intrinsic were made again through the list, with the same
 figures), and
@@ -327,13 +331,46 @@ answer within 1,200 s; after, each took under 51 s.
 | perm | bxb_lay_perm | CFG_LAYOUT, 5% | 70,643 | 0 | 319.13 × 319.13 | +921.6 / +23.6 | +1,364.2 / **−4.1** | 0 | proved |
 | vnu_lane | bxb_lay_vnu_lane | CFG_LAYOUT, 40% | 46,540 | 0 | 117.14 × 117.14 | +370.6 / +23.9 | +1,068.2 / +2.1 | 0 | proved |
 | msgmem | bxb_lay_msgmem | CFG_LAYOUT, 40%, M5 off the pin edges | 105,472 | 108 fakeregfile_128x64 | 317.24 × 317.24 | +318.6 / +86.6 | +979.7 / +31.5 | 0 | proved |
+| cnp_lane | bxb_cnp_lane | full, 40% | 430,106 | 0 | 366.93 × 366.93 | +492.1 / +44.3 | +1,109.9 / +12.1 | 0 | no answer in 1,200 s |
 
 Utilization is set from the port count where it is low, at about 6 pins per
 µm of die edge. The run times lay between 1.6 minutes (load) and 23 minutes
 of flow (codetab) on two cores. No run covers bxb_top, bxb_dec,
-bxb_dec_path, bxb_sched, bxb_vnu, bxb_cnp and bxb_cnp_lane as a whole. The
-router refuses a black box without an abstract view, so these levels, which
-hold little logic of their own, cannot be laid out around their lanes.
+bxb_dec_path, bxb_sched, bxb_vnu and bxb_cnp as a whole. The router refuses
+a black box without an abstract view, so these levels, which hold little
+logic of their own, cannot be laid out around their lanes.
+
+The cnp_lane run holds the lane's own logic (the look-ahead of the next
+check, the room test, the ring read multiplexers, the fill-state registers
+and the output register) with its 26 rings, 18 elementary steps and 8 ports.
+Its 993 ports need only about 41 µm of die edge, so the cells set the die
+at the default utilization. Synthesis gave 385,337 cells and 59,078 flops,
+and the router 430,106 cells. The times and peak memory of `make
+pnr-cnp_lane PNR_CORES=4 SYN_THREADS=4`, run under `/usr/bin/time -v` on
+four cores of a shared machine, are given below. The peak memory of each
+flow step is the one its log reports.
+
+| Step | Wall time | Peak memory |
+|---|---:|---:|
+| Synthesis | 172 s | |
+| Floorplan | 1.5 min | 2.0 GB |
+| Placement | 16.6 min | 3.5 GB |
+| Clock tree | 8.9 min | 4.6 GB |
+| Global route | 9.3 min | 4.3 GB |
+| Detailed route | 10.0 min | 6.5 GB |
+| Fill, GDS and reports | 6.9 min | 4.4 GB |
+| Flow in all | 55.6 min | 6.5 GB |
+
+The routed lane is not proved. With the clock gates boxed and the standard
+budgets (4 threads, 1,200 s, 10 GB), `make equiv-cnp_lane` ran its search to
+the end of the wall budget (1,182 s, 7.1 GB, 8.7 GB in the checker) without
+finding a relation between the registers, and the guide of the synthesis
+stages went unused. The proof inside `make pnr-cnp_lane` was stopped after
+about 30 s and run alone with these budgets, so the make target took
+58 min 59 s in all, at a peak of 6.5 GB. A copy of the routed netlist in
+which the enables of two gates (ring 5, rows 1 and 2) are swapped failed as
+not equivalent at the enable pin of the first gate, in 882 s at 4.6 GB
+(6.1 GB in the checker, budgets 900 s and 8 GB).
 
 `make equiv-synth` proves the synthesized netlist of each part of `make
 synth` (VNU lane, top with the lanes as black boxes, CNP lane) equal to its
@@ -341,11 +378,29 @@ RTL, and `make equiv` runs the routed proofs and then these. A proof lets the
 netlist take any value where the RTL leaves one open (a read past the end of
 an array), and a proof without an answer within its budget fails.
 
+The clock gate cell that `bxb_clk_gate` places is a black box on both sides
+of every proof, in the reference where the wrapper places it and in the
+netlist where synthesis or the router left it. Its enable, test enable and
+clock pins are compared, its gated clock is paired between the two sides,
+and the logic in front of its pins stays in the proof. The equivalence
+checker counts each gated clock as a clock of its own, so a proof that holds
+gates does not look for glitches on clocks and resets. A proof whose two
+sides hold different numbers of gates fails before it starts. The rule is
+described in `tools/README.rst`. Under it the synthesized bxb_cnp_ring,
+bxb_ecn and bxb_vnu_sortnet (`make equiv-synth SYN_TOP=NAME SYN_F=FILES`)
+and the routed ecn run (`make pnr-ecn`, with the figures of the table above)
+were proved again. The verdicts of the other layout runs and of the
+bxb_vnu_lane and bxb_top parts below were obtained before the rule and were
+not made again. Copies of the
+synthesized bxb_cnp_ring netlist with one fault each (the enables of two
+gates swapped, their gated clocks swapped, one test enable tied high, one
+gate clocked from an inverted clock) all failed as not equivalent.
+
 | Part | Verdict | Time | Peak memory | Make target |
 |---|---|---|---|---|
 | bxb_vnu_lane | proved | 99.8 s | 2.2 GB | `make equiv-part-bxb_vnu_lane` |
 | bxb_top, lanes as black boxes | no answer, the 10 GB budget ran out | 449 s | 9.5 GB | `make equiv-part-bxb_top` |
-| bxb_cnp_lane | no answer in 1,200 s, stopped at clock-gate cells of the ring rows and elementary-step frontiers | 1,183 s | 8.5 GB | `make equiv-part-bxb_cnp_lane` |
+| bxb_cnp_lane | no answer in 1,200 s with the clock gates boxed, no relation between the registers found | 1,183 s | 7.1 GB (8.7 GB in the checker) | `make equiv-part-bxb_cnp_lane` |
 
 `make gls-top` synthesizes the whole block at `CFG_REDUCED` (4 lanes) in the
 three parts of `make synth`, each lane with the parameters its boxes carry
@@ -381,19 +436,30 @@ reports them apart from new failures.
   sees no edge in simulation, so without this hold it kept its start value
   until the first clock edge.
 - The block is not laid out whole, and bxb_top, bxb_dec, bxb_dec_path,
-  bxb_sched, bxb_vnu, bxb_cnp and bxb_cnp_lane lie in no layout run as a
-  whole (see Layout, equivalence and gate level).
+  bxb_sched, bxb_vnu and bxb_cnp lie in no layout run as a whole (see
+  Layout, equivalence and gate level).
+- The CNP lane is not proved equal to its RTL, neither routed (run
+  cnp_lane, which therefore fails in the layout table) nor synthesized.
+  With the clock gates boxed both proofs ran to the end of their 1,200 s
+  without finding a relation between the registers, at 7.1 GB, and the
+  guide of the synthesis stages went unused. The lane's own logic is
+  therefore proved in no netlist. `make pnr` now holds this run, which
+  takes about an hour of flow on four cores.
+- Every proof that holds clock gates runs with the checker's rule against
+  pulses on clocks and resets off, because the boxed gates give it several
+  clocks. Glitches on clocks and resets are therefore not looked for in
+  these proofs, and the reset is applied without clock ticks.
 - The perm run at `CFG_LAYOUT` misses hold at the fast corner by 4.1 ps on
   263 endpoints after two attempts (−13.8 ps at 3% utilization). Its 9,084
   ports need a 319 µm die, and the clock tree across it outruns the input
   hold budget of 0.15 of the period.
 - Of the synthesized parts only the VNU lane is proved equal to its RTL.
   The top part ran out of the proof's 10 GB budget, and the CNP lane proof
-  gave no answer in 1,200 s, stopping on the clock-gate cells of its ring
-  rows and elementary-step frontiers. A unit-by-unit proof of the top
-  (`SYN_PORT_UNITS`) keeps the units' ports, which cost the top part its
-  slack (−111.2 ps in bxb_regs), so it is off by default and was not run to
-  the end. Every routed netlist of the layout runs is proved.
+  gave no answer in 1,200 s, also with its clock gates boxed. A
+  unit-by-unit proof of the top (`SYN_PORT_UNITS`) keeps the units' ports,
+  which cost the top part its slack (−111.2 ps in bxb_regs), so it is off by
+  default and was not run to the end. Every routed netlist of the layout
+  runs but that of cnp_lane is proved.
 - Several RTL reads can pass the end of an array in cycles whose value is
   not used (`bxb_cnp_dec.sv` `u_ldr`, the 12-slot arrays behind
   `out_count` and `out_decision` of `bxb_cnp_port.sv`, the `row_table` reads

@@ -325,6 +325,7 @@ gave no answer within 1,200 s; after, each took under 51 s.
 | cnp_dec | bxb_cnp_dec | full, 7% | 7,929 | 0 | 91.53 × 91.53 | +366.8 / +63.9 | +688.8 / +18.5 | 0 | proved |
 | cnp_ring | bxb_cnp_ring | full, depth 64, 7% | 10,161 | 0 | 113.12 × 113.12 | +491.9 / +73.7 | +729.5 / +23.0 | 0 | proved |
 | cnp_port | bxb_cnp_port | full, port 0, 2% | 15,822 | 0 | 215.08 × 215.08 | +319.5 / +54.3 | +634.1 / +13.6 | 0 | proved |
+| cnp_ctl | bxb_lay_cnp_ctl | full, decoder tag, 7% | 6,850 | 0 | 88.41 × 88.41 | +441.8 / +65.0 | +704.2 / +19.6 | 0 | proved |
 | sched_frame | bxb_sched_frame | full, 15% | 895 | 0 | 26.40 × 26.40 | +789.9 / +70.8 | +870.6 / +22.1 | 0 | proved |
 | sched_out | bxb_sched_out | full, 40% | 6,626 | 0 | 49.83 × 49.83 | +982.7 / +71.1 | +1,355.8 / +21.9 | 0 | proved |
 | sched_write | bxb_sched_write | full, 1% | 15,955 | 0 | 249.39 × 249.39 | +199.4 / +54.5 | +577.5 / +17.5 | 0 | proved |
@@ -337,6 +338,8 @@ gave no answer within 1,200 s; after, each took under 51 s.
 | vnu_lane | bxb_lay_vnu_lane | CFG_LAYOUT, 40% | 46,540 | 0 | 117.14 × 117.14 | +370.6 / +23.9 | +1,068.2 / +2.1 | 0 | proved |
 | msgmem | bxb_lay_msgmem | CFG_LAYOUT, 40% | 105,472 | 108 fakeregfile_128x64 | 317.24 × 317.24 | +318.6 / +86.6 | +979.7 / +31.5 | 0 | proved |
 | cnp_lane | bxb_cnp_lane | full, 40% | 430,106 | 0 | 366.93 × 366.93 | +492.1 / +44.3 | +1,109.9 / +12.1 | 0 | no answer in 1,200 s |
+| vnu_tags | bxb_lay_vnu_tags | full, decoder tag, 40% | 711 | 0 | 18.79 × 18.79 | +1,423.9 / +30.6 | +1,570.2 / +2.5 | 0 | proved |
+| rst_sync | bxb_rst_sync | full, 1% | 78 | 0 | 13.43 × 13.43 | +1,555.9 / +48.0 | +1,633.9 / +11.5 | 0 | proved |
 
 Utilization is set from the port count where it is low, at about 6 pins per
 µm of die edge. The runs made before the M5 strip took between 1.6 minutes
@@ -344,10 +347,52 @@ Utilization is set from the port count where it is low, at about 6 pins per
 cores, and perm took 9.1 minutes of flow on three. With the strip, the five
 register-file runs took between 3.0 minutes (dma) and 17.4 minutes (msgmem)
 of flow on two cores, and codetab took 7.1.
-No run covers bxb_top, bxb_dec, bxb_dec_path, bxb_sched, bxb_vnu and bxb_cnp
-as a whole. The router refuses a black box without an abstract
-view, so these levels, which hold little logic of their own, cannot be laid
-out around their lanes.
+The cnp_ctl and vnu_tags runs lay out the check table and output order of
+the CNP and the tag line of the VNU with the 24-bit tag of the decoder,
+through wrappers that set only that type. The rst_sync run holds the two
+flops of the reset synchronizer, on a die set by the power grid.
+
+Every module of `rtl/bxb_top.f` with logic of its own lies in a layout run,
+as listed below. Where several runs hold a module, the run whose top it is
+comes first.
+
+| Module | Runs |
+|---|---|
+| bxb_rst_sync | rst_sync |
+| bxb_clk_gate | 18 runs, among them vnu_tags and cnp_ring |
+| bxb_ram_1r1w | dma, codetab, regs, enc, msgmem |
+| bxb_fifo | ratemat, dma, regs, enc, sched_out, intrinsic |
+| bxb_skid | ratemat, dma, intrinsic |
+| bxb_dma, bxb_dma_arb, bxb_dma_split, bxb_dma_issue, bxb_dma_rd, bxb_dma_wr | dma |
+| bxb_codetab, bxb_codetab_enc, bxb_codetab_slot, bxb_codetab_rows | codetab, regs |
+| bxb_regs, bxb_regs_fetch, bxb_regs_check, bxb_regs_cpl, bxb_regs_jobs, bxb_regs_axil | regs |
+| bxb_ratemat, bxb_ratemat_unpack, bxb_ratemat_pack | ratemat |
+| bxb_intrinsic, bxb_intrinsic_lane | intrinsic |
+| bxb_ecn | ecn, cnp_lane |
+| bxb_cnp_ring | cnp_ring, cnp_lane |
+| bxb_cnp_dec | cnp_dec, cnp_port, cnp_lane |
+| bxb_cnp_port | cnp_port, cnp_lane |
+| bxb_cnp_lane | cnp_lane |
+| bxb_cnp_ctl | cnp_ctl |
+| bxb_vnu_lane | vnu_lane |
+| bxb_vnu_sortnet | vnu_sortnet, vnu_lane |
+| bxb_vnu_tags | vnu_tags |
+| bxb_perm, bxb_perm_matrix | perm |
+| bxb_perm_shift | perm, sched_synd |
+| bxb_msgmem | msgmem |
+| bxb_sched_table, bxb_sched_hazard, bxb_sched_issue, bxb_sched_write, bxb_sched_synd, bxb_sched_frame, bxb_sched_out | the run of the same name |
+| bxb_load | load |
+| bxb_enc, bxb_enc_rows, bxb_enc_pass1, bxb_enc_solve, bxb_enc_emit | enc |
+| bxb_top, bxb_dec, bxb_dec_path, bxb_sched, bxb_vnu, bxb_cnp | none, instances and wiring only (gates below) |
+
+The levels without a run hold the gates listed below and nothing else.
+
+| Level | Gates |
+|---|---|
+| bxb_top | `intr_idle`, one AND with an inverted input; the abort inputs of the descriptor, encoder, completion and decision clients of the DMA tied to 0 |
+| bxb_dec_path | the absent masks of `bank_req`, one AND per bit of the other messages and their counts (428 bits a lane); `last_port` of the CNP control, a 4-bit decrement and compare |
+| bxb_cnp | buffers where lanes 1 to 15 share the first and last flags of the output beat, one tie cell |
+| bxb_dec, bxb_sched, bxb_vnu | none |
 
 The cnp_lane run holds the lane's own logic (the look-ahead of the next
 check, the room test, the ring read multiplexers, the fill-state registers

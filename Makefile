@@ -28,6 +28,10 @@ include $(sort $(wildcard dv/unit/*/test.mk))
 NPROC            := $(shell nproc 2> /dev/null || echo 2)
 DRY_RUN          := $(findstring n,$(firstword -$(MAKEFLAGS)))
 VERILATOR_GROUPS ?= $(NPROC)
+# The C++ is compiled at -O0 unless NAME_VMAKE says otherwise. A unit test
+# build compiled in a third of its processor time at -O0 against the
+# default -Os, and its runs take a second or two either way.
+VERILATOR_VMAKE  ?= OPT_FAST=-O0
 TB_WAIVERS       := dv/tb_waivers.vlt
 VERILATOR_TEST   := $(VERILATOR) --cc --exe --main --timing --assert -Wall \
                     --x-initial unique --x-assign unique --timescale 1ns/1ps \
@@ -67,7 +71,10 @@ unit_dir   = $(BUILD)/test/$(1)
 unit_vbuild = $(or $($(1)_VSHARE),$(1))
 unit_vdir   = $(call unit_dir,$(call unit_vbuild,$(1)))/verilator
 unit_scope = $(if $(filter undefined,$(origin $(1)_DUT)),$($(1)_TOP).dut,$($(1)_DUT))
-# Verilator seeds of a test, NAME_VSEEDS where it names fewer than NAME_SEEDS
+# Seeds of a test in each simulator. NAME_SEEDS are all of its seeds, and
+# NAME_PSEEDS and NAME_VSEEDS split them between the simulator and Verilator
+# where set, so that each seed runs once.
+unit_pseeds = $(or $($(1)_PSEEDS),$($(1)_SEEDS))
 unit_vseeds = $(or $($(1)_VSEEDS),$($(1)_SEEDS))
 
 include dv/tb/test.mk
@@ -118,35 +125,47 @@ vrun-$(1)-$(2): vbuild-$(call unit_vbuild,$(1)) $($(1)_PRE)
 	$(call record,$(call unit_dir,$(1))/verilator-$(2).log,$(call unit_dir,$(1))/verilator-$(2).status,verilator $(1) seed $(2))
 endef
 
+# $(call vgen_recipe,TEST): Verilator writes the C++ of a test build
+define vgen_recipe
+@mkdir -p $(call unit_dir,$(1))/verilator
+@rm -f $(call unit_dir,$(1))/verilator/sim $(call unit_dir,$(1))/verilator/verilated
+@if [[ -n "$($(1)_VREFUSE)" ]]; then \
+  echo "not built: $($(1)_VREFUSE)" > $(call unit_dir,$(1))/verilator/build.log; \
+  echo "FAIL verilator build $(1): $($(1)_VREFUSE)"; \
+elif $(VERILATOR_TEST) $(VERILATOR_COV) $($(1)_VOPTS) $($(1)_VDEFINES) -f $(call unit_list,$(1)) --top-module $($(1)_TOP) \
+  --Mdir $(call unit_dir,$(1))/verilator/obj -o ../sim \
+  > $(call unit_dir,$(1))/verilator/build.log 2>&1; then \
+  touch $(call unit_dir,$(1))/verilator/verilated; \
+else echo "FAIL verilator build $(1) ($(call unit_dir,$(1))/verilator/build.log)"; fi
+endef
+
 define unit_rules
 .PHONY: test-$(1) vtest-$(1) vgen-$(1) vbuild-$(1)
 $(foreach seed,$($(1)_SEEDS),$(eval $(call seed_rules,$(1),$(seed))))
 
-# Verilation and compile are apart, so that the compile can wait for the
-# shared run-time objects while the C++ is written, and only the runs wait
-# for the vectors of a test. Make runs every recipe line that names $$(MAKE)
-# even under make -n, so the compile line checks DRY_RUN itself.
+# make vgen-NAME only writes the C++. make vbuild-NAME writes it and
+# compiles it in the same job, with the run-time objects made first where
+# no build has made them yet. Make starts a target whose prerequisites were
+# still running only after it has started every other job it can, so a
+# compile that waited for its verilation as a prerequisite started late in
+# CI. The compile runs as a make of its own under this one, and make runs
+# every recipe line that names $$(MAKE) even under make -n, so those lines
+# check DRY_RUN themselves.
 vgen-$(1):
-	@mkdir -p $(call unit_dir,$(1))/verilator
-	@rm -f $(call unit_dir,$(1))/verilator/sim $(call unit_dir,$(1))/verilator/verilated
-	@if [[ -n "$($(1)_VREFUSE)" ]]; then \
-	  echo "not built: $($(1)_VREFUSE)" > $(call unit_dir,$(1))/verilator/build.log; \
-	  echo "FAIL verilator build $(1): $($(1)_VREFUSE)"; \
-	elif $(VERILATOR_TEST) $(VERILATOR_COV) $($(1)_VOPTS) $($(1)_VDEFINES) -f $(call unit_list,$(1)) --top-module $($(1)_TOP) \
-	  --Mdir $(call unit_dir,$(1))/verilator/obj -o ../sim \
-	  > $(call unit_dir,$(1))/verilator/build.log 2>&1; then \
-	  touch $(call unit_dir,$(1))/verilator/verilated; \
-	else echo "FAIL verilator build $(1) ($(call unit_dir,$(1))/verilator/build.log)"; fi
+	$$(call vgen_recipe,$(1))
 
-vbuild-$(1): vgen-$(1) $(VRT_STAMP)
+vbuild-$(1):
+	$$(call vgen_recipe,$(1))
+	@if [[ -z "$(DRY_RUN)" && -f $(call unit_dir,$(1))/verilator/verilated && ! -f $(VRT_STAMP) ]]; then \
+	  mkdir -p $(dir $(VRT_DIR)) && flock $(VRT_DIR).lock $(MAKE) -s --no-print-directory $(VRT_STAMP); fi
 	@if [[ -z "$(DRY_RUN)" && -f $(call unit_dir,$(1))/verilator/verilated ]]; then \
 	  $(call vrt_share,$(call unit_dir,$(1))/verilator/obj,$($(1)_VMAKE)) \
-	  $(MAKE) --no-print-directory -C $(call unit_dir,$(1))/verilator/obj -f V$($(1)_TOP).mk $($(1)_VMAKE) \
+	  $(MAKE) --no-print-directory -C $(call unit_dir,$(1))/verilator/obj -f V$($(1)_TOP).mk $(VERILATOR_VMAKE) $($(1)_VMAKE) \
 	  >> $(call unit_dir,$(1))/verilator/build.log 2>&1 \
 	  || echo "FAIL verilator build $(1) ($(call unit_dir,$(1))/verilator/build.log)"; fi
 
-test-$(1): $(foreach seed,$($(1)_SEEDS),prun-$(1)-$(seed))
-	@$(call check_status,$(foreach seed,$($(1)_SEEDS),$(call unit_dir,$(1))/sim-$(seed).status))
+test-$(1): $(foreach seed,$(call unit_pseeds,$(1)),prun-$(1)-$(seed))
+	@$(call check_status,$(foreach seed,$(call unit_pseeds,$(1)),$(call unit_dir,$(1))/sim-$(seed).status))
 
 vtest-$(1): $(foreach seed,$(call unit_vseeds,$(1)),vrun-$(1)-$(seed))
 	@$(call check_status,$(foreach seed,$(call unit_vseeds,$(1)),$(call unit_dir,$(1))/verilator-$(seed).status))
@@ -160,9 +179,9 @@ $(foreach test,$(EXTRA_TESTS),$(eval $(call unit_rules,$(test))))
 # Runs that fail today and are kept, one per line as TEST/RUN with a reason
 KNOWN_FAILURES := dv/known_failures.txt
 
-ALL_RUNS   := $(foreach test,$(UNIT_TESTS),$(foreach seed,$($(test)_SEEDS),prun-$(test)-$(seed)) \
+ALL_RUNS   := $(foreach test,$(UNIT_TESTS),$(foreach seed,$(call unit_pseeds,$(test)),prun-$(test)-$(seed)) \
                 $(foreach seed,$(call unit_vseeds,$(test)),vrun-$(test)-$(seed)))
-ALL_STATUS := $(foreach test,$(UNIT_TESTS),$(foreach seed,$($(test)_SEEDS),$(call unit_dir,$(test))/sim-$(seed).status) \
+ALL_STATUS := $(foreach test,$(UNIT_TESTS),$(foreach seed,$(call unit_pseeds,$(test)),$(call unit_dir,$(test))/sim-$(seed).status) \
                 $(foreach seed,$(call unit_vseeds,$(test)),$(call unit_dir,$(test))/verilator-$(seed).status))
 
 # ============================================================================
@@ -239,14 +258,13 @@ endef
 
 $(foreach build,$(RTL_BUILDS),$(foreach top,$(call build_tops,$(build)),$(eval $(call lint_rules,$(build),$(top)))))
 
-# The Verilator lints of the three largest builds take about 6.5 GB each, so
-# they run one after another; side by side with the test builds they ran a
-# machine of 24 GB out of memory. CI names the last of the chain first.
-lint-bxb_dec-bxb_dec: | lint-bxb_cnp-bxb_cnp
-lint-bxb_top-bxb_top: | lint-bxb_dec-bxb_dec
+# The bxb_top lint reads bxb_dec and bxb_cnp at the configuration of their
+# own builds, so make lint leaves those two builds to it; make
+# lint-bxb_dec-bxb_dec and lint-bxb_cnp-bxb_cnp still run them alone.
+LINT_IN_TOP := lint-bxb_cnp-bxb_cnp lint-bxb_dec-bxb_dec
 
 .PHONY: lint
-lint: $(LINT_TARGETS)
+lint: $(filter-out $(LINT_IN_TOP),$(LINT_TARGETS))
 
 # ============================================================================
 # Elaboration check

@@ -12,7 +12,9 @@
 # with the job that holds them. The netlist must keep the RTL's ports on
 # every unit (set_keep_hierarchy -ports), so that the boxes meet at the same
 # pins on both sides. Every job runs equiv.sh in WORK/NAME/job; the work
-# folder gets summary.txt with one line per job.
+# folder gets summary.txt with one line per job. A job that has not ended
+# stands there as not_run, so a run that stops early leaves a failing
+# summary.
 set -euo pipefail
 
 script_dir=$(dirname "$(realpath "${BASH_SOURCE[0]}")")
@@ -30,7 +32,23 @@ boxes=${EQUIV_BOXES:-}
 rm -rf "$work"
 mkdir -p "$work"
 summary=$work/summary.txt
-: > "$summary"
+
+# Summary from the lines of the jobs that have ended
+write_summary() {
+  local part
+  for part in $units $top; do
+    cat "$work/$part/line.txt" 2> /dev/null || echo "unit=$part verdict=not_run rc=none"
+  done > "$summary"
+}
+
+fail_whole() {
+  mkdir -p "$work/$top"
+  echo "unit=$top verdict=$1 rc=1" > "$work/$top/line.txt"
+  write_summary
+  exit 1
+}
+
+write_summary
 
 lib_args=()
 for lib in "${libs[@]}"; do
@@ -44,21 +62,22 @@ done
 # Units at the parameters of their places, one module each
 gatesyn elab --top "$top" --keep-hier --no-params "${lib_args[@]}" "${box_args[@]}" -D BXB_ASAP7_MACROS \
   -o "$work/elab.v" -f "$file_list" > "$work/elab.log" 2>&1 \
-  || { cat "$work/elab.log"; echo "unit=$top verdict=no_elaboration rc=1" >> "$summary"; exit 1; }
+  || { cat "$work/elab.log"; fail_whole no_elaboration; }
 
 # The boxes of the whole, as ports alone, stand beside the elaborated text
 gatesyn ref --top "$top" "${lib_args[@]}" "${box_args[@]}" -D BXB_ASAP7_MACROS \
   -o "$work/whole.v" -f "$file_list" > "$work/whole.log" 2>&1 \
-  || { cat "$work/whole.log"; echo "unit=$top verdict=no_reference rc=1" >> "$summary"; exit 1; }
+  || { cat "$work/whole.log"; fail_whole no_reference; }
 rm -f "$work/whole.v"
 realpath "$work/elab.v" "$work/whole.v.boxes" > "$work/elab.f"
 
 rc=0
-for part in $top $units; do
+for part in $units $top; do
   # The part with the modules below it that are no unit, and what it holds
   mkdir -p "$work/$part"
   if ! inner=$(python3 "$script_dir/netlist_part.py" "$netlist" "$part" "$work/$part/net.v" $units $boxes); then
-    echo "unit=$part verdict=missing_in_netlist rc=1" >> "$summary"
+    echo "unit=$part verdict=missing_in_netlist rc=1" > "$work/$part/line.txt"
+    write_summary
     rc=1
     continue
   fi
@@ -68,7 +87,9 @@ for part in $top $units; do
   part_rc=0
   EQUIV_BOXES="$inner" "$script_dir/equiv.sh" "$part" "$work/elab.f" "$work/$part/net.v" \
     "$stages" "$work/$part/job" "${libs[@]}" || part_rc=$?
-  echo "unit=$part boxes=${inner// /,} $(cat "$work/$part/job/summary.txt" 2> /dev/null || echo "verdict=no_summary rc=$part_rc")" >> "$summary"
+  echo "unit=$part boxes=${inner// /,} $(cat "$work/$part/job/summary.txt" 2> /dev/null || echo "verdict=no_summary rc=$part_rc")" \
+    > "$work/$part/line.txt"
+  write_summary
   [[ $part_rc -eq 0 ]] || rc=1
 done
 

@@ -304,8 +304,8 @@ endef
 # same file list and SDC: the top with the VNU and CNP lanes as black boxes,
 # then one VNU lane and one CNP lane alone, each standing for its 16
 # identical copies. SYN_WHOLE=1 takes the whole block in one run. Units of
-# the top part named in SYN_PORT_UNITS keep the RTL's ports, so that make
-# equiv can prove them one by one.
+# the top part named in SYN_PORT_UNITS keep the RTL's ports, as they do in
+# the run that make equiv-synth makes for its proof of the top part.
 SYN_WHOLE      ?= 0
 SYN_PORT_UNITS ?=
 SYN_BOXES     := bxb_vnu_lane bxb_cnp_lane
@@ -377,13 +377,21 @@ synth-units-report:
 # Equivalence of the synthesized netlist
 # ============================================================================
 # The parts of make synth are proved one after the other (VNU lane, top, CNP
-# lane), and the top keeps the lanes as black boxes, compared at their pins. Where
-# SYN_PORT_UNITS names units, each of them is proved alone, with the units
-# below it as black boxes, and then the top with them as black boxes. A part
-# that gives no answer fails like a difference and is listed at the end.
-EQUIV_PARTS     := bxb_vnu_lane bxb_top bxb_cnp_lane
-EQUIV_PART_DIR   = $(BUILD)/equiv/parts
-EQUIV_TOP_WHOLE  = $(if $(strip $(SYN_PORT_UNITS)),0,1)
+# lane), and the top keeps the lanes as black boxes, compared at their pins.
+# The top part does not fit the proof's memory in one job, so it is
+# synthesized again for the proof alone, with the units of EQUIV_TOP_UNITS
+# keeping the RTL's ports. Each unit is then proved alone, with the units
+# inside it as black boxes, and last the top with its units as black boxes.
+# Kept ports cost the top part its slack, so that run is not judged on
+# slack, and the netlist and figures of make synth stay as they are. A part
+# or unit that gives no answer fails like a difference and is listed at the
+# end.
+EQUIV_PARTS      := bxb_vnu_lane bxb_top bxb_cnp_lane
+EQUIV_PART_DIR    = $(BUILD)/equiv/parts
+EQUIV_TOP_UNITS  ?= $(SYN_UNITS)
+EQUIV_SYN_DIR     = $(BUILD)/equiv/syn/bxb_top
+EQUIV_TOP_WHOLE   = $(if $(strip $(EQUIV_TOP_UNITS)),0,1)
+equiv_netlist_dir = $(if $(filter bxb_top,$(1)),$(EQUIV_SYN_DIR),$(SYN_PART_DIR)/$(1))
 
 .PHONY: equiv-synth equiv-summary
 ifeq ($(SYN_TOP)$(SYN_WHOLE),bxb_top0)
@@ -396,18 +404,24 @@ equiv-synth: synth
 	@$(call equiv_run,$(SYN_TOP),$(SYN_F),$(BUILD)/syn/$(SYN_TOP)/$(SYN_TOP).v,$(BUILD)/syn/$(SYN_TOP)/stages,$(BUILD)/equiv/$(SYN_TOP)/synth,$(SYN_BLACKBOX))
 endif
 
+# Synthesis of the top part for its proof
+.PHONY: equiv-netlist-bxb_top
+equiv-netlist-bxb_top:
+	$(call synth_build,bxb_top,rtl/bxb_top.f,$(EQUIV_SYN_DIR),$(filter-out $(SYN_BOXES),$(SYN_KEEP)),$(SYN_BOXES),$(EQUIV_TOP_UNITS))
+	@grep -E '^(cells|registers) ' $(EQUIV_SYN_DIR)/results.rpt
+
 # equiv-part-NAME synthesizes the part and proves it, equiv-proof-NAME proves
 # the netlist that the last synthesis of the part left
 define equiv_part_rule
 .PHONY: equiv-part-$(1) equiv-proof-$(1)
-equiv-part-$(1): synth-part-$(1)
+equiv-part-$(1): $(if $(filter bxb_top,$(1)),equiv-netlist-bxb_top,synth-part-$(1))
 	@$$(MAKE) --no-print-directory equiv-proof-$(1)
 
 equiv-proof-$(1):
 ifeq ($(1)$$(EQUIV_TOP_WHOLE),bxb_top0)
-	@$$(call equiv_units_run,$(1),rtl/bxb_top.f,$$(SYN_PART_DIR)/$(1)/$(1).v,$$(SYN_PART_DIR)/$(1)/stages,$$(EQUIV_PART_DIR)/$(1),$$(SYN_PORT_UNITS),$$(SYN_BOXES))
+	@$$(call equiv_units_run,$(1),rtl/bxb_top.f,$$(EQUIV_SYN_DIR)/$(1).v,$$(EQUIV_SYN_DIR)/stages,$$(EQUIV_PART_DIR)/$(1),$$(EQUIV_TOP_UNITS),$$(SYN_BOXES))
 else
-	@$$(call equiv_run,$(1),rtl/bxb_top.f,$$(SYN_PART_DIR)/$(1)/$(1).v,$$(SYN_PART_DIR)/$(1)/stages,$$(EQUIV_PART_DIR)/$(1),$$(if $$(filter bxb_top,$(1)),$$(SYN_BOXES)))
+	@$$(call equiv_run,$(1),rtl/bxb_top.f,$$(call equiv_netlist_dir,$(1))/$(1).v,$$(call equiv_netlist_dir,$(1))/stages,$$(EQUIV_PART_DIR)/$(1),$$(if $$(filter bxb_top,$(1)),$$(SYN_BOXES)))
 endif
 endef
 

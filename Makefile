@@ -643,7 +643,7 @@ check-tools:
 
 help:
 	@echo "make lint | test | elab | synth [SYN_WHOLE=1] | synth SYN_TOP=T SYN_F=F | synth-ecn | synth-units"
-	@echo "make equiv-synth [SYN_WHOLE=1] | equiv-synth SYN_TOP=T SYN_F=F | equiv-part-NAME | equiv-proof-NAME"
+	@echo "make equiv-synth [SYN_WHOLE=1] | equiv-synth SYN_TOP=T SYN_F=F | equiv-part-NAME | equiv-proof-NAME | equiv-netlist-bxb_top"
 	@echo "make pnr | pnr-RUN | pnr-table | equiv | equiv-RUN | elab-layout, RUN in: $(PNR_RUNS)"
 	@echo "make gls-enc [GLS_ENC_NETLIST=N] | gls-top [GLS_TOP_REUSE=1]"
 	@echo "make format | format-check | clean"

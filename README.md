@@ -105,7 +105,7 @@ beside each.
 | CI time, 8 cores | at most 30 minutes | 39 min 25 s (missed) | `.ci/run` |
 | CI time, two CPUs | at most 100 minutes | not finished at 100 minutes (missed), stopped there with 143 of about 254 runs done | `.ci/run` under `taskset -c 0,1` |
 | Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack at WC and BC | 22 runs (table below): every net routed and no router DRC violation in any run; every run meets setup and hold at both corners but perm (BC hold −4.1 ps on 263 endpoints, two attempts) | `make pnr`, `make pnr-NAME` |
-| Equivalence of every routed netlist and of the synthesized netlist of every part | proved | all 22 routed netlists proved; of the parts, the VNU lane proved, the top and the CNP lane no answer (listed in the known issues) | `make equiv`, `make equiv-NAME`, `make equiv-synth` |
+| Equivalence of every routed netlist and of the synthesized netlist of every part | proved | all 22 routed netlists proved; of the parts, the VNU lane proved and the CNP lane no answer; the top part, proved unit by unit, 7 of 13 jobs proved and 6 no answer (listed in the known issues) | `make equiv`, `make equiv-NAME`, `make equiv-synth`, `make equiv-part-bxb_top` |
 | Gate-level test of the synthesized netlist, from X | passes, control outputs known after reset | `top_ref_ebn0` passes on the netlist of the whole block at CFG_REDUCED (4 lanes, 2,354,662 cells) on 3 frames, with every control output known on all 9,465 cycles after reset; the encoder unit test passes on the synthesized and on the routed encoder netlist (82 codewords, outputs known on 11,713 cycles); the 16-lane block was not simulated | `make gls-top`, `make gls-enc` |
 
 The encoder, CNP and VNU figures of the unit tests were measured again after
@@ -335,16 +335,44 @@ bxb_dec_path, bxb_sched, bxb_vnu, bxb_cnp and bxb_cnp_lane as a whole. The
 router refuses a black box without an abstract view, so these levels, which
 hold little logic of their own, cannot be laid out around their lanes.
 
-`make equiv-synth` proves the synthesized netlist of each part of `make
-synth` (VNU lane, top with the lanes as black boxes, CNP lane) equal to its
-RTL, and `make equiv` runs the routed proofs and then these. A proof lets the
-netlist take any value where the RTL leaves one open (a read past the end of
-an array), and a proof without an answer within its budget fails.
+`make equiv-synth` proves the synthesized netlists of the three parts equal
+to their RTL, one after the other, and `make equiv` runs the routed proofs
+and then these. The lanes are proved on the netlists of `make synth`. The
+top part did not fit one proof (the 10 GB budget ran out after 449 s), so
+`make equiv-part-bxb_top` synthesizes it again for the proof alone, into
+`build/equiv/syn/bxb_top`, with the units of `EQUIV_TOP_UNITS` (by default
+the twelve of `SYN_UNITS`) keeping the ports of the RTL. Each unit is then proved alone at the parameters of its
+place, with the units inside it and the lanes as black boxes, and the top
+last with its units as black boxes. Kept ports cost the top part its slack
+(−111.2 ps in bxb_regs), so this run is not judged on slack, and its netlist
+(590,627 cells) is not the one whose figures are given under Synthesis. A
+proof lets the netlist take any value where the RTL leaves one open (a read
+past the end of an array), and a part or unit without an answer within its
+budget fails.
+
+The results are listed below. The lane rows come from earlier runs of their
+targets and were not measured again. The top part ran as `make
+equiv-part-bxb_top EQUIV_THREADS=2 EQUIV_RSS_GB=6 SYN_THREADS=2`, with
+1,200 s for each job. Its synthesis took 369 s at a peak of 3.1 GB, and the
+whole target 6,088 s. The peak memory of a job of the top part is the
+larger of the checker's own figure and that of its process.
 
 | Part | Verdict | Time | Peak memory | Make target |
 |---|---|---|---|---|
 | bxb_vnu_lane | proved | 99.8 s | 2.2 GB | `make equiv-part-bxb_vnu_lane` |
-| bxb_top, lanes as black boxes | no answer, the 10 GB budget ran out | 449 s | 9.5 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_regs (bxb_codetab boxed) | proved | 28.0 s | 0.6 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_codetab | no answer, no relation between the registers found within the search budget | 994.9 s | 1.5 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_load | proved | 1.8 s | 0.1 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_ratemat | proved | 7.9 s | 0.3 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_intrinsic | proved | 99.4 s | 1.1 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_dma | no answer, no relation between the registers found within the search budget | 856.4 s | 0.9 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_dec (bxb_cnp, bxb_msgmem, bxb_perm, bxb_sched, bxb_vnu boxed) | proved | 2.5 s | 0.2 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_sched | no answer, the 1,200 s budget ran out | 1,201 s | 5.5 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_msgmem | no answer, the 6 GB budget ran out | 114.6 s | 5.7 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_perm | proved | 87.1 s | 1.4 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_vnu (bxb_vnu_lane boxed) | proved | 2.0 s | 0.2 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_cnp (bxb_cnp_lane boxed) | no answer, no relation between the registers found within the search budget | 1,048 s | 0.9 GB | `make equiv-part-bxb_top` |
+| bxb_top, the top with its units boxed | no answer, no relation between the registers found within the search budget | 1,193 s | 1.4 GB | `make equiv-part-bxb_top` |
 | bxb_cnp_lane | no answer in 1,200 s, stopped at clock-gate cells of the ring rows and elementary-step frontiers | 1,183 s | 8.5 GB | `make equiv-part-bxb_cnp_lane` |
 
 `make gls-top` synthesizes the whole block at `CFG_REDUCED` (4 lanes) in the
@@ -387,13 +415,33 @@ reports them apart from new failures.
   263 endpoints after two attempts (−13.8 ps at 3% utilization). Its 9,084
   ports need a 319 µm die, and the clock tree across it outruns the input
   hold budget of 0.15 of the period.
-- Of the synthesized parts only the VNU lane is proved equal to its RTL.
-  The top part ran out of the proof's 10 GB budget, and the CNP lane proof
-  gave no answer in 1,200 s, stopping on the clock-gate cells of its ring
-  rows and elementary-step frontiers. A unit-by-unit proof of the top
-  (`SYN_PORT_UNITS`) keeps the units' ports, which cost the top part its
-  slack (−111.2 ps in bxb_regs), so it is off by default and was not run to
-  the end. Every routed netlist of the layout runs is proved.
+- The synthesized top part is proved unit by unit on a synthesis run made
+  for the proof (`make equiv-part-bxb_top`), in which the units keep the
+  ports of the RTL. That run misses the clock by 111.2 ps, so the flattened
+  netlist of `make synth` is not the netlist proved. Of its thirteen jobs,
+  seven were proved (bxb_regs, bxb_load, bxb_ratemat, bxb_intrinsic,
+  bxb_dec, bxb_perm and bxb_vnu). bxb_codetab, bxb_dma, bxb_cnp and the top
+  with its units boxed found no relation between their registers within
+  their budgets, bxb_sched ran out of its 1,200 s and bxb_msgmem out of its
+  6 GB after 115 s. The synthesis stages that guide the other proofs hold
+  the whole top as one flat design, which the checker cannot use for a
+  single unit, so every job of the top part runs without a guide. bxb_dma
+  synthesized alone (`make synth-unit-bxb_dma`) and proved by hand with
+  `tools/equiv.sh` against its own stages took 17.5 s, where the same unit
+  without a guide gave no answer. Two more attempts were made by hand with
+  the scripts of the target. bxb_msgmem without the flat guide ran out of
+  its 6 GB after 37 s. A proof-only run in which the five modules inside
+  bxb_dma also kept their ports (with those inside bxb_codetab,
+  bxb_intrinsic, bxb_sched, bxb_perm and bxb_enc, 599,494 cells) proved
+  bxb_dma and bxb_dma_arb, bxb_dma_split, bxb_dma_issue and bxb_dma_wr in
+  under 4 s each, and bxb_dma_rd, which holds the macros of the read buffer,
+  in 51.8 s at 0.6 GB, so bxb_dma closes once its modules are boxed. In the
+  same run bxb_codetab_slot proved in 1.8 s, and bxb_codetab_enc had no
+  answer after 600 s when the attempt was stopped for time. The other
+  modules of bxb_codetab and those of bxb_sched were not run. The CNP lane
+  proof gave no answer in 1,200 s, stopping on the clock-gate cells of its
+  ring rows and elementary-step frontiers. Every routed netlist of the
+  layout runs is proved.
 - Several RTL reads can pass the end of an array in cycles whose value is
   not used (`bxb_cnp_dec.sv` `u_ldr`, the 12-slot arrays behind
   `out_count` and `out_decision` of `bxb_cnp_port.sv`, the `row_table` reads

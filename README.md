@@ -147,10 +147,12 @@ beside each.
 The encoder, CNP and VNU figures of the unit tests were measured again after
 the changes of this release and are unchanged. The block is not marked
 release 1.0, because it does not yet pass the layout sign-off a release
-needs. bxb_top, bxb_dec and a whole CNP lane lie in no layout run, the
-synthesized top part and CNP lane are not proved equal to their RTL, and
-`make pnr` and `make equiv` were not run end to end through the run list
-(each run was made on its own). No data corruption or hang is known. The
+needs. Every module with logic now lies in a layout run and every run meets
+timing at both corners with no router DRC violation, but the CNP lane (routed
+and synthesized) and six jobs of the top part are not proved equal to their
+RTL, and `make pnr` and `make equiv` were not run end to end through the run
+list on one commit (each run was made on its own, most of them before the
+proofs boxed the clock gate cell). No data corruption or hang is known. The
 `VERSION` register reads 0x00010000 (1.0), the version the release will
 carry.
 

@@ -542,6 +542,71 @@ compared. Completions, statuses, iteration counts and decisions are checked
 as in the RTL runs. ``GLS_TOP_REUSE=1`` runs the netlists of an earlier
 synthesis again.
 
+4.3 Seeds outside CI
+--------------------
+
+Before the release, ``random`` and the protocol tests were run on seeds that
+CI does not run, in the simulator at the full configuration (16 lanes).
+These runs are outside CI and were made once, one at a time, on the RTL and
+testbench of this commit. A seed that a test does not list is run by giving
+the test's seed list on the make command line, and the target writes the
+test's vectors first. The simulator's seed N sets the stimulus seed printed
+at the start of the log. The runs were made with ``RUN_TIMEOUT=2400``
+because the core was shared with other work, and the cycle watchdog of
+every test kept its usual value. The extra seeds and their results are
+listed below.
+
+.. list-table:: Extra seeds in the simulator
+   :header-rows: 1
+   :widths: 18 16 36 30
+
+   * - Test
+     - Seeds
+     - Result
+     - Make command
+   * - ``random``
+     - 4 to 17
+     - Pass, 68 to 71 jobs each, all matching the model, and 18 to 23
+       codewords confirmed by galois
+     - ``make prun-top_random-N TOP_SEEDS_random=N``
+   * - ``abort``
+     - 3 to 7
+     - Pass
+     - ``make prun-top_abort-N TOP_SEEDS_abort=N``
+   * - ``reset``
+     - 3 to 7
+     - Pass
+     - ``make prun-top_reset-N TOP_SEEDS_reset=N``
+   * - ``bus_errors``
+     - 3 to 7
+     - Pass
+     - ``make prun-top_bus_errors-N TOP_SEEDS_bus_errors=N``
+   * - ``irq``
+     - 3 to 6
+     - Pass
+     - ``make prun-top_irq-N TOP_SEEDS_irq=N``
+   * - ``code_swap``
+     - 3 to 6
+     - Pass
+     - ``make prun-top_code_swap-N TOP_SEEDS_code_swap=N``
+   * - ``priority``
+     - 3 to 6
+     - Pass
+     - ``make prun-top_priority-N TOP_SEEDS_priority=N``
+   * - ``harq_chain``
+     - 3 to 6
+     - Pass
+     - ``make prun-top_harq_chain-N TOP_SEEDS_harq_chain=N``
+   * - ``abort_wrap``
+     - 3 to 6
+     - Pass
+     - ``make prun-top_abort_wrap-N TOP_SEEDS_abort_wrap=N``
+
+All 49 runs passed, so no seed was added to CI and no known failure was
+listed. A run of ``random`` took 2.7 to 7.5 minutes of wall time and a run of
+the other tests 1.8 to 5.4 minutes, on one core shared with other jobs. The
+first run of each test includes the vector generation, about two minutes.
+
 5 Cover points
 ==============
 

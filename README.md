@@ -704,3 +704,7 @@ reports them apart from new failures.
   heavily loaded machine (one run took 22 minutes after an internal restart
   of the simulator).
 - The register block writes one completion record at a time.
+- In the `random` test an abort that arrives after its decode has finished,
+  the one case in which an aborted job may complete with its decode result,
+  was reached in only two of the fourteen seeds run outside CI (13 and 17,
+  verification section 4.3), and no check requires it.

@@ -5,8 +5,8 @@
 # top names the module laid out (a wrapper module for a reduced configuration)
 # and files its file list. Any field in capitals is a variable of the layout
 # flow, given to it for this run only and taking the place of the value in
-# syn/config.mk. The field off_track, when set, lets the router leave the
-# tracks to reach pins. `make pnr-NAME` runs one, into build/pnr/NAME.
+# syn/config.mk. The field wrap names a layout wrapper, read after the file
+# list. `make pnr-NAME` runs one, into build/pnr/NAME.
 
 # ----------------------------------------------------------------------------
 # bxb_load
@@ -46,24 +46,19 @@ codetab.MACRO_PLACE_HALO   = 8 4
 # ----------------------------------------------------------------------------
 # bxb_regs, with bxb_codetab inside
 # ----------------------------------------------------------------------------
-# The register files of bxb_codetab with the same clearance, and the router
-# free to leave the tracks to reach their pins
+# The register files of bxb_codetab with the same clearance
 PNR_RUNS                  += regs
 regs.top                   = bxb_regs
 regs.files                 = rtl/bxb_top.f
 regs.CORE_UTILIZATION      = 25
 regs.MACRO_PLACE_HALO      = 8 4
-regs.off_track             = 1
 
 # ----------------------------------------------------------------------------
 # bxb_enc
 # ----------------------------------------------------------------------------
-# The M4 rails of a fakeregfile_128x64 end 0.024 um past its pins, so a via
-# dropped on a pin from M5 breaks M4 spacing. M5 is kept off the pin edges.
 PNR_RUNS                  += enc
 enc.top                    = bxb_enc
 enc.files                  = rtl/bxb_enc.f
-enc.POST_MACRO_PLACE_TCL   = $(abspath syn/pnr_macro_pins.tcl)
 
 # ----------------------------------------------------------------------------
 # Elementary step and VNU sort network
@@ -94,6 +89,23 @@ PNR_RUNS                  += cnp_port
 cnp_port.top               = bxb_cnp_port
 cnp_port.files             = rtl/bxb_cnp.f
 cnp_port.CORE_UTILIZATION  = 2
+
+# Check table, block allocation and output order of the CNP, with the tag of
+# the decoder. Its 2,096 ports are mostly the lanes' ready flags.
+PNR_RUNS                  += cnp_ctl
+cnp_ctl.top                = bxb_lay_cnp_ctl
+cnp_ctl.files              = rtl/bxb_dec.f
+cnp_ctl.wrap               = syn/layout/bxb_lay_cnp_ctl.sv
+cnp_ctl.CORE_UTILIZATION   = 7
+
+# ----------------------------------------------------------------------------
+# CNP lane whole
+# ----------------------------------------------------------------------------
+# The 993 ports need only about 41 um of die edge, and the cells of the
+# lane fill a die of 367 um at 40%, so the default utilization stands
+PNR_RUNS                  += cnp_lane
+cnp_lane.top               = bxb_cnp_lane
+cnp_lane.files             = rtl/bxb_cnp.f
 
 # ----------------------------------------------------------------------------
 # Scheduler submodules
@@ -140,11 +152,16 @@ intrinsic.top              = bxb_lay_intrinsic
 intrinsic.files            = rtl/bxb_intrinsic.f
 intrinsic.wrap             = syn/layout/bxb_lay_intrinsic.sv
 
+# 9,084 ports set the die, and the clock tree across it outruns the input
+# hold budget. The last hold repair times estimated wires, and the routed
+# ones took up to 14 ps of BC hold from ends repaired to 0, so this run
+# repairs hold to 15 ps (the unit is ps) at both corners.
 PNR_RUNS                  += perm
 perm.top                   = bxb_lay_perm
 perm.files                 = rtl/bxb_dec.f
 perm.wrap                  = syn/layout/bxb_lay_perm.sv
 perm.CORE_UTILIZATION      = 5
+perm.HOLD_SLACK_MARGIN     = 15
 
 PNR_RUNS                  += vnu_lane
 vnu_lane.top               = bxb_lay_vnu_lane
@@ -155,4 +172,21 @@ PNR_RUNS                  += msgmem
 msgmem.top                 = bxb_lay_msgmem
 msgmem.files               = rtl/bxb_dec.f
 msgmem.wrap                = syn/layout/bxb_lay_msgmem.sv
-msgmem.POST_MACRO_PLACE_TCL = $(abspath syn/pnr_macro_pins.tcl)
+
+# ----------------------------------------------------------------------------
+# VNU tag delay line, with the tag of the decoder
+# ----------------------------------------------------------------------------
+PNR_RUNS                  += vnu_tags
+vnu_tags.top               = bxb_lay_vnu_tags
+vnu_tags.files             = rtl/bxb_dec.f
+vnu_tags.wrap              = syn/layout/bxb_lay_vnu_tags.sv
+
+# ----------------------------------------------------------------------------
+# Reset synchronizer
+# ----------------------------------------------------------------------------
+# Two flops and three ports, so the die is set by the power grid, not by
+# the cells
+PNR_RUNS                  += rst_sync
+rst_sync.top               = bxb_rst_sync
+rst_sync.files             = rtl/bxb_top.f
+rst_sync.CORE_UTILIZATION  = 1

@@ -138,22 +138,24 @@ beside each.
 | Mutants, 33 rows | every row killed or proved equivalent, at most two waived | 29 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Ring proofs (fetch and completion rings, and the job table between them) | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
 | Elementary step at GF(16), nm = 4: sorted, distinct, within nm+4 cycles | proved | proved, unbounded (induction), with the step's clock gates | `make formal-ecn-prove` |
-| RTL line and branch coverage, with every cover point of the test plan | 90% of lines and of branches in every RTL file, every point hit | 99.1% of lines (3,709 of 3,744) and 98.8% of branches (1,154 of 1,168); every file at 90% or more (lowest: `bxb_ratemat.sv` 92.1% of lines, `bxb_codetab_enc.sv` 91.7% of branches); all 22 cover points hit; 275 lines and branches excluded with their reasons | `make coverage` | `make coverage` |
+| RTL line and branch coverage, with every cover point of the test plan | 90% of lines and of branches in every RTL file, every point hit | 99.1% of lines (3,709 of 3,744) and 98.8% of branches (1,154 of 1,168); every file at 90% or more (lowest: `bxb_ratemat.sv` 92.1% of lines, `bxb_codetab_enc.sv` 91.7% of branches); all 22 cover points hit; 275 lines and branches excluded with their reasons; measured on commit 54017c8, before `bxb_cnp_ctl.sv` and `bxb_vnu_tags.sv` were merged | `make coverage` | `make coverage` |
 | CI time, 8 cores | at most 30 minutes | not measured since the cuts of commit 54017c8; 39 min 25 s before them (missed) | `.ci/run` |
 | CI time, two CPUs | at most 100 minutes | 104 min 57 s (missed), passed, on commit 54017c8 with the other six cores loaded (see Known issues) | `.ci/run` under `taskset -c 0,1` |
-| Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack at WC and BC | 22 runs (table below): every net routed and no router DRC violation in any run; every run meets setup and hold at both corners but perm (BC hold −4.1 ps on 263 endpoints, two attempts) | `make pnr`, `make pnr-NAME` |
-| Equivalence of every routed netlist and of the synthesized netlist of every part | proved | all 22 routed netlists proved; of the parts, the VNU lane proved, the top and the CNP lane no answer (listed in the known issues) | `make equiv`, `make equiv-NAME`, `make equiv-synth` |
+| Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack at WC and BC | 26 runs (table below): every net routed and no router DRC violation in any run; every run meets setup and hold at both corners, perm with its 15 ps hold margin (BC hold +10.9 ps), the whole CNP lane (run cnp_lane, 430,106 cells) at +492.1 / +44.3 ps WC and +1,109.9 / +12.1 ps BC | `make pnr`, `make pnr-NAME` |
+| Equivalence of every routed netlist and of the synthesized netlist of every part | proved | 25 of 26 routed netlists proved, cnp_lane no answer in 1,200 s; of the parts, the VNU lane proved and the CNP lane no answer; the top part, proved unit by unit, 7 of 13 jobs proved and 6 no answer (listed in the known issues) | `make equiv`, `make equiv-NAME`, `make equiv-synth`, `make equiv-part-bxb_top` |
 | Gate-level test of the synthesized netlist, from X | passes, control outputs known after reset | `top_ref_ebn0` passes on the netlist of the whole block at CFG_REDUCED (4 lanes, 2,354,662 cells) on 3 frames, with every control output known on all 9,465 cycles after reset; the encoder unit test passes on the synthesized and on the routed encoder netlist (82 codewords, outputs known on 11,713 cycles); the 16-lane block was not simulated | `make gls-top`, `make gls-enc` |
 
 The encoder, CNP and VNU figures of the unit tests were measured again after
 the changes of this release and are unchanged. The block is not marked
 release 1.0, because it does not yet pass the layout sign-off a release
-needs. The perm run misses hold at the fast corner by 4.1 ps, bxb_top,
-bxb_dec and a whole CNP lane lie in no layout run, the synthesized top part
-and CNP lane are not proved equal to their RTL, and `make pnr` and `make
-equiv` were not run end to end through the run list (each run was made on
-its own). No data corruption or hang is known. The `VERSION` register reads
-0x00010000 (1.0), the version the release will carry.
+needs. Every module with logic now lies in a layout run and every run meets
+timing at both corners with no router DRC violation, but the CNP lane (routed
+and synthesized) and six jobs of the top part are not proved equal to their
+RTL, and `make pnr` and `make equiv` were not run end to end through the run
+list on one commit (each run was made on its own, most of them before the
+proofs boxed the clock gate cell). No data corruption or hang is known. The
+`VERSION` register reads 0x00010000 (1.0), the version the release will
+carry.
 
 The load and decode cycles of every test code at nm 4, 16 and 32 are listed
 below, as measured by `make load-rate` in the simulator at the full
@@ -310,7 +312,8 @@ The timing changes of this release are listed below.
 The layout runs are listed in `syn/pnr_runs.mk`, one block each. `make
 pnr-NAME` synthesizes the run's top, lays it out with the stock flow from
 `syn/config.mk` and `syn/bxb.sdc`, proves the routed netlist equal to its RTL
-and prints the run's row. `make pnr` runs every run and prints the table, and
+and prints the run's row. `make pnr` runs every run and prints the table (`make -jN pnr`
+lays out N runs at once), and
 `syn/pnr_summary.py` fails on a missing report, figure or verdict. A run
 at a reduced size reads a wrapper from `syn/layout/` that only sets the
 unit's configuration to `CFG_LAYOUT` (4 lanes, nm up to 16, every other limit
@@ -319,40 +322,49 @@ as in `CFG_DEFAULT`); `make elab-layout` elaborates every wrapper.
 The whole block is not laid out in one run. It does not fit one synthesis
 run, and a unit that holds a CNP lane is far past 40,000 cells at any
 configuration, because the lane's 160-entry input rings are set by the
-credit loop and do not shrink with the lanes or nm. So the CNP lane is laid
-out as its submodules (decision unit, ring, port, elementary step), the
-scheduler as its seven submodules (it holds 101,481 cells even at
-`CFG_LAYOUT`), and the intrinsic, permutation, message-memory and VNU-lane
-units at `CFG_LAYOUT`. A register-file macro is moved after placement so
-that its pins lie between the M5 tracks and on the M4 tracks
-(`syn/macro_pins.tcl`), or, in the encoder and message memory, M5 is kept
-off its pin edge (`syn/pnr_macro_pins.tcl`), because its M4 rails end
-0.024 µm past the pins.
+credit loop and do not shrink with the lanes or nm. The CNP lane is laid
+out whole at the full configuration (run cnp_lane) and as its submodules
+(decision unit, ring, port, elementary step), the scheduler as its seven
+submodules (it holds 101,481 cells even at `CFG_LAYOUT`), and the
+intrinsic, permutation, message-memory and VNU-lane units at `CFG_LAYOUT`.
+After macro placement, M5 is blocked over a strip
+along the pin edge of every register-file macro, 0.1 µm wider than the pin
+column on each side (`syn/pnr_macro_pins.tcl`), and the router reaches the
+pins along M4. The macro's own M4 rails end 0.024 µm past its pins, and the
+M4 pad of a via dropped onto a pin from M5 would come closer to a rail than
+the spacing rule allows.
 
 The runs are listed below. Every run ends with every net routed. The slack
 is the worst of the run at each corner at 2.5 ns, with the SDC unchanged.
-The runs from `enc` down were made with the same settings through the
-single-run form of `make pnr` before the run list took its present form
-(vnu_sortnet and intrinsic were made again through the list, with the same
-figures), and
-the proofs of codetab, regs, cnp_dec, cnp_port, sched_write, sched_issue and
-sched_synd were made again on their routed netlists (`make equiv-NAME`) after
-the proof took an open value of the RTL as any value. Before, they gave no
-answer within 1,200 s; after, each took under 51 s.
+Hold is repaired after the clock tree and on global routes at both corners,
+to 0 ps in every run but perm, which repairs to 15 ps
+(`perm.HOLD_SLACK_MARGIN`). The routed wires of its port-bound die take a
+few ps of fast-corner hold after the last repair, which sees estimated wires
+only. The five runs that hold register files (dma, codetab, regs, enc and
+msgmem) were made again through the list with the M5 strip, each by `make
+pnr-NAME`. The other runs from `ecn` down were made with the same settings
+through the single-run form of `make pnr` before the run list took its
+present form (vnu_sortnet and intrinsic were made again through the list,
+with the same figures), perm was made again through the list with its hold
+margin, and the proofs of cnp_dec, cnp_port, sched_write, sched_issue and
+sched_synd were made again on their routed netlists (`make equiv-NAME`)
+after the proof took an open value of the RTL as any value. Before, they
+gave no answer within 1,200 s; after, each took under 51 s.
 
 | Run | Top | Configuration | Cells | Macros | Die (µm) | WC setup / hold (ps) | BC setup / hold (ps) | Router DRC | Routed netlist equal to RTL |
 |---|---|---|---:|---|---|---|---|---:|---|
 | load | bxb_load | full, utilization 15% | 2,795 | 0 | 43.85 × 43.85 | +746.8 / +73.1 | +849.1 / +24.0 | 0 | proved |
 | ratemat | bxb_ratemat | full, 40% | 10,213 | 0 | 57.04 × 57.04 | +858.4 / +54.8 | +906.1 / +13.8 | 0 | proved |
-| dma | bxb_dma | full, 40% | 20,932 | 3 fakeregfile_128x64 | 92.88 × 92.88 | +566.2 / +55.0 | +898.5 / +14.2 | 0 | proved |
-| codetab | bxb_codetab | full, 25%, halo 8 × 4 µm | 51,111 | 42 fakeregfile_128x64 | 259.34 × 259.34 | +406.7 / +53.6 | +681.8 / +3.8 | 0 | proved |
-| regs | bxb_regs with bxb_codetab | full, 25%, halo 8 × 4 µm, router off the tracks at pins | 72,550 | 42 fakeregfile_128x64 | 280.94 × 280.94 | +639.4 / +37.2 | +868.3 / +7.7 | 0 | proved |
-| enc | bxb_enc | full, 40%, M5 off the pin edges | 59,164 | 4 fakeregfile_128x64 | 150.23 × 150.23 | +763.3 / +53.3 | +861.5 / +13.3 | 0 | proved |
+| dma | bxb_dma | full, 40% | 21,135 | 3 fakeregfile_128x64 | 92.88 × 92.88 | +564.7 / +54.9 | +901.4 / +14.0 | 0 | proved |
+| codetab | bxb_codetab | full, 25%, halo 8 × 4 µm | 50,737 | 42 fakeregfile_128x64 | 259.34 × 259.34 | +428.9 / +57.8 | +684.1 / +7.0 | 0 | proved |
+| regs | bxb_regs with bxb_codetab | full, 25%, halo 8 × 4 µm | 72,243 | 42 fakeregfile_128x64 | 280.94 × 280.94 | +664.2 / +34.1 | +868.0 / +3.7 | 0 | proved |
+| enc | bxb_enc | full, 40% | 59,164 | 4 fakeregfile_128x64 | 150.23 × 150.23 | +763.3 / +53.3 | +861.5 / +13.3 | 0 | proved |
 | ecn | bxb_ecn | full, 40% | 4,962 | 0 | 43.06 × 43.06 | +571.7 / +41.8 | +771.4 / +12.0 | 0 | proved |
 | vnu_sortnet | bxb_vnu_sortnet | module defaults, 40% | 1,140 | 0 | 20.34 × 20.34 | +385.9 / +31.8 | +1,055.2 / +2.3 | 0 | proved |
 | cnp_dec | bxb_cnp_dec | full, 7% | 7,929 | 0 | 91.53 × 91.53 | +366.8 / +63.9 | +688.8 / +18.5 | 0 | proved |
 | cnp_ring | bxb_cnp_ring | full, depth 64, 7% | 10,161 | 0 | 113.12 × 113.12 | +491.9 / +73.7 | +729.5 / +23.0 | 0 | proved |
 | cnp_port | bxb_cnp_port | full, port 0, 2% | 15,822 | 0 | 215.08 × 215.08 | +319.5 / +54.3 | +634.1 / +13.6 | 0 | proved |
+| cnp_ctl | bxb_lay_cnp_ctl | full, decoder tag, 7% | 6,850 | 0 | 88.41 × 88.41 | +441.8 / +65.0 | +704.2 / +19.6 | 0 | proved |
 | sched_frame | bxb_sched_frame | full, 15% | 895 | 0 | 26.40 × 26.40 | +789.9 / +70.8 | +870.6 / +22.1 | 0 | proved |
 | sched_out | bxb_sched_out | full, 40% | 6,626 | 0 | 49.83 × 49.83 | +982.7 / +71.1 | +1,355.8 / +21.9 | 0 | proved |
 | sched_write | bxb_sched_write | full, 1% | 15,955 | 0 | 249.39 × 249.39 | +199.4 / +54.5 | +577.5 / +17.5 | 0 | proved |
@@ -361,28 +373,155 @@ answer within 1,200 s; after, each took under 51 s.
 | sched_table | bxb_sched_table | full, 4% | 49,413 | 0 | 316.50 × 316.50 | +969.1 / +60.4 | +1,359.4 / +17.2 | 0 | proved |
 | sched_synd | bxb_sched_synd | full, 40% | 68,117 | 0 | 153.00 × 153.00 | +1,127.9 / +33.9 | +1,437.7 / +11.9 | 0 | proved |
 | intrinsic | bxb_lay_intrinsic | CFG_LAYOUT, 40% | 22,178 | 0 | 87.27 × 87.27 | +1,105.5 / +27.9 | +1,416.9 / +1.4 | 0 | proved |
-| perm | bxb_lay_perm | CFG_LAYOUT, 5% | 70,643 | 0 | 319.13 × 319.13 | +921.6 / +23.6 | +1,364.2 / **−4.1** | 0 | proved |
+| perm | bxb_lay_perm | CFG_LAYOUT, 5%, hold margin 15 ps | 70,660 | 0 | 319.13 × 319.13 | +922.5 / +50.4 | +1,364.8 / +10.9 | 0 | proved |
 | vnu_lane | bxb_lay_vnu_lane | CFG_LAYOUT, 40% | 46,540 | 0 | 117.14 × 117.14 | +370.6 / +23.9 | +1,068.2 / +2.1 | 0 | proved |
-| msgmem | bxb_lay_msgmem | CFG_LAYOUT, 40%, M5 off the pin edges | 105,472 | 108 fakeregfile_128x64 | 317.24 × 317.24 | +318.6 / +86.6 | +979.7 / +31.5 | 0 | proved |
+| msgmem | bxb_lay_msgmem | CFG_LAYOUT, 40% | 105,472 | 108 fakeregfile_128x64 | 317.24 × 317.24 | +318.6 / +86.6 | +979.7 / +31.5 | 0 | proved |
+| cnp_lane | bxb_cnp_lane | full, 40% | 430,106 | 0 | 366.93 × 366.93 | +492.1 / +44.3 | +1,109.9 / +12.1 | 0 | no answer in 1,200 s |
+| vnu_tags | bxb_lay_vnu_tags | full, decoder tag, 40% | 711 | 0 | 18.79 × 18.79 | +1,423.9 / +30.6 | +1,570.2 / +2.5 | 0 | proved |
+| rst_sync | bxb_rst_sync | full, 1% | 78 | 0 | 13.43 × 13.43 | +1,555.9 / +48.0 | +1,633.9 / +11.5 | 0 | proved |
 
 Utilization is set from the port count where it is low, at about 6 pins per
-µm of die edge. The run times lay between 1.6 minutes (load) and 23 minutes
-of flow (codetab) on two cores. No run covers bxb_top, bxb_dec,
-bxb_dec_path, bxb_sched, bxb_vnu, bxb_cnp and bxb_cnp_lane as a whole. The
-router refuses a black box without an abstract view, so these levels, which
-hold little logic of their own, cannot be laid out around their lanes.
+µm of die edge. The runs made before the M5 strip took between 1.6 minutes
+(load) and 23 minutes of flow (codetab, then with its macros moved) on two
+cores, and perm took 9.1 minutes of flow on three. With the strip, the five
+register-file runs took between 3.0 minutes (dma) and 17.4 minutes (msgmem)
+of flow on two cores, and codetab took 7.1.
+The cnp_ctl and vnu_tags runs lay out the check table and output order of
+the CNP and the tag line of the VNU with the 24-bit tag of the decoder,
+through wrappers that set only that type. The rst_sync run holds the two
+flops of the reset synchronizer, on a die set by the power grid.
 
-`make equiv-synth` proves the synthesized netlist of each part of `make
-synth` (VNU lane, top with the lanes as black boxes, CNP lane) equal to its
-RTL, and `make equiv` runs the routed proofs and then these. A proof lets the
-netlist take any value where the RTL leaves one open (a read past the end of
-an array), and a proof without an answer within its budget fails.
+Every module of `rtl/bxb_top.f` with logic of its own lies in a layout run,
+as listed below. Where several runs hold a module, the run whose top it is
+comes first.
+
+| Module | Runs |
+|---|---|
+| bxb_rst_sync | rst_sync |
+| bxb_clk_gate | 18 runs, among them vnu_tags and cnp_ring |
+| bxb_ram_1r1w | dma, codetab, regs, enc, msgmem |
+| bxb_fifo | ratemat, dma, regs, enc, sched_out, intrinsic |
+| bxb_skid | ratemat, dma, intrinsic |
+| bxb_dma, bxb_dma_arb, bxb_dma_split, bxb_dma_issue, bxb_dma_rd, bxb_dma_wr | dma |
+| bxb_codetab, bxb_codetab_enc, bxb_codetab_slot, bxb_codetab_rows | codetab, regs |
+| bxb_regs, bxb_regs_fetch, bxb_regs_check, bxb_regs_cpl, bxb_regs_jobs, bxb_regs_axil | regs |
+| bxb_ratemat, bxb_ratemat_unpack, bxb_ratemat_pack | ratemat |
+| bxb_intrinsic, bxb_intrinsic_lane | intrinsic |
+| bxb_ecn | ecn, cnp_lane |
+| bxb_cnp_ring | cnp_ring, cnp_lane |
+| bxb_cnp_dec | cnp_dec, cnp_port, cnp_lane |
+| bxb_cnp_port | cnp_port, cnp_lane |
+| bxb_cnp_lane | cnp_lane |
+| bxb_cnp_ctl | cnp_ctl |
+| bxb_vnu_lane | vnu_lane |
+| bxb_vnu_sortnet | vnu_sortnet, vnu_lane |
+| bxb_vnu_tags | vnu_tags |
+| bxb_perm, bxb_perm_matrix | perm |
+| bxb_perm_shift | perm, sched_synd |
+| bxb_msgmem | msgmem |
+| bxb_sched_table, bxb_sched_hazard, bxb_sched_issue, bxb_sched_write, bxb_sched_synd, bxb_sched_frame, bxb_sched_out | the run of the same name |
+| bxb_load | load |
+| bxb_enc, bxb_enc_rows, bxb_enc_pass1, bxb_enc_solve, bxb_enc_emit | enc |
+| bxb_top, bxb_dec, bxb_dec_path, bxb_sched, bxb_vnu, bxb_cnp | none, instances and wiring only (gates below) |
+
+The levels without a run hold the gates listed below and nothing else.
+
+| Level | Gates |
+|---|---|
+| bxb_top | `intr_idle`, one AND with an inverted input; the abort inputs of the descriptor, encoder, completion and decision clients of the DMA tied to 0 |
+| bxb_dec_path | the absent masks of `bank_req`, one AND per bit of the other messages and their counts (428 bits a lane); `last_port` of the CNP control, a 4-bit decrement and compare |
+| bxb_cnp | buffers where lanes 1 to 15 share the first and last flags of the output beat, one tie cell |
+| bxb_dec, bxb_sched, bxb_vnu | none |
+
+The cnp_lane run holds the lane's own logic (the look-ahead of the next
+check, the room test, the ring read multiplexers, the fill-state registers
+and the output register) with its 26 rings, 18 elementary steps and 8 ports.
+Its 993 ports need only about 41 µm of die edge, so the cells set the die
+at the default utilization. Synthesis gave 385,337 cells and 59,078 flops,
+and the router 430,106 cells. The times and peak memory of `make
+pnr-cnp_lane PNR_CORES=4 SYN_THREADS=4`, run under `/usr/bin/time -v` on
+four cores of a shared machine, are given below. The peak memory of each
+flow step is the one its log reports.
+
+| Step | Wall time | Peak memory |
+|---|---:|---:|
+| Synthesis | 172 s | |
+| Floorplan | 1.5 min | 2.0 GB |
+| Placement | 16.6 min | 3.5 GB |
+| Clock tree | 8.9 min | 4.6 GB |
+| Global route | 9.3 min | 4.3 GB |
+| Detailed route | 10.0 min | 6.5 GB |
+| Fill, GDS and reports | 6.9 min | 4.4 GB |
+| Flow in all | 55.6 min | 6.5 GB |
+
+The routed lane is not proved. With the clock gates boxed and the standard
+budgets (4 threads, 1,200 s, 10 GB), `make equiv-cnp_lane` ran its search to
+the end of the wall budget (1,182 s, 7.1 GB, 8.7 GB in the checker) without
+finding a relation between the registers, and the guide of the synthesis
+stages went unused. The proof inside `make pnr-cnp_lane` was stopped after
+about 30 s and run alone with these budgets, so the make target took
+58 min 59 s in all, at a peak of 6.5 GB. A copy of the routed netlist in
+which the enables of two gates (ring 5, rows 1 and 2) are swapped failed as
+not equivalent at the enable pin of the first gate, in 882 s at 4.6 GB
+(6.1 GB in the checker, budgets 900 s and 8 GB).
+
+`make equiv-synth` proves the synthesized netlists of the three parts equal
+to their RTL, one after the other, and `make equiv` runs the routed proofs
+and then these. The lanes are proved on the netlists of `make synth`. The
+top part did not fit one proof (the 10 GB budget ran out after 449 s), so
+`make equiv-part-bxb_top` synthesizes it again for the proof alone, into
+`build/equiv/syn/bxb_top`, with the units of `EQUIV_TOP_UNITS` (by default
+the twelve of `SYN_UNITS`) keeping the ports of the RTL. Each unit is then proved alone at the parameters of its
+place, with the units inside it and the lanes as black boxes, and the top
+last with its units as black boxes. Kept ports cost the top part its slack
+(−111.2 ps in bxb_regs), so this run is not judged on slack, and its netlist
+(590,627 cells) is not the one whose figures are given under Synthesis. A
+proof lets the netlist take any value where the RTL leaves one open (a read
+past the end of an array), and a part or unit without an answer within its
+budget fails.
+
+The results are listed below. The lane rows come from earlier runs of their
+targets and were not measured again. The top part ran as `make
+equiv-part-bxb_top EQUIV_THREADS=2 EQUIV_RSS_GB=6 SYN_THREADS=2`, with
+1,200 s for each job. Its synthesis took 369 s at a peak of 3.1 GB, and the
+whole target 6,088 s. The peak memory of a job of the top part is the
+larger of the checker's own figure and that of its process.
+
+The clock gate cell that `bxb_clk_gate` places is a black box on both sides
+of every proof, in the reference where the wrapper places it and in the
+netlist where synthesis or the router left it. Its enable, test enable and
+clock pins are compared, its gated clock is paired between the two sides,
+and the logic in front of its pins stays in the proof. The equivalence
+checker counts each gated clock as a clock of its own, so a proof that holds
+gates does not look for glitches on clocks and resets. A proof whose two
+sides hold different numbers of gates fails before it starts. The rule is
+described in `tools/README.rst`. Under it the synthesized bxb_cnp_ring,
+bxb_ecn and bxb_vnu_sortnet (`make equiv-synth SYN_TOP=NAME SYN_F=FILES`)
+and the routed ecn run (`make pnr-ecn`, with the figures of the table above)
+were proved again. The verdicts of the other layout runs and of the
+bxb_vnu_lane and bxb_top parts below were obtained before the rule and were
+not made again. Copies of the
+synthesized bxb_cnp_ring netlist with one fault each (the enables of two
+gates swapped, their gated clocks swapped, one test enable tied high, one
+gate clocked from an inverted clock) all failed as not equivalent.
 
 | Part | Verdict | Time | Peak memory | Make target |
 |---|---|---|---|---|
 | bxb_vnu_lane | proved | 99.8 s | 2.2 GB | `make equiv-part-bxb_vnu_lane` |
-| bxb_top, lanes as black boxes | no answer, the 10 GB budget ran out | 449 s | 9.5 GB | `make equiv-part-bxb_top` |
-| bxb_cnp_lane | no answer in 1,200 s, stopped at clock-gate cells of the ring rows and elementary-step frontiers | 1,183 s | 8.5 GB | `make equiv-part-bxb_cnp_lane` |
+| bxb_top, unit bxb_regs (bxb_codetab boxed) | proved | 28.0 s | 0.6 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_codetab | no answer, no relation between the registers found within the search budget | 994.9 s | 1.5 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_load | proved | 1.8 s | 0.1 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_ratemat | proved | 7.9 s | 0.3 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_intrinsic | proved | 99.4 s | 1.1 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_dma | no answer, no relation between the registers found within the search budget | 856.4 s | 0.9 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_dec (bxb_cnp, bxb_msgmem, bxb_perm, bxb_sched, bxb_vnu boxed) | proved | 2.5 s | 0.2 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_sched | no answer, the 1,200 s budget ran out | 1,201 s | 5.5 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_msgmem | no answer, the 6 GB budget ran out | 114.6 s | 5.7 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_perm | proved | 87.1 s | 1.4 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_vnu (bxb_vnu_lane boxed) | proved | 2.0 s | 0.2 GB | `make equiv-part-bxb_top` |
+| bxb_top, unit bxb_cnp (bxb_cnp_lane boxed) | no answer, no relation between the registers found within the search budget | 1,048 s | 0.9 GB | `make equiv-part-bxb_top` |
+| bxb_top, the top with its units boxed | no answer, no relation between the registers found within the search budget | 1,193 s | 1.4 GB | `make equiv-part-bxb_top` |
+| bxb_cnp_lane | no answer in 1,200 s with the clock gates boxed, no relation between the registers found | 1,183 s | 7.1 GB (8.7 GB in the checker) | `make equiv-part-bxb_cnp_lane` |
 
 `make gls-top` synthesizes the whole block at `CFG_REDUCED` (4 lanes) in the
 three parts of `make synth`, each lane with the parameters its boxes carry
@@ -418,19 +557,56 @@ reports them apart from new failures.
   sees no edge in simulation, so without this hold it kept its start value
   until the first clock edge.
 - The block is not laid out whole, and bxb_top, bxb_dec, bxb_dec_path,
-  bxb_sched, bxb_vnu, bxb_cnp and bxb_cnp_lane lie in no layout run as a
-  whole (see Layout, equivalence and gate level).
-- The perm run at `CFG_LAYOUT` misses hold at the fast corner by 4.1 ps on
-  263 endpoints after two attempts (−13.8 ps at 3% utilization). Its 9,084
-  ports need a 319 µm die, and the clock tree across it outruns the input
-  hold budget of 0.15 of the period.
-- Of the synthesized parts only the VNU lane is proved equal to its RTL.
-  The top part ran out of the proof's 10 GB budget, and the CNP lane proof
-  gave no answer in 1,200 s, stopping on the clock-gate cells of its ring
-  rows and elementary-step frontiers. A unit-by-unit proof of the top
-  (`SYN_PORT_UNITS`) keeps the units' ports, which cost the top part its
-  slack (−111.2 ps in bxb_regs), so it is off by default and was not run to
-  the end. Every routed netlist of the layout runs is proved.
+  bxb_sched, bxb_vnu and bxb_cnp lie in no layout run as a whole (see
+  Layout, equivalence and gate level).
+- The CNP lane is not proved equal to its RTL, neither routed (run
+  cnp_lane, which therefore fails in the layout table) nor synthesized.
+  With the clock gates boxed both proofs ran to the end of their 1,200 s
+  without finding a relation between the registers, at 7.1 GB, and the
+  guide of the synthesis stages went unused. The lane's own logic is
+  therefore proved in no netlist. `make pnr` now holds this run, which
+  takes about an hour of flow on four cores.
+- Every proof that holds clock gates runs with the checker's rule against
+  pulses on clocks and resets off, because the boxed gates give it several
+  clocks. Glitches on clocks and resets are therefore not looked for in
+  these proofs, and the reset is applied without clock ticks.
+- The perm run at `CFG_LAYOUT` meets hold at the fast corner only with its
+  15 ps repair margin, and 16,450 of its 70,660 cells are hold buffers. Its
+  9,084 ports need a 319 µm die, and the clock tree across it (up to 364 ps
+  at WC) outruns the input hold budget of 0.15 of the period. With a repair
+  margin of 0 it missed BC hold by 4.1 ps (−13.8 ps at 3% utilization).
+- A 15 ps hold margin for every run, tried in `syn/config.mk`, left codetab
+  with 1,296 router violations at its register-file pins (`make
+  pnr-codetab`), which routes clean without it, so the margin is set for perm
+  alone. With that margin `make pnr-NAME` met timing in vnu_sortnet,
+  intrinsic and vnu_lane (BC hold +15.7, +13.1 and +10.9 ps). The codetab
+  run still moved its register files onto the track pattern, and the margin
+  was not tried again with the M5 strip.
+- The synthesized top part is proved unit by unit on a synthesis run made
+  for the proof (`make equiv-part-bxb_top`), in which the units keep the
+  ports of the RTL. That run misses the clock by 111.2 ps, so the flattened
+  netlist of `make synth` is not the netlist proved. Of its thirteen jobs,
+  seven were proved (bxb_regs, bxb_load, bxb_ratemat, bxb_intrinsic,
+  bxb_dec, bxb_perm and bxb_vnu). bxb_codetab, bxb_dma, bxb_cnp and the top
+  with its units boxed found no relation between their registers within
+  their budgets, bxb_sched ran out of its 1,200 s and bxb_msgmem out of its
+  6 GB after 115 s. The synthesis stages that guide the other proofs hold
+  the whole top as one flat design, which the checker cannot use for a
+  single unit, so every job of the top part runs without a guide. bxb_dma
+  synthesized alone (`make synth-unit-bxb_dma`) and proved by hand with
+  `tools/equiv.sh` against its own stages took 17.5 s, where the same unit
+  without a guide gave no answer. Two more attempts were made by hand with
+  the scripts of the target. bxb_msgmem without the flat guide ran out of
+  its 6 GB after 37 s. A proof-only run in which the five modules inside
+  bxb_dma also kept their ports (with those inside bxb_codetab,
+  bxb_intrinsic, bxb_sched, bxb_perm and bxb_enc, 599,494 cells) proved
+  bxb_dma and bxb_dma_arb, bxb_dma_split, bxb_dma_issue and bxb_dma_wr in
+  under 4 s each, and bxb_dma_rd, which holds the macros of the read buffer,
+  in 51.8 s at 0.6 GB, so bxb_dma closes once its modules are boxed. In the
+  same run bxb_codetab_slot proved in 1.8 s, and bxb_codetab_enc had no
+  answer after 600 s when the attempt was stopped for time. The other
+  modules of bxb_codetab and those of bxb_sched were not run. Every routed
+  netlist of the layout runs but that of cnp_lane is proved.
 - Several RTL reads can pass the end of an array in cycles whose value is
   not used (`bxb_cnp_dec.sv` `u_ldr`, the 12-slot arrays behind
   `out_count` and `out_decision` of `bxb_cnp_port.sv`, the `row_table` reads
@@ -472,7 +648,8 @@ reports them apart from new failures.
   merged coverage (3,709 lines and 1,154 branches, every point hit), so
   running seeds 1 and 2 in the simulator only would save about 300 s of
   processor time, which was not measured in a CI run. The 8-core time was
-  not measured after these changes.
+  not measured after these changes, and CI was not timed on the RTL merged
+  after commit 54017c8 (`bxb_cnp_ctl.sv`, `bxb_vnu_tags.sv`).
 - Verilator 5.052 counts no `if` arm that ends in a `return` inside a
   function. Three such arms, in `bxb_msgmem.sv` and `bxb_cnp_dec.sv`, are
   excluded from coverage with that reason, which drops their other arm as
@@ -541,3 +718,7 @@ reports them apart from new failures.
   heavily loaded machine (one run took 22 minutes after an internal restart
   of the simulator).
 - The register block writes one completion record at a time.
+- In the `random` test an abort that arrives after its decode has finished,
+  the one case in which an aborted job may complete with its decode result,
+  was reached in only two of the fourteen seeds run outside CI (13 and 17,
+  verification section 4.3), and no check requires it.

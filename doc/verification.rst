@@ -1662,22 +1662,27 @@ below.
      - not measured
      - 1,400 s
    * - Top level, ``ref_ebn0`` run
-     - over 800 s, not finished
+     - 901 s
      - not measured
      - 217 s
    * - CNP, verilation and compile
-     - not finished
+     - 599 s
      - not measured
-     - 1,002 s
+     - 976 s
    * - CNP, three runs
      - not measured
      - not measured
      - 439 s
 
-The unit builds are therefore compiled at -O0, and the top-level build at
--O1, whose 18 runs in CI took 2,018 s at -O1 and would take more than twice
-as long at -O0. The CNP build stays at -O1, where it was a quarter faster to
-compile than at -Os.
+The run-time objects are left out of the CNP figures. The shared core ran
+about 15 % slower than the CI cores (128 s against 110 s for the same
+verilation). The unit builds are therefore compiled at -O0, and the
+top-level build at -O1: its 18 runs in CI took 2,018 s at -O1, and the one
+run measured at -O0 took four times as long. The CNP build stays at -O1,
+where it was a quarter faster to compile than at -Os. At -O0 it compiles in
+about 380 s less, but if its runs slow down as the top level's did, its three
+runs (439 s at -O1) would lose more than that. Its runs at -O0 were not
+measured.
 
 ``.ci/run`` under ``taskset -c 0,1`` (two CPUs) on a fresh clone of commit
 54017c8 passed in 104 min 57 s against 100, at 11,488 s of processor time,

@@ -474,10 +474,14 @@ pnr_settings  = $(foreach field,$(filter-out $(1).top $(1).files $(1).wrap,$(fil
 
 # Every run, then the table, which fails on any run that left no reports or
 # missed a bound. The runs are independent, so make -j lays out several at
-# once, each with PNR_CORES threads.
+# once, each with PNR_CORES threads. The longest runs start first, so that
+# the whole lane does not begin when the short runs are done.
+PNR_LONG  := cnp_lane msgmem codetab regs perm vnu_lane enc
+PNR_ORDER  = $(foreach run,$(PNR_LONG),$(filter $(run),$(PNR_RUNS))) $(filter-out $(PNR_LONG),$(PNR_RUNS))
+
 .PHONY: pnr pnr-table equiv
 pnr:
-	@rc=0; $(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_RUNS)) || rc=1; \
+	@rc=0; $(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_ORDER)) || rc=1; \
 	$(MAKE) --no-print-directory pnr-table || rc=1; exit $$rc
 
 # The table of the runs as they stand, without running them
@@ -508,7 +512,7 @@ pnr-%:
 # Proof of every routed netlist against the RTL of its run, then of the
 # synthesized netlist of every part of make synth
 equiv:
-	@rc=0; $(MAKE) --no-print-directory -k $(addprefix equiv-,$(PNR_RUNS)) || rc=1; \
+	@rc=0; $(MAKE) --no-print-directory -k $(addprefix equiv-,$(PNR_ORDER)) || rc=1; \
 	$(MAKE) --no-print-directory equiv-synth || rc=1; exit $$rc
 
 equiv-%:

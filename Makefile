@@ -72,10 +72,11 @@ unit_vbuild = $(or $($(1)_VSHARE),$(1))
 unit_vdir   = $(call unit_dir,$(call unit_vbuild,$(1)))/verilator
 unit_scope = $(if $(filter undefined,$(origin $(1)_DUT)),$($(1)_TOP).dut,$($(1)_DUT))
 # Seeds of a test in each simulator. NAME_SEEDS are all of its seeds, and
-# NAME_PSEEDS and NAME_VSEEDS split them between the simulator and Verilator
-# where set, so that each seed runs once.
-unit_pseeds = $(or $($(1)_PSEEDS),$($(1)_SEEDS))
-unit_vseeds = $(or $($(1)_VSEEDS),$($(1)_SEEDS))
+# each runs once. Verilator runs the first seed, or NAME_VSEEDS where set,
+# and the simulator the others, or NAME_PSEEDS where set. A test of one seed
+# runs it in both.
+unit_vseeds = $(or $($(1)_VSEEDS),$(firstword $($(1)_SEEDS)))
+unit_pseeds = $(or $($(1)_PSEEDS),$(filter-out $(call unit_vseeds,$(1)),$($(1)_SEEDS)),$($(1)_SEEDS))
 
 include dv/tb/test.mk
 

@@ -3,6 +3,10 @@ dec_TOP   := tb_dec
 dec_SEEDS := 1 2 3
 dec_PRE   := dec-vectors
 
+# Every seed in both, because the simulator alone builds this test
+dec_PSEEDS := $(dec_SEEDS)
+dec_VSEEDS := $(dec_SEEDS)
+
 # ============================================================================
 # Vectors from the fixed-point model
 # ============================================================================

@@ -62,15 +62,16 @@ CI runs one make call, so that every job shares the job slots of `nproc`:
 
 ```
 make -k -j"$(nproc)" lint-bxb_top-bxb_top dec-rate-vectors tb-vectors-random tb-vectors dec-vectors codetab-vectors \
-  enc-vectors vbuild-top_ref_ebn0 vbuild-cnp test-top_random lint test elab mutants coverage \
+  enc-vectors vbuild-top_ref_ebn0 vbuild-cnp test-top_random lint mutants test elab coverage \
   formal-ecn-prove formal-rings-fetch formal-rings-cpl formal-rings-jobs
 ```
 
 The `bxb_top` lint, which peaks at about 6.5 GB, starts first beside the
 test vectors (at most 1 GB), whose generation takes longer. On two CPUs it
 therefore does not run beside a large Verilator build, whose verilation and
-compile jobs take up to 2.8 GB each. The two largest builds follow, before
-the short jobs.
+compile jobs take up to 2.8 GB each. The two largest builds follow, then the
+mutants, and the test runs come last, so that the run ends on short jobs and
+both CPUs stay busy to the end.
 
 CI leaves out three runs that other targets cover:
 
@@ -84,33 +85,52 @@ CI leaves out three runs that other targets cover:
   script, assumptions and assertions as `make formal-ecn-prove`, which proves
   every one of them unbounded by induction, so the 16-step check finds
   nothing that the proof does not. `make formal` runs both.
-- Each seed of a top-level test runs in one simulator only. Verilator runs
-  every seed but the last, and its counts go to coverage. The simulator runs
-  the last seed, and a test of one seed runs in both. The unit tests run
-  every seed in both.
+- Each seed of a test runs in one simulator only, and every test runs in
+  both. Verilator runs every seed of a top-level test but the last, and the
+  first seed of a unit test unless the test names others (`NAME_VSEEDS`).
+  The simulator runs the remaining seeds, and a test of one seed runs in
+  both. Only the Verilator runs count coverage.
 
-The split of the top-level seeds is listed below.
+The split of the seeds is listed below. The `dec` test runs every seed in
+both, because the simulator alone builds its 16-lane core and its Verilator
+runs are known failures.
 
 | Test | Simulator | Verilator |
 |---|---|---|
-| `random` | 3 | 1, 2 |
-| `bus_errors`, `reset`, `abort`, `irq` | 2 | 1 |
-| the other twelve | 1 | 1 |
+| `top_random` | 3 | 1, 2 |
+| `top_bus_errors`, `top_reset`, `top_abort`, `top_irq` | 2 | 1 |
+| the other twelve top-level tests | 1 | 1 |
+| `cnp` | 1, 2 | 3 |
+| `ecn` | 1, 3 | 2 |
+| `enc` | 2 | 1 |
+| `enc_smoke` | 2 to 5 | 1 |
+| `prim_rst_sync` | 2 to 8 | 1 |
+| `dec` | 1, 2, 3 | 1, 2, 3 (not built) |
+| `dec_rate` | 1 | 1 (not built) |
+| the other 25 unit tests | 2, 3 | 1 |
+
+The Verilator seeds of the unit tests were chosen from the counts of every
+seed of two earlier runs, one of them on this RTL. Merged, the counts of the
+seeds above gave the same line, branch and cover point counts in every file as
+those of all seeds. Seed 1 of `ecn` misses a branch that seed 2 takes. Seed 3
+of `cnp` covers all that seeds 1 and 2 do, and a `cnp` seed runs three to four
+times as long in Verilator as in the simulator.
 
 Verilator compiles the C++ of the unit test builds at -O0, and that of the
 CNP unit test and the shared top-level build at -O1 (`VERILATOR_VMAKE` and
 `NAME_VMAKE`), in `nproc` files of each kind (`VERILATOR_GROUPS`), as measured in
 doc/verification.rst, section 10.3.
 
-`make test-NAME` runs one unit or top-level test (`top_NAME`) in the
-simulator and `make vtest-NAME` in Verilator. The Verilator builds count line,
-branch and cover point coverage, and `make coverage` merges the counts of
-every Verilator run and checks them against the targets, file by file. `make
-formal` runs every proof. The implementation flow is `make synth` (the three
-parts below), `make synth-units` (every unit alone), `make synth-ecn`, `make
-pnr`, `make equiv` and `make gls-enc` (see Synthesis and Layout below).
-tools/README.rst lists the tools behind each target and their versions.
-`.ci/run` installs the packages it needs and runs the checks.
+`make test-NAME` runs the simulator seeds of one unit or top-level test
+(`top_NAME`) and `make vtest-NAME` its Verilator seeds. `make prun-NAME-SEED`
+and `make vrun-NAME-SEED` run any one seed in either. The Verilator builds
+count line, branch and cover point coverage, and `make coverage` merges the
+counts of every Verilator run and checks them against the targets, file by
+file. `make formal` runs every proof. The implementation flow is `make synth`
+(the three parts below), `make synth-units` (every unit alone), `make
+synth-ecn`, `make pnr`, `make equiv` and `make gls-enc` (see Synthesis and
+Layout below). tools/README.rst lists the tools behind each target and their
+versions. `.ci/run` installs the packages it needs and runs the checks.
 
 ## Measured results
 
@@ -140,7 +160,7 @@ beside each.
 | Elementary step at GF(16), nm = 4: sorted, distinct, within nm+4 cycles | proved | proved, unbounded (induction), with the step's clock gates | `make formal-ecn-prove` |
 | RTL line and branch coverage, with every cover point of the test plan | 90% of lines and of branches in every RTL file, every point hit | 99.1% of lines (3,710 of 3,745) and 98.8% of branches (1,156 of 1,170); every file at 90% or more (lowest: `bxb_ratemat.sv` 92.1% of lines, `bxb_codetab_enc.sv` 91.7% of branches), `bxb_cnp_ctl.sv` and `bxb_vnu_tags.sv` at 100%; all 22 cover points hit; 275 lines and branches excluded with their reasons | `make coverage` in `.ci/run` |
 | CI time, 8 cores | at most 30 minutes | not measured since the cuts of commit 54017c8; 39 min 25 s before them (missed) | `.ci/run` |
-| CI time, two CPUs | at most 100 minutes | 104 min 57 s (missed), passed, on commit 54017c8 with the other six cores loaded (see Known issues) | `.ci/run` under `taskset -c 0,1` |
+| CI time, two CPUs | at most 100 minutes | 78 min 40 s (met), passed, on commit 89de4ab, with cores 2 to 7 loaded by layout runs and other simulations throughout (load average 5 to 33); 104 min 57 s on commit 54017c8 before the unit seed split, and part of the gain is the machine (table below) | `.ci/run` under `taskset -c 0,1` |
 | Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack at WC and BC | 26 runs (table below): every net routed and no router DRC violation in any run; every run meets setup and hold at both corners, perm with its 15 ps hold margin (BC hold +10.9 ps), the whole CNP lane (run cnp_lane, 430,106 cells) at +492.1 / +44.3 ps WC and +1,109.9 / +12.1 ps BC | `make pnr`, `make pnr-NAME` |
 | Equivalence of every routed netlist and of the synthesized netlist of every part | proved | 25 of 26 routed netlists proved, cnp_lane no answer in 1,200 s; of the parts, the VNU lane proved and the CNP lane no answer; the top part, proved unit by unit, 7 of 13 jobs proved and 6 no answer (listed in the known issues) | `make equiv`, `make equiv-NAME`, `make equiv-synth`, `make equiv-part-bxb_top` |
 | Gate-level test of the synthesized netlist, from X | passes, control outputs known after reset | `top_ref_ebn0` passes on the netlist of the whole block at CFG_REDUCED (4 lanes, 2,354,662 cells) on 3 frames, with every control output known on all 9,465 cycles after reset; the encoder unit test passes on the synthesized and on the routed encoder netlist (82 codewords, outputs known on 11,713 cycles); the 16-lane block was not simulated | `make gls-top`, `make gls-enc` |
@@ -156,6 +176,35 @@ list on one commit (each run was made on its own, most of them before the
 proofs boxed the clock gate cell). No data corruption or hang is known. The
 `VERSION` register reads 0x00010000 (1.0), the version the release will
 carry.
+
+`.ci/run` on a fresh clone held to cores 0 and 1 (`taskset -c 0,1`, so `nproc`
+gave 2) with an empty HOME passed in 78 min 40 s on commit 89de4ab. Its 134
+test runs and the model tests passed beside the 5 listed known failures, with
+coverage at its targets, four proofs and 29 killed mutants, in 8,781 s of user
+and 271 s of system processor time (191% of two CPUs). Its processes peaked at
+about 7.3 GB, sampled while the `bxb_top` lint (6.7 GB) ran beside the test
+vectors. The processor time per kind of job is listed below, beside that of
+the run of commit 54017c8, before the unit seed split and the earlier start of
+the mutants. Jobs that did not change between the two runs (top-level runs and
+builds, vectors, lints, mutants) took 10 to 25% less time in the second, so
+the load of the other cores, not only the split, accounts for the difference.
+
+| Jobs | Commit 54017c8 | Commit 89de4ab |
+|---|---|---|
+| Lints, `bxb_top` in full with Verilator and slang, and the unit builds | 727 s | 666 s |
+| Verilator builds, top level (verilation and compile at -O1) | 1,596 s | 1,279 s |
+| Verilator builds, CNP unit test (-O1) | 1,002 s | 776 s |
+| Verilator builds, other unit tests (-O0) | 903 s | 802 s |
+| Simulator compiles and runs, top level (17 runs) | 2,119 s | 1,766 s |
+| Simulator compiles and runs, unit tests | 705 s (100 runs) | 502 s (70 runs) |
+| Verilator runs, top level (18 runs) | 2,018 s | 1,511 s |
+| Verilator runs, unit tests | 619 s (100 runs) | 180 s (34 runs) |
+| Test vectors | 1,020 s | 917 s |
+| Mutants (29 rows simulated) | 546 s | 445 s |
+| Proofs (four) | 79 s | 75 s |
+| Elaboration and model tests | 103 s | 97 s |
+| Coverage | 3 s | 2 s |
+| All make jobs | 11,441 s | 9,017 s |
 
 The load and decode cycles of every test code at nm 4, 16 and 32 are listed
 below, as measured by `make load-rate` in the simulator at the full
@@ -619,37 +668,6 @@ reports them apart from new failures.
   one seed, with zero delay and without message-trace comparison. The
   16-lane netlist (about 8.7 million cells) was not simulated, because
   scaling the 4-lane run gives about 13 to 14 GB.
-- CI misses 100 minutes on two CPUs by about five. `.ci/run` on a fresh
-  clone of commit 54017c8, held to cores 0 and 1 (`taskset -c 0,1`, so
-  `nproc` gave 2) with an empty HOME, passed in 104 min 57 s: 231 runs
-  passed, none failed, the 5 listed known failures, coverage, four proofs
-  and 29 killed mutants. It took 11,167 s of user and 321 s of system
-  processor time (182% of two CPUs), and the sampled memory of its processes
-  peaked at 7.4 GB, with the `bxb_top` lint beside the vectors. The other
-  six cores ran layouts, proofs and a simulator soak throughout (load
-  average 5 to 27), so the time on an idle machine may differ. The
-  processor time per kind of job is listed below.
-
-  | Jobs | Processor time |
-  |---|---|
-  | Simulator runs of top-level tests (17) | 2,119 s |
-  | Verilator runs of top-level tests (18) | 2,018 s |
-  | Top-level Verilator build (196 s verilation, 1,400 s compile at -O1) | 1,596 s |
-  | Test vectors | 1,020 s |
-  | CNP Verilator build | 1,002 s |
-  | Other Verilator builds, at -O0 | 903 s |
-  | Unit test runs, simulator and Verilator | 1,324 s |
-  | `bxb_top` lint, Verilator and slang | 633 s |
-  | Mutants | 545 s |
-  | Other lints, elab, proofs, model tests | 282 s |
-
-  The CNP unit test runs for 35 to 50 s a seed in the simulator and 128 to
-  181 s in Verilator. Its Verilator counts of seed 3 alone gave the same
-  merged coverage (3,709 lines and 1,154 branches, every point hit), so
-  running seeds 1 and 2 in the simulator only would save about 300 s of
-  processor time, which was not measured in a CI run. The 8-core time was
-  not measured after these changes, and CI was not timed on the RTL merged
-  after commit 54017c8 (`bxb_cnp_ctl.sv`, `bxb_vnu_tags.sv`).
 - Verilator 5.052 counts no `if` arm that ends in a `return` inside a
   function. Three such arms, in `bxb_msgmem.sv` and `bxb_cnp_dec.sv`, are
   excluded from coverage with that reason, which drops their other arm as

@@ -261,13 +261,15 @@ module bxb_tb_axi_mem
     return candidates[tb_memory.rng.range(0, candidates.size()-1)];
   endfunction
 
+  // A held response keeps the later responses of its ID waiting too, so the
+  // order within an ID is kept
   function automatic int pick_bresp();
     bit seen[16];
     foreach (seen[i]) seen[i] = 0;
     foreach (bq[i]) begin
       if (!seen[bq[i].id]) begin
         seen[bq[i].id] = 1;
-        if (bq[i].due <= now) return i;
+        if (bq[i].due <= now && !(bq[i].region != null && bq[i].region.hold_writes)) return i;
       end
     end
     return -1;

@@ -122,6 +122,13 @@ class bxb_tb_env;
     host.write_ok(REG_CTRL, ctrl);
   endtask
 
+  // Rewrites the size of a stopped ring, which drops its unfetched jobs
+  task clear_ring(int unsigned ring);
+    host.setup_ring(ring, ring_base[ring], ring_log2[ring]);
+    sb.ring_cleared(ring);
+    ring_prod[ring] = 0;
+  endtask
+
   task program_offsets();
     for (int f = 0; f < 3; f++) begin
       for (int nm = 4; nm <= 32; nm++) begin

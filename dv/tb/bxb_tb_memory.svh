@@ -43,6 +43,7 @@ class bxb_tb_region;
   int unsigned     read_errors_given;
   int unsigned     write_errors_given;
   bit              hold_reads;
+  bit              hold_writes;
 
   function bit contains(longint unsigned address);
     return address >= base && address < base + 64'(size);

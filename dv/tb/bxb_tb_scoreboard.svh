@@ -75,6 +75,18 @@ class bxb_tb_scoreboard;
     mem.desc_reads.delete();
   endfunction
 
+  // A size write empties a stopped ring, whose jobs were never fetched
+  function void ring_cleared(int unsigned ring);
+    bxb_tb_job dropped[$] = in_ring[ring];
+    foreach (dropped[i]) begin
+      if (dropped[i].fetched) mismatch(dropped[i], "fetched from a ring being resized");
+      dropped[i].expect_kind = EXPECT_LOST;
+      dropped[i].done        = 1;
+    end
+    in_ring[ring].delete();
+    unfetched[ring].delete();
+  endfunction
+
   function void submitted(bxb_tb_job job);
     jobs.push_back(job);
     unfetched[job.ring].push_back(job);

@@ -166,6 +166,14 @@ def plan_abort_wrap():
                               for k in range(6)]
 
 
+def plan_abort_late():
+    code = "gf16_z16_n64"
+    frames = [Frame(code, 8, 6, 0, 4.0, 1700 + k) for k in range(4)]
+    frames.append(Frame(code, 8, 24, 0, 3.0, 1704))
+    frames += [Frame(code, 0, 0, 0, 0.0, 1705 + k, encode=True) for k in range(2)]
+    return [code], frames
+
+
 def plan_short_column():
     frames = [Frame(REFERENCE, 16, 10, FLAG_EARLY_STOP | FLAG_CRC_EN, 2.5, 1300,
                     short=(0, 64)),
@@ -333,6 +341,8 @@ PLANS = {
     "code_swap": plan_code_swap,
     "harq_chain": plan_harq_chain,
     "abort_wrap": plan_abort_wrap,
+    "abort_late": plan_abort_late,
+    "abort_queued": plan_abort_late,
     "short_column": plan_short_column,
     "random": plan_random,
     "irq": plan_irq,

@@ -13,6 +13,8 @@
 `include "test_code_swap.svh"
 `include "test_harq_chain.svh"
 `include "test_abort_wrap.svh"
+`include "test_abort_late.svh"
+`include "test_abort_queued.svh"
 `include "test_short_column.svh"
 `include "test_load_rate.svh"
 `include "test_random.svh"
@@ -65,6 +67,14 @@ function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
     end
     "abort_wrap": begin
       test_abort_wrap t = new(env);
+      return t;
+    end
+    "abort_late": begin
+      test_abort_late t = new(env);
+      return t;
+    end
+    "abort_queued": begin
+      test_abort_queued t = new(env);
       return t;
     end
     "short_column": begin

@@ -30,7 +30,8 @@ The components of the testbench are listed below. All files are in
      - ``bxb_tb_axi_mem.sv``, ``bxb_tb_memory.svh``
      - Sparse byte memory with named buffers, random latency, backpressure
        on every channel, read data interleaved between IDs, SLVERR injected
-       per buffer, read data held back on request, AXI4 rule checks, times
+       per buffer, read data and write responses held back on request, AXI4
+       rule checks, times
        of descriptor reads and completion record responses
    * - Host
      - ``bxb_tb_host.svh``, ``bxb_tb_axil_if.sv``
@@ -214,6 +215,18 @@ the handshake takes effect at the rising edge that ends cycle c.
   finished, so the job must complete ``ABORTED``. A later abort may meet
   the finished decode, and the job then completes ``ABORTED`` or with the
   model's result.
+* A decision write burst of a job shows that its decode has finished, and a
+  codeword write burst that its codeword write has started, because an abort
+  in any earlier state leaves those buffers unwritten. A job reports its
+  result only after every write response of its data, so an abort performed
+  while such a response is held back meets the job after its decode or
+  encode, and the job must complete with the model's result.
+* A job whose descriptor has been read while the job ahead of it waits for
+  held LLR data, and which has issued no LLR read, has not been handed to the
+  decoder. Aborted then, it must complete ``ABORTED`` and never read its LLR
+  buffer. A decoder that had already taken the job would be loading it, and
+  a load aborted before its first burst has no outstanding burst to finish
+  either.
 * A job whose LLR reads have been issued has passed validation step 2 and
   holds its slot. A code is committed only when every job submitted on it
   has done so, and no job is submitted on it until its active bit has
@@ -368,7 +381,18 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
    * - ``abort_wrap``
      - Ring of four slots wrapped twice, abort of a waiting job by ring and
        slot, aborts of an empty and of a completed slot
-     - Only the named job is aborted (DR-14)
+     - Only the named job is aborted, and the later jobs in the empty and
+       the completed slot complete with the model's result (DR-14)
+   * - ``abort_late``
+     - Ten abort cases of short GF(16) decode and encode jobs, each
+       performed in a state that the memory holds (section 4.4), from an
+       abort left pending in a ring that is then resized to an abort with
+       the completion ring halted, followed by a reset
+     - Each state reached, or the test fails; every outcome of section 4.4
+   * - ``abort_queued``
+     - Abort of a job that was read and validated while the job ahead of it
+       waits for its held LLR data
+     - ``ABORTED`` with no LLR read and no decision write
    * - ``short_column``
      - Reference code with block column 0 or 1 fully shortened, with
        puncturing of a parity column and with HARQ output
@@ -607,6 +631,92 @@ listed. A run of ``random`` took 2.7 to 7.5 minutes of wall time and a run of
 the other tests 1.8 to 5.4 minutes, on one core shared with other jobs. The
 first run of each test includes the vector generation, about two minutes.
 
+``random`` counts its aborts after the last ``vnu_out`` message of a job
+(``late_aborts`` in its log) but does not require one, and in these runs
+such an abort was met in only two of the fourteen seeds (13 and 17). It may
+also meet a decode that has not finished, so ``random`` accepts either
+outcome. The abort after the end of a decode is therefore reached in every
+CI run by ``abort_late``, with the outcome fixed (section 4.4).
+
+4.4 Abort cases
+---------------
+
+The interface specification (section 9.5) decides the outcome of an abort
+by the state of the job in the cycle the ``ABORT`` write is performed. The
+states are listed below with the test that reaches each one in every run.
+``abort_late`` holds a descriptor read, a write response or the completion
+ring until the abort has been performed, and checks the state again once
+the write response of the abort has returned. It prints each case reached
+with its cycle and fails when a state was missed or fewer than its ten
+cases were reached.
+
+.. list-table:: Abort cases
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - State of the job
+     - Outcome
+     - Reached by
+   * - Slot empty, or its job already completed
+     - Ignored, the next job in the slot completes with the model's result
+     - ``abort_wrap`` (both, each slot reused), ``abort`` (empty slot)
+   * - ``slot`` not below the ring size
+     - Ignored
+     - ``abort_late``, slot + 16 and slot + 128 of a waiting job in a ring
+       of 16 slots
+   * - Abort pending when the ring's size is written, or at reset
+     - Dropped, the next job in the slot completes with the model's result
+     - ``abort_late``, both
+   * - Submitted, descriptor not read
+     - ``ABORTED``, no data traffic
+     - ``abort``, ``abort_wrap`` (ring stopped)
+   * - Submitted, and the descriptor read then fails
+     - ``DESC_BUS_ERR`` with ``tag`` 0, no data traffic, ``iterations``
+       and ``flags`` 0
+     - ``abort_late`` (ring stopped)
+   * - Descriptor read under way
+     - ``ABORTED``, no data traffic, ``iterations`` and ``flags`` 0
+     - ``abort_late`` (descriptor data held)
+   * - Read and validated, waiting for the decoder
+     - ``ABORTED``, no data traffic
+     - ``abort_queued`` (LLR data of the job ahead held), fails today
+   * - Loading
+     - ``ABORTED``, no decision write, ``SOFT_OUT_FULL`` 0, soft input
+       unchanged
+     - ``abort`` (LLR data held)
+   * - Decoding
+     - ``ABORTED``, no decision write, at most one iteration of messages
+       after the abort
+     - ``abort``, ``dr1_early_stop``, and ``abort_late`` with the
+       completion ring halted
+   * - Decode finished, decisions being written
+     - Ignored, the model's result
+     - ``abort_late`` (decision write responses held)
+   * - Decode finished, result waiting for space in the completion ring
+     - Ignored, the model's result
+     - ``abort_late`` (a completion ring of one record left full)
+   * - Completion record being written
+     - Ignored, the model's result
+     - ``abort_late`` (record write response held), a decode and an encode
+       job
+   * - Encode job reading its information
+     - ``ABORTED``, codeword buffer unwritten
+     - ``encode`` (information data held)
+   * - Encode job writing its codeword
+     - Ignored, the model's codeword
+     - ``abort_late`` (codeword write responses held)
+   * - Completion ring halted, job decoding
+     - No decision write and no record, the job behind it still writes the
+       model's decisions
+     - ``abort_late``
+
+Two states are not reached on purpose. An encode job whose information has
+arrived and whose codeword write has not started is met only by chance in
+``random``, because the ports show no sign of it before the write. An abort
+performed in the cycle in which the job's result arrives cannot be aimed from
+the ports, and ``random`` accepts either outcome near the end of a job.
+Every test checks that an aborted job completes in its dispatch order.
+
 5 Cover points
 ==============
 
@@ -664,6 +774,12 @@ last column fails when its count stays at zero.
    * - Ring 0 work arriving with four jobs in flight
      - test counter
      - ``priority``
+   * - Each of the ten abort cases of ``abort_late`` (section 4.4)
+     - test counter, one log line per case
+     - ``abort_late``
+   * - Abort of a job waiting for the decoder
+     - test counter
+     - ``abort_queued``
    * - Encoded codeword equal to the model in GF(16), GF(64) and GF(256),
        with a weight-3 first parity column, and written over its information
      - scoreboard encode check
@@ -766,6 +882,19 @@ results of ``make test`` are listed below.
    * - ``bus_errors``, ``reset``, ``abort``
      - 1, 2
      - Pass in both simulators
+   * - ``abort_late``
+     - 1
+     - Pass in the simulator (``make test-top_abort_late``) and in Verilator
+       (``make vtest-top_abort_late``), each with all ten cases reached
+   * - ``abort_queued``
+     - 1
+     - Fails in both simulators (``make test-top_abort_queued``, ``make
+       vtest-top_abort_queued``) and is listed in ``dv/known_failures.txt``.
+       The job completes ``ABORTED`` without a decision write, but its LLR
+       buffer is read in one burst once the job ahead has received its LLR
+       data, 193 and 254 cycles after the abort. The interface specification
+       (section 9.5) allows no data traffic for a job not yet handed to the
+       decoder
    * - ``load_rate``
      - 1
      - Pass in the simulator, outside ``make test`` (``make load-rate``). Not
@@ -807,6 +936,11 @@ results of ``make test`` are listed below.
      - 1, 2
      - Pass in both simulators, 68 cycles per codeword for the reference
        code and 20 for ``gf16_z16_n64``; ``make enc-long`` passes
+
+``make prun-top_abort_late-1`` took 108 s of processor time on the loaded
+machine, of which about 18 s were the compile of the simulator, and its
+Verilator run took 97 s on a build whose fast C++ was partly compiled at -O0
+rather than -O1. ``abort_queued`` ends within 2,000 cycles.
 
 One seed of ``random`` with its encode jobs took 2.8 to 5.8 minutes of
 processor time in the simulator, and one run that the simulator restarted

@@ -327,20 +327,24 @@ module bxb_regs
   logic cnt_clear;
   logic irq_cpl_set;
 
-  assign wr_do        = wr_go && wr_ok;
-  assign win_wr_valid = wr_do && (aw_addr == REG_CT_DATA);
-  assign win_rd_valid = rd_go && rd_window;
-  assign commit_valid = wr_do && (aw_addr == REG_CT_COMMIT);
-  assign cnt_clear    = wr_do && (aw_addr == REG_CTRL) && w_data[CTRL_CNT_CLEAR];
+  assign wr_do         = wr_go && wr_ok;
+  assign win_wr_valid  = wr_do && (aw_addr == REG_CT_DATA);
+  assign win_rd_valid  = rd_go && rd_window;
+  assign commit_valid  = wr_do && (aw_addr == REG_CT_COMMIT);
+  assign cnt_clear     = wr_do && (aw_addr == REG_CTRL) && w_data[CTRL_CNT_CLEAR];
+
+  // The job units clear their own ring state at the edge that performs a
+  // size write, so a read in the first response cycle sees every index at 0
+  assign ring_clear[0] = wr_do && (aw_addr == REG_R0_SIZE);
+  assign ring_clear[1] = wr_do && (aw_addr == REG_R1_SIZE);
+  assign cq_clear      = wr_do && (aw_addr == REG_CQ_SIZE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_enable     <= '0;
-      ring_clear      <= '0;
       cq_base         <= '0;
       cq_log2         <= '0;
       cq_cons         <= '0;
-      cq_clear        <= 1'b0;
       irq_enable      <= '0;
       irq_count       <= IRQ_COUNT_W'(1);
       irq_timer       <= '0;
@@ -353,8 +357,6 @@ module bxb_regs
         ring_prod[ring] <= '0;
       end
     end else begin
-      ring_clear      <= '0;
-      cq_clear        <= 1'b0;
       abort_req_valid <= 1'b0;
 
       if (wr_do) begin
@@ -363,25 +365,22 @@ module bxb_regs
           REG_R0_BASE_LO: ring_base[0][31:0] <= {w_data[31:6], 6'd0};
           REG_R0_BASE_HI: ring_base[0][63:32] <= w_data;
           REG_R0_SIZE: begin
-            ring_log2[0]  <= w_data[3:0];
-            ring_prod[0]  <= '0;
-            ring_clear[0] <= 1'b1;
+            ring_log2[0] <= w_data[3:0];
+            ring_prod[0] <= '0;
           end
           REG_R0_PROD: ring_prod[0] <= w_data[RING_IDX_W-1:0] & ring_mask(ring_log2[0]);
           REG_R1_BASE_LO: ring_base[1][31:0] <= {w_data[31:6], 6'd0};
           REG_R1_BASE_HI: ring_base[1][63:32] <= w_data;
           REG_R1_SIZE: begin
-            ring_log2[1]  <= w_data[3:0];
-            ring_prod[1]  <= '0;
-            ring_clear[1] <= 1'b1;
+            ring_log2[1] <= w_data[3:0];
+            ring_prod[1] <= '0;
           end
           REG_R1_PROD: ring_prod[1] <= w_data[RING_IDX_W-1:0] & ring_mask(ring_log2[1]);
           REG_CQ_BASE_LO: cq_base[31:0] <= {w_data[31:4], 4'd0};
           REG_CQ_BASE_HI: cq_base[63:32] <= w_data;
           REG_CQ_SIZE: begin
-            cq_log2  <= w_data[3:0];
-            cq_cons  <= '0;
-            cq_clear <= 1'b1;
+            cq_log2 <= w_data[3:0];
+            cq_cons <= '0;
           end
           REG_CQ_CONS: cq_cons <= w_data[RING_IDX_W-1:0] & ring_mask(cq_log2);
           // Window select, in its own section below
@@ -487,16 +486,27 @@ module bxb_regs
   // ==========================================================================
   logic [IRQ_COUNT_W-1:0] unsignalled;
   logic [IRQ_COUNT_W-1:0] unsignalled_next;
+  logic                   count_write;
+  logic                   timer_write;
+  logic [IRQ_COUNT_W-1:0] count_next;
+  logic [IRQ_TIMER_W-1:0] timer_next;
   logic [IRQ_COUNT_W-1:0] threshold;
   logic [IRQ_TIMER_W-1:0] elapsed;
   logic                   fire_count;
   logic                   fire_timer;
   logic [            1:0] irq_clear;
 
-  assign threshold        = (irq_count == '0) ? IRQ_COUNT_W'(1) : irq_count;
+  // Both events compare against the settings that the edge leaves in the
+  // registers, so a write that lowers IRQ_COUNT or IRQ_TIMER below what has
+  // already been reached sets CPL at its own edge
+  assign count_write      = wr_do && (aw_addr == REG_IRQ_COUNT);
+  assign timer_write      = wr_do && (aw_addr == REG_IRQ_TIMER);
+  assign count_next       = count_write ? w_data[IRQ_COUNT_W-1:0] : irq_count;
+  assign timer_next       = timer_write ? w_data[IRQ_TIMER_W-1:0] : irq_timer;
+  assign threshold        = (count_next == '0) ? IRQ_COUNT_W'(1) : count_next;
   assign unsignalled_next = (cpl_event && (unsignalled != '1)) ? unsignalled + 1'b1 : unsignalled;
-  assign fire_count       = cpl_event && (unsignalled_next >= threshold);
-  assign fire_timer       = (unsignalled != '0) && (irq_timer != '0) && (elapsed >= irq_timer);
+  assign fire_count       = (unsignalled_next >= threshold);
+  assign fire_timer       = (unsignalled != '0) && (timer_next != '0) && (elapsed >= timer_next);
   assign irq_cpl_set      = fire_count || fire_timer;
   assign irq_clear        = (wr_do && (aw_addr == REG_IRQ_STATUS)) ? w_data[1:0] : 2'b00;
   assign irq              = ((irq_status & irq_enable) != '0);

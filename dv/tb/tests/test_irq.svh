@@ -127,6 +127,32 @@ class test_irq extends bxb_tb_test;
     env.service_poll = 1;
   endtask
 
+  // IRQ_COUNT lowered below the completions already counted. The timer is
+  // off, so the event can only come from the write itself.
+  task lower_count();
+    bxb_tb_job   list   [$];
+    int unsigned events;
+    int unsigned waited = 0;
+    wait_quiet();
+    env.host.write_ok(REG_IRQ_COUNT, 8);
+    env.host.write_ok(REG_IRQ_TIMER, 0);
+    env.host.write_ok(REG_IRQ_ENABLE, 1);
+    for (int j = 0; j < 3; j++) begin
+      list.push_back(env.make_job(env.rng.range(0, 5), env.rng.range(0, 1), 0));
+      env.submit(list[j]);
+    end
+    while (model.pending < 3 && waited < 50000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    check(model.pending == 3, "three completions not pending before IRQ_COUNT is lowered");
+    events = model.count_events;
+    env.host.write_ok(REG_IRQ_COUNT, 2);
+    check(model.count_events > events, "IRQ_COUNT lowered below the pending count raised no event");
+    env.wait_jobs(list);
+    wait_quiet();
+  endtask
+
   // A collection already under way ends before the stimulus goes on
   task wait_service();
     while (env.collecting) env.wait_cycles(1);
@@ -236,6 +262,7 @@ class test_irq extends bxb_tb_test;
     foreach (order[b]) run_batch(order[b]);
     timer_races();
     unmask_after_set();
+    lower_count();
 
     error_round(1);
     error_round(0);

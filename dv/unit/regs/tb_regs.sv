@@ -1081,8 +1081,10 @@ module tb_regs;
       rd(REG_CQ_PROD, data);
       wr(REG_CQ_CONS, data);
       wr(REG_CTRL, 0);
-      wr(REG_R0_SIZE, 3);
-      wr(REG_R1_SIZE, 2);
+      write_and_read(REG_R0_SIZE, 3, REG_R0_CONS, data);
+      check(data == 0, $sformatf("R0_CONS read beside its size write got %0d", data));
+      write_and_read(REG_R1_SIZE, 2, REG_R1_CONS, data);
+      check(data == 0, $sformatf("R1_CONS read beside its size write got %0d", data));
       expect_reg(REG_R0_CONS, 0, "ring reset by size write");
       slot_of = '{0, 0};
       // Keep the expectation list aligned with the next batch
@@ -1177,6 +1179,56 @@ module tb_regs;
     wr(REG_CTRL, 32'(1) << CTRL_CNT_CLEAR);
     counts_expected = '{default: 0};
     check_counters("counters cleared");
+
+    // Size writes and lowered coalescing settings, each met by a read
+    // performed in the first cycle of the write response
+    wr(REG_IRQ_STATUS, 32'h1);
+    wr(REG_IRQ_TIMER, 0);
+    wr(REG_IRQ_COUNT, 4);
+    wr(REG_CQ_SIZE, 2);
+    for (int round = 0; round < 2; round++) begin
+      for (int slot = 0; slot < 3; slot++) begin
+        submit(0, slot, good_desc(910 + round * 3 + slot, 2), 0, ST_OK);
+      end
+      wr(REG_R0_PROD, 3);
+      wr(REG_CTRL, 32'h1);
+      drain_and_check(3, "jobs before a resize");
+      expect_reg(REG_CQ_PROD, 3, "completion ring one short of a wrap");
+      expect_reg(REG_R0_CONS, 3, "ring 0 consumer before its size write");
+      wr(REG_CQ_CONS, 3);
+      wr(REG_CTRL, 0);
+
+      // Three completions pending, below IRQ_COUNT and with no timer
+      repeat (100) @(posedge clk);
+      expect_reg(REG_IRQ_STATUS, 0, "three completions below the count");
+      if (round == 0) begin
+        write_and_read(REG_IRQ_COUNT, 2, REG_IRQ_STATUS, data);
+        check(data == 32'h1, $sformatf("IRQ_STATUS beside a lowered IRQ_COUNT got %0d", data));
+        check(irq, "irq after IRQ_COUNT lowered below the pending count");
+        wr(REG_IRQ_STATUS, 32'h1);
+        repeat (50) @(posedge clk);
+        expect_reg(REG_IRQ_STATUS, 0, "count cleared by the event of a lowered IRQ_COUNT");
+        wr(REG_IRQ_COUNT, 255);
+      end else begin
+        write_and_read(REG_IRQ_TIMER, 20, REG_IRQ_STATUS, data);
+        check(data == 32'h1, $sformatf("IRQ_STATUS beside a lowered IRQ_TIMER got %0d", data));
+        wr(REG_IRQ_STATUS, 32'h1);
+        wr(REG_IRQ_TIMER, 0);
+        wr(REG_IRQ_COUNT, 1);
+      end
+
+      write_and_read(REG_R0_SIZE, 3, REG_R0_CONS, data);
+      check(data == 0, $sformatf("R0_CONS read beside its size write got %0d", data));
+      if (round == 0) begin
+        write_and_read(REG_CQ_SIZE, 2, REG_STATUS, data);
+        check(data == 32'h2, $sformatf("STATUS read beside a CQ_SIZE write got %08h", data));
+      end else begin
+        write_and_read(REG_CQ_SIZE, 2, REG_CQ_PROD, data);
+        check(data == 0, $sformatf("CQ_PROD read beside a CQ_SIZE write got %0d", data));
+      end
+      records.delete();
+      expected.delete();
+    end
 
     // A busy slot refuses window writes and commits
     engine_hold = 1;

@@ -144,7 +144,7 @@ module bxb_regs_cpl
           end
         end
 
-        default: begin
+        CPL_WAIT: begin
           if (cpl_rsp_valid) begin
             cpl_state <= CPL_IDLE;
             if (cpl_rsp.err) begin
@@ -162,6 +162,8 @@ module bxb_regs_cpl
             end
           end
         end
+
+        default: cpl_state <= CPL_IDLE;
       endcase
 
       if (cq_clear) begin

@@ -12,7 +12,8 @@ latency change made for timing. DR-26 to DR-28 review the registered read
 and write of the code-table window (microarchitecture, section 7.5), which
 was reviewed after its RTL was written. DR-29 to DR-38 review the timing and
 clock-gating changes of the scheduler, VNU, code table, message memory and
-CNP, each before its RTL was written. Each row below gives the failing case, its
+CNP, each before its RTL was written. DR-39 and DR-40 come from a review of
+the bus side after the RTL was written. Each row below gives the failing case, its
 severity, the fix now in the design, and the test or run that covers it. A
 row whose test does not exist yet says so.
 
@@ -347,3 +348,13 @@ The findings and their coverage are listed below.
      - medium
      - Every gate enable is the old load condition of its bank. Valid bits and control state stay on the free clock with their reset.
      - Unit tests of every gated unit in both simulators, ``make test-prim_clk_gate`` and the elementary-step proof.
+   * - DR-39
+     - ``IRQ_COUNT`` lowered below the completions already counted, with the timer off: CPL was compared only in a cycle with a new completion, so the pending records were never signalled if no further job completed.
+     - low
+     - The count and timer events compare against the settings that the edge leaves in the registers, with no new completion needed, so a lowering write sets CPL at its own edge.
+     - ``make test-regs``, which reads ``IRQ_STATUS`` in the first response cycle of a lowered ``IRQ_COUNT`` and ``IRQ_TIMER``. The ``lower_count`` round of ``make test-top_irq`` fails until the interrupt model accepts a setting written with completions pending.
+   * - DR-40
+     - A size write cleared ``Rn_CONS`` and ``CQ_PROD`` one edge after the write, so a read in the first response cycle returned the old index, and ``STATUS.CQ_FULL`` could read 1 on an empty completion ring.
+     - low
+     - ``ring_clear`` and ``cq_clear`` are decoded from the write itself and clear the fetch index, the consumer index, the abort masks and ``CQ_PROD`` at the edge that performs it.
+     - ``make test-regs``, which reads ``Rn_CONS``, ``CQ_PROD`` and ``STATUS`` in the first response cycle of a size write.

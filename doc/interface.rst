@@ -119,7 +119,8 @@ follow the AXI4 specification with the prefixes ``s_axil_`` and ``m_axi_``.
    * - ``m_axi_wstrb``
      - out
      - 16
-     - Byte strobes, zero for bytes past the end of a buffer
+     - Byte strobes, all ones, or all zeros on the remaining beats of an
+       aborted soft output write
    * - ``m_axi_wlast``
      - out
      - 1
@@ -166,10 +167,13 @@ follow the AXI4 specification with the prefixes ``s_axil_`` and ``m_axi_``.
      - Interrupt, active high level, ``IRQ_STATUS & IRQ_ENABLE`` not zero
 
 The AXI4-Lite slave handles one write and one read at a time. A write is
-performed once both its address and its data have been accepted, and its
-response is returned before the next write address is accepted. Address bits
-[1:0] are ignored. Read responses on the AXI4 master may interleave between
-IDs, and arrive in order within one ID, as AXI4 allows.
+performed once both its address and its data have been accepted. The address
+and data of the next write can be accepted while the response is still
+pending, but that write is performed only after the previous response has
+been accepted. Address bits [1:0] and [31:12] are ignored, so every address
+above 4 KB aliases into the register window (a read at 0x1000 returns
+``ID``). Read responses on the AXI4 master may interleave between IDs, and
+arrive in order within one ID, as AXI4 allows.
 
 2 Registers
 ===========
@@ -376,8 +380,8 @@ response has arrived. Writing 1 to ``CTRL.CNT_CLEAR`` sets all six to 0.
 An access is answered with SLVERR and has no effect in the cases below. A
 read answered with SLVERR returns 0.
 
-* The address is not in the map above (including 0x054 to 0x05C and the
-  gaps between blocks).
+* Address bits [11:0] are not in the map above (including 0x054 to 0x05C
+  and the gaps between blocks).
 * A write has ``WSTRB`` other than 0xF.
 * A write goes to an RO register.
 * A write to ``Rn_BASE_LO``, ``Rn_BASE_HI`` or ``Rn_SIZE`` while
@@ -431,6 +435,11 @@ cleared, at the edge at which either of the following holds:
 * the count reaches ``IRQ_COUNT`` (1 if it is 0);
 * ``IRQ_TIMER`` is not 0 and ``IRQ_TIMER`` cycles have passed since the
   completion that made the count nonzero.
+
+Both conditions are taken with the values that the edge leaves in
+``IRQ_COUNT`` and ``IRQ_TIMER``. A write that lowers either setting to what
+has already been reached therefore sets ``IRQ_STATUS.CPL`` at the edge that
+performs the write, also when no completion arrives at that edge.
 
 With ``IRQ_COUNT`` reached by a completion whose response is accepted at
 edge E, ``IRQ_STATUS.CPL`` is therefore set at edge E + 3, and with the timer
@@ -1064,14 +1073,15 @@ relied on.
 
 When a write and a read are both ready to be performed in the same cycle the
 write is performed first, and the read is performed in the next cycle, so a
-read of the register just written returns the new value. A write is
-performed at the clock edge that asserts ``BVALID``: the register holds the
-new value, and the write's side effects (a W1C clear, a count clear, a code
-commit) take effect, in the first cycle in which ``BVALID`` is high. A write of
-``Rn_PROD`` takes effect in the cycle it is performed, and the fetch logic
+read of the register just written returns the new value. A write is performed
+at the clock edge that asserts ``BVALID``: the register holds the new value,
+and the write's side effects (a W1C clear, a count clear, a code commit, the
+index clears of a size write, the ``IRQ_STATUS.CPL`` event of a lowered
+setting) take effect, in the first cycle in which ``BVALID`` is high. A write
+of ``Rn_PROD`` takes effect in the cycle it is performed, and the fetch logic
 sees either the old or the new value in that cycle, both of which are
-consistent. Writes of ``CQ_CONS`` are handled in the same way. A W1C write
-and a setting event on one ``IRQ_STATUS`` bit leave it set.
+consistent. Writes of ``CQ_CONS`` are handled in the same way. A W1C write and
+a setting event on one ``IRQ_STATUS`` bit leave it set.
 
 9.2 Code table
 --------------
@@ -1121,7 +1131,7 @@ submits the encode descriptor.
 
 A write to ``ABORT`` names a ring and a slot. Because a slot is not reused
 before its completion record is written, the pair names one job. The outcome
-depends on where the job is in the cycle the write is performed.
+depends on where the job is when the abort reaches it, as listed below.
 
 .. list-table:: Abort outcomes
    :header-rows: 1
@@ -1155,8 +1165,22 @@ depends on where the job is in the cycle the write is performed.
    * - Result already reported, or record written
      - Ignored
 
-An abort performed in the same cycle as the job's result arrives is ignored.
-An aborted job completes in its dispatch order.
+The write is performed at edge W, and the abort reaches the job at a fixed
+later edge. The job table compares the ring and slot with its
+jobs at edge W + 2, so a job that has not reached the decoder or the encoder
+is judged by its place at W + 2. A job in the load stage, the decoder or the
+encoder is judged by its place at edge W + 4, at which the engine that holds
+it receives the abort. An abort is ignored for a job whose result has
+arrived at edge W + 2 or earlier, and a job whose result arrives at W + 3 or
+W + 4 keeps the status of that result.
+
+A job that changes place, or reports a result, between edges W and W + 4 can
+therefore complete with either outcome. It completes ``ABORTED`` when it is
+still in a place that the table aborts at the edge at which it is judged,
+and with its own status otherwise: ``OK``, ``DECODE_FAIL`` or ``CRC_FAIL``
+for a decode that finished, the status of an encode job whose codeword write
+has started, and ``DATA_BUS_ERR`` for a job whose data transfer failed. An
+aborted job completes in its dispatch order.
 
 9.6 Completion ring halt
 ------------------------

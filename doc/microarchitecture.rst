@@ -829,7 +829,7 @@ becomes the decode half and the load path can begin the next frame at once.
 
 The frame then reads its mb rows from the code table, one request per cycle,
 into a row table and the column table. Each row arrives two cycles after its
-request (section 7.6), so the last row arrives mb + 1 cycles after the first
+request (section 7.9), so the last row arrives mb + 1 cycles after the first
 request. Issue begins when the last row has arrived. An abort that names the decoding job during the sweep or the
 iterations stops the frame as a squash does, and the result carries the
 aborted status. An abort after the frame has stopped is ignored.
@@ -863,7 +863,8 @@ comparison whenever the job asks for it.
 ``bxb_top`` holds the reset synchronizer and the units of section 1, all
 connected by name. The top-level ports are those of the interface
 specification, section 1. The AXI4-Lite addresses reach ``bxb_regs`` with
-their low 16 bits, of which the register file decodes bits [11:2].
+all 32 bits, of which the register file keeps and decodes bits [11:2], so
+every address above 4 KB aliases into the register window.
 ``bxb_load`` controls the load stage and merges the results of the load
 stage and the decoder, and a skid register sits between ``bxb_ratemat`` and
 ``bxb_intrinsic``. Every unit is reset by the synchronized reset, which is
@@ -980,7 +981,10 @@ result reports ``ST_BUS_ERR`` with ``soft_written`` 0.
 number, for a job that it has dispatched. ``bxb_load``, ``bxb_dec`` and
 ``bxb_enc`` all see it, and each acts only on a job that it holds. A job
 aborted while it waits in the queue, and not yet offered, is dropped there
-and completes with ``ST_ABORTED`` without reaching an engine. The places of
+and completes with ``ST_ABORTED`` without reaching an engine. The write is
+registered as ``abort_req_valid`` and again as ``abort_q``, so the job table
+is matched two edges after the write is performed, and ``abort_valid``
+reaches the engines at the fourth edge. The places of
 an encode job are those of section 8.9. The outcome in each place
 is listed below.
 
@@ -1079,7 +1083,7 @@ decoder stay combinational on both sides and carry no skid register,
 because each of these units meets its input and output budgets on those
 paths.
 
-7.6 Intrinsic search
+7.8 Intrinsic search
 --------------------
 
 ``bxb_intrinsic`` orders the bits of each symbol once for all lanes and
@@ -1122,7 +1126,7 @@ load only on a header write or at the end of the slot's validation, and sit
 behind one clock gate per slot. The valid, encodable and active bits stay on
 the free-running clock.
 
-7.6 Code-table rows
+7.9 Code-table rows
 -------------------
 
 The row table holds one ``row_info_t`` per block row of every slot, 384 rows
@@ -1148,8 +1152,8 @@ A validation write lands in the macros one cycle after it is given, and a
 read of the same word in that cycle takes the pending word, as for the
 window. Validation writes only the inactive slot, which no job reads.
 
-7.7 Register file
------------------
+7.10 Register file
+------------------
 
 ``bxb_regs_axil`` holds the AXI4-Lite channel registers and the response
 registers. Each channel register (``aw_full``, ``w_full``, ``ar_full``,
@@ -1157,6 +1161,16 @@ registers. Each channel register (``aw_full``, ``w_full``, ``ar_full``,
 of the next cycle is formed from the same next state. A write or a read is
 performed one at a time, a write first, and a read waits until the previous
 read response has been taken.
+
+A size write clears the indices of its ring in ``bxb_regs_fetch``,
+``bxb_regs_cpl`` and the abort masks through ``ring_clear`` and
+``cq_clear``, which are decoded from the write itself. The clears therefore
+land at the edge that performs the write, together with ``Rn_PROD`` and
+``CQ_CONS``, and a read performed in the next cycle sees every index at 0.
+The interrupt unit compares the count of unsignalled completions and the
+elapsed cycles with ``count_next`` and ``timer_next``, the settings that the
+same edge leaves in ``IRQ_COUNT`` and ``IRQ_TIMER``, so a write that lowers a
+setting raises its event at its own edge.
 
 The register banks below load only on a write and sit behind clock gates.
 Each gate is enabled in exactly the cycles its bank is written, and the
@@ -1413,7 +1427,7 @@ request. The encoder never has more than ``ENC_CT_PENDING`` = 2 requests
 without a response and always accepts a response. The scheduler and the
 encoder share the read port of the row table, and the scheduler is served
 first: ``enc_req_ready`` is low in every cycle with a scheduler request, and
-an accepted encoder request is answered two cycles later (section 7.6).
+an accepted encoder request is answered two cycles later (section 7.9).
 
 ``bxb_codetab`` derives the encodable flag and the solve constants of a slot
 during its validation, in hardware, after the checks of the interface

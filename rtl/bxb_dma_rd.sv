@@ -353,6 +353,11 @@ module bxb_dma_rd #(
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  initial begin
+    assert (CLIENT_BURSTS >= 2 && 2 ** $clog2(CLIENT_BURSTS) == CLIENT_BURSTS)
+    else $fatal(1, "bxb_dma_rd: bursts per client must be a power of two, at least 2");
+  end
+
   int unsigned issued_total;
 
   always_comb begin
@@ -362,11 +367,38 @@ module bxb_dma_rd #(
     end
   end
 
+  // Bursts per ID whose AR was accepted and whose RLAST was not yet
+  int unsigned ar_taken   [CLIENTS];
+  int unsigned rlast_taken[CLIENTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int client = 0; client < CLIENTS; client++) begin
+        ar_taken[client]    <= 0;
+        rlast_taken[client] <= 0;
+      end
+    end else begin
+      if (m_axi_arvalid && m_axi_arready && (32'(m_axi_arid) < CLIENTS)) begin
+        ar_taken[CLIENT_W'(m_axi_arid)] <= ar_taken[CLIENT_W'(m_axi_arid)] + 1;
+      end
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast && (32'(m_axi_rid) < CLIENTS)) begin
+        rlast_taken[CLIENT_W'(m_axi_rid)] <= rlast_taken[CLIENT_W'(m_axi_rid)] + 1;
+      end
+    end
+  end
+
   // Sampling the reset in disable iff is not a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   a_rid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) r_valid_q |-> fill_known)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && m_axi_rready |->
+      (32'(m_axi_rid) < CLIENTS) &&
+      (ar_taken[CLIENT_W'(m_axi_rid)] > rlast_taken[CLIENT_W'(m_axi_rid)]))
   else $error("bxb_dma_rd: R beat for an ID with no burst outstanding");
+
+  a_rid_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid_q |-> fill_known)
+  else $error("bxb_dma_rd: R beat for a client with no slot to fill");
 
   a_rlast_matches :
   assert property (@(posedge clk) disable iff (!rst_n) fill_write |-> (r_last_q == fill_done))

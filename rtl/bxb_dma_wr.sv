@@ -332,11 +332,56 @@ module bxb_dma_wr #(
     end
   end
 
+  // Bursts per ID whose AW and last W beat were both accepted. W leaves in
+  // issue order, so the clients of issued bursts name each WLAST.
+  int unsigned aw_taken   [CLIENTS];
+  int unsigned wlast_taken[CLIENTS];
+  int unsigned b_taken    [CLIENTS];
+  int unsigned w_clients  [      $];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_clients.delete();
+      for (int client = 0; client < CLIENTS; client++) begin
+        aw_taken[client]    <= 0;
+        wlast_taken[client] <= 0;
+        b_taken[client]     <= 0;
+      end
+    end else begin
+      if (m_axi_wvalid && m_axi_wready && m_axi_wlast && (w_clients.size() != 0)) begin
+        wlast_taken[w_clients[0]] <= wlast_taken[w_clients[0]] + 1;
+        void'(w_clients.pop_front());
+      end
+      if (issue) begin
+        w_clients.push_back(32'(issue_client));
+      end
+      if (m_axi_awvalid && m_axi_awready && (32'(m_axi_awid) < CLIENTS)) begin
+        aw_taken[CLIENT_W'(m_axi_awid)] <= aw_taken[CLIENT_W'(m_axi_awid)] + 1;
+      end
+      if (m_axi_bvalid && m_axi_bready && (32'(m_axi_bid) < CLIENTS)) begin
+        b_taken[CLIENT_W'(m_axi_bid)] <= b_taken[CLIENT_W'(m_axi_bid)] + 1;
+      end
+    end
+  end
+
   // Sampling the reset in disable iff is not a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
+  a_wlast_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && m_axi_wready && m_axi_wlast |-> (w_clients.size() != 0))
+  else $error("bxb_dma_wr: WLAST with no burst issued");
+
   a_bid_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid && m_axi_bready |->
+      (32'(m_axi_bid) < CLIENTS) &&
+      (aw_taken[CLIENT_W'(m_axi_bid)] > b_taken[CLIENT_W'(m_axi_bid)]) &&
+      (wlast_taken[CLIENT_W'(m_axi_bid)] > b_taken[CLIENT_W'(m_axi_bid)]))
+  else $error("bxb_dma_wr: B response before the AW and last W beat of a burst of its ID");
+
+  a_bid_tracked :
   assert property (@(posedge clk) disable iff (!rst_n) b_valid_q |-> b_known)
-  else $error("bxb_dma_wr: B response for an ID with no burst outstanding");
+  else $error("bxb_dma_wr: B response for a client with no burst tracked");
 
   a_order_room :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> order_in_ready)

@@ -243,9 +243,16 @@ module bxb_regs_axil
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
   // Sampling the reset in disable iff is not a synchronous use of it
+
+  // Reset level at the previous edge, so the cycle of the release is covered
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   a_not_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !(s_axil_awready || s_axil_wready || s_axil_arready))
-  else $error("bxb_regs_axil: AXI4-Lite ready during reset");
+  assert property (@(posedge clk)
+                   !(rst_n && rst_n_q) |-> !(s_axil_awready || s_axil_wready || s_axil_arready))
+  else $error("bxb_regs_axil: AXI4-Lite ready during reset or in the cycle it is released");
 
   a_bvalid_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -64,4 +64,66 @@ module bxb_vnu_tags
   assign out_valid   = valid_line[LATENCY-1];
   assign out_tag     = g_tag[LATENCY-1].tag_q;
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  if (LATENCY < 2) begin : g_bad_latency
+    $error("bxb_vnu_tags: LATENCY %0d, the valid line needs 2 or more", LATENCY);
+  end
+
+  // Cycles since reset, so that $past never reaches into the reset
+  localparam int unsigned SINCE_W = $clog2(LATENCY + 1);
+
+  logic [SINCE_W-1:0] since_reset;
+  logic               settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_reset <= '0;
+    end else if (!settled) begin
+      since_reset <= since_reset + 1'b1;
+    end
+  end
+
+  assign settled = (since_reset == SINCE_W'(LATENCY));
+
+  // Sampling the reset in disable iff is not a synchronous use of it
+  /* verilator lint_off SYNCASYNCNET */
+  a_in_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(in_valid))
+  else $error("bxb_vnu_tags: unknown in_valid");
+
+  a_tag_known :
+  assert property (@(posedge clk) disable iff (!rst_n) (in_valid |-> !$isunknown(
+      in_tag
+  )) and(out_valid |-> !$isunknown(
+      out_tag
+  )))
+  else $error("bxb_vnu_tags: unknown tag with its valid");
+
+  a_valid_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> (out_valid == $past(
+      in_valid, LATENCY
+  )))
+  else $error("bxb_vnu_tags: out_valid is not in_valid of %0d cycles before", LATENCY);
+
+  a_tag_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) (settled && out_valid) |-> (out_tag == $past(
+      in_tag, LATENCY
+  )))
+  else $error("bxb_vnu_tags: out_tag is not in_tag of %0d cycles before", LATENCY);
+
+  // A bank that misses its load shows here first, under its own stage
+  for (genvar stage = 0; stage < LATENCY; stage++) begin : g_stage_check
+    a_stage_tag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (settled && stage_valid[stage]) |-> (g_tag[stage].tag_q == $past(
+        in_tag, stage + 1
+    )))
+    else $error("bxb_vnu_tags: tag bank %0d holds a tag of the wrong cycle", stage);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule

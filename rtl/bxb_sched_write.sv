@@ -217,6 +217,32 @@ module bxb_sched_write
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // W1 to W3
+  localparam int unsigned WRITE_STAGES = 3;
+
+  if (WRITE_STAGES != PERM_DIV_LATENCY) begin : g_bad_stages
+    $error(
+        "bxb_sched_write: %0d write stages, the divide takes %0d cycles",
+        WRITE_STAGES,
+        PERM_DIV_LATENCY
+    );
+  end
+
+  // Iteration marks that reached the syndrome and wait for their zero test.
+  // This counts at the write slot, apart from the acceptance count that
+  // drives the hold.
+  localparam int unsigned MARK_COUNT_W = 2;
+
+  logic [MARK_COUNT_W-1:0] marks_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marks_open <= '0;
+    end else begin
+      marks_open <= marks_open + MARK_COUNT_W'(upd_mark) - MARK_COUNT_W'(zero_valid);
+    end
+  end
+
   // Sampling the reset in disable iff is not a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   a_ctrl_known :
@@ -249,9 +275,14 @@ module bxb_sched_write
   assert property (@(posedge clk) disable iff (!rst_n) iter_end |-> (tests != 2'd3))
   else $error("bxb_sched_write: too many zero tests in flight");
 
-  a_held_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) (iter_end && cfg.early_stop) |-> !zero_wait)
-  else $error("bxb_sched_write: iteration ended before the previous zero test");
+  a_hold_until_tested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cfg.early_stop && marks_open != '0) |-> !upd_valid)
+  else $error("bxb_sched_write: update written before the zero test of the iteration answered");
+
+  a_answer_after_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) zero_valid |-> (marks_open != '0))
+  else $error("bxb_sched_write: zero test answered before its mark reached the syndrome");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -371,6 +371,39 @@ module bxb_sched_issue
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // Cycles since the last issue
+  // A check takes nm + 4 cycles in the CNP, and the next may start no sooner.
+  localparam int unsigned CHECK_EXTRA = 4;
+  localparam int unsigned SINCE_W = NM_W + 2;
+
+  logic [SINCE_W-1:0] since_issue;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_issue <= '1;
+    end else if (issue) begin
+      since_issue <= SINCE_W'(1);
+    end else if (since_issue != '1) begin
+      since_issue <= since_issue + 1'b1;
+    end
+  end
+
+  // Port reads owed by the issued group, dc ports of one or two beats
+  localparam int unsigned READ_COUNT_W = DC_W + 2;
+
+  logic [READ_COUNT_W-1:0] reads_owed;
+  logic [READ_COUNT_W-1:0] group_reads;
+
+  assign group_reads = READ_COUNT_W'(row_table[cand_layer].dc) << (32'(cfg.nm) > BEAT_ENTRIES);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_owed <= '0;
+    end else begin
+      reads_owed <= reads_owed - READ_COUNT_W'(seq_active) + (issue ? group_reads : '0);
+    end
+  end
+
   // Sampling the reset in disable iff is not a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   a_credit_range :
@@ -389,13 +422,19 @@ module bxb_sched_issue
       frame_start |-> (credits == CREDIT_W'(CNP_CHECKS)) && (entries == CNP_ENTRY_W'(CNP_ENTRIES)))
   else $error("bxb_sched_issue: frame started with CNP credits out");
 
-  a_sequencer_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> seq_free)
-  else $error("bxb_sched_issue: group issued while the previous one still reads");
-
   a_interval :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |=> (gap != '0))
-  else $error("bxb_sched_issue: issue interval not kept");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> (32'(since_issue) >= 32'(cfg.nm) + CHECK_EXTRA))
+  else $error("bxb_sched_issue: issue sooner than nm + %0d cycles after the last", CHECK_EXTRA);
+
+  a_reads_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> (reads_owed == READ_COUNT_W'(seq_active)))
+  else $error("bxb_sched_issue: group issued before the last one read all its ports");
+
+  a_reads_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_active |-> (reads_owed != '0))
+  else $error("bxb_sched_issue: more port reads than the row has");
 
   a_zsel_settled :
   assert property (@(posedge clk) disable iff (!rst_n) r1_valid |-> (r1_zsel == cfg.zsel))

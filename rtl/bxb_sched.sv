@@ -331,15 +331,87 @@ module bxb_sched
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // Groups issued in the frame
+  int unsigned issued;
+  int unsigned frame_groups;
+
+  assign frame_groups = 32'(cfg.iters) * 32'(cfg.mb) * 32'(circulant_blocks(cfg.zsel, LANE_W));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued <= 0;
+    end else if (frame_start) begin
+      issued <= 0;
+    end else if (issue) begin
+      issued <= issued + 1;
+    end
+  end
+
+  // Node owners, from the memory traffic alone
+  // Each read beat of a node is owed a write beat. A first beat that reads a
+  // node still owed by an earlier group reads a message before its update.
+  // Squashed writes never come, so every frame starts clear.
+  localparam int unsigned NODES = CFG.n_max / LANES;
+  localparam int unsigned OWED_W = 2;
+
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_owner
+    logic [OWED_W-1:0] owed[NODES];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owed <= '{default: '0};
+      end else if (frame_start) begin
+        owed <= '{default: '0};
+      end else begin
+        if (mem_rd_valid) begin
+          owed[mem_rd_req[bank].node] <= owed[mem_rd_req[bank].node] + 1'b1;
+        end
+        if (mem_wr_valid) begin
+          owed[mem_wr_req[bank].node] <= owed[mem_wr_req[bank].node] - 1'b1;
+        end
+        if (mem_rd_valid && mem_wr_valid && mem_rd_req[bank].node == mem_wr_req[bank].node) begin
+          owed[mem_rd_req[bank].node] <= owed[mem_rd_req[bank].node];
+        end
+      end
+    end
+
+    // Sampling the reset in disable iff is not a synchronous use of it
+    /* verilator lint_off SYNCASYNCNET */
+    a_node_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (mem_rd_valid && !mem_rd_req[bank].beat) |-> (owed[mem_rd_req[bank].node] == '0))
+    else
+      $error(
+          "bxb_sched: bank %0d reads node %0d before its last write",
+          bank,
+          $sampled(
+              mem_rd_req[bank].node
+          )
+      );
+
+    a_write_owed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mem_wr_valid |-> (owed[mem_wr_req[bank].node] != '0))
+    else
+      $error(
+          "bxb_sched: bank %0d writes node %0d that was not read",
+          bank,
+          $sampled(
+              mem_wr_req[bank].node
+          )
+      );
+    /* verilator lint_on SYNCASYNCNET */
+  end
+
   // Sampling the reset in disable iff is not a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   a_drained_tracker_empty :
   assert property (@(posedge clk) disable iff (!rst_n) (job_valid && job_ready) |-> tracker_empty)
   else $error("bxb_sched: new frame with pending nodes of the last one");
 
-  a_issue_order :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !all_issued)
-  else $error("bxb_sched: group issued past the iteration limit");
+  a_groups_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> (issued < frame_groups))
+  else $error("bxb_sched: more than the %0d groups of the frame issued", $sampled(frame_groups));
 
   a_result_handshake :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -72,13 +72,13 @@ module bxb_vnu
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(in_valid))
   else $error("bxb_vnu: unknown in_valid");
 
+  // The lanes work from a registered copy of the mode, so the mode must
+  // already hold in the cycle before the first beat
   a_mode_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid || (|valid_line) |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) (in_valid || (|valid_line)) |-> $stable(
       mode
-  ) || !$past(
-      in_valid || (|valid_line)
   ))
-  else $error("bxb_vnu: mode changed with messages in flight");
+  else $error("bxb_vnu: mode changed with messages in flight or at the first beat");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

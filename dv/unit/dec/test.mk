@@ -2,6 +2,8 @@ UNIT_TESTS += dec
 dec_TOP   := tb_dec
 dec_SEEDS := 1 2 3
 dec_PRE   := dec-vectors
+# Vectors of the build in use, not those of the default build folder
+dec_PLUSARGS = +vectors=$(DEC_VECTORS)/ci.vec
 
 # ============================================================================
 # Vectors from the fixed-point model

@@ -2,6 +2,8 @@ UNIT_TESTS += enc
 enc_TOP   := tb_enc
 enc_SEEDS := 1 2
 enc_PRE   := enc-vectors
+# Vectors of the build in use, not those of the default build folder
+enc_PLUSARGS = +vectors=$(ENC_VECTORS)/enc.vec
 
 # ============================================================================
 # Vectors from the fixed-point model

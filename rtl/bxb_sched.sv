@@ -352,10 +352,16 @@ module bxb_sched
   // node still owed by an earlier group reads a message before its update.
   // Squashed writes never come, so every frame starts clear.
   localparam int unsigned NODES = CFG.n_max / LANES;
+  localparam int unsigned NODE_W = $clog2(NODES);
   localparam int unsigned OWED_W = 2;
 
   for (genvar bank = 0; bank < LANES; bank++) begin : g_owner
-    logic [OWED_W-1:0] owed[NODES];
+    logic [OWED_W-1:0] owed   [NODES];
+    logic [NODE_W-1:0] rd_node;
+    logic [NODE_W-1:0] wr_node;
+
+    assign rd_node = NODE_W'(mem_rd_req[bank].node);
+    assign wr_node = NODE_W'(mem_wr_req[bank].node);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -364,13 +370,13 @@ module bxb_sched
         owed <= '{default: '0};
       end else begin
         if (mem_rd_valid) begin
-          owed[mem_rd_req[bank].node] <= owed[mem_rd_req[bank].node] + 1'b1;
+          owed[rd_node] <= owed[rd_node] + 1'b1;
         end
         if (mem_wr_valid) begin
-          owed[mem_wr_req[bank].node] <= owed[mem_wr_req[bank].node] - 1'b1;
+          owed[wr_node] <= owed[wr_node] - 1'b1;
         end
-        if (mem_rd_valid && mem_wr_valid && mem_rd_req[bank].node == mem_wr_req[bank].node) begin
-          owed[mem_rd_req[bank].node] <= owed[mem_rd_req[bank].node];
+        if (mem_rd_valid && mem_wr_valid && rd_node == wr_node) begin
+          owed[rd_node] <= owed[rd_node];
         end
       end
     end
@@ -379,27 +385,13 @@ module bxb_sched
     /* verilator lint_off SYNCASYNCNET */
     a_node_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (mem_rd_valid && !mem_rd_req[bank].beat) |-> (owed[mem_rd_req[bank].node] == '0))
+        (mem_rd_valid && !mem_rd_req[bank].beat) |-> (owed[rd_node] == '0))
     else
-      $error(
-          "bxb_sched: bank %0d reads node %0d before its last write",
-          bank,
-          $sampled(
-              mem_rd_req[bank].node
-          )
-      );
+      $error("bxb_sched: bank %0d reads node %0d before its last write", bank, $sampled(rd_node));
 
     a_write_owed :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        mem_wr_valid |-> (owed[mem_wr_req[bank].node] != '0))
-    else
-      $error(
-          "bxb_sched: bank %0d writes node %0d that was not read",
-          bank,
-          $sampled(
-              mem_wr_req[bank].node
-          )
-      );
+    assert property (@(posedge clk) disable iff (!rst_n) mem_wr_valid |-> (owed[wr_node] != '0))
+    else $error("bxb_sched: bank %0d writes node %0d that was not read", bank, $sampled(wr_node));
     /* verilator lint_on SYNCASYNCNET */
   end
 
@@ -412,6 +404,11 @@ module bxb_sched
   a_groups_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> (issued < frame_groups))
   else $error("bxb_sched: more than the %0d groups of the frame issued", $sampled(frame_groups));
+
+  a_all_issued_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (all_issued && !frame_start) |-> (issued == frame_groups))
+  else $error("bxb_sched: iteration limit reached after %0d groups", $sampled(issued));
 
   a_result_handshake :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -331,12 +331,6 @@ class bxb_tb_irq_model;
       states[i].offset    = 0;
     end
     merge_states();
-    case (write_address[11:0])
-      REG_IRQ_COUNT[11:0], REG_IRQ_TIMER[11:0]: begin
-        if (!quiet()) fail("coalescing setting written with completions pending");
-      end
-      default: ;
-    endcase
   endfunction
 
   // At the first response sample the write has been performed, unless it
@@ -378,15 +372,27 @@ class bxb_tb_irq_model;
         end
       end
       REG_IRQ_COUNT[11:0]: begin
-        if (!quiet()) fail("completion counted while IRQ_COUNT was written");
         count_setting = 32'(write_data[7:0]);
+        setting_edge(pending != 0 && pending >= ((count_setting == 0) ? 1 : count_setting), 0);
       end
       REG_IRQ_TIMER[11:0]: begin
-        if (!quiet()) fail("completion counted while IRQ_TIMER was written");
         timer_setting = 32'(write_data[23:0]);
+        setting_edge(timer_on && timer_setting != 0 && sample - 1 - timer_start >= timer_setting, 1);
       end
       default: ;
     endcase
+  endfunction
+
+  // A setting write is performed at the edge before its first response
+  // sample. A count or timer already reached at that edge sets CPL there.
+  local function void setting_edge(bit reached, bit by_timer);
+    if (!reached) return;
+    foreach (states[i]) states[i].status |= BIT_CPL;
+    merge_states();
+    if (by_timer) timer_events++;
+    else count_events++;
+    pending  = 0;
+    timer_on = 0;
   endfunction
 
   // A write whose edge irq showed fixes the offset of the write edge. A

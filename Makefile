@@ -576,7 +576,7 @@ endif
 	@grep -q '^module bxb_enc_gates' $(GLS_ENC_DIR)/bxb_enc_gates.v \
 	  || { echo "FAIL gls-enc: the netlist has no module bxb_enc"; exit 1; }
 	@rc=0; timeout $(GLS_TIMEOUT) $(call gls_run,$(ASAP7_MODELS) rtl/macros/fakeregfile_128x64.sv \
-	  $(GLS_ENC_DIR)/bxb_enc_gates.v,dv/gls/enc_gls.f,tb_enc,1,) > $(GLS_ENC_DIR)/sim.log 2>&1 || rc=$$?; \
+	  $(GLS_ENC_DIR)/bxb_enc_gates.v,dv/gls/enc_gls.f,tb_enc,1,+vectors=$(ENC_VECTORS)/enc.vec) > $(GLS_ENC_DIR)/sim.log 2>&1 || rc=$$?; \
 	if [[ $$rc -eq 0 ]] && grep -q '^PASS' $(GLS_ENC_DIR)/sim.log \
 	  && grep -q 'known on [1-9][0-9]* cycles after reset, unknown on 0$$' $(GLS_ENC_DIR)/sim.log; \
 	then echo "PASS gls-enc ($(GLS_ENC_DIR)/sim.log)"; \

@@ -714,7 +714,7 @@ same cycle.
 * The frame runs, the iteration limit has not been issued and no stop is set.
 * The candidate group has its placement and node mask ready (4 cycles after
   the previous issue).
-* A CNP credit is in hand (4 after reset).
+* A CNP credit is in hand (12 after reset, ``bxb_pkg::CNP_CHECKS``).
 * At least nm + 4 cycles have passed since the previous issue.
 * No node of the candidate group has its pending bit set.
 

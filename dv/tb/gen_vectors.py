@@ -321,6 +321,12 @@ def plan_enc_rate():
                          for k in range(12)]
 
 
+def plan_regs():
+    code = "gf16_z16_n64"
+    return [code], [Frame(code, 16, 10, FLAG_EARLY_STOP, 4.0, 2100 + k, want="ok")
+                    for k in range(4)]
+
+
 PLANS = {
     "ref_ebn0": plan_ref_ebn0,
     "fields": plan_fields,
@@ -339,6 +345,7 @@ PLANS = {
     "priority": plan_priority,
     "encode": plan_encode,
     "enc_rate": plan_enc_rate,
+    "regs": plan_regs,
 }
 
 # Plans of tests outside CI, written only when named

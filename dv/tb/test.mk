@@ -4,7 +4,7 @@
 
 TOP_TESTS := ref_ebn0 fields throughput bus_errors reset dr1_early_stop dr3_short \
              abort code_swap harq_chain abort_wrap short_column random irq priority \
-             encode enc_rate
+             encode enc_rate regs
 
 # Stimulus seeds per test; protocol-heavy tests run two
 TOP_SEEDS_DEFAULT    := 1

@@ -20,6 +20,7 @@
 `include "test_priority.svh"
 `include "test_encode.svh"
 `include "test_enc_rate.svh"
+`include "test_regs.svh"
 
 function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
   case (name)
@@ -93,6 +94,10 @@ function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
     end
     "enc_rate": begin
       test_enc_rate t = new(env);
+      return t;
+    end
+    "regs": begin
+      test_regs t = new(env);
       return t;
     end
     default: return null;

@@ -54,7 +54,9 @@ The components of the testbench are listed below. All files are in
      - ``vnu_out`` and ``wr_msg`` of all 16 lanes, frame start
    * - Tests
      - ``tests/test_*.svh``
-     - One class per scenario of section 4
+     - One class per scenario of section 4. ``regs`` drives the AXI4-Lite
+       port with its own driver, which offers a write's address and data in
+       the same cycle and keeps every valid high from one access to the next
 
 Every random choice goes through one seeded generator per component, so a
 seed gives the same traffic in both simulators. Inputs of the design change
@@ -218,6 +220,24 @@ the handshake takes effect at the rising edge that ends cycle c.
   holds its slot. A code is committed only when every job submitted on it
   has done so, and no job is submitted on it until its active bit has
   turned, so each job's code is known.
+* The register port handles one write and one read at a time, so the next
+  write address is taken only once the previous write response is shown
+  (``BVALID``), and the next read address only once the previous read data
+  is shown (``RVALID``), in that cycle or earlier.
+* A read whose address is taken in the cycle in which the last half of a
+  write is taken, or later, returns the written value. A read taken earlier
+  may return the old or the new value.
+* A refused ``CT_DATA`` access has no effect, so it does not move
+  ``CT_SEL``. ``CT_DATA`` bits [31:24] read 0, since a window word has 24
+  bits.
+* The strobe rule holds for every register, including ``IRQ_STATUS``,
+  ``CTRL.CNT_CLEAR`` and ``CT_COMMIT``. A write to ``ABORT`` with partial
+  strobes is not tested, because section 2.1 of the interface
+  specification both refuses it and answers every ``ABORT`` write OKAY.
+* ``Rn_PROD`` and ``CQ_CONS`` are read back only with ``LOG2`` = 8, where
+  the modulo of the ring size keeps every bit. The reset value of
+  ``CT_DATA`` is not tested, because the code windows are RAM that reset
+  does not clear.
 
 3 Vector files
 ==============
@@ -466,6 +486,28 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
      - Twelve reference-code encode jobs back to back, fast memory
      - Codeword interval between completion record writes at most
        mb·Z = 192 cycles, printed by ``make enc-rate`` (DR-10)
+   * - ``regs``
+     - Every register read after reset, the offset table against
+       ``OFFSET_RESET``. Every word below 0x200 that the map does not name,
+       and 33 words above it, read and written, also through addresses
+       with other bits [31:12] and [1:0]. A walking one and a walking zero
+       on every field bit of every RW register (per nibble in the offset
+       table), strobes other than 0xf on every RW register, ``IRQ_STATUS``,
+       ``CTRL.CNT_CLEAR``, ``CT_DATA`` and ``CT_COMMIT``, writes to every RO
+       register, the code window of two codes up to word 96 and the refused
+       words 97 and 127. Bursts of writes and of reads back to back, with
+       ready stalls, and a write and a read offered in the same cycle or
+       one or two cycles apart, also on ``CT_DATA``. Then four GF(16) jobs:
+       one completion with ``CPL`` masked, one job held in flight by its LLR
+       reads, and the size writes of a stopped ring holding an aborted slot
+       and of a completion ring that has wrapped
+     - SLVERR with data 0 for every refused access, and no register changed
+       by it; ``IRQ_STATUS`` W1C of each bit, ``CNT_CLEAR``; ring and
+       completion ring registers refused while a job is in flight and
+       ring 1 writable beside it; a commit mask with a busy code refused
+       whole; a busy window read but not written; the indices, fetch
+       index, pending abort and phase reset by the size writes; the
+       ordering readings of section 2.1
 
 4.1 Encoder unit test
 ---------------------
@@ -803,6 +845,16 @@ results of ``make test`` are listed below.
      - Pass in both simulators with the encode job flow in the top level,
        14 and 12 codewords confirmed by galois; 68.0 cycles per codeword
        (``make enc-rate``, 67.9 in the 4-lane Verilator build).
+   * - ``regs``
+     - 1
+     - Fails in both simulators on one check, and both runs are listed as
+       known failures (``make test-top_regs``, ``make vtest-top_regs``). In
+       a burst of reads the register port takes the next read address one
+       cycle before it shows the data of the read before it, against the
+       reading of section 2.1. Every other check passes. A write and a read
+       of one register were taken in the same cycle 9 times, and a window
+       write and read 3 times. The Verilator run used the shared build with
+       its C++ compiled at -O0
    * - ``enc`` (unit)
      - 1, 2
      - Pass in both simulators, 68 cycles per codeword for the reference
@@ -815,7 +867,9 @@ after an internal fault took 22 minutes of wall time, more than the
 minutes. ``irq`` and ``priority`` took
 under a minute each in Verilator, and about 1.5 minutes and 40 seconds in
 the simulator, and the extended ``irq`` about 1 to 1.5 minutes per seed in
-the simulator and under a minute in Verilator. The top-level Verilator build
+the simulator and under a minute in Verilator. ``regs`` runs 12,547 cycles,
+which took 72 s of processor time in the simulator after a compile of 16 s,
+under a load average of about 30. The top-level Verilator build
 took about an hour of wall time at two jobs under a load average of 20 to
 30. All were measured on a shared and loaded machine. The vector generator spends about two minutes on
 the ``random`` set, in one process beside the other tests' sets.

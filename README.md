@@ -95,7 +95,7 @@ The split of the top-level seeds is listed below.
 |---|---|---|
 | `random` | 3 | 1, 2 |
 | `bus_errors`, `reset`, `abort`, `irq` | 2 | 1 |
-| the other twelve | 1 | 1 |
+| the other thirteen | 1 | 1 |
 
 Verilator compiles the C++ of the unit test builds at -O0, and that of the
 CNP unit test and the shared top-level build at -O1 (`VERILATOR_VMAKE` and

@@ -99,7 +99,7 @@ runs are known failures.
 |---|---|---|
 | `top_random` | 3 | 1, 2 |
 | `top_bus_errors`, `top_reset`, `top_abort`, `top_irq` | 2 | 1 |
-| the other fourteen top-level tests | 1 | 1 |
+| the other fifteen top-level tests | 1 | 1 |
 | `cnp` | 1, 2 | 3 |
 | `ecn` | 1, 3 | 2 |
 | `enc` | 2 | 1 |

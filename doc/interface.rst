@@ -170,7 +170,10 @@ The AXI4-Lite slave handles one write and one read at a time. A write is
 performed once both its address and its data have been accepted. The address
 and data of the next write can be accepted while the response is still
 pending, but that write is performed only after the previous response has
-been accepted. Address bits [1:0] and [31:12] are ignored, so every address
+been accepted. In the same way the address of the next read can be accepted
+once the previous read has been performed, before its data is shown, and
+that read is performed only after the previous data has been accepted.
+Address bits [1:0] and [31:12] are ignored, so every address
 above 4 KB aliases into the register window (a read at 0x1000 returns
 ``ID``). Read responses on the AXI4 master may interleave between IDs, and
 arrive in order within one ID, as AXI4 allows.

@@ -190,7 +190,6 @@ class test_regs extends bxb_tb_test;
     int r_index = 0;
     int cycle = 0;
     int b_shown = -1;
-    int r_shown = -1;
     env.host.lock();
     env.host.next_edge();
     forever begin
@@ -232,7 +231,6 @@ class test_regs extends bxb_tb_test;
         if (r_index >= ar_index) begin
           env.fail($sformatf("read data %0d before its address", r_index));
         end else begin
-          r_shown = r_index;
           if (env.vif.rready) begin
             if ($isunknown({env.vif.rresp, env.vif.rdata})) env.fail("X on RDATA or RRESP");
             reads[r_index].resp = env.vif.rresp;
@@ -262,12 +260,14 @@ class test_regs extends bxb_tb_test;
         w_index++;
       end
       if (env.vif.arvalid && env.vif.arready) begin
-        if (ar_index > 0 && r_shown < ar_index - 1) begin
+        // the next address may wait while the read before it is answered,
+        // but never a third
+        if (ar_index > 1 && r_index < ar_index - 1) begin
           if (read_overlaps++ == 0) begin
             env.fail($sformatf(
                      "read address taken in cycle %0d of a burst, before the data of %s",
                      cycle,
-                     "the read before it, which is then two reads at a time"
+                     "the read two before it was accepted"
                      ));
           end
         end
@@ -1156,7 +1156,7 @@ class test_regs extends bxb_tb_test;
     $display("regs: %0d window write and read pairs taken in the same cycle",
              window_pairs_same_cycle);
     $display("regs: %0d write addresses taken before the previous response, %0d read addresses %s",
-             write_overlaps, read_overlaps, "taken before the previous read data");
+             write_overlaps, read_overlaps, "taken before the data two reads back");
 
     env.setup(4, 4, 1, 1, 0);
     env.host.write_ok(REG_IRQ_ENABLE, 0);

@@ -178,7 +178,103 @@ module bxb_cnp
   assert property (@(posedge clk) disable iff (!rst_n) credit |=> !credit)
   else $error("bxb_cnp: credit held high");
 
+  // --------------------------------------------------------------------------
+  // Input protocol
+  // --------------------------------------------------------------------------
+  // The expected port and beat are counted from dc and nm, not taken from
+  // the input flags, so a message of the wrong length is caught rather than
+  // followed. The tag is not held, because the decoder carries the port and
+  // the coefficient in it.
+  logic                   in_busy;
+  logic  [    PORT_W-1:0] in_port_expected;
+  logic  [BEAT_IDX_W-1:0] in_beat_expected;
+  logic  [      DC_W-1:0] in_dc_held;
+  mode_t                  in_mode_held;
+  logic  [      DC_W-1:0] in_check_dc;
+  logic  [      NM_W-1:0] in_check_nm;
+  logic                   in_beat_last;
+  logic                   in_port_last;
+
+  assign in_check_dc  = in_busy ? in_dc_held : in_ctl.dc;
+  assign in_check_nm  = in_busy ? in_mode_held.nm : in_ctl.mode.nm;
+  assign in_beat_last = (32'(in_beat_expected) + 1) * BEAT_ENTRIES >= 32'(in_check_nm);
+  assign in_port_last = 32'(in_port_expected) + 1 >= 32'(in_check_dc);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_busy          <= 1'b0;
+      in_port_expected <= '0;
+      in_beat_expected <= '0;
+      in_dc_held       <= '0;
+      in_mode_held     <= '0;
+    end else if (in_valid) begin
+      if (!in_busy) begin
+        in_dc_held   <= in_ctl.dc;
+        in_mode_held <= in_ctl.mode;
+      end
+      if (!in_beat_last) begin
+        in_busy          <= 1'b1;
+        in_beat_expected <= in_beat_expected + 1'b1;
+      end else if (!in_port_last) begin
+        in_busy          <= 1'b1;
+        in_beat_expected <= '0;
+        in_port_expected <= in_port_expected + 1'b1;
+      end else begin
+        in_busy          <= 1'b0;
+        in_beat_expected <= '0;
+        in_port_expected <= '0;
+      end
+    end
+  end
+
+  a_in_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) in_busy |-> in_valid)
+  else $error("bxb_cnp: input idle inside a check, its beats must arrive in consecutive cycles");
+
+  a_in_port_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid |-> (in_ctl.port == in_port_expected))
+  else $error("bxb_cnp: input port out of order, ports 0 to dc-1 must follow each other");
+
+  a_in_beat_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid |-> (in_msg[0].first == (in_beat_expected == '0))
+                && (in_msg[0].last == in_beat_last))
+  else $error("bxb_cnp: input first or last flag misplaced, a message must have ceil(nm/16) beats");
+
+  a_in_last_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid |-> (in_ctl.last_port == (32'(in_ctl.port) + 1 == 32'(in_check_dc))))
+  else $error("bxb_cnp: input last_port disagrees with port and dc");
+
+  a_in_ctl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && in_busy |-> (in_ctl.dc == in_dc_held) && (in_ctl.mode == in_mode_held))
+  else $error("bxb_cnp: input dc, field, nm or offset changed inside a check");
+
+  a_in_tag_known :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_busy |-> !$isunknown(in_tag))
+  else $error("bxb_cnp: input tag unknown on the first beat of a check");
+
   for (genvar l = 0; l < LANES; l++) begin : g_lane_checks
+    a_in_known :
+    assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !$isunknown(
+        {in_ctl, in_msg[l].first, in_msg[l].last, in_msg[l].count}
+    ))
+    else $error("bxb_cnp: lane %0d input control, flags or count unknown while valid", l);
+
+    a_in_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_valid && in_msg[l].last |-> (32'(in_msg[l].count) == 32'(in_check_nm)))
+    else $error("bxb_cnp: lane %0d input message count differs from nm on its last beat", l);
+
+    if (l > 0) begin : g_agree
+      a_in_lanes_agree :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          in_valid |-> (in_msg[l].first == in_msg[0].first) && (in_msg[l].last == in_msg[0].last))
+      else $error("bxb_cnp: lane %0d input first or last flag differs from lane 0", l);
+    end
+
     a_out_message :
     assert property (@(posedge clk) disable iff (!rst_n)
         out_valid |-> (out_msg[l].count >= COUNT_W'(1))

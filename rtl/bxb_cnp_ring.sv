@@ -226,6 +226,14 @@ module bxb_cnp_ring
       beat_valid && beat.last |-> (beat.count >= COUNT_W'(1))
                                && (32'(beat.count) <= NM_MAX))
   else $error("bxb_cnp_ring: message count out of range");
+
+  // Every beat before the last is counted as 16 entries, so a count that
+  // ends before the last beat names entries that were never written
+  a_beat_count_in_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && beat.last |-> (32'(beat.count) > 32'(beat_index) * BEAT_ENTRIES)
+                               && (32'(beat.count) <= (32'(beat_index) + 1) * BEAT_ENTRIES))
+  else $error("bxb_cnp_ring: message count does not end in its last beat");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

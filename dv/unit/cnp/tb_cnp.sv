@@ -38,6 +38,8 @@ module tb_cnp;
   localparam int unsigned RANDOM_CHECKS = 400;
   localparam int unsigned RATE_CHECKS = 50;
   localparam int unsigned RATE_WARMUP = 12;
+  // Scheduler read pipeline, VNU and multiply, ahead of the CNP
+  localparam int unsigned LOOP_OUTSIDE = 21;
 
   typedef logic [15:0] tag_t;
 
@@ -336,6 +338,14 @@ module tb_cnp;
     return (credits != 0) && (base + alloc_of(nm) - oldest <= ENTRIES);
   endfunction
 
+  // Credit loop budget: the checks in flight that both credits allow, each
+  // held for nm + 4 cycles
+  function automatic int unsigned loop_budget(input int unsigned nm);
+    longint unsigned in_flight = ENTRIES / alloc_of(nm);
+    if (in_flight > CHECKS) in_flight = CHECKS;
+    return int'(in_flight) * (nm + 4);
+  endfunction
+
   task automatic take(input int unsigned nm);
     longint unsigned base = aligned(nm);
     credits--;
@@ -585,8 +595,9 @@ module tb_cnp;
       if (latency > latency_worst) latency_worst = latency;
     end
     $display(
-        "cnp: rate %-6s dc %0d nm %2d q %3d interval mean %5.2f max %0d (limit %0d) latency %0d",
-        name, dc, nm, field_q(field), mean, worst, nm + 4, latency_worst);
+        "cnp: rate %-6s dc %0d nm %2d q %3d interval mean %5.2f max %0d (limit %0d) latency %0d loop %0d (budget %0d)",
+        name, dc, nm, field_q(field), mean, worst, nm + 4, latency_worst,
+        latency_worst + LOOP_OUTSIDE, loop_budget(nm));
     if (worst > nm + 4) begin
       fail($sformatf(
            "%s dc %0d nm %0d q %0d: interval %0d above nm+4 = %0d",
@@ -598,6 +609,22 @@ module tb_cnp;
            ),
            worst,
            nm + 4
+           ));
+    end
+    if (latency_worst + LOOP_OUTSIDE > loop_budget(nm)) begin
+      fail($sformatf(
+           "%s dc %0d nm %0d q %0d: latency %0d + %0d outside the CNP above the loop budget %0d",
+           name,
+           dc,
+           nm,
+           field_q(
+               field
+           ),
+           latency_worst,
+           LOOP_OUTSIDE,
+           loop_budget(
+               nm
+           )
            ));
     end
   endtask

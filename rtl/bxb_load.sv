@@ -80,6 +80,8 @@ module bxb_load
   logic                    held_aborted;
   logic                    held_read_err;
   logic                    abort_hit;
+  logic                    offer_hit;
+  logic                    offer_aborted;
   logic                    take;
   logic                    flush_done;
   logic                    load_failed;
@@ -103,6 +105,7 @@ module bxb_load
   // Stage control
   // ==========================================================================
   assign abort_hit     = abort_valid && (abort_seq == held.seq) && (state != LD_IDLE);
+  assign offer_hit     = abort_valid && job_valid && (abort_seq == job.seq);
   assign rm_job_abort  = held_aborted;
   assign rm_done_ready = (state == LD_RUN);
   assign flush_done    = (state == LD_FLUSH) && intr_idle;
@@ -124,6 +127,7 @@ module bxb_load
       held          <= '0;
       held_aborted  <= 1'b0;
       held_read_err <= 1'b0;
+      offer_aborted <= 1'b0;
       load_done     <= 1'b0;
       reissue_valid <= 1'b0;
       reissue_seq   <= '0;
@@ -134,11 +138,19 @@ module bxb_load
         held_aborted <= 1'b1;
       end
 
+      // The dispatcher sends the abort of an offered job before the take,
+      // and the job then starts the rate matcher aborted, so no read is issued.
+      if (take) begin
+        offer_aborted <= 1'b0;
+      end else if (offer_hit) begin
+        offer_aborted <= 1'b1;
+      end
+
       unique case (state)
         LD_IDLE: begin
           if (take) begin
             held          <= job;
-            held_aborted  <= 1'b0;
+            held_aborted  <= offer_aborted || offer_hit;
             held_read_err <= 1'b0;
             state         <= LD_RUN;
           end
@@ -277,6 +289,15 @@ module bxb_load
   assert property (@(posedge clk) disable iff (!rst_n)
                    (result_valid[PORT_DEC] && result_valid[PORT_LOAD]) |-> (dec_idx != held_idx))
   else $error("bxb_load: two results for one job entry");
+
+  a_offer_abort_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_aborted |-> job_valid)
+  else $error("bxb_load: aborted job withdrawn before it was taken");
+
+  a_offer_abort_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (take && (offer_aborted || offer_hit)) |=> ((state == LD_RUN) && rm_job_abort))
+  else $error("bxb_load: job aborted before its load started the rate matcher without the abort");
 
   a_load_free :
   assert property (@(posedge clk) disable iff (!rst_n) (state == LD_RUN) |-> load_free)

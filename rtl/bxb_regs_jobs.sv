@@ -348,6 +348,7 @@ module bxb_regs_jobs
   ring_idx_t            abort_count;
   ring_idx_t            abort_ring_mask;
   logic      [JOBS-1:0] abort_pending;
+  logic      [JOBS-1:0] abort_offered;
   logic                 abort_pick_found;
   idx_t                 abort_pick;
 
@@ -409,7 +410,15 @@ module bxb_regs_jobs
     end
   end
 
-  assign abort_pending = rob_live & rob_aborted & rob_dispatched & ~rob_done & ~rob_abort_sent;
+  // A decode job aborted while it is offered is still handed over, so its
+  // abort is sent before the take and the load stage keeps it for the job.
+  always_comb begin
+    abort_offered           = '0;
+    abort_offered[head_idx] = presenting && !head_encode;
+  end
+
+  assign abort_pending = rob_live & rob_aborted & (rob_dispatched | abort_offered)
+                       & ~rob_done & ~rob_abort_sent;
 
   always_comb begin
     abort_pick_found = 1'b0;
@@ -684,6 +693,12 @@ module bxb_regs_jobs
       enc_job
   )))
   else $error("bxb_regs_jobs: encode job changed while waiting");
+
+  a_abort_before_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (job_valid && job_ready && rob_aborted[head_idx])
+                   |-> (rob_abort_sent[head_idx] || (abort_pick_found && (abort_pick == head_idx))))
+  else $error("bxb_regs_jobs: aborted decode job taken before its abort was sent");
 
   a_one_engine :
   assert property (@(posedge clk) disable iff (!rst_n) !(job_valid && enc_job_valid))

@@ -977,8 +977,9 @@ result reports ``ST_BUS_ERR`` with ``soft_written`` 0.
 ---------
 
 ``bxb_regs`` sends an abort once, as ``abort_valid`` with the sequence
-number, for a job that it has dispatched. ``bxb_load``, ``bxb_dec`` and
-``bxb_enc`` all see it, and each acts only on a job that it holds. A job
+number, for a job that it has dispatched or a decode job that it offers to
+``bxb_load``. ``bxb_load``, ``bxb_dec`` and ``bxb_enc`` all see it, and each
+acts only on a job that it holds or, in ``bxb_load``, is offered. A job
 aborted while it waits in the queue, and not yet offered, is dropped there
 and completes with ``ST_ABORTED`` without reaching an engine. The places of
 an encode job are those of section 8.9. The outcome in each place
@@ -989,6 +990,9 @@ is listed below.
    =====================================  =================================================================
    Place of the job                       Action
    =====================================  =================================================================
+   offered to ``bxb_load``, not taken     the abort is kept until the job is taken, and the rate matcher
+                                          starts with ``job_abort`` high, so no read is issued. The job
+                                          ends as in the loading case
    loading                                ``job_abort`` to the rate matcher, which waits for the responses
                                           of earlier jobs, raises the client aborts and waits until the DMA
                                           reports the three clients drained. The job ends with

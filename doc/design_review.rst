@@ -13,7 +13,8 @@ and write of the code-table window (microarchitecture, section 7.5), which
 was reviewed after its RTL was written. DR-29 to DR-38 review the timing and
 clock-gating changes of the scheduler, VNU, code table, message memory and
 CNP, each before its RTL was written. DR-39 and DR-40 come from a review of
-the bus side after the RTL was written. Each row below gives the failing case, its
+the bus side after the RTL was written, and DR-41 from the top-level abort
+tests. Each row below gives the failing case, its
 severity, the fix now in the design, and the test or run that covers it. A
 row whose test does not exist yet says so.
 
@@ -352,9 +353,14 @@ The findings and their coverage are listed below.
      - ``IRQ_COUNT`` lowered below the completions already counted, with the timer off: CPL was compared only in a cycle with a new completion, so the pending records were never signalled if no further job completed.
      - low
      - The count and timer events compare against the settings that the edge leaves in the registers, with no new completion needed, so a lowering write sets CPL at its own edge.
-     - ``make test-regs``, which reads ``IRQ_STATUS`` in the first response cycle of a lowered ``IRQ_COUNT`` and ``IRQ_TIMER``. The ``lower_count`` round of ``make test-top_irq`` fails until the interrupt model accepts a setting written with completions pending.
+     - ``make test-regs``, which reads ``IRQ_STATUS`` in the first response cycle of a lowered ``IRQ_COUNT`` and ``IRQ_TIMER``. The ``lower_count`` round of ``make test-top_irq``, whose interrupt model accepts a setting written with completions pending.
    * - DR-40
      - A size write cleared ``Rn_CONS`` and ``CQ_PROD`` one edge after the write, so a read in the first response cycle returned the old index, and ``STATUS.CQ_FULL`` could read 1 on an empty completion ring.
      - low
      - ``ring_clear`` and ``cq_clear`` are decoded from the write itself and clear the fetch index, the consumer index, the abort masks and ``CQ_PROD`` at the edge that performs it.
      - ``make test-regs``, which reads ``Rn_CONS``, ``CQ_PROD`` and ``STATUS`` in the first response cycle of a size write.
+   * - DR-41
+     - A decode job aborted while offered to the load stage, before its load started, still read its LLR buffer in one burst. The abort was sent only after the take, and the load stage cleared its abort flag at the take.
+     - medium
+     - The job table also sends the abort of an offered decode job. The load stage keeps it until the take, so the rate matcher starts aborted and issues no read.
+     - Top-level test ``abort_queued`` (``make test-top_abort_queued``, ``make vtest-top_abort_queued``), assertions ``a_abort_before_take``, ``a_offer_abort_kept`` and ``a_offer_abort_start``.

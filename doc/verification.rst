@@ -474,7 +474,9 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
        only the completion sets the bit. Last come two failed completion
        record writes with the host's polling stopped, each followed by a
        reset: the first with ``ERR`` enabled, the second with ``ERR`` masked
-       and enabled once it is set
+       and enabled once it is set. Then ``IRQ_COUNT`` is lowered from 8 to 2
+       with three completions counted and the timer off, which must set
+       ``CPL`` at the edge of the write
      - ``irq`` in every cycle and every ``IRQ_STATUS`` and ``IRQ_ENABLE``
        read against the interrupt model (section 2.1), ``GLOBAL_ERR`` after
        each failed record write. Count, timer and error events, clears of
@@ -953,7 +955,10 @@ results of ``make test`` are listed below.
        ``make vtest-top_random`` made by hand on one build
    * - ``irq``
      - 1, 2
-     - Pass in the simulator (``make test-top_irq``). Per run: 15 count, 26
+     - Pass in the simulator (``make test-top_irq``). Seed 2 gave 16 count
+       events with the lowered ``IRQ_COUNT``, 26 timer and 2 error events,
+       and 413 ``IRQ_STATUS`` reads. The figures below come from the runs
+       before that round was added. Per run: 15 count, 26
        timer and 2 error events, 410 to 462 ``IRQ_STATUS`` and 76 to 81
        ``IRQ_ENABLE`` reads, over 30 clears of ``CPL``, 2 of ``ERR``, every
        enable value written at least 16 times, ``CPL`` enabled while set 1

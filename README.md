@@ -658,7 +658,8 @@ reports them apart from new failures.
   netlist of the layout runs but that of cnp_lane is proved.
 - Several RTL reads can pass the end of an array in cycles whose value is
   not used (`bxb_cnp_dec.sv` `u_ldr`, the 12-slot arrays behind
-  `out_count` and `out_decision` of `bxb_cnp_port.sv`, the `row_table` reads
+  `out_count` and `out_decision` of `bxb_cnp_port.sv`, the 160-entry array
+  read at index 255 when `v_count` is 0 in `bxb_cnp_port.sv`, the `row_table` reads
   of `bxb_sched_write.sv` and `bxb_sched_issue.sv`, the `rd_edge` reads of
   `bxb_msgmem.sv`). Synthesis warns on them, and the equivalence proofs take
   the RTL's value there as open, so they hold only while the tests and
@@ -736,7 +737,45 @@ reports them apart from new failures.
   heavily loaded machine (one run took 22 minutes after an internal restart
   of the simulator).
 - The register block writes one completion record at a time.
-- In the `random` test an abort that arrives after its decode has finished,
-  the one case in which an aborted job may complete with its decode result,
-  was reached in only two of the fourteen seeds run outside CI (13 and 17,
-  verification section 4.3), and no check requires it.
+- The `abort_late` test reaches an abort after the decode has finished in
+  every run, but no test aborts a job that also has a data bus error, so the
+  rule that `ABORTED` wins over `DATA_BUS_ERR` is not checked, and an abort
+  in the cycle in which its job changes place cannot be aimed from the
+  ports (interface specification, section 9.5, gives that window).
+- An encode job aborted while it is offered to the encoder gets its abort
+  only after the take, as a decode job did before DR-41, so it may start its
+  information read. This was found by reading and was not run.
+- The CNP unit test fails a rate case whose credit loop exceeds its budget.
+  GF(64) at nm 17 and dc 8 keeps 3 cycles in the simulator's seeds, but
+  seed 2 in Verilator measured a latency of 85, a loop of 106 against 105
+  (`cnp/verilator-2`, a known failure that CI does not run, because CI runs
+  seed 3 of this test in Verilator). The latency grows with the lane count,
+  and the 16-lane figures were not measured. At full occupancy such a check
+  would lose an issue slot.
+- Found by reading the CNP RTL and left as it is, because the cnp_lane and
+  cnp_ring runs were signed off on it:
+  - the room test of f_k into V_{k+1} takes a depth of 64, where V_4 to V_7
+    hold 128 entries, which only adds stalls;
+  - the check table of `bxb_cnp_ctl` has no reset, and the look-ahead
+    registers of every step load X from it two cycles after reset, masked
+    by their valid bits. The unit and top-level tests start the design from
+    random two-state values, so X inside the design is not simulated in CI;
+  - two single-cycle paths cross the CNP control into all 16 lanes (the
+    lanes' ready flops to `sel_port` and the output load, and the CNP inputs
+    through the `new_ubase` adder to the U-ring row enables). The lane and
+    the control are timed apart against port budgets, and `bxb_cnp` lies in
+    no layout run whole;
+  - `in_base` is read only by assertions, and the elaboration checks sit
+    inside the `ifndef SYNTHESIS` block, so synthesis of a misconfigured
+    build would not stop.
+- Left for a later change of the files the layout runs hold: unnamed states
+  and widths in the scheduler (the candidate stages of `bxb_sched_issue`,
+  the `+ 4` and `+ 2` of `bxb_sched_frame`), the burst geometry written out
+  in four DMA files, assertion blocks inside the generate loops of
+  `bxb_sched_hazard`, `bxb_sched_synd` and `bxb_msgmem`, and the stability
+  assertions of `bxb_dma` that repeat those of `bxb_dma_issue`.
+- The memory model never returns EXOKAY, so the DMA's handling of it was
+  read, not simulated.
+- The `regs` test compares the offset table with the same generated
+  constant that the design loads, so only its placement and reset load are
+  checked.

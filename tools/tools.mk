@@ -109,7 +109,10 @@ PNR_CORES   ?= $(shell nproc)
 
 # $(call pnr_run,CONFIG,TOP,NETLIST,WORK_DIR,SETTINGS)
 # SETTINGS are flow variables as VAR='VALUE' words, ahead of those of CONFIG.
-pnr_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) \
+# The flow's own make runs one step at a time: its rules are not written for
+# parallel make, and under make -j pnr it would share the outer job slots and
+# stop after the floorplan on a missing intermediate file.
+pnr_run = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) \
           DESIGN_NAME=$(2) SYNTH_NETLIST_FILES=$(3) WORK_HOME=$(4) \
           OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) $(5)
 

@@ -312,12 +312,18 @@ The timing changes of this release are listed below.
 The layout runs are listed in `syn/pnr_runs.mk`, one block each. `make
 pnr-NAME` synthesizes the run's top, lays it out with the stock flow from
 `syn/config.mk` and `syn/bxb.sdc`, proves the routed netlist equal to its RTL
-and prints the run's row. `make pnr` runs every run and prints the table (`make -jN pnr`
-lays out N runs at once), and
-`syn/pnr_summary.py` fails on a missing report, figure or verdict. A run
+and prints the run's row. `make pnr` runs every run and prints the table,
+and `syn/pnr_summary.py` fails on a missing report, figure or verdict. A run
 at a reduced size reads a wrapper from `syn/layout/` that only sets the
 unit's configuration to `CFG_LAYOUT` (4 lanes, nm up to 16, every other limit
-as in `CFG_DEFAULT`); `make elab-layout` elaborates every wrapper.
+as in `CFG_DEFAULT`). `make elab-layout` elaborates every wrapper.
+
+`make pnr` must be run without `-j`. Under `make -jN` the stock flow's own
+make shares the job slots of the top make, finds no rule for
+`2_1_floorplan.sdc` (a file that its floorplan step writes) and stops after
+the floorplan. On dfd3655, `make -j2 pnr PNR_CORES=2 SYN_THREADS=2` failed
+this way in all 26 runs and ended after 7.4 min with no routed netlist. Runs
+can still be laid out side by side as separate `make pnr-NAME` calls.
 
 The whole block is not laid out in one run. It does not fit one synthesis
 run, and a unit that holds a CNP lane is far past 40,000 cells at any
@@ -334,58 +340,63 @@ pins along M4. The macro's own M4 rails end 0.024 µm past its pins, and the
 M4 pad of a via dropped onto a pin from M5 would come closer to a rail than
 the spacing rule allows.
 
-The runs are listed below. Every run ends with every net routed. The slack
-is the worst of the run at each corner at 2.5 ns, with the SDC unchanged.
-Hold is repaired after the clock tree and on global routes at both corners,
-to 0 ps in every run but perm, which repairs to 15 ps
-(`perm.HOLD_SLACK_MARGIN`). The routed wires of its port-bound die take a
-few ps of fast-corner hold after the last repair, which sees estimated wires
-only. The five runs that hold register files (dma, codetab, regs, enc and
-msgmem) were made again through the list with the M5 strip, each by `make
-pnr-NAME`. The other runs from `ecn` down were made with the same settings
-through the single-run form of `make pnr` before the run list took its
-present form (vnu_sortnet and intrinsic were made again through the list,
-with the same figures), perm was made again through the list with its hold
-margin, and the proofs of cnp_dec, cnp_port, sched_write, sched_issue and
-sched_synd were made again on their routed netlists (`make equiv-NAME`)
-after the proof took an open value of the RTL as any value. Before, they
-gave no answer within 1,200 s; after, each took under 51 s.
+Every row of the table below comes from one pass of `make pnr` and `make
+equiv` over the whole run list on commit dfd3655. Because of the `-j` fault
+above, the layout half was run as `make pnr-NAME PNR_CORES=2 SYN_THREADS=2
+EQUIV_THREADS=2` for each run in the order of `make pnr`, two runs at a time
+on two cores each, followed by `make pnr-table`. That pass took 75.2 min.
+The routed half of `make equiv` was then run once over the same list (every
+`equiv-NAME` target under `make -k -j2 EQUIV_THREADS=2`, on four cores, in
+19.8 min) and gave the same verdicts as the proofs inside the layout runs.
+The proof times in the table are those of this second proof.
 
-| Run | Top | Configuration | Cells | Macros | Die (µm) | WC setup / hold (ps) | BC setup / hold (ps) | Router DRC | Routed netlist equal to RTL |
-|---|---|---|---:|---|---|---|---|---:|---|
-| load | bxb_load | full, utilization 15% | 2,795 | 0 | 43.85 × 43.85 | +746.8 / +73.1 | +849.1 / +24.0 | 0 | proved |
-| ratemat | bxb_ratemat | full, 40% | 10,213 | 0 | 57.04 × 57.04 | +858.4 / +54.8 | +906.1 / +13.8 | 0 | proved |
-| dma | bxb_dma | full, 40% | 21,135 | 3 fakeregfile_128x64 | 92.88 × 92.88 | +564.7 / +54.9 | +901.4 / +14.0 | 0 | proved |
-| codetab | bxb_codetab | full, 25%, halo 8 × 4 µm | 50,737 | 42 fakeregfile_128x64 | 259.34 × 259.34 | +428.9 / +57.8 | +684.1 / +7.0 | 0 | proved |
-| regs | bxb_regs with bxb_codetab | full, 25%, halo 8 × 4 µm | 72,243 | 42 fakeregfile_128x64 | 280.94 × 280.94 | +664.2 / +34.1 | +868.0 / +3.7 | 0 | proved |
-| enc | bxb_enc | full, 40% | 59,164 | 4 fakeregfile_128x64 | 150.23 × 150.23 | +763.3 / +53.3 | +861.5 / +13.3 | 0 | proved |
-| ecn | bxb_ecn | full, 40% | 4,962 | 0 | 43.06 × 43.06 | +571.7 / +41.8 | +771.4 / +12.0 | 0 | proved |
-| vnu_sortnet | bxb_vnu_sortnet | module defaults, 40% | 1,140 | 0 | 20.34 × 20.34 | +385.9 / +31.8 | +1,055.2 / +2.3 | 0 | proved |
-| cnp_dec | bxb_cnp_dec | full, 7% | 7,929 | 0 | 91.53 × 91.53 | +366.8 / +63.9 | +688.8 / +18.5 | 0 | proved |
-| cnp_ring | bxb_cnp_ring | full, depth 64, 7% | 10,161 | 0 | 113.12 × 113.12 | +491.9 / +73.7 | +729.5 / +23.0 | 0 | proved |
-| cnp_port | bxb_cnp_port | full, port 0, 2% | 15,822 | 0 | 215.08 × 215.08 | +319.5 / +54.3 | +634.1 / +13.6 | 0 | proved |
-| cnp_ctl | bxb_lay_cnp_ctl | full, decoder tag, 7% | 6,850 | 0 | 88.41 × 88.41 | +441.8 / +65.0 | +704.2 / +19.6 | 0 | proved |
-| sched_frame | bxb_sched_frame | full, 15% | 895 | 0 | 26.40 × 26.40 | +789.9 / +70.8 | +870.6 / +22.1 | 0 | proved |
-| sched_out | bxb_sched_out | full, 40% | 6,626 | 0 | 49.83 × 49.83 | +982.7 / +71.1 | +1,355.8 / +21.9 | 0 | proved |
-| sched_write | bxb_sched_write | full, 1% | 15,955 | 0 | 249.39 × 249.39 | +199.4 / +54.5 | +577.5 / +17.5 | 0 | proved |
-| sched_hazard | bxb_sched_hazard | full, 40% | 12,557 | 0 | 65.23 × 65.23 | +988.3 / +60.5 | +1,348.4 / +15.7 | 0 | proved |
-| sched_issue | bxb_sched_issue | full, 3% | 21,618 | 0 | 224.56 × 224.56 | +414.8 / +26.1 | +737.3 / +9.6 | 0 | proved |
-| sched_table | bxb_sched_table | full, 4% | 49,413 | 0 | 316.50 × 316.50 | +969.1 / +60.4 | +1,359.4 / +17.2 | 0 | proved |
-| sched_synd | bxb_sched_synd | full, 40% | 68,117 | 0 | 153.00 × 153.00 | +1,127.9 / +33.9 | +1,437.7 / +11.9 | 0 | proved |
-| intrinsic | bxb_lay_intrinsic | CFG_LAYOUT, 40% | 22,178 | 0 | 87.27 × 87.27 | +1,105.5 / +27.9 | +1,416.9 / +1.4 | 0 | proved |
-| perm | bxb_lay_perm | CFG_LAYOUT, 5%, hold margin 15 ps | 70,660 | 0 | 319.13 × 319.13 | +922.5 / +50.4 | +1,364.8 / +10.9 | 0 | proved |
-| vnu_lane | bxb_lay_vnu_lane | CFG_LAYOUT, 40% | 46,540 | 0 | 117.14 × 117.14 | +370.6 / +23.9 | +1,068.2 / +2.1 | 0 | proved |
-| msgmem | bxb_lay_msgmem | CFG_LAYOUT, 40% | 105,472 | 108 fakeregfile_128x64 | 317.24 × 317.24 | +318.6 / +86.6 | +979.7 / +31.5 | 0 | proved |
-| cnp_lane | bxb_cnp_lane | full, 40% | 430,106 | 0 | 366.93 × 366.93 | +492.1 / +44.3 | +1,109.9 / +12.1 | 0 | no answer in 1,200 s |
-| vnu_tags | bxb_lay_vnu_tags | full, decoder tag, 40% | 711 | 0 | 18.79 × 18.79 | +1,423.9 / +30.6 | +1,570.2 / +2.5 | 0 | proved |
-| rst_sync | bxb_rst_sync | full, 1% | 78 | 0 | 13.43 × 13.43 | +1,555.9 / +48.0 | +1,633.9 / +11.5 | 0 | proved |
+Every run ends with every net routed and no router DRC. The slack is the
+worst of the run at each corner at 2.5 ns, with the SDC unchanged. Hold is
+repaired after the clock tree and on global routes at both corners, to 0 ps
+in every run but perm, which repairs to 15 ps (`perm.HOLD_SLACK_MARGIN`).
+The routed wires of its port-bound die take a few ps of fast-corner hold
+after the last repair, which sees estimated wires only. The only bound
+missed is the proof of cnp_lane, which gave no answer within its 1,200 s
+budget.
+
+The runs are listed below, with the wall time of each step as `times.txt`
+records it.
+
+| Run | Top | Configuration | Cells | Macros | Die (µm) | WC setup / hold (ps) | BC setup / hold (ps) | Router DRC | Routed netlist equal to RTL | Synthesis / flow / proof (s) |
+|---|---|---|---:|---|---|---|---|---:|---|---|
+| load | bxb_load | full, utilization 15% | 2,795 | 0 | 43.85 × 43.85 | +746.8 / +73.1 | +849.1 / +24.0 | 0 | proved | 1 / 61 / 3 |
+| ratemat | bxb_ratemat | full, 40% | 10,213 | 0 | 57.04 × 57.04 | +858.4 / +54.8 | +906.1 / +13.8 | 0 | proved | 4 / 75 / 8 |
+| dma | bxb_dma | full, 40% | 21,135 | 3 fakeregfile_128x64 | 92.88 × 92.88 | +564.7 / +54.9 | +901.4 / +14.0 | 0 | proved | 6 / 113 / 10 |
+| codetab | bxb_codetab | full, 25%, halo 8 × 4 µm | 50,737 | 42 fakeregfile_128x64 | 259.34 × 259.34 | +428.9 / +57.8 | +684.1 / +7.0 | 0 | proved | 13 / 225 / 39 |
+| regs | bxb_regs with bxb_codetab | full, 25%, halo 8 × 4 µm | 72,243 | 42 fakeregfile_128x64 | 280.94 × 280.94 | +664.2 / +34.1 | +868.0 / +3.7 | 0 | proved | 24 / 317 / 56 |
+| enc | bxb_enc | full, 40% | 59,164 | 4 fakeregfile_128x64 | 150.23 × 150.23 | +763.3 / +53.3 | +861.5 / +13.3 | 0 | proved | 18 / 212 / 47 |
+| ecn | bxb_ecn | full, 40% | 4,962 | 0 | 43.06 × 43.06 | +571.7 / +41.8 | +771.4 / +12.0 | 0 | proved | 1 / 70 / 6 |
+| vnu_sortnet | bxb_vnu_sortnet | module defaults, 40% | 1,140 | 0 | 20.34 × 20.34 | +385.9 / +31.8 | +1,055.2 / +2.3 | 0 | proved | 0 / 56 / 2 |
+| cnp_dec | bxb_cnp_dec | full, 7% | 7,929 | 0 | 91.53 × 91.53 | +366.8 / +63.9 | +688.8 / +18.5 | 0 | proved | 2 / 79 / 7 |
+| cnp_ring | bxb_cnp_ring | full, depth 64, 7% | 10,161 | 0 | 113.12 × 113.12 | +491.9 / +73.7 | +729.5 / +23.0 | 0 | proved | 2 / 82 / 6 |
+| cnp_port | bxb_cnp_port | full, port 0, 2% | 15,822 | 0 | 215.08 × 215.08 | +319.5 / +54.3 | +634.1 / +13.6 | 0 | proved | 3 / 109 / 14 |
+| cnp_ctl | bxb_lay_cnp_ctl | full, decoder tag, 7% | 6,850 | 0 | 88.41 × 88.41 | +441.8 / +65.0 | +704.2 / +19.6 | 0 | proved | 2 / 80 / 5 |
+| cnp_lane | bxb_cnp_lane | full, 40% | 430,106 | 0 | 366.93 × 366.93 | +492.1 / +44.3 | +1,109.9 / +12.1 | 0 | no answer in 1,183 s | 313 / 2,218 / 1,186 |
+| sched_frame | bxb_sched_frame | full, 15% | 895 | 0 | 26.40 × 26.40 | +789.9 / +70.8 | +870.6 / +22.1 | 0 | proved | 0 / 58 / 2 |
+| sched_out | bxb_sched_out | full, 40% | 6,626 | 0 | 49.83 × 49.83 | +982.7 / +71.1 | +1,355.8 / +21.9 | 0 | proved | 2 / 78 / 7 |
+| sched_write | bxb_sched_write | full, 1% | 15,955 | 0 | 249.39 × 249.39 | +199.4 / +54.5 | +577.5 / +17.5 | 0 | proved | 2 / 107 / 17 |
+| sched_hazard | bxb_sched_hazard | full, 40% | 12,557 | 0 | 65.23 × 65.23 | +988.3 / +60.5 | +1,348.4 / +15.7 | 0 | proved | 5 / 119 / 11 |
+| sched_issue | bxb_sched_issue | full, 3% | 21,618 | 0 | 224.56 × 224.56 | +414.8 / +26.1 | +737.3 / +9.6 | 0 | proved | 6 / 145 / 40 |
+| sched_table | bxb_sched_table | full, 4% | 49,413 | 0 | 316.50 × 316.50 | +969.1 / +60.4 | +1,359.4 / +17.2 | 0 | proved | 10 / 194 / 15 |
+| sched_synd | bxb_sched_synd | full, 40% | 68,117 | 0 | 153.00 × 153.00 | +1,127.9 / +33.9 | +1,437.7 / +11.9 | 0 | proved | 16 / 191 / 32 |
+| intrinsic | bxb_lay_intrinsic | CFG_LAYOUT, 40% | 22,178 | 0 | 87.27 × 87.27 | +1,105.5 / +27.9 | +1,416.9 / +1.4 | 0 | proved | 5 / 124 / 13 |
+| perm | bxb_lay_perm | CFG_LAYOUT, 5%, hold margin 15 ps | 70,660 | 0 | 319.13 × 319.13 | +922.5 / +50.4 | +1,364.8 / +10.9 | 0 | proved | 9 / 198 / 15 |
+| vnu_lane | bxb_lay_vnu_lane | CFG_LAYOUT, 40% | 46,540 | 0 | 117.14 × 117.14 | +370.6 / +23.9 | +1,068.2 / +2.1 | 0 | proved | 22 / 189 / 49 |
+| msgmem | bxb_lay_msgmem | CFG_LAYOUT, 40% | 105,472 | 108 fakeregfile_128x64 | 317.24 × 317.24 | +318.6 / +86.6 | +979.7 / +31.5 | 0 | proved | 17 / 1,610 / 62 |
+| vnu_tags | bxb_lay_vnu_tags | full, decoder tag, 40% | 711 | 0 | 18.79 × 18.79 | +1,423.9 / +30.6 | +1,570.2 / +2.5 | 0 | proved | 0 / 60 / 2 |
+| rst_sync | bxb_rst_sync | full, 1% | 78 | 0 | 13.43 × 13.43 | +1,555.9 / +48.0 | +1,633.9 / +11.5 | 0 | proved | 0 / 59 / 2 |
 
 Utilization is set from the port count where it is low, at about 6 pins per
-µm of die edge. The runs made before the M5 strip took between 1.6 minutes
-(load) and 23 minutes of flow (codetab, then with its macros moved) on two
-cores, and perm took 9.1 minutes of flow on three. With the strip, the five
-register-file runs took between 3.0 minutes (dma) and 17.4 minutes (msgmem)
-of flow on two cores, and codetab took 7.1.
+µm of die edge. The flows took between 0.9 min (vnu_sortnet) and 37.0 min
+(cnp_lane) on two cores, and the msgmem flow took 26.8 min, of which global
+and detailed routing took 7.5 and 11.3 min. The machine was shared with other
+jobs throughout (a load average of about 20 on its eight cores), so the
+times are only a guide.
 The cnp_ctl and vnu_tags runs lay out the check table and output order of
 the CNP and the tag line of the VNU with the 24-bit tag of the decoder,
 through wrappers that set only that type. The rst_sync run holds the two
@@ -439,53 +450,48 @@ and the output register) with its 26 rings, 18 elementary steps and 8 ports.
 Its 993 ports need only about 41 µm of die edge, so the cells set the die
 at the default utilization. Synthesis gave 385,337 cells and 59,078 flops,
 and the router 430,106 cells. The times and peak memory of `make
-pnr-cnp_lane PNR_CORES=4 SYN_THREADS=4`, run under `/usr/bin/time -v` on
-four cores of a shared machine, are given below. The peak memory of each
+pnr-cnp_lane PNR_CORES=2 SYN_THREADS=2 EQUIV_THREADS=2` in the pass above,
+on two cores of a shared machine, are given below. The peak memory of each
 flow step is the one its log reports.
 
 | Step | Wall time | Peak memory |
 |---|---:|---:|
-| Synthesis | 172 s | |
-| Floorplan | 1.5 min | 2.0 GB |
-| Placement | 16.6 min | 3.5 GB |
-| Clock tree | 8.9 min | 4.6 GB |
-| Global route | 9.3 min | 4.3 GB |
-| Detailed route | 10.0 min | 6.5 GB |
-| Fill, GDS and reports | 6.9 min | 4.4 GB |
-| Flow in all | 55.6 min | 6.5 GB |
+| Synthesis | 313 s | |
+| Floorplan | 2.1 min | 2.0 GB |
+| Placement | 17.2 min | 3.5 GB |
+| Clock tree | 4.0 min | 4.6 GB |
+| Global route | 3.3 min | 4.2 GB |
+| Detailed route | 4.4 min | 6.5 GB |
+| Fill, GDS and reports | 4.3 min | 4.4 GB |
+| Flow in all | 37.0 min | 6.5 GB |
+| Proof | 1,185 s | 8.0 GB |
+| `make pnr-cnp_lane` in all | 62.0 min | 8.0 GB |
 
 The routed lane is not proved. With the clock gates boxed and the standard
-budgets (4 threads, 1,200 s, 10 GB), `make equiv-cnp_lane` ran its search to
-the end of the wall budget (1,182 s, 7.1 GB, 8.7 GB in the checker) without
-finding a relation between the registers, and the guide of the synthesis
-stages went unused. The proof inside `make pnr-cnp_lane` was stopped after
-about 30 s and run alone with these budgets, so the make target took
-58 min 59 s in all, at a peak of 6.5 GB. A copy of the routed netlist in
-which the enables of two gates (ring 5, rows 1 and 2) are swapped failed as
-not equivalent at the enable pin of the first gate, in 882 s at 4.6 GB
-(6.1 GB in the checker, budgets 900 s and 8 GB).
+budgets (1,200 s and 10 GB, with 2 threads), the proof inside `make
+pnr-cnp_lane` ran its search to the end of the wall budget (1,183 s, 6.5 GB,
+8.0 GB in the checker) without finding a relation between the registers.
+`make equiv-cnp_lane` in the routed half of `make equiv` ended the same way
+(1,183 s, 6.4 GB, 7.9 GB in the checker). An earlier copy of the routed
+netlist in which the enables of two gates (ring 5, rows 1 and 2) are swapped
+failed as not equivalent at the enable pin of the first gate, in 882 s. That
+check was not repeated on dfd3655.
 
 `make equiv-synth` proves the synthesized netlists of the three parts equal
 to their RTL, one after the other, and `make equiv` runs the routed proofs
-and then these. The lanes are proved on the netlists of `make synth`. The
-top part did not fit one proof (the 10 GB budget ran out after 449 s), so
-`make equiv-part-bxb_top` synthesizes it again for the proof alone, into
-`build/equiv/syn/bxb_top`, with the units of `EQUIV_TOP_UNITS` (by default
-the twelve of `SYN_UNITS`) keeping the ports of the RTL. Each unit is then proved alone at the parameters of its
-place, with the units inside it and the lanes as black boxes, and the top
-last with its units as black boxes. Kept ports cost the top part its slack
-(−111.2 ps in bxb_regs), so this run is not judged on slack, and its netlist
+and then these. Each lane part is synthesized by `make synth-part-NAME` and
+proved on that netlist. An earlier proof of the whole top part ran out of
+its 10 GB budget after 449 s, so `make equiv-part-bxb_top` synthesizes the
+top part again for the proof alone, into `build/equiv/syn/bxb_top`, with the
+units of `EQUIV_TOP_UNITS` (by default the twelve of `SYN_UNITS`) keeping
+the ports of the RTL. Each unit is then proved alone at the parameters of
+its place, with the units inside it and the lanes as black boxes, and the
+top last with its units as black boxes. Kept ports cost the top part its
+slack (−111.2 ps), so this run is not judged on slack, and its netlist
 (590,627 cells) is not the one whose figures are given under Synthesis. A
 proof lets the netlist take any value where the RTL leaves one open (a read
 past the end of an array), and a part or unit without an answer within its
 budget fails.
-
-The results are listed below. The lane rows come from earlier runs of their
-targets and were not measured again. The top part ran as `make
-equiv-part-bxb_top EQUIV_THREADS=2 EQUIV_RSS_GB=6 SYN_THREADS=2`, with
-1,200 s for each job. Its synthesis took 369 s at a peak of 3.1 GB, and the
-whole target 6,088 s. The peak memory of a job of the top part is the
-larger of the checker's own figure and that of its process.
 
 The clock gate cell that `bxb_clk_gate` places is a black box on both sides
 of every proof, in the reference where the wrapper places it and in the
@@ -495,48 +501,58 @@ and the logic in front of its pins stays in the proof. The equivalence
 checker counts each gated clock as a clock of its own, so a proof that holds
 gates does not look for glitches on clocks and resets. A proof whose two
 sides hold different numbers of gates fails before it starts. The rule is
-described in `tools/README.rst`. Under it the synthesized bxb_cnp_ring,
-bxb_ecn and bxb_vnu_sortnet (`make equiv-synth SYN_TOP=NAME SYN_F=FILES`)
-and the routed ecn run (`make pnr-ecn`, with the figures of the table above)
-were proved again. The verdicts of the other layout runs and of the
-bxb_vnu_lane and bxb_top parts below were obtained before the rule and were
-not made again. Copies of the
-synthesized bxb_cnp_ring netlist with one fault each (the enables of two
-gates swapped, their gated clocks swapped, one test enable tied high, one
-gate clocked from an inverted clock) all failed as not equivalent.
+described in `tools/README.rst`, and every verdict of this section was
+obtained under it. Earlier copies of the synthesized bxb_cnp_ring netlist
+with one fault each (the enables of two gates swapped, their gated clocks
+swapped, one test enable tied high, one gate clocked from an inverted clock)
+all failed as not equivalent. They were not run again on dfd3655.
 
-| Part | Verdict | Time | Peak memory | Make target |
-|---|---|---|---|---|
-| bxb_vnu_lane | proved | 99.8 s | 2.2 GB | `make equiv-part-bxb_vnu_lane` |
-| bxb_top, unit bxb_regs (bxb_codetab boxed) | proved | 28.0 s | 0.6 GB | `make equiv-part-bxb_top` |
-| bxb_top, unit bxb_codetab | no answer, no relation between the registers found within the search budget | 994.9 s | 1.5 GB | `make equiv-part-bxb_top` |
-| bxb_top, unit bxb_load | proved | 1.8 s | 0.1 GB | `make equiv-part-bxb_top` |
-| bxb_top, unit bxb_ratemat | proved | 7.9 s | 0.3 GB | `make equiv-part-bxb_top` |
-| bxb_top, unit bxb_intrinsic | proved | 99.4 s | 1.1 GB | `make equiv-part-bxb_top` |
-| bxb_top, unit bxb_dma | no answer, no relation between the registers found within the search budget | 856.4 s | 0.9 GB | `make equiv-part-bxb_top` |
-| bxb_top, unit bxb_dec (bxb_cnp, bxb_msgmem, bxb_perm, bxb_sched, bxb_vnu boxed) | proved | 2.5 s | 0.2 GB | `make equiv-part-bxb_top` |
-| bxb_top, unit bxb_sched | no answer, the 1,200 s budget ran out | 1,201 s | 5.5 GB | `make equiv-part-bxb_top` |
-| bxb_top, unit bxb_msgmem | no answer, the 6 GB budget ran out | 114.6 s | 5.7 GB | `make equiv-part-bxb_top` |
-| bxb_top, unit bxb_perm | proved | 87.1 s | 1.4 GB | `make equiv-part-bxb_top` |
-| bxb_top, unit bxb_vnu (bxb_vnu_lane boxed) | proved | 2.0 s | 0.2 GB | `make equiv-part-bxb_top` |
-| bxb_top, unit bxb_cnp (bxb_cnp_lane boxed) | no answer, no relation between the registers found within the search budget | 1,048 s | 0.9 GB | `make equiv-part-bxb_top` |
-| bxb_top, the top with its units boxed | no answer, no relation between the registers found within the search budget | 1,193 s | 1.4 GB | `make equiv-part-bxb_top` |
-| bxb_cnp_lane | no answer in 1,200 s with the clock gates boxed, no relation between the registers found | 1,183 s | 7.1 GB (8.7 GB in the checker) | `make equiv-part-bxb_cnp_lane` |
+The results of `make equiv-synth EQUIV_THREADS=2 EQUIV_RSS_GB=8
+SYN_THREADS=2` on dfd3655, run on two cores with 1,200 s for each job, are
+listed below. The synthesis of the top part for its proof took 191 s at a
+peak of 2.8 GB, and the whole target took 6,993 s, of which the top part
+took about 5,040 s. The peak memory of a job is the larger of the checker's
+own figure and that of its process.
+
+| Part | Verdict | Time | Peak memory |
+|---|---|---:|---:|
+| bxb_vnu_lane | proved | 371 s | 1.9 GB |
+| bxb_top, unit bxb_regs (bxb_codetab boxed) | proved | 17.1 s | 0.6 GB |
+| bxb_top, unit bxb_codetab | no answer, no relation between the registers found within the search budget | 1,073 s | 1.9 GB |
+| bxb_top, unit bxb_load | proved | 1.4 s | 0.1 GB |
+| bxb_top, unit bxb_ratemat | proved | 8.3 s | 0.3 GB |
+| bxb_top, unit bxb_intrinsic | proved | 107 s | 1.2 GB |
+| bxb_top, unit bxb_dma | proved | 65.9 s | 0.5 GB |
+| bxb_top, unit bxb_dec (bxb_cnp, bxb_msgmem, bxb_perm, bxb_sched, bxb_vnu boxed) | proved | 3.0 s | 0.2 GB |
+| bxb_top, unit bxb_sched | no answer, no relation between the registers found within the search budget | 1,066 s | 4.5 GB |
+| bxb_top, unit bxb_msgmem | no answer, the 8 GB budget ran out | 120 s | 7.6 GB |
+| bxb_top, unit bxb_perm | proved | 118 s | 1.4 GB |
+| bxb_top, unit bxb_vnu (bxb_vnu_lane boxed) | proved | 1.5 s | 0.2 GB |
+| bxb_top, unit bxb_cnp (bxb_cnp_lane boxed) | no answer, no relation between the registers found within the search budget | 1,011 s | 1.0 GB |
+| bxb_top, the top with its units boxed | no answer, no relation between the registers found within the search budget | 1,189 s | 1.5 GB |
+| bxb_cnp_lane | no answer, no relation between the registers found within the search budget | 1,183 s | 6.1 GB |
+
+Nine of the 15 jobs are proved. The other six gave no answer, so the proofs
+of the bxb_top and bxb_cnp_lane parts fail and `make equiv-synth` fails.
 
 `make gls-top` synthesizes the whole block at `CFG_REDUCED` (4 lanes) in the
 three parts of `make synth`, each lane with the parameters its boxes carry
 in the top netlist, and joins them (2,354,662 cells, 347,012 registers). The
-netlist ran `top_ref_ebn0` on the last three frames of its vectors (a CRC
+netlist runs `top_ref_ebn0` on the last three frames of its vectors (a CRC
 failure, the iteration limit and an early stop) with the ASAP7 cell models,
-every flop, latch and RAM started from X. Every completion, status,
-iteration count and decision matched the model, and every control output
-(the valid and ready signals of both AXI ports and `irq`) was known on all
-9,465 cycles after reset. The target took 983 s, of which the simulation
-took 449 s at 3.9 GB. Message traces are not compared at gate level.
-`make gls-enc` runs the encoder unit test on the synthesized encoder
-netlist, or on the one named by `GLS_ENC_NETLIST`. Both the synthesized and
-the routed netlist passed (82 codewords, every valid and ready output known
-on all 11,713 cycles after reset).
+every flop, latch and RAM started from X. A run passes only when every
+control output (the valid and ready signals of the ports, and `irq` at the
+top) is known on every cycle after reset. `make gls-enc` runs the encoder
+unit test on the synthesized encoder netlist, or on the one named by
+`GLS_ENC_NETLIST`. Message traces are not compared at gate level. The
+results on dfd3655, with `SYN_THREADS=2 GLS_THREADS=2` on two cores, are
+listed below.
+
+| Target | Netlist | Result | Cycles with control outputs known | Wall time | Peak memory |
+|---|---|---|---:|---:|---:|
+| `make gls-top` | joined parts at `CFG_REDUCED` | PASS, every completion, status, iteration count and decision matched the model | 9,465 of 9,465 | 1,105 s (simulation 705 s) | 3.6 GB |
+| `make gls-enc` | synthesized bxb_enc | PASS, 82 codewords compared | 11,713 of 11,713 | 72 s | 0.3 GB |
+| `make gls-enc GLS_ENC_NETLIST=build/pnr/enc/results/asap7/bxb_enc/base/6_final.v` | routed bxb_enc of run enc | PASS, 82 codewords compared | 11,713 of 11,713 | 4 s | 0.2 GB |
 
 ## Known issues
 

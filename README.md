@@ -150,7 +150,7 @@ beside each.
 | Issue interval at the scheduler, full-credit codes (dc 6 and 7, Z = 16), nm 17 and 32, GF(64) and GF(256) | nm+4 | nm+4 in every hazard-free interval (21, 36) | `make test-dec_rate` |
 | Issue to credit at the scheduler | at most the credits times nm+4 | 62 to 119 cycles against 96 to 180 at dc = 8; five checks in flight once (GF(64), nm 17, dc 7) with 88 cycles against 105 | `make test-dec_rate` |
 | Random regression with decode and encode jobs, aborts, bus errors and code swaps | every job and codeword checked | seed 3 passes in the simulator and seeds 1 and 2 in Verilator, as CI splits them (seeds 1 and 2 passed in the simulator and seed 3 in Verilator in earlier runs of this release), 18 to 21 codewords per seed, each checked by galois | `make test-top_random`, `make vtest-top_random`, `make vrun-top_random-2` |
-| Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every part | slack ≥ 0 | +38.2 ps (top), +77.8 ps (VNU lane), +54.7 ps (CNP lane) | `make synth` |
+| Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every part | slack ≥ 0 | +68.5 ps (top, on 95f499b), +77.8 ps (VNU lane), +54.7 ps (CNP lane) | `make synth`, `make synth-part-bxb_top` |
 | Every unit alone, ASAP7 slow corner, 2.5 ns, netlist slack with the SDC's port budgets | slack ≥ 0 | +197.5 ps or more in every unit (table below) | `make synth-units` |
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +512.0 ps | `make synth-ecn` |
 | Flops behind a clock gate, whole block | | 1,059,244 of 1,207,228 (87.7%) | `make synth` |
@@ -161,19 +161,22 @@ beside each.
 | RTL line and branch coverage, with every cover point of the test plan | 90% of lines and of branches in every RTL file, every point hit | 99.1% of lines (3,710 of 3,745) and 98.8% of branches (1,156 of 1,170); every file at 90% or more (lowest: `bxb_ratemat.sv` 92.1% of lines, `bxb_codetab_enc.sv` 91.7% of branches), `bxb_cnp_ctl.sv` and `bxb_vnu_tags.sv` at 100%; all 22 cover points hit; 275 lines and branches excluded with their reasons | `make coverage` in `.ci/run` |
 | CI time, 8 cores | at most 30 minutes | not measured since the cuts of commit 54017c8; 39 min 25 s before them (missed) | `.ci/run` |
 | CI time, two CPUs | at most 100 minutes | 78 min 40 s (met), passed, on commit 89de4ab, with cores 2 to 7 loaded by layout runs and other simulations throughout (load average 5 to 33); 104 min 57 s on commit 54017c8 before the unit seed split, and part of the gain is the machine (table below) | `.ci/run` under `taskset -c 0,1` |
-| Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack at WC and BC | 26 runs (table below): every net routed and no router DRC violation in any run; every run meets setup and hold at both corners, perm with its 15 ps hold margin (BC hold +10.9 ps), the whole CNP lane (run cnp_lane, 430,106 cells) at +492.1 / +44.3 ps WC and +1,109.9 / +12.1 ps BC | `make pnr`, `make pnr-NAME` |
-| Equivalence of every routed netlist and of the synthesized netlist of every part | proved | 25 of 26 routed netlists proved, cnp_lane no answer in 1,200 s; of the parts, the VNU lane proved and the CNP lane no answer; the top part, proved unit by unit, 7 of 13 jobs proved and 6 no answer (listed in the known issues) | `make equiv`, `make equiv-NAME`, `make equiv-synth`, `make equiv-part-bxb_top` |
-| Gate-level test of the synthesized netlist, from X | passes, control outputs known after reset | `top_ref_ebn0` passes on the netlist of the whole block at CFG_REDUCED (4 lanes, 2,354,662 cells) on 3 frames, with every control output known on all 9,465 cycles after reset; the encoder unit test passes on the synthesized and on the routed encoder netlist (82 codewords, outputs known on 11,713 cycles); the 16-lane block was not simulated | `make gls-top`, `make gls-enc` |
+| Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack at WC and BC | 26 runs on dfd3655, regs and load again on 95f499b (tables below): every net routed and no router DRC violation in any run; every run meets setup and hold at both corners, perm with its 15 ps hold margin (BC hold +10.9 ps), the whole CNP lane (run cnp_lane, 430,106 cells) at +492.1 / +44.3 ps WC and +1,109.9 / +12.1 ps BC | `make pnr`, `make pnr-NAME` |
+| Equivalence of every routed netlist and of the synthesized netlist of every part | proved | On dfd3655: 25 of 26 routed netlists proved, cnp_lane no answer in 1,200 s; of the parts, the VNU lane proved and the CNP lane no answer; the top part, proved unit by unit, 8 of 13 jobs proved and 5 no answer (listed in the known issues). The routed regs and load netlists of 95f499b proved | `make equiv`, `make equiv-NAME`, `make equiv-synth`, `make equiv-part-bxb_top` |
+| Gate-level test of the synthesized netlist, from X | passes, control outputs known after reset | On dfd3655 and again on 95f499b, `top_ref_ebn0` passes on the netlist of the whole block at CFG_REDUCED (4 lanes, 2,354,662 cells on dfd3655) on 3 frames, with every control output known on all 9,465 cycles after reset; the encoder unit test passes on the synthesized and on the routed encoder netlist (82 codewords, outputs known on 11,713 cycles); the 16-lane block was not simulated | `make gls-top`, `make gls-enc` |
 
 The encoder, CNP and VNU figures of the unit tests were measured again after
 the changes of this release and are unchanged. The block is not marked
-release 1.0, because it does not yet pass the layout sign-off a release
-needs. Every module with logic now lies in a layout run and every run meets
-timing at both corners with no router DRC violation, but the CNP lane (routed
-and synthesized) and six jobs of the top part are not proved equal to their
-RTL, and `make pnr` and `make equiv` were not run end to end through the run
-list on one commit (each run was made on its own, most of them before the
-proofs boxed the clock gate cell). No data corruption or hang is known. The
+release 1.0, because it does not pass the layout sign-off a release needs.
+`make pnr` and `make equiv` were run through the whole run list on dfd3655
+(the layout half as its per-run targets, see Layout, equivalence and gate
+level), with `make gls-top` and `make gls-enc`. Every module with logic lies
+in a layout run and every run meets timing at both corners with every net
+routed and no router DRC violation, but the CNP lane (routed and
+synthesized) and five jobs of the top part are not proved equal to their
+RTL. The register block and the load stage changed after dfd3655 (DR-39 to
+DR-41), and their runs and the gate-level test of the block were made again
+on the RTL of the last commit. No data corruption or hang is known. The
 `VERSION` register reads 0x00010000 (1.0), the version the release will
 carry.
 
@@ -367,12 +370,13 @@ at a reduced size reads a wrapper from `syn/layout/` that only sets the
 unit's configuration to `CFG_LAYOUT` (4 lanes, nm up to 16, every other limit
 as in `CFG_DEFAULT`). `make elab-layout` elaborates every wrapper.
 
-`make pnr` must be run without `-j`. Under `make -jN` the stock flow's own
-make shares the job slots of the top make, finds no rule for
-`2_1_floorplan.sdc` (a file that its floorplan step writes) and stops after
-the floorplan. On dfd3655, `make -j2 pnr PNR_CORES=2 SYN_THREADS=2` failed
-this way in all 26 runs and ended after 7.4 min with no routed netlist. Runs
-can still be laid out side by side as separate `make pnr-NAME` calls.
+On dfd3655, `make -j2 pnr PNR_CORES=2 SYN_THREADS=2` failed in all 26 runs
+and ended after 7.4 min with no routed netlist. The stock flow's own make
+shared the job slots of the top make, found no rule for `2_1_floorplan.sdc`
+(a file that its floorplan step writes) and stopped after the floorplan. The
+flow's make now runs one step at a time (`tools/tools.mk`), and `make -j2
+pnr-rst_sync`, which failed the same way before, passed on 28c33d1. The
+whole list was not run again under `-j`.
 
 The whole block is not laid out in one run. It does not fit one synthesis
 run, and a unit that holds a CNP lane is far past 40,000 cells at any
@@ -398,6 +402,25 @@ The routed half of `make equiv` was then run once over the same list (every
 `equiv-NAME` target under `make -k -j2 EQUIV_THREADS=2`, on four cores, in
 19.8 min) and gave the same verdicts as the proofs inside the layout runs.
 The proof times in the table are those of this second proof.
+
+After dfd3655 the register block and the load stage changed
+(`bxb_regs.sv`, `bxb_regs_cpl.sv`, `bxb_regs_jobs.sv` and `bxb_load.sv`,
+design review DR-39 to DR-41). Every other RTL change after it adds
+assertions or elaboration checks only, and each such file gives the same
+text as on dfd3655 when preprocessed with `SYNTHESIS` defined. The regs and
+load runs were therefore made again on 95f499b, whose RTL is that of the
+last commit, with `make pnr-regs` and `make pnr-load` (`PNR_CORES=2
+SYN_THREADS=2`), and `make gls-top` and `make synth-part-bxb_top` were run
+again on the same RTL. Their rows are listed below. The rows of the table
+further down, the synthesized proofs and the gate-level table at the end of
+this section come from dfd3655.
+
+| Run or target | Result on 95f499b |
+|---|---|
+| regs | 72,282 cells, 42 macros, 280.94 × 280.94 µm, WC +561.1 / +38.3 ps, BC +871.4 / +4.3 ps, 0 router DRC, every net routed, proved, 5.5 min in all |
+| load | 2,819 cells, 44.02 × 44.02 µm, WC +749.0 / +73.0 ps, BC +850.6 / +23.9 ps, 0 router DRC, every net routed, proved, 1.0 min in all |
+| `make gls-top` | PASS, control outputs known on 9,465 of 9,465 cycles, 726 s (simulation 356 s at 3.6 GB) |
+| `make synth-part-bxb_top` | 588,392 cells, 114,107 registers, slack +68.5 ps (ideal clock) |
 
 Every run ends with every net routed and no router DRC. The slack is the
 worst of the run at each corner at 2.5 ns, with the SDC unchanged. Hold is
@@ -650,12 +673,13 @@ reports them apart from new failures.
 - The synthesized top part is proved unit by unit on a synthesis run made
   for the proof (`make equiv-part-bxb_top`), in which the units keep the
   ports of the RTL. That run misses the clock by 111.2 ps, so the flattened
-  netlist of `make synth` is not the netlist proved. Of its thirteen jobs,
-  seven were proved (bxb_regs, bxb_load, bxb_ratemat, bxb_intrinsic,
-  bxb_dec, bxb_perm and bxb_vnu). bxb_codetab, bxb_dma, bxb_cnp and the top
-  with its units boxed found no relation between their registers within
-  their budgets, bxb_sched ran out of its 1,200 s and bxb_msgmem out of its
-  6 GB after 115 s. The synthesis stages that guide the other proofs hold
+  netlist of `make synth` is not the netlist proved. In the sign-off on
+  dfd3655 (`make equiv-synth EQUIV_RSS_GB=8`), eight of its thirteen jobs
+  were proved (bxb_regs, bxb_load, bxb_ratemat, bxb_intrinsic, bxb_dma,
+  bxb_dec, bxb_perm and bxb_vnu). bxb_codetab, bxb_sched, bxb_cnp and the
+  top with its units boxed found no relation between their registers within
+  1,200 s, and bxb_msgmem ran out of its 8 GB after 120 s. bxb_dma, which
+  gave no answer in the run before, took 65.9 s. The synthesis stages that guide the other proofs hold
   the whole top as one flat design, which the checker cannot use for a
   single unit, so every job of the top part runs without a guide. bxb_dma
   synthesized alone (`make synth-unit-bxb_dma`) and proved by hand with

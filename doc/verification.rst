@@ -1879,4 +1879,7 @@ measured.
 ``.ci/run`` under ``taskset -c 0,1`` (two CPUs) on a fresh clone of commit
 54017c8 passed in 104 min 57 s against 100, at 11,488 s of processor time,
 while the other six cores of the shared machine ran other jobs at a load
-average of 5 to 27. The README lists the time per kind of job.
+average of 5 to 27. With every unit test seed run in one simulator only, a
+fresh clone of commit 89de4ab passed in 78 min 40 s at 9,052 s of processor
+time, with the other six cores again loaded (load average 5 to 33). The
+README lists the time per kind of job of both runs.

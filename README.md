@@ -158,8 +158,8 @@ beside each.
 | Mutants, 33 rows | every row killed or proved equivalent, at most two waived | 29 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Ring proofs (fetch and completion rings, and the job table between them) | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
 | Elementary step at GF(16), nm = 4: sorted, distinct, within nm+4 cycles | proved | proved, unbounded (induction), with the step's clock gates | `make formal-ecn-prove` |
-| RTL line and branch coverage, with every cover point of the test plan | 90% of lines and of branches in every RTL file, every point hit | 99.1% of lines (3,710 of 3,745) and 98.8% of branches (1,156 of 1,170); every file at 90% or more (lowest: `bxb_ratemat.sv` 92.1% of lines, `bxb_codetab_enc.sv` 91.7% of branches), `bxb_cnp_ctl.sv` and `bxb_vnu_tags.sv` at 100%; all 22 cover points hit; 275 lines and branches excluded with their reasons | `make coverage` in `.ci/run` |
-| CI time, 8 cores | at most 30 minutes | not measured since the cuts of commit 54017c8; 39 min 25 s before them (missed) | `.ci/run` |
+| RTL line and branch coverage, with every cover point of the test plan | 90% of lines and of branches in every RTL file, every point hit | 99.0% of lines (3,711 of 3,749) and 98.9% of branches (1,163 of 1,176) on commit b347b37; every file at 90% or more (lowest: `bxb_ratemat.sv` 91.0% of lines, `bxb_codetab_enc.sv` 91.7% of branches), `bxb_cnp_ctl.sv`, `bxb_vnu_tags.sv`, `bxb_regs.sv` and `bxb_regs_jobs.sv` at 100%; all 22 cover points hit; 408 lines and branches excluded with their reasons, most of them assertion code under `ifndef SYNTHESIS`, which grew with the checks of this release | `make coverage` in `.ci/run` |
+| CI time, 8 cores | at most 30 minutes | 22 min 14 s (met), passed, on commit b347b37 with nothing else running; 39 min 25 s before the cuts | `.ci/run` |
 | CI time, two CPUs | at most 100 minutes | 78 min 40 s (met), passed, on commit 89de4ab, with cores 2 to 7 loaded by layout runs and other simulations throughout (load average 5 to 33); 104 min 57 s on commit 54017c8 before the unit seed split, and part of the gain is the machine (table below) | `.ci/run` under `taskset -c 0,1` |
 | Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack at WC and BC | 26 runs on dfd3655, regs and load again on 95f499b (tables below): every net routed and no router DRC violation in any run; every run meets setup and hold at both corners, perm with its 15 ps hold margin (BC hold +10.9 ps), the whole CNP lane (run cnp_lane, 430,106 cells) at +492.1 / +44.3 ps WC and +1,109.9 / +12.1 ps BC | `make pnr`, `make pnr-NAME` |
 | Equivalence of every routed netlist and of the synthesized netlist of every part | proved | On dfd3655: 25 of 26 routed netlists proved, cnp_lane no answer in 1,200 s; of the parts, the VNU lane proved and the CNP lane no answer; the top part, proved unit by unit, 8 of 13 jobs proved and 5 no answer (listed in the known issues). The routed regs and load netlists of 95f499b proved | `make equiv`, `make equiv-NAME`, `make equiv-synth`, `make equiv-part-bxb_top` |
@@ -192,22 +192,31 @@ the mutants. Jobs that did not change between the two runs (top-level runs and
 builds, vectors, lints, mutants) took 10 to 25% less time in the second, so
 the load of the other cores, not only the split, accounts for the difference.
 
-| Jobs | Commit 54017c8 | Commit 89de4ab |
-|---|---|---|
-| Lints, `bxb_top` in full with Verilator and slang, and the unit builds | 727 s | 666 s |
-| Verilator builds, top level (verilation and compile at -O1) | 1,596 s | 1,279 s |
-| Verilator builds, CNP unit test (-O1) | 1,002 s | 776 s |
-| Verilator builds, other unit tests (-O0) | 903 s | 802 s |
-| Simulator compiles and runs, top level (17 runs) | 2,119 s | 1,766 s |
-| Simulator compiles and runs, unit tests | 705 s (100 runs) | 502 s (70 runs) |
-| Verilator runs, top level (18 runs) | 2,018 s | 1,511 s |
-| Verilator runs, unit tests | 619 s (100 runs) | 180 s (34 runs) |
-| Test vectors | 1,020 s | 917 s |
-| Mutants (29 rows simulated) | 546 s | 445 s |
-| Proofs (four) | 79 s | 75 s |
-| Elaboration and model tests | 103 s | 97 s |
-| Coverage | 3 s | 2 s |
-| All make jobs | 11,441 s | 9,017 s |
+| Jobs | Commit 54017c8, two CPUs | Commit 89de4ab, two CPUs | Commit b347b37, eight cores |
+|---|---|---|---|
+| Lints, `bxb_top` in full with Verilator and slang, and the unit builds | 727 s | 666 s | 615 s |
+| Verilator builds, top level (verilation and compile at -O1) | 1,596 s | 1,279 s | 1,240 s |
+| Verilator builds, CNP unit test (-O1) | 1,002 s | 776 s | 696 s |
+| Verilator builds, other unit tests (-O0) | 903 s | 802 s | 968 s |
+| Simulator compiles and runs, top level | 2,119 s (17 runs) | 1,766 s (17 runs) | 2,352 s (20 runs) |
+| Simulator compiles and runs, unit tests | 705 s (100 runs) | 502 s (70 runs) | 697 s (70 runs) |
+| Verilator runs, top level | 2,018 s (18 runs) | 1,511 s (18 runs) | 1,369 s (21 runs) |
+| Verilator runs, unit tests | 619 s (100 runs) | 180 s (34 runs) | 227 s (34 runs) |
+| Test vectors | 1,020 s | 917 s | 852 s |
+| Mutants (29 rows simulated) | 546 s | 445 s | 570 s |
+| Proofs (four) | 79 s | 75 s | 75 s |
+| Elaboration and model tests | 103 s | 97 s | 96 s |
+| Coverage | 3 s | 2 s | 2 s |
+| All make jobs | 11,441 s | 9,017 s | 9,759 s |
+
+On eight cores, with nothing else running on the machine, `.ci/run` on a
+fresh clone of commit b347b37 with an empty HOME passed in 22 min 14 s, in
+9,377 s of user and 416 s of system processor time. Its 141 test runs and
+the model tests passed beside the 5 listed known failures, with coverage at
+its targets, four proofs and 29 killed mutants, and its processes peaked at
+about 14.3 GB. That commit holds three top-level tests more than 89de4ab
+(`abort_late`, `abort_queued` and `regs`) and the register and load fixes,
+and its two-CPU time was not measured.
 
 The load and decode cycles of every test code at nm 4, 16 and 32 are listed
 below, as measured by `make load-rate` in the simulator at the full

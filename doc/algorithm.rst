@@ -134,6 +134,17 @@ gamma. Where a formula below still adds it, gamma of such a message is 31.
 An absent message has no entries and gamma 0, so it gives every symbol the
 value 0.
 
+In min-max mode (section 7.1) the gamma of a message with c < q entries is
+
+   gamma_mm(M) = min(31, LDR of entry c - 1 + offset_mm(q, nm))
+
+where offset_mm(q, nm) is the 4-bit unsigned value (0 to 15) of the min-max
+offset table. The Lq(q - c) term is dropped, because a min-max check node
+keeps the best single configuration instead of summing the missing ones. It
+applies to messages of both directions, in the variable-node update and in
+the decision alike. As in EMS mode, a message that holds all q symbols has
+gamma 31 where a formula adds it, and an absent message has gamma 0.
+
 4.1 Offset table
 ----------------
 
@@ -161,6 +172,14 @@ a neighbour fails, the best is resolved from that neighbour when
 c - b ≥ 2 sqrt(b + c). At FER 1e-2 and 500 frames this resolves a FER
 difference of about 1.3e-2, so neighbouring offsets closer than that are not
 told apart. The package header marks the neighbours that are resolved.
+
+4.2 Min-max offset table
+------------------------
+
+The reset values of the min-max offset table are chosen by the same sweep,
+codes, chains and rules as in section 4.1, run in min-max mode
+(``dv/model/offset_sweep.py --min-max``), and written to the same generated
+package as its second bank with their own sweep points in the header.
 
 5 Variable-node update
 ======================
@@ -236,6 +255,31 @@ nm entries, is sorted, and starts at LDR 0 because both inputs do.
 
 A bubble frontier holding the minimal unextracted pairs produces this order
 exactly with at most 9 bubbles for up to 36 extractions.
+
+7.1 Min-max mode
+----------------
+
+A decode job selects EMS or min-max check nodes with ``flags.MIN_MAX`` of its
+descriptor. In min-max mode every elementary step of the job gives the pair
+(i, j) the value
+
+   max(A.ldr[i], B.ldr[j])          (0 to 31)
+
+in place of the sum, and everything else in this section stands as written
+with "value" for "sum": the pairs are taken in ascending order of
+(value, i, j), at most nm + 4 of them, duplicates are dropped, and an output
+entry is (symbol, value). The value is non-decreasing along every row and
+column of the pair matrix, as the sum is, so the same frontier produces this
+order. Ties are far more frequent than in EMS: every set of pairs at or below
+a value is a rectangle of the matrix, and the (i, j) order takes the rows of
+a tied rectangle top to bottom. The first output entry is (A.sym[0] XOR
+B.sym[0], 0), so a min-max message keeps every invariant of section 4.
+
+The check-node update (section 8), the variable-node update (section 5), the
+decision (section 9) and the schedule are the same in both modes, with
+gamma_mm in place of gamma in min-max mode. A floating-point min-max decoder
+in the model (``dv/model/bxbmodel``) applies the same rules without rounding
+or saturation, with the float offset_mm added to the last LDR.
 
 8 Check-node update
 ===================

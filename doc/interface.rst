@@ -203,8 +203,9 @@ read 0 and ignore writes. Every register resets to the value given.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
-     - [31:16] major, [15:0] minor
+     - 0x00010001
+     - [31:16] major, [15:0] minor. Minor 1 adds min-max check nodes
+       (``flags.MIN_MAX`` and the ``OFFSET_MM`` table)
    * - 0x008
      - ``CTRL``
      - RW
@@ -373,6 +374,11 @@ read 0 and ignore writes. Every register resets to the value given.
      - RW
      - table
      - Offset table, see section 6
+   * - 0x180 to 0x1D0
+     - ``OFFSET_MM``
+     - RW
+     - table
+     - Min-max offset table, see section 6
 
 The counters are 32 bits wide, wrap at 2^32 and count a record when its write
 response has arrived. Writing 1 to ``CTRL.CNT_CLEAR`` sets all six to 0.
@@ -493,7 +499,8 @@ Reserved bytes are ignored and should be written as 0.
      - ``flags``
      - [0] ``EARLY_STOP``: stop at a zero syndrome. [1] ``CRC_EN``: check
        the CRC-32. [2] ``HARQ_IN``: add the soft input buffer.
-       [3] ``HARQ_OUT``: write the soft output buffer. [7:4] ignored
+       [3] ``HARQ_OUT``: write the soft output buffer. [4] ``MIN_MAX``:
+       decode with min-max check nodes instead of EMS. [7:5] ignored
    * - 0x05
      - 3
      - reserved
@@ -986,10 +993,36 @@ GF(256).
      - RW
      - GF(256), nm 0 to 39
 
-Nibbles of nm below 4 or above 32 read 0 and ignore writes. The reset value of
-every nibble is the value chosen by sweeping the fixed-point model, held in
-the generated table ``bxb_offset_table_pkg::OFFSET_RESET[f][nm]``. A job takes
-the value of its field and nm in the cycle of validation step 2.
+The min-max offset table holds offset_mm(q, nm), used instead of offset(q, nm)
+by jobs with ``flags.MIN_MAX`` set, in the same layout at ``0x180``: the
+nibble of nm lies in register ``0x180 + 0x20 * f + 4 * (nm div 8)``.
+
+.. list-table:: Min-max offset table registers
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Offset
+     - Access
+     - Contents
+   * - 0x180 to 0x190
+     - RW
+     - GF(16), nm 0 to 39
+   * - 0x1A0 to 0x1B0
+     - RW
+     - GF(64), nm 0 to 39
+   * - 0x1C0 to 0x1D0
+     - RW
+     - GF(256), nm 0 to 39
+
+In both tables, nibbles of nm below 4 or above 32 read 0 and ignore writes,
+and the words 0x114 to 0x11C, 0x134 to 0x13C, 0x154 to 0x17C and the same
+words of the min-max table (0x194 to 0x19C, 0x1B4 to 0x1BC, 0x1D4 to 0x1FC)
+are outside the map. The reset value of every nibble is the value chosen by
+sweeping the fixed-point model in the job's mode, held in the generated
+tables ``bxb_offset_table_pkg::OFFSET_RESET[f][nm]`` (EMS) and
+``bxb_offset_table_pkg::OFFSET_MM_RESET[f][nm]`` (min-max). A job takes the
+value of its field and nm from the table of its mode in the cycle of
+validation step 2. Encode jobs ignore ``flags``.
 
 7 Error outcomes
 ================

@@ -558,6 +558,59 @@ through the 5:1 window multiplexer and three levels of 13-bit compares to
 the group minima (``part_u``), and so does the latest path of the layout
 estimate.
 
+2.4 Min-max mode
+----------------
+
+Min-max mode (algorithm section 7.1) changes two functions and the path of
+one mode bit. Nothing else in the decoder changes: memories, rings, blocks,
+credits, the schedule and every data format stay as they are.
+
+Mode path. ``mode_t`` gains ``minmax`` beside field, nm and offset, and
+``job_t`` gains ``minmax``. Validation step 2 (``bxb_regs_check``) reads the
+offset of the job's field and nm from the min-max bank when
+``flags.MIN_MAX`` is set and from the EMS bank otherwise, in the same cycle
+and through the same index, and registers ``minmax`` with it. The scheduler
+takes both into its frame configuration with nm and offset, and the mode
+reaches the VNU lanes, the CNP input control (``check_ctl_t``) and the
+intrinsic lanes as before. ``bxb_cnp_ctl`` stores the whole ``mode_t`` of a
+check in its check slot (``slot_mode``), so each check keeps its own mode
+while the previous frame's checks drain.
+
+Elementary step. ``bxb_cnp_lane`` registers ``minmax`` of the next check
+slot in the step's look-ahead stage, with ``ahead_nm``, and hands it to
+``bxb_ecn`` as ``next_minmax``. The step registers it as ``cur_minmax`` when
+the check starts, with ``cur_nm``, so the mode is a flop for the whole check.
+Every value the step forms, the three of the starting bubble from the
+look-ahead operands and the four successor values formed in the extraction
+loop from the LDRs read that cycle, goes through one function: the 6-bit sum
+and the maximum (a 5-bit compare selecting one operand) are built side by
+side from the same two operands, and one final 2:1 select, driven by the
+registered mode, picks the value. The start values select on
+``next_minmax``, which is a flop of the look-ahead stage. The frontier
+order, tie rule, free flags, duplicate filter and stop rules read only
+values, so they are unchanged, and the output saturation never acts on a
+maximum.
+
+Gamma. The VNU lanes (``bxb_vnu_lane``) and the decision units
+(``bxb_cnp_dec``) each compute both gammas from the same last LDR, count and
+offset, the EMS one through Lq and the min-max one as min(31, last +
+offset), and select on the registered mode: ``mode_q.minmax`` in the VNU
+lane, and in the decision unit the check slot's mode, read through
+``bxb_cnp_port`` with the offset and registered with the field in the
+partial stage.
+
+Rate. A min-max check can emit fewer distinct entries than EMS within its
+nm + 4 extractions (design review DR-MM-2), so downstream steps wait more
+often for entries. The ring depths and credits are not changed for it. The
+rate and ring occupancy are measured in min-max mode by ``make test-cnp`` and
+``make test-dec_rate`` with a stall case built for it, and section 2.3.6
+gives the figures.
+
+Timing. The mode select adds a compare and one select level to the
+successor values inside the extraction loop (design review DR-MM-1). Its
+slack is taken from synthesis of the step (``make synth-ecn``) and of one
+CNP lane, not assumed.
+
 3 Message memory
 ================
 

@@ -54,6 +54,7 @@ package bxb_host_pkg;
   localparam reg_addr_t REG_CNT_ABORTED = 12'h0D0;
   localparam reg_addr_t REG_CNT_INVALID = 12'h0D4;
   localparam reg_addr_t REG_OFFSET = 12'h100;
+  localparam reg_addr_t REG_OFFSET_MM = 12'h180;
 
   // Offset table, one block of words per field
   localparam int unsigned OFFSET_FIELDS = 3;
@@ -63,7 +64,7 @@ package bxb_host_pkg;
   localparam int unsigned OFFSET_NM_MAX = 32;
 
   localparam logic [31:0] ID_VALUE = 32'h4E42_4C44;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
 
   // Register fields
   localparam int unsigned CTRL_RING0_EN = 0;
@@ -141,7 +142,8 @@ package bxb_host_pkg;
     logic [31:0] llr_len;
     logic [31:0] tag;
     logic [23:0] reserved_05;
-    logic [3:0]  flags_spare;
+    logic [2:0]  flags_spare;
+    logic        min_max;
     logic        harq_out;
     logic        harq_in;
     logic        crc_en;

@@ -153,11 +153,13 @@ package bxb_pkg;
 
   localparam int unsigned CHAN_W = $bits(chan_t);
 
-  // Run-time mode shared by every lane of a job
+  // Run-time mode shared by every lane of a job. minmax selects min-max check
+  // nodes, and offset then holds offset_mm(q, nm).
   typedef struct packed {
     field_e field;
     logic [NM_W-1:0] nm;
     offset_t offset;
+    logic minmax;
   } mode_t;
 
   // ==========================================================================
@@ -231,7 +233,8 @@ package bxb_pkg;
     logic                  slot;
     code_info_t            info;
     logic [NM_W-1:0]       nm;
-    offset_t               offset;
+    offset_t               offset;     // offset or offset_mm of the job's mode
+    logic                  minmax;     // min-max check nodes
     logic [ITER_W-1:0]     iters;
     job_flags_t            flags;
     logic [AXI_ADDR_W-1:0] llr_addr;

@@ -45,6 +45,9 @@
 #define BXB_OFFSET(f, nm)       (0x100u + 0x20u * (f) + 4u * ((nm) / 8u))
 #define BXB_OFFSET_SHIFT(nm)    (4u * ((nm) % 8u))
 
+/* Min-max offset table (offset_mm), same layout as the offset table */
+#define BXB_OFFSET_MM(f, nm)    (0x180u + 0x20u * (f) + 4u * ((nm) / 8u))
+
 #define BXB_ID_VALUE            0x4E424C44u
 
 /* Register fields */
@@ -78,6 +81,7 @@
 #define BXB_FLAG_CRC_EN         (1u << 1)
 #define BXB_FLAG_HARQ_IN        (1u << 2)
 #define BXB_FLAG_HARQ_OUT       (1u << 3)
+#define BXB_FLAG_MIN_MAX        (1u << 4)
 
 struct bxb_desc {
   uint8_t  type;

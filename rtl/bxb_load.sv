@@ -119,6 +119,7 @@ module bxb_load
     intr_mode.field  = held.info.field;
     intr_mode.nm     = held.nm;
     intr_mode.offset = held.offset;
+    intr_mode.minmax = held.minmax;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

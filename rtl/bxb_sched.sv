@@ -149,6 +149,7 @@ module bxb_sched
   assign mode.field  = cfg.field;
   assign mode.nm     = cfg.nm;
   assign mode.offset = cfg.offset;
+  assign mode.minmax = cfg.minmax;
 
   // ==========================================================================
   // Code tables

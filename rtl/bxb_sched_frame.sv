@@ -131,6 +131,7 @@ module bxb_sched_frame
             cfg.zsel       <= job.info.zsel;
             cfg.nm         <= job.nm;
             cfg.offset     <= job.offset;
+            cfg.minmax     <= job.minmax;
             cfg.mb         <= job.info.mb;
             cfg.nb         <= job.info.nb;
             cfg.iters      <= job.iters;

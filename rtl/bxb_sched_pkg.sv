@@ -42,6 +42,7 @@ package bxb_sched_pkg;
     zsel_e             zsel;
     logic [NM_W-1:0]   nm;
     offset_t           offset;
+    logic              minmax;
     logic [ROW_W:0]    mb;
     logic [COL_W:0]    nb;
     logic [ITER_W-1:0] iters;

@@ -88,7 +88,7 @@ module bxb_vnu_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mode_q <= '{field: GF16, nm: NM_W'(BEAT_ENTRIES), offset: '0};
+      mode_q <= '{field: GF16, nm: NM_W'(BEAT_ENTRIES), offset: '0, minmax: 1'b0};
     end else begin
       mode_q <= mode;
     end

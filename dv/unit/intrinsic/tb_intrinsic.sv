@@ -297,7 +297,7 @@ module tb_intrinsic;
     sym_valid   = 1'b0;
     sym_index   = '0;
     sym_chan    = '0;
-    mode        = '{field: GF64, nm: NM_W'(16), offset: '0};
+    mode        = '{field: GF64, nm: NM_W'(16), offset: '0, minmax: 1'b0};
     // A falling edge after time 0, so the asynchronous reset acts at once
     #1;
     rst_n = 1'b0;

@@ -536,7 +536,7 @@ module tb_vnu;
     beats_in  = 0;
     slot_next = 0;
     rst_n     = 1'b1;
-    mode      = '{field: GF64, nm: NM_W'(16), offset: '0};
+    mode      = '{field: GF64, nm: NM_W'(16), offset: '0, minmax: 1'b0};
     idle_inputs();
     // A falling edge after time 0, so the asynchronous reset acts at once
     #1;

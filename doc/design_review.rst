@@ -14,7 +14,10 @@ was reviewed after its RTL was written. DR-29 to DR-38 review the timing and
 clock-gating changes of the scheduler, VNU, code table, message memory and
 CNP, each before its RTL was written. DR-39 and DR-40 come from a review of
 the bus side after the RTL was written, and DR-41 from the top-level abort
-tests. Each row below gives the failing case, its
+tests. DR-MM-1 and DR-MM-2 come from the review of the min-max check-node
+mode in the architecture, and DR-42 to DR-49 from a review of its
+microarchitecture (section 2.4) before its RTL was written. Each row below
+gives the failing case, its
 severity, the fix now in the design, and the test or run that covers it. A
 row whose test does not exist yet says so.
 
@@ -364,3 +367,53 @@ The findings and their coverage are listed below.
      - medium
      - The job table also sends the abort of an offered decode job. The load stage keeps it until the take, so the rate matcher starts aborted and issues no read.
      - Top-level test ``abort_queued`` (``make test-top_abort_queued``, ``make vtest-top_abort_queued``), assertions ``a_abort_before_take``, ``a_offer_abort_kept`` and ``a_offer_abort_start``.
+   * - DR-MM-1
+     - The plan formed the min-max value a cycle ahead of the extraction loop, but the built step forms successor values inside the loop from the LDRs it reads that cycle. A compare, a select and a mode select on that path add about two logic levels to a loop that closes at 2.5 ns with thin margin in the CNP lane.
+     - medium
+     - Sum and maximum are built side by side from the same operands, with one final select level driven by the compare and the registered mode. The timing claim stands only after synthesis.
+     - ``make synth-ecn`` and the CNP lane synthesis (``make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f``), netlist slack of zero or more with the mode logic in place. Results are in the README.
+   * - DR-MM-2
+     - GF(16), nm = 8, A = (0,0)(1,1)(2,2)(3,3)(8,4)(9,5)(10,6)(12,7) and B = (0,0)(1,1)...(7,7) as (symbol, LDR): within 12 extractions EMS emits 5 distinct entries and min-max only 4, because the 4 by 4 rectangle at LDR 3 or less, whose cells give only symbols 0 to 3, comes out first. Shorter outputs stall downstream steps more often, and the ring depths and credit loop were measured on EMS data only.
+     - low
+     - The CNP rate and ring occupancy are measured in min-max mode with a stall case built for it. nm + 4 is stated for min-max only from those results.
+     - ``make test-cnp`` and ``make test-dec_rate`` in min-max mode, with the stall case and the occupancy checks. The case itself is a model test and an ECN unit-test case.
+   * - DR-42
+     - The mode type gained ``minmax`` while a mode literal in the VNU lane and two testbenches left it out, and the scheduler did not drive it, so the tree did not build.
+     - high
+     - Every mode literal sets ``minmax``. The frame configuration takes ``minmax`` from the job and the scheduler drives ``mode.minmax`` from it.
+     - ``make lint``, ``make elab``, ``make test-vnu``, ``make test-intrinsic``
+   * - DR-43
+     - The decision unit forms gamma in two places. With only the partial-stage gamma of V switched, gamma of U in the V-read loop stays EMS: GF(64), nm 8, last LDR of U 10, offset_mm 3 gives 10 + max(0, Lq(56) - 3) = 15 where min-max needs 13.
+     - medium
+     - The check slot's mode reaches the decision unit through the port stage with the offset, and both gammas select on it.
+     - ``make test-cnp`` in min-max mode, with V symbols absent from U and decisions compared with the reference
+   * - DR-44
+     - The plan rested on a model mode, a sweep and a reset table that did not exist yet.
+     - medium
+     - The model's min-max mode and the generated ``OFFSET_MM_RESET`` come before the RTL that reads them.
+     - ``make model-test`` (min-max ECN and gamma), the sweep that writes the package
+   * - DR-45
+     - The plan left out the register file. The offset decode compares address bits [11:7] with 0x100 and never reaches 0x180, and the second bank needs its reset, read path and refused words.
+     - low
+     - The plan lists the second bank, selected by address bit 7, with its reset from the generated table, read path and SLVERR words. Interface section 8 says reset restores both tables.
+     - ``make test-regs`` and top-level test ``regs``: reset values, every nibble, SLVERR at the refused words, and a write to 0x180 that leaves 0x100 unchanged
+   * - DR-46
+     - An encode descriptor with ``flags`` = 0x10 would carry ``minmax`` = 1 in its job, although encode jobs ignore ``flags``.
+     - low
+     - ``minmax`` is set only for decode jobs.
+     - ``make test-regs``: an encode job with bit 4 set gives ``minmax`` = 0
+   * - DR-47
+     - The elementary-step proof states an output entry as the saturated sum of its pair, and its wrapper has no mode, so a min-max check, or a min-max check started while an EMS check ends, was never checked.
+     - medium
+     - The proof wrapper keeps a free mode per slot with its operands, states the entry as sum or maximum by that mode, and checks that the step's registered mode equals the mode of its current slot. The lane's look-ahead copy assertion covers the mode.
+     - ``make formal-ecn-prove``, ``make formal-ecn-bmc``, assertion ``a_ahead_copy`` in ``make test-cnp``
+   * - DR-48
+     - ``make synth-ecn`` leaves out the ring read that feeds the extraction loop, and the lane's layout estimate had only +8.7 ps. In the VNU the gammas feed a path already trimmed for 2.5 ns, and a select on the result adds a level to both.
+     - medium
+     - Gamma selects the addend, not the result, so the select sits beside the read of the last LDR. The step merges the maximum's compare select and the mode select into one AND-OR level. Timing is accepted on the lane's netlist and layout estimate and on the full-size VNU lane, not on the step alone.
+     - Synthesis of ``bxb_cnp_lane`` and of the VNU lane against the figures before the change
+   * - DR-49
+     - The plan gave no acceptance rule for the min-max rate. A slower but correct min-max run would fail the rate test, or its check would be loosened without a rule.
+     - low
+     - The requirement is the EMS one, a check every nm + 4 cycles within the same credit budgets. The stall case is defined (four symbols of a two-dimensional subspace at LDRs 0 to 3 on every input, later entries at LDR 20, GF(64), nm 32), and where it stalls, its interval and cause are reported.
+     - ``make test-cnp`` and ``make test-dec_rate`` in min-max mode

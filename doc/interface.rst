@@ -1097,8 +1097,8 @@ dropped, so the interconnect and memory must be reset with the block.
 
 Reset sets every register of section 2 to its reset value, empties every ring,
 job stage and pending abort, sets the sequence number to 0, marks every code
-slot invalid with active bit 0, clears every busy count and restores the
-offset table. RAM contents, including the code windows, are kept but never
+slot invalid with active bit 0, clears every busy count and restores both
+offset tables. RAM contents, including the code windows, are kept but never
 relied on.
 
 9 Concurrency and ordering

@@ -565,11 +565,17 @@ Min-max mode (algorithm section 7.1) changes two functions and the path of
 one mode bit. Nothing else in the decoder changes: memories, rings, blocks,
 credits, the schedule and every data format stay as they are.
 
+Registers. The register file holds a second offset bank, ``OFFSET_MM``,
+beside the EMS bank and built the same way (one clock gate per word, reset
+from the generated ``OFFSET_MM_RESET``). Address bit 7 selects the bank, and
+the words outside both banks answer SLVERR (interface section 6).
+
 Mode path. ``mode_t`` gains ``minmax`` beside field, nm and offset, and
 ``job_t`` gains ``minmax``. Validation step 2 (``bxb_regs_check``) reads the
 offset of the job's field and nm from the min-max bank when
 ``flags.MIN_MAX`` is set and from the EMS bank otherwise, in the same cycle
-and through the same index, and registers ``minmax`` with it. The scheduler
+and through the same index, and registers ``minmax`` with it. An encode job
+carries ``minmax`` = 0, as its other flags are 0. The scheduler
 takes both into its frame configuration with nm and offset, and the mode
 reaches the VNU lanes, the CNP input control (``check_ctl_t``) and the
 intrinsic lanes as before. ``bxb_cnp_ctl`` stores the whole ``mode_t`` of a
@@ -583,33 +589,42 @@ the check starts, with ``cur_nm``, so the mode is a flop for the whole check.
 Every value the step forms, the three of the starting bubble from the
 look-ahead operands and the four successor values formed in the extraction
 loop from the LDRs read that cycle, goes through one function: the 6-bit sum
-and the maximum (a 5-bit compare selecting one operand) are built side by
-side from the same two operands, and one final 2:1 select, driven by the
-registered mode, picks the value. The start values select on
+and the maximum are built side by side from the same two operands, and one
+final AND-OR select level, driven by the 5-bit compare and the registered
+mode, picks the sum, the first operand or the second. The start values select on
 ``next_minmax``, which is a flop of the look-ahead stage. The frontier
 order, tie rule, free flags, duplicate filter and stop rules read only
 values, so they are unchanged, and the output saturation never acts on a
 maximum.
 
 Gamma. The VNU lanes (``bxb_vnu_lane``) and the decision units
-(``bxb_cnp_dec``) each compute both gammas from the same last LDR, count and
-offset, the EMS one through Lq and the min-max one as min(31, last +
-offset), and select on the registered mode: ``mode_q.minmax`` in the VNU
-lane, and in the decision unit the check slot's mode, read through
-``bxb_cnp_port`` with the offset and registered with the field in the
-partial stage.
+(``bxb_cnp_dec``) select the addend, not the result: gamma is last +
+(minmax ? offset : max(0, Lq(q - c) - offset)), saturated at 31, and 31 for
+a full message in both modes. The select then sits beside the list or ring
+read of the last LDR, which is the longer arm. The VNU lane selects on its
+registered mode (``mode_q.minmax``). The decision unit forms gamma in two
+places, gamma of U in the V-read loop and gamma of V in the partial stage,
+and both select on the check slot's mode, read through ``bxb_cnp_port`` with
+the offset and registered with the field.
 
 Rate. A min-max check can emit fewer distinct entries than EMS within its
 nm + 4 extractions (design review DR-MM-2), so downstream steps wait more
-often for entries. The ring depths and credits are not changed for it. The
-rate and ring occupancy are measured in min-max mode by ``make test-cnp`` and
-``make test-dec_rate`` with a stall case built for it, and section 2.3.6
-gives the figures.
+often for entries. No ring or credit can overflow or deadlock because of it,
+since every ring is guarded by credits or by the progress test and none of
+those reads a value, so the effect is on rate only. The ring depths and
+credits are not changed. The requirement is the EMS one, a check accepted
+every nm + 4 cycles within the same credit budgets, in every case of ``make
+test-cnp`` and ``make test-dec_rate`` in min-max mode. The stall case feeds
+every input of a check the four symbols of one two-dimensional subspace at
+LDRs 0 to 3 and its later entries at LDR 20, at GF(64) and nm 32. Where it
+stalls the CNP, its measured interval and the cause are given in section
+2.3.6 rather than counted as a pass.
 
 Timing. The mode select adds a compare and one select level to the
-successor values inside the extraction loop (design review DR-MM-1). Its
-slack is taken from synthesis of the step (``make synth-ecn``) and of one
-CNP lane, not assumed.
+successor values inside the extraction loop (design review DR-MM-1). The
+step alone leaves out the ring read that feeds the loop, so the slack is
+taken from synthesis of the step (``make synth-ecn``) and of one CNP lane,
+netlist and layout estimate, and for the VNU from the full-size lane.
 
 3 Message memory
 ================

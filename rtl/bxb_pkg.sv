@@ -233,8 +233,8 @@ package bxb_pkg;
     logic                  slot;
     code_info_t            info;
     logic [NM_W-1:0]       nm;
-    offset_t               offset;     // offset or offset_mm of the job's mode
-    logic                  minmax;     // min-max check nodes
+    offset_t               offset;         // offset or offset_mm of the job's mode
+    logic                  minmax;         // min-max check nodes
     logic [ITER_W-1:0]     iters;
     job_flags_t            flags;
     logic [AXI_ADDR_W-1:0] llr_addr;

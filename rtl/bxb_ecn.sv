@@ -19,6 +19,7 @@ module bxb_ecn
     input  logic                next_arrived,
     input  logic                next_active,
     input  logic   [  NM_W-1:0] next_nm,
+    input  logic                next_minmax,
     input  ldr_t   [       1:0] next_a_ldr,
     input  count_t              next_a_count,
     input  logic                next_a_done,
@@ -52,7 +53,7 @@ module bxb_ecn
 );
 
   localparam int unsigned BUBBLES = CFG.ecn_bubbles;
-  localparam int unsigned SUM_W = LDR_W + 1;
+  localparam int unsigned VALUE_W = LDR_W + 1;
   localparam int unsigned SYMBOLS = 1 << SYM_W;
   localparam int unsigned EXTRA = 4;
   localparam int unsigned LEFT_W = $clog2(NM_MAX + EXTRA + 1);
@@ -60,19 +61,19 @@ module bxb_ecn
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [IDX_W:0] pos_t;
-  typedef logic [SUM_W-1:0] sum_t;
+  typedef logic [VALUE_W-1:0] value_t;
 
   typedef struct packed {
-    logic valid;
-    idx_t row;
-    idx_t col;
-    sum_t sum;
-    sum_t sum_right;
-    logic right_ok;
-    sum_t sum_down;
-    logic down_ok;
-    logic right_free;
-    logic down_free;
+    logic   valid;
+    idx_t   row;
+    idx_t   col;
+    value_t value;
+    value_t value_right;
+    logic   right_ok;
+    value_t value_down;
+    logic   down_ok;
+    logic   right_free;
+    logic   down_free;
   } bubble_t;
 
   // ==========================================================================
@@ -87,13 +88,25 @@ module bxb_ecn
     return (COUNT_W'(pos) < count) || done || (pos >= pos_t'(NM_MAX));
   endfunction
 
-  function automatic logic precedes(input logic valid, input sum_t old_sum, input idx_t old_row,
-                                    input sum_t sum, input pos_t row);
-    return valid && ({old_sum, 1'b0, old_row} < {sum, row});
+  function automatic logic precedes(input logic valid, input value_t old_value, input idx_t old_row,
+                                    input value_t value, input pos_t row);
+    return valid && ({old_value, 1'b0, old_row} < {value, row});
   endfunction
 
-  function automatic sum_t add(input ldr_t a, input ldr_t b);
-    return sum_t'(a) + sum_t'(b);
+  // Sum and maximum side by side, one AND-OR level picks the result
+  function automatic value_t pair_value(input logic minmax, input ldr_t a, input ldr_t b);
+    value_t sum;
+    logic   a_larger;
+    logic   pick_sum;
+    logic   pick_a;
+    logic   pick_b;
+    sum      = value_t'(a) + value_t'(b);
+    a_larger = (a >= b);
+    pick_sum = !minmax;
+    pick_a   = minmax && a_larger;
+    pick_b   = minmax && !a_larger;
+    return ({VALUE_W{pick_sum}} & sum) | ({VALUE_W{pick_a}} & value_t'(a))
+         | ({VALUE_W{pick_b}} & value_t'(b));
   endfunction
 
   // ==========================================================================
@@ -110,6 +123,7 @@ module bxb_ecn
   logic                  first;
   logic    [ LEFT_W-1:0] left;
   logic    [   NM_W-1:0] cur_nm;
+  logic                  cur_minmax;
 
   // ==========================================================================
   // Extraction loop
@@ -196,31 +210,31 @@ module bxb_ecn
   assign empty_after  = !bubble[1].valid && !ins_right && !ins_down;
   assign finish       = stop_now || (extract && (last_cap || empty_after));
 
-  // Successor bubbles carry the sums of their own successors
+  // Successor bubbles carry the values of their own successors
   always_comb begin
-    right            = '0;
-    right.valid      = 1'b1;
-    right.row        = head.row;
-    right.col        = idx_t'(col1);
-    right.sum        = head.sum_right;
-    right.sum_right  = add(a_ldr0, b_ldr2);
-    right.right_ok   = COUNT_W'(col2) < b_count;
-    right.sum_down   = add(a_ldr1, b_ldr1);
-    right.down_ok    = head.down_ok;
-    right.right_free = (head.row == '0) || (count_above > COUNT_W'(col2));
-    right.down_free  = count_below >= COUNT_W'(col1);
+    right             = '0;
+    right.valid       = 1'b1;
+    right.row         = head.row;
+    right.col         = idx_t'(col1);
+    right.value       = head.value_right;
+    right.value_right = pair_value(cur_minmax, a_ldr0, b_ldr2);
+    right.right_ok    = COUNT_W'(col2) < b_count;
+    right.value_down  = pair_value(cur_minmax, a_ldr1, b_ldr1);
+    right.down_ok     = head.down_ok;
+    right.right_free  = (head.row == '0) || (count_above > COUNT_W'(col2));
+    right.down_free   = count_below >= COUNT_W'(col1);
 
-    down             = '0;
-    down.valid       = 1'b1;
-    down.row         = idx_t'(row1);
-    down.col         = head.col;
-    down.sum         = head.sum_down;
-    down.sum_right   = add(a_ldr1, b_ldr1);
-    down.right_ok    = head.right_ok;
-    down.sum_down    = add(a_ldr2, b_ldr0);
-    down.down_ok     = COUNT_W'(row2) < a_count;
-    down.right_free  = 1'b0;
-    down.down_free   = (head.col == '0) || (count_below2 >= COUNT_W'(col0));
+    down              = '0;
+    down.valid        = 1'b1;
+    down.row          = idx_t'(row1);
+    down.col          = head.col;
+    down.value        = head.value_down;
+    down.value_right  = pair_value(cur_minmax, a_ldr1, b_ldr1);
+    down.right_ok     = head.right_ok;
+    down.value_down   = pair_value(cur_minmax, a_ldr2, b_ldr0);
+    down.down_ok      = COUNT_W'(row2) < a_count;
+    down.right_free   = 1'b0;
+    down.down_free    = (head.col == '0) || (count_below2 >= COUNT_W'(col0));
   end
 
   // Extracting (r, c) frees the right step of (r+1, c-1) and the down step
@@ -244,13 +258,14 @@ module bxb_ecn
     valid_before = '0;
     for (int m = 1; m < BUBBLES; m++) begin
       right_before[m] =
-          precedes(bubble[m].valid, bubble[m].sum, bubble[m].row, head.sum_right, row0);
-      down_before[m] = precedes(bubble[m].valid, bubble[m].sum, bubble[m].row, head.sum_down, row1);
+          precedes(bubble[m].valid, bubble[m].value, bubble[m].row, head.value_right, row0);
+      down_before[m] =
+          precedes(bubble[m].valid, bubble[m].value, bubble[m].row, head.value_down, row1);
       valid_before[m] = bubble[m].valid;
     end
   end
 
-  assign right_first = (head.sum_right <= head.sum_down);
+  assign right_first = (head.value_right <= head.value_down);
 
   always_comb begin
     ins_x    = '0;
@@ -310,15 +325,15 @@ module bxb_ecn
   assign take = start || skip;
 
   always_comb begin
-    init            = '0;
-    init.valid      = 1'b1;
-    init.sum        = add(next_a_ldr[0], next_b_ldr[0]);
-    init.sum_right  = add(next_a_ldr[0], next_b_ldr[1]);
-    init.right_ok   = next_b_count > COUNT_W'(1);
-    init.sum_down   = add(next_a_ldr[1], next_b_ldr[0]);
-    init.down_ok    = next_a_count > COUNT_W'(1);
-    init.right_free = 1'b1;
-    init.down_free  = 1'b1;
+    init             = '0;
+    init.valid       = 1'b1;
+    init.value       = pair_value(next_minmax, next_a_ldr[0], next_b_ldr[0]);
+    init.value_right = pair_value(next_minmax, next_a_ldr[0], next_b_ldr[1]);
+    init.right_ok    = next_b_count > COUNT_W'(1);
+    init.value_down  = pair_value(next_minmax, next_a_ldr[1], next_b_ldr[0]);
+    init.down_ok     = next_a_count > COUNT_W'(1);
+    init.right_free  = 1'b1;
+    init.down_free   = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -327,6 +342,7 @@ module bxb_ecn
       first        <= 1'b0;
       left         <= '0;
       cur_nm       <= '0;
+      cur_minmax   <= 1'b0;
       cur_slot     <= '0;
       next_slot    <= '0;
       next_lap     <= 1'b0;
@@ -345,6 +361,7 @@ module bxb_ecn
         first        <= 1'b1;
         left         <= LEFT_W'(next_nm) + LEFT_W'(EXTRA);
         cur_nm       <= next_nm;
+        cur_minmax   <= next_minmax;
         cur_slot     <= next_slot;
         bubble_valid <= BUBBLES'(1);
       end else if (finish) begin
@@ -451,7 +468,7 @@ module bxb_ecn
 
   always_ff @(posedge clk_pair) begin
     pair_sym  <= extract_sym;
-    pair_ldr  <= (head.sum > sum_t'(LDR_MAX)) ? ldr_t'(LDR_MAX) : ldr_t'(head.sum);
+    pair_ldr  <= (head.value > value_t'(LDR_MAX)) ? ldr_t'(LDR_MAX) : ldr_t'(head.value);
     pair_seen <= extract_seen;
   end
 
@@ -562,6 +579,22 @@ module bxb_ecn
     occupancy_next = occupancy - 1 + int'(ins_right) + int'(ins_down);
   end
 
+  // Mode and operands of the pair in the output stage
+  logic pair_minmax;
+  ldr_t pair_a_ldr;
+  ldr_t pair_b_ldr;
+  int unsigned pair_sum;
+
+  assign pair_sum = 32'(pair_a_ldr) + 32'(pair_b_ldr);
+
+  always_ff @(posedge clk) begin
+    if (extract) begin
+      pair_minmax <= cur_minmax;
+      pair_a_ldr  <= a_ldr0;
+      pair_b_ldr  <= b_ldr0;
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */
   a_nm_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -596,7 +629,7 @@ module bxb_ecn
 
   a_frontier_sorted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      busy |-> (occupancy < 2) || (bubble[0].sum <= bubble[1].sum))
+      busy |-> (occupancy < 2) || (bubble[0].value <= bubble[1].value))
   else $error("bxb_ecn: frontier head not the smallest");
 
   a_operand_known :
@@ -614,6 +647,28 @@ module bxb_ecn
   assert property (@(posedge clk) disable iff (!rst_n)
       fin_valid |-> (fin_count >= COUNT_W'(1)) && (fin_count <= COUNT_W'(pair_nm)))
   else $error("bxb_ecn: output count out of range");
+
+  a_mode_held :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && !finish |=> $stable(cur_minmax))
+  else $error("bxb_ecn: mode changed inside a check");
+
+  a_head_value :
+  assert property (@(posedge clk) disable iff (!rst_n) extract |-> (head.value == pair_value(
+      cur_minmax, a_ldr0, b_ldr0
+  )))
+  else $error("bxb_ecn: head value disagrees with its operands");
+
+  a_minmax_operand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid && pair_minmax |-> ((wr_entry.ldr == pair_a_ldr) || (wr_entry.ldr == pair_b_ldr))
+      && (wr_entry.ldr >= pair_a_ldr) && (wr_entry.ldr >= pair_b_ldr))
+  else $error("bxb_ecn: min-max entry is not the larger operand LDR of its pair");
+
+  a_sum_operands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid && !pair_minmax
+      |-> (32'(wr_entry.ldr) == ((pair_sum > LDR_MAX) ? LDR_MAX : pair_sum)))
+  else $error("bxb_ecn: EMS entry is not the saturated sum of its pair");
   /* verilator lint_on SYNCASYNCNET */
 
   ldr_t last_ldr;

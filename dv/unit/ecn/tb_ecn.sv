@@ -18,6 +18,7 @@ module tb_ecn;
 
   typedef struct {
     bit          active;
+    bit          minmax;
     int unsigned nm;
     msg_t        a;
     msg_t        b;
@@ -35,6 +36,7 @@ module tb_ecn;
   logic                next_arrived;
   logic                next_active;
   logic   [  NM_W-1:0] next_nm;
+  logic                next_minmax;
   ldr_t   [       1:0] next_a_ldr;
   count_t              next_a_count;
   logic                next_a_done;
@@ -73,6 +75,7 @@ module tb_ecn;
   logic                slot_lap     [SLOTS];
   logic                slot_active  [SLOTS];
   logic   [  NM_W-1:0] slot_nm      [SLOTS];
+  logic                slot_minmax  [SLOTS];
   entry_t              out_store    [SLOTS] [NM_MAX];
 
   bxb_ecn #(
@@ -86,6 +89,7 @@ module tb_ecn;
       .next_arrived(next_arrived),
       .next_active (next_active),
       .next_nm     (next_nm),
+      .next_minmax (next_minmax),
       .next_a_ldr  (next_a_ldr),
       .next_a_count(next_a_count),
       .next_a_done (next_a_done),
@@ -119,6 +123,7 @@ module tb_ecn;
   assign next_arrived = (slot_lap[next_slot] == next_lap);
   assign next_active  = slot_active[next_slot];
   assign next_nm      = slot_nm[next_slot];
+  assign next_minmax  = slot_minmax[next_slot];
   assign next_a_ldr   = {a_store[next_slot][1].ldr, a_store[next_slot][0].ldr};
   assign next_b_ldr   = {b_store[next_slot][1].ldr, b_store[next_slot][0].ldr};
   assign next_a_count = a_have[next_slot];
@@ -198,6 +203,53 @@ module tb_ecn;
     return msg;
   endfunction
 
+  // A run of LDR 0 at the head of a message
+  function automatic msg_t zero_run(input msg_t msg, input int unsigned length);
+    foreach (msg[k]) begin
+      if (k < length) begin
+        msg[k].ldr = '0;
+      end
+    end
+    return msg;
+  endfunction
+
+  // The subspace {0, u, v, u^v} first, at the given LDRs, and the other
+  // symbols of the field after it from `later` upwards
+  function automatic msg_t subspace_msg(input int unsigned len, input int unsigned q, input sym_t u,
+                                        input sym_t v, input ldr_t low[4], input int unsigned later,
+                                        input int unsigned step);
+    msg_t        msg;
+    sym_t        head[$];
+    sym_t        rest[$];
+    int unsigned ldr;
+    head = '{sym_t'(0), u, v, u ^ v};
+    head.shuffle();
+    for (int unsigned s = 0; s < q; s++) begin
+      if ((s != 0) && (sym_t'(s) != u) && (sym_t'(s) != v) && (sym_t'(s) != (u ^ v))) begin
+        rest.push_back(sym_t'(s));
+      end
+    end
+    rest.shuffle();
+    ldr = later;
+    for (int unsigned k = 0; k < len; k++) begin
+      if (k < 4) begin
+        msg.push_back('{sym: head[k], ldr: low[k]});
+      end else begin
+        msg.push_back('{sym: rest[k-4], ldr: ldr_t'((ldr > 31) ? 31 : ldr)});
+        ldr += $urandom_range(step);
+      end
+    end
+    return msg;
+  endfunction
+
+  // Two distinct non-zero symbols below q
+  function automatic void pick_basis(input int unsigned q, output sym_t u, output sym_t v);
+    u = sym_t'($urandom_range(q - 1, 1));
+    do begin
+      v = sym_t'($urandom_range(q - 1, 1));
+    end while (v == u);
+  endfunction
+
   function automatic int unsigned field_size(input int unsigned pick);
     case (pick)
       0:       return 16;
@@ -213,6 +265,7 @@ module tb_ecn;
     int unsigned a_len;
     int unsigned b_len;
     int unsigned nm_pick;
+    int unsigned shape;
     nm_pick = $urandom_range(5);
     case (nm_pick)
       0:       chk.nm = 4;
@@ -239,8 +292,37 @@ module tb_ecn;
     if (a_len > span) a_len = span;
     if (b_len > span) b_len = span;
     chk.active = ($urandom_range(9) != 0);
+    chk.minmax = $urandom_range(1);
     chk.a      = make_msg(a_len, span, $urandom_range(8, 1), $urandom_range(60));
     chk.b      = make_msg(b_len, span, $urandom_range(8, 1), $urandom_range(60));
+
+    // Tie-heavy shapes: runs of LDR 0, or both inputs led by one subspace
+    shape      = $urandom_range(5);
+    case (shape)
+      0: begin
+        chk.a = zero_run(chk.a, $urandom_range(a_len, 1));
+        chk.b = zero_run(chk.b, $urandom_range(b_len, 1));
+      end
+      1: begin
+        chk.a = make_msg(a_len, span, 1, 90);
+        chk.b = make_msg(b_len, span, 1, 90);
+      end
+      2: begin
+        sym_t u;
+        sym_t v;
+        ldr_t low[4];
+        pick_basis(q, u, v);
+        low[0] = '0;
+        for (int k = 1; k < 4; k++) begin
+          low[k] = low[k-1] + ldr_t'($urandom_range(1));
+        end
+        a_len = (a_len < 4) ? 4 : a_len;
+        b_len = (b_len < 4) ? 4 : b_len;
+        chk.a = subspace_msg(a_len, q, u, v, low, $urandom_range(20, 3), $urandom_range(2));
+        chk.b = subspace_msg(b_len, q, u, v, low, $urandom_range(20, 3), $urandom_range(2));
+      end
+      default: ;
+    endcase
     chk.a_rate = ($urandom_range(2) == 0) ? 100 : $urandom_range(100, 20);
     chk.b_rate = ($urandom_range(2) == 0) ? 100 : $urandom_range(100, 20);
     return chk;
@@ -252,22 +334,37 @@ module tb_ecn;
   check_t                   checks    [    $];
   msg_t                     expected  [    $];
   int unsigned              exp_nm    [    $];
+  bit                       exp_minmax[    $];
   int unsigned              slot_busy [SLOTS];
   logic        [SLOT_W-1:0] seen_slot;
   int unsigned              free_timer[SLOTS];
 
+  // The same check in EMS, then in min-max mode
+  function automatic void push_both(input check_t chk);
+    chk.minmax = 1'b0;
+    checks.push_back(chk);
+    chk.minmax = 1'b1;
+    checks.push_back(chk);
+  endfunction
+
   task automatic add_directed();
-    check_t chk;
-    msg_t   full;
+    check_t      chk;
+    msg_t        full;
+    sym_t        u;
+    sym_t        v;
+    int unsigned rectangle_syms[8] = '{0, 1, 2, 3, 8, 9, 10, 12};
+    int unsigned ems_count;
+    int unsigned minmax_count;
 
     // nm = q at GF(16), every symbol in both inputs
     chk.active = 1'b1;
+    chk.minmax = 1'b0;
     chk.nm     = 16;
     chk.a      = make_msg(16, 16, 2, 30);
     chk.b      = make_msg(16, 16, 2, 30);
     chk.a_rate = 100;
     chk.b_rate = 100;
-    checks.push_back(chk);
+    push_both(chk);
 
     // Saturated sums
     chk.nm = 32;
@@ -275,32 +372,32 @@ module tb_ecn;
     chk.b  = make_msg(32, 256, 1, 0);
     foreach (chk.a[k]) chk.a[k].ldr = ldr_t'((k == 0) ? 0 : 20 + ((k > 11) ? 11 : k));
     foreach (chk.b[k]) chk.b[k].ldr = ldr_t'((k == 0) ? 0 : 25 + ((k > 6) ? 6 : k));
-    checks.push_back(chk);
+    push_both(chk);
 
     // All ties
     chk.nm = 32;
     chk.a  = make_msg(32, 256, 1, 100);
     chk.b  = make_msg(32, 256, 1, 100);
-    checks.push_back(chk);
+    push_both(chk);
 
     // Heavy duplicates: both inputs in one 8-symbol subspace
     chk.nm = 16;
     chk.a  = make_msg(8, 8, 1, 50);
     chk.b  = make_msg(8, 8, 1, 50);
-    checks.push_back(chk);
+    push_both(chk);
 
     // Single entries and thin inputs
     chk.nm = 4;
     chk.a  = make_msg(1, 16, 1, 0);
     chk.b  = make_msg(1, 16, 1, 0);
-    checks.push_back(chk);
+    push_both(chk);
     chk.nm = 32;
     chk.a  = make_msg(1, 256, 1, 0);
     chk.b  = make_msg(32, 256, 3, 20);
-    checks.push_back(chk);
+    push_both(chk);
     chk.a = make_msg(32, 256, 3, 20);
     chk.b = make_msg(2, 256, 3, 20);
-    checks.push_back(chk);
+    push_both(chk);
 
     // Slow producers at nm 4 and 32
     chk.nm     = 4;
@@ -308,12 +405,52 @@ module tb_ecn;
     chk.b      = make_msg(4, 64, 2, 20);
     chk.a_rate = 25;
     chk.b_rate = 40;
-    checks.push_back(chk);
+    push_both(chk);
     chk.nm = 32;
     full   = make_msg(32, 256, 1, 50);
     chk.a  = full;
     chk.b  = make_msg(32, 256, 1, 50);
-    checks.push_back(chk);
+    push_both(chk);
+
+    // GF(16), nm 8: the 4 by 4 rectangle at LDR 3 or less gives only
+    // symbols 0 to 3, so 12 extractions emit 5 entries in EMS, 4 in min-max
+    chk.nm     = 8;
+    chk.a_rate = 100;
+    chk.b_rate = 100;
+    chk.a.delete();
+    chk.b.delete();
+    foreach (rectangle_syms[k]) begin
+      chk.a.push_back('{sym: sym_t'(rectangle_syms[k]), ldr: ldr_t'(k)});
+      chk.b.push_back('{sym: sym_t'(k), ldr: ldr_t'(k)});
+    end
+    ems_count    = ecn(chk.a, chk.b, 8, 1'b0).size();
+    minmax_count = ecn(chk.a, chk.b, 8, 1'b1).size();
+    if (ems_count != 5 || minmax_count != 4) begin
+      fail($sformatf(
+           "reference gives %0d and %0d entries on the rectangle case, expected 5 and 4",
+           ems_count,
+           minmax_count
+           ));
+    end
+    push_both(chk);
+
+    // Stall case: one subspace at LDRs 0 to 3 on both inputs, the rest at 20
+    pick_basis(64, u, v);
+    chk.nm = 32;
+    chk.a  = subspace_msg(32, 64, u, v, '{0, 1, 2, 3}, 20, 0);
+    chk.b  = subspace_msg(32, 64, u, v, '{0, 1, 2, 3}, 20, 0);
+    push_both(chk);
+
+    // A shared subspace all at LDR 0, short and long
+    pick_basis(16, u, v);
+    chk.nm = 4;
+    chk.a  = subspace_msg(4, 16, u, v, '{0, 0, 0, 0}, 0, 1);
+    chk.b  = subspace_msg(4, 16, u, v, '{0, 0, 0, 0}, 0, 1);
+    push_both(chk);
+    chk.nm = 16;
+    chk.a  = subspace_msg(16, 16, u, v, '{0, 0, 0, 0}, 1, 1);
+    chk.b  = subspace_msg(12, 16, u, v, '{0, 0, 0, 0}, 0, 0);
+    push_both(chk);
   endtask
 
   // Throughput: every operand present before the step reaches its check
@@ -321,6 +458,7 @@ module tb_ecn;
     check_t chk;
     for (int unsigned k = 0; k < 12; k++) begin
       chk.active = 1'b1;
+      chk.minmax = k[0];
       chk.nm     = nm;
       chk.a      = make_msg(nm, span, 2, 30);
       chk.b      = make_msg(nm, span, 2, 30);
@@ -346,6 +484,7 @@ module tb_ecn;
     b_complete[s]  <= 1'b0;
     slot_active[s] <= chk.active;
     slot_nm[s]     <= NM_W'(chk.nm);
+    slot_minmax[s] <= chk.minmax;
     slot_lap[s]    <= 1'((n / SLOTS) % 2);
     ka = 0;
     kb = 0;
@@ -373,8 +512,8 @@ module tb_ecn;
   // ==========================================================================
   // Scoreboard
   // ==========================================================================
-  int unsigned fin_cycle  [$];
-  int unsigned start_cycle[$];
+  int unsigned fin_cycle     [$];
+  int unsigned start_cycle   [$];
 
   // Start-to-start spacing is the step's own rate; closing times jitter by a
   // cycle between a close on the nm-th entry and a close on the last pair.
@@ -382,11 +521,19 @@ module tb_ecn;
   int unsigned takes;
   logic        load_seen;
 
+  // Checks compared per mode, and starts that change mode as the previous
+  // check takes its last extraction
+  int unsigned mode_checks   [2];
+  int unsigned mode_switches;
+
   always @(posedge clk) begin
     if (cur_load) begin
       start_cycle.push_back(cycles);
     end
     load_seen <= cur_load;
+    if (rst_n && cur_load && busy && (next_minmax != dut.cur_minmax)) begin
+      mode_switches <= mode_switches + 1;
+    end
     if (rst_n && take) begin
       takes <= takes + 1;
     end
@@ -410,6 +557,7 @@ module tb_ecn;
         end else begin
           exp = expected.pop_front();
           void'(exp_nm.pop_front());
+          mode_checks[exp_minmax.pop_front()]++;
           for (int unsigned k = 0; k < fin_count; k++) begin
             got.push_back((wr_valid && k == 32'(wr_index)) ? wr_entry : out_store[fin_slot][k]);
           end
@@ -469,12 +617,15 @@ module tb_ecn;
     cycles   = 0;
     finished = 0;
     takes    = 0;
+    mode_checks   = '{0, 0};
+    mode_switches = 0;
     room_pct = 100;
     rst_n    = 1'b1;
     for (int s = 0; s < SLOTS; s++) begin
       slot_lap[s]    = 1'b1;
       slot_active[s] = 1'b0;
       slot_nm[s]     = '0;
+      slot_minmax[s] = 1'b0;
       a_have[s]      = '0;
       b_have[s]      = '0;
       a_complete[s]  = 1'b0;
@@ -500,8 +651,9 @@ module tb_ecn;
     active_count = 0;
     foreach (checks[n]) begin
       if (checks[n].active) begin
-        expected.push_back(ecn(checks[n].a, checks[n].b, checks[n].nm));
+        expected.push_back(ecn(checks[n].a, checks[n].b, checks[n].nm, checks[n].minmax));
         exp_nm.push_back(checks[n].nm);
+        exp_minmax.push_back(checks[n].minmax);
         active_count++;
       end
     end
@@ -543,7 +695,15 @@ module tb_ecn;
     if (takes != checks.size()) begin
       fail($sformatf("%0d checks taken of %0d", takes, checks.size()));
     end
-    $display("ecn: %0d checks sent, %0d compared", checks.size(), finished);
+    $display("ecn: %0d checks sent, %0d compared (%0d EMS, %0d min-max)", checks.size(), finished,
+             mode_checks[0], mode_checks[1]);
+    $display("ecn: %0d back-to-back starts change mode", mode_switches);
+    if (mode_checks[0] == 0 || mode_checks[1] == 0) begin
+      fail("a mode was never compared");
+    end
+    if (mode_switches == 0) begin
+      fail("no back-to-back start changed mode");
+    end
     if (errors == 0) begin
       $display("PASS ecn");
     end else begin

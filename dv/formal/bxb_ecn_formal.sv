@@ -20,6 +20,7 @@ module bxb_ecn_formal
     input logic                next_active,
     input logic                next_room,
     input logic   [  NM_W-1:0] next_nm,
+    input logic                minmax_in,
     input sym_t   [NM_MAX-1:0] a_sym_in,
     input ldr_t   [NM_MAX-1:0] a_ldr_in,
     input count_t              a_total_in,
@@ -144,6 +145,7 @@ module bxb_ecn_formal
   count_t                         fin_count;
   message_t [ SLOTS-1:0]          a_msg;
   message_t [ SLOTS-1:0]          b_msg;
+  logic     [ SLOTS-1:0]          slot_minmax;
   count_t                         a_count     [SLOTS];
   count_t                         b_count     [SLOTS];
 
@@ -169,10 +171,12 @@ module bxb_ecn_formal
     end
   end
 
+  // The mode is kept with the operands, so it holds from load to finish
   always_ff @(posedge clk) begin
     if (cur_load) begin
-      a_msg[next_slot] <= '{sym: a_sym_in, ldr: a_ldr_in, total: a_total_in};
-      b_msg[next_slot] <= '{sym: b_sym_in, ldr: b_ldr_in, total: b_total_in};
+      a_msg[next_slot]       <= '{sym: a_sym_in, ldr: a_ldr_in, total: a_total_in};
+      b_msg[next_slot]       <= '{sym: b_sym_in, ldr: b_ldr_in, total: b_total_in};
+      slot_minmax[next_slot] <= minmax_in;
     end
   end
 
@@ -231,6 +235,7 @@ module bxb_ecn_formal
       .next_arrived(next_arrived),
       .next_active (next_active),
       .next_nm     (next_nm),
+      .next_minmax (minmax_in),
       .next_a_ldr  (next_a_ldr),
       .next_a_count(a_count_in),
       .next_a_done (next_a_done),
@@ -283,18 +288,40 @@ module bxb_ecn_formal
   );
 
   // ==========================================================================
-  // Every entry is the sum of one operand pair of its own check
+  // Every entry is the value of one operand pair of its own check
   // ==========================================================================
-  function automatic logic pair_of(input message_t a, input message_t b, input entry_t entry);
-    logic           found;
-    logic [LDR_W:0] sum;
+  typedef logic [LDR_W:0] value_t;
+  typedef logic [IDX_W-1:0] idx_t;
+  typedef logic [NM_W:0] age_t;
+
+  // The sum, or the larger LDR in min-max mode
+  function automatic value_t pair_value(input logic minmax, input ldr_t a, input ldr_t b);
+    if (minmax) begin
+      return (a > b) ? value_t'(a) : value_t'(b);
+    end
+    return value_t'(a) + value_t'(b);
+  endfunction
+
+  function automatic ldr_t saturate(input value_t value);
+    return (value > value_t'(LDR_MAX)) ? ldr_t'(LDR_MAX) : ldr_t'(value);
+  endfunction
+
+  function automatic value_t value_at(input message_t a, input message_t b, input logic minmax,
+                                      input idx_t row, input idx_t col);
+    return pair_value(minmax, a.ldr[row], b.ldr[col]);
+  endfunction
+
+  function automatic logic pair_of(input message_t a, input message_t b, input logic minmax,
+                                   input entry_t entry);
+    logic found;
     found = 1'b0;
     for (int i = 0; i < NM_MAX; i++) begin
       for (int j = 0; j < NM_MAX; j++) begin
-        sum = (LDR_W + 1)'(a.ldr[i]) + (LDR_W + 1)'(b.ldr[j]);
         if ((COUNT_W'(i) < a.total) && (COUNT_W'(j) < b.total)
             && (entry.sym == (a.sym[i] ^ b.sym[j]))
-            && (entry.ldr == ((sum > (LDR_W + 1)'(LDR_MAX)) ? ldr_t'(LDR_MAX) : ldr_t'(sum)))) begin
+            && (entry.ldr == saturate(
+                pair_value(minmax, a.ldr[i], b.ldr[j])
+            ))) begin
           found = 1'b1;
         end
       end
@@ -305,7 +332,7 @@ module bxb_ecn_formal
 `ifndef ECN_NO_PAIR
   p_entry_pair :
   assert property (@(posedge clk) !rst_n || !wr_valid || pair_of(
-      a_msg[wr_slot], b_msg[wr_slot], wr_entry
+      a_msg[wr_slot], b_msg[wr_slot], slot_minmax[wr_slot], wr_entry
   ));
 `endif
 
@@ -315,19 +342,6 @@ module bxb_ecn_formal
   // With these, every rule above follows by induction over one cycle. They
   // are immediate assertions so that they constrain the same cycle, and they
   // name the state of the step by hierarchical reference.
-  typedef logic [LDR_W:0] sum_t;
-  typedef logic [IDX_W-1:0] idx_t;
-  typedef logic [NM_W:0] age_t;
-
-  function automatic sum_t sum_at(input message_t a, input message_t b, input idx_t row,
-                                  input idx_t col);
-    return sum_t'(a.ldr[row]) + sum_t'(b.ldr[col]);
-  endfunction
-
-  function automatic ldr_t saturate(input sum_t sum);
-    return (sum > sum_t'(LDR_MAX)) ? ldr_t'(LDR_MAX) : ldr_t'(sum);
-  endfunction
-
   // Row and column of the pair in the output stage
   idx_t pair_row;
   idx_t pair_col;
@@ -342,6 +356,8 @@ module bxb_ecn_formal
   // Views of the step
   message_t              cur_a;
   message_t              cur_b;
+  logic                  cur_mode;
+  logic                  pair_mode;
   message_t              pair_a;
   message_t              pair_b;
   logic     [SLOT_W-1:0] pair_slot;
@@ -356,16 +372,18 @@ module bxb_ecn_formal
 
   assign cur_a      = a_msg[cur_slot];
   assign cur_b      = b_msg[cur_slot];
+  assign cur_mode   = slot_minmax[cur_slot];
   assign pair_slot  = u_ecn.pair_slot;
   assign pair_a     = a_msg[pair_slot];
   assign pair_b     = b_msg[pair_slot];
+  assign pair_mode  = slot_minmax[pair_slot];
   assign pair_valid = u_ecn.pair_valid;
   assign pair_last  = u_ecn.pair_last;
   assign live       = u_ecn.live;
   assign writing    = !u_ecn.closed;
   assign busy_first = busy && u_ecn.first;
   assign busy_later = busy && !u_ecn.first;
-  assign head_ldr   = saturate(u_ecn.head.sum);
+  assign head_ldr   = saturate(u_ecn.head.value);
   assign cur_budget = age_t'(u_ecn.cur_nm) + age_t'(4);
 
   // Slots: an open slot holds legal messages and is either in extraction or
@@ -410,6 +428,8 @@ module bxb_ecn_formal
 
       h_busy_nm : assert (u_ecn.cur_nm == u_checker.nm_of[cur_slot]);
 
+      h_busy_mode : assert (u_ecn.cur_minmax == cur_mode);
+
       h_busy_left : assert ((u_ecn.left != '0) && (age_t'(u_ecn.left) <= cur_budget));
 
       h_busy_age :
@@ -440,8 +460,9 @@ module bxb_ecn_formal
     end
   end
 
-  // Frontier: packed, ordered by sum then row, and every bubble the sum of
-  // arrived entries of the current check, with successor sums where they exist.
+  // Frontier: packed, ordered by value then row, and every bubble the value
+  // of arrived entries of the current check in its mode, with successor
+  // values where they exist.
   // The valid bits are read from their own register, the fields through the
   // step's view of the gated data.
   for (genvar k = 0; k < BUBBLES; k++) begin : g_bubble_inv
@@ -450,34 +471,34 @@ module bxb_ecn_formal
         h_packed : assert (u_ecn.bubble_valid[k]);
 
         h_ordered :
-        assert ({u_ecn.bubble[k].sum, u_ecn.bubble[k].row}
-                <= {u_ecn.bubble[(k+1)%BUBBLES].sum, u_ecn.bubble[(k+1)%BUBBLES].row});
+        assert ({u_ecn.bubble[k].value, u_ecn.bubble[k].row}
+                <= {u_ecn.bubble[(k+1)%BUBBLES].value, u_ecn.bubble[(k+1)%BUBBLES].row});
       end
 
       if (rst_n && busy && u_ecn.bubble_valid[k]) begin
         h_bubble :
         assert ((COUNT_W'(u_ecn.bubble[k].row) < a_count[cur_slot])
                 && (COUNT_W'(u_ecn.bubble[k].col) < b_count[cur_slot])
-                && (u_ecn.bubble[k].sum
-                    == sum_at(
-            cur_a, cur_b, u_ecn.bubble[k].row, u_ecn.bubble[k].col
+                && (u_ecn.bubble[k].value
+                    == value_at(
+            cur_a, cur_b, cur_mode, u_ecn.bubble[k].row, u_ecn.bubble[k].col
         )) && (u_ecn.bubble[k].right_ok == (COUNT_W'(u_ecn.bubble[k].col) + 1'b1 < cur_b.total)) &&
             (u_ecn.bubble[k].down_ok == (COUNT_W'(u_ecn.bubble[k].row) + 1'b1 < cur_a.total)));
 
         h_bubble_right :
         assert (!u_ecn.bubble[k].right_ok
                 || ((COUNT_W'(u_ecn.bubble[k].col) + 1'b1 < b_count[cur_slot])
-                    && (u_ecn.bubble[k].sum_right
-                        == sum_at(
-            cur_a, cur_b, u_ecn.bubble[k].row, u_ecn.bubble[k].col + 1'b1
+                    && (u_ecn.bubble[k].value_right
+                        == value_at(
+            cur_a, cur_b, cur_mode, u_ecn.bubble[k].row, u_ecn.bubble[k].col + 1'b1
         ))));
 
         h_bubble_down :
         assert (!u_ecn.bubble[k].down_ok
                 || ((COUNT_W'(u_ecn.bubble[k].row) + 1'b1 < a_count[cur_slot])
-                    && (u_ecn.bubble[k].sum_down
-                        == sum_at(
-            cur_a, cur_b, u_ecn.bubble[k].row + 1'b1, u_ecn.bubble[k].col
+                    && (u_ecn.bubble[k].value_down
+                        == value_at(
+            cur_a, cur_b, cur_mode, u_ecn.bubble[k].row + 1'b1, u_ecn.bubble[k].col
         ))));
       end
     end
@@ -492,7 +513,7 @@ module bxb_ecn_formal
       assert ((COUNT_W'(pair_row) < pair_a.total) && (COUNT_W'(pair_col) < pair_b.total)
               && (u_ecn.pair_sym == (pair_a.sym[pair_row] ^ pair_b.sym[pair_col]))
               && (u_ecn.pair_ldr == saturate(
-          sum_at(pair_a, pair_b, pair_row, pair_col)
+          value_at(pair_a, pair_b, pair_mode, pair_row, pair_col)
       )));
 
       h_pair_seen :

@@ -586,16 +586,30 @@ Elementary step. ``bxb_cnp_lane`` registers ``minmax`` of the next check
 slot in the step's look-ahead stage, with ``ahead_nm``, and hands it to
 ``bxb_ecn`` as ``next_minmax``. The step registers it as ``cur_minmax`` when
 the check starts, with ``cur_nm``, so the mode is a flop for the whole check.
-Every value the step forms, the three of the starting bubble from the
-look-ahead operands and the four successor values formed in the extraction
-loop from the LDRs read that cycle, goes through one function: the 6-bit sum
-and the maximum are built side by side from the same two operands, and one
-final AND-OR select level, driven by the 5-bit compare and the registered
-mode, picks the sum, the first operand or the second. The start values select on
-``next_minmax``, which is a flop of the look-ahead stage. The frontier
-order, tie rule, free flags, duplicate filter and stop rules read only
-values, so they are unchanged, and the output saturation never acts on a
-maximum.
+The mode signals of the step are listed below.
+
+.. table:: Mode signals of the elementary step
+
+   ===============  =========  =========================================================
+   Signal           Kind       Use
+   ===============  =========  =========================================================
+   ``next_minmax``  input      mode of the next check, read with ``next_nm`` at ``start``
+   ``cur_minmax``   register   mode of the check in extraction, reset to 0 (EMS)
+   ===============  =========  =========================================================
+
+Every value the step forms goes through one function (``pair_value``). The
+6-bit sum and the maximum are built side by side from the same two operands,
+and one AND-OR level, driven by the 5-bit compare and the mode, picks the
+sum, the first operand or the second. The four successor values of the
+extraction loop select on ``cur_minmax``. The three values of the starting
+bubble are formed from the look-ahead operands and select on
+``next_minmax``. Because both first LDRs of a legal message are 0, these
+three values are the same in both modes, so the start select matters only
+for inputs outside the message rules, which the proof of the step allows.
+The frontier fields that hold the values are named ``value``,
+``value_right`` and ``value_down``. The frontier order, tie rule, free
+flags, duplicate filter and stop rules are unchanged, and the output
+saturation never acts on a maximum.
 
 Gamma. The VNU lanes (``bxb_vnu_lane``) and the decision units
 (``bxb_cnp_dec``) select the addend, not the result: gamma is last +
@@ -624,7 +638,27 @@ Timing. The mode select adds a compare and one select level to the
 successor values inside the extraction loop (design review DR-MM-1). The
 step alone leaves out the ring read that feeds the loop, so the slack is
 taken from synthesis of the step (``make synth-ecn``) and of one CNP lane,
-netlist and layout estimate, and for the VNU from the full-size lane.
+netlist and layout estimate, and for the VNU from the full-size lane. The
+figures of ``make synth-ecn`` at the ASAP7 slow corner against the 2.5 ns
+clock, before the mode (5f0defe) and with it (d8f7011), are listed below.
+
+.. table:: Synthesis of the elementary step
+
+   ================================  ===============  ===============
+   Figure                            EMS only         With the mode
+   ================================  ===============  ===============
+   Cells                             4,265            4,320
+   Flops                             801              802
+   Area                              610.3 µm²        620.8 µm²
+   Worst setup slack, netlist        +512.0 ps        +517.2 ps
+   Worst setup slack, estimate       +449 ps          +419 ps
+   ================================  ===============  ===============
+
+In both runs the worst netlist path starts at a count input (``a_count`` or
+``b_count``, at its 750 ps input budget), passes the start decision
+(``cur_load``) and ends at the frontier data register, so it does not pass
+the mode select. The lane figures of section 2.3.8 were taken before the
+mode was added to the step and the lane.
 
 3 Message memory
 ================

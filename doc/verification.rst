@@ -762,6 +762,55 @@ performed in the cycle in which the job's result arrives cannot be aimed from
 the ports, and ``random`` accepts either outcome near the end of a job.
 Every test checks that an aborted job completes in its dispatch order.
 
+4.5 Elementary step unit test
+-----------------------------
+
+``tb_ecn`` in ``dv/unit/ecn`` drives the ports of ``bxb_ecn`` with four
+check slots (make test ``ecn``). It plays the operand rings, whose entries
+arrive at a drawn rate, and withholds output space at random. Every check is
+compared entry for entry with ``ecn()`` of
+``dv/common/bxb_tb_ecn_ref_pkg.sv``, which sorts every pair of the two
+inputs by (value, i, j) in the check's mode and applies the limit, filter
+and stop rules of algorithm section 7. The checks are listed below.
+
+.. list-table:: Elementary step unit checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Checks
+   * - Directed
+     - nm = q at GF(16), saturated sums, all ties, an 8-symbol subspace,
+       single entries and thin inputs, slow producers. Each runs in EMS and
+       then in min-max mode
+   * - Rectangle case
+     - GF(16), nm 8, A = (0,0) (1,1) (2,2) (3,3) (8,4) (9,5) (10,6) (12,7)
+       and B = (k, k) for k = 0 to 7, as (symbol, LDR), in both modes. The
+       reference must give 5 entries in EMS and 4 in min-max
+   * - Stall case
+     - GF(64), nm 32, both inputs led by the same subspace {0, u, v, u^v}
+       at LDRs 0 to 3 and their other entries at LDR 20, in both modes
+   * - Subspace at LDR 0
+     - GF(16) at nm 4 and 16, both inputs led by the same subspace at
+       LDR 0, in both modes
+   * - Random
+     - 1,500 checks, the mode drawn per check, one in ten skipped, GF(16),
+       GF(64) and GF(256), nm 4 to 32, short inputs. One check in six starts
+       both inputs with runs of LDR 0, one in six has ties at 90 %, and one
+       in six leads both inputs with one subspace at LDRs 0 to 3
+   * - Bursts
+     - Twelve checks each at nm 4, 16 and 32 with every operand present and
+       the modes alternating. The start-to-start interval must be at most
+       nm + 4
+
+The test also fails when a check is not taken exactly once, when either mode
+was never compared, or when no start changed the mode while the previous
+check took its last extraction. The assertions of ``bxb_ecn`` and the bound
+output checker run in both simulators. Because the first LDR of every legal
+input is 0, the start values of a check are the same in both modes, so the
+test cannot tell whether they select on ``next_minmax``. The proof of
+section 9.2 covers that select.
+
 5 Cover points
 ==============
 
@@ -988,6 +1037,13 @@ results of ``make test`` are listed below.
        that a read address waits for the previous read data, failed on
        that check alone, and the interface specification (section 1) now
        states when the next read address can be taken
+   * - ``ecn`` (unit)
+     - 1, 3 and 2
+     - Pass in the simulator, seeds 1 and 3 (``make test-ecn``), with 1,562
+       checks sent and 1,390 and 1,388 compared, 717 and 707 in EMS and 673
+       and 681 in min-max, and 289 and 286 back-to-back starts that change
+       the mode. Pass in Verilator, seed 2 (``make vtest-ecn``), with 1,416
+       compared (716 EMS, 700 min-max) and 310 such starts
    * - ``enc`` (unit)
      - 1, 2
      - Pass in both simulators, 68 cycles per codeword for the reference
@@ -1481,9 +1537,12 @@ the two operand messages of each slot. They are sorted, hold distinct
 symbols below 16 and 1 to 4 entries, and their entries may arrive one at a
 time after the check starts. A read of an entry that has not arrived returns
 an arbitrary value. nm is 1 to 4 per check, and a check arrives in a slot
-only after the previous message of that slot has finished. The wrapper reads
-the operands through the row and column ports of the step. The properties
-are listed below.
+only after the previous message of that slot has finished. The mode is a
+free input (``minmax_in``, the step's ``next_minmax``) in every cycle. The
+wrapper keeps the value it has at the load of a check with that slot's
+operands, so each check has one mode from load to finish, and consecutive
+checks may differ. The wrapper reads the operands through the row and column
+ports of the step. The properties are listed below.
 
 .. list-table:: Elementary step properties
    :header-rows: 1
@@ -1498,8 +1557,9 @@ are listed below.
    * - ``p_symbol_range``
      - Every symbol lies inside the field
    * - ``p_entry_pair`` (wrapper)
-     - Every entry is the XOR of the symbols and the saturated sum of the
-       LDRs of one operand pair of its own check
+     - Every entry is the XOR of the symbols of one operand pair of its own
+       check, with the saturated sum of their LDRs in EMS mode or the larger
+       LDR in min-max mode, by the mode of the check's slot
    * - ``p_index``, ``p_count_max``, ``p_finish_count``
      - Entries are written at consecutive indices, at most nm of them, and
        the final count equals the entries written and is at least 1
@@ -1528,19 +1588,22 @@ to a depth of 8 cycles from reset with ABC's BMC, as a quick check.
        either the slot in extraction or has its last pair in the output
        stage, and then its age is within nm + 4
    * - Extraction
-     - The check in extraction is open with its own nm. At least one cycle
+     - The check in extraction is open with its own nm, and the step's
+       registered mode (``cur_minmax``) equals the mode of its slot
+       (``h_busy_mode``). At least one cycle
        is left, and for complete operands the age and the cycles left add up
        to nm + 4. Before its first extraction its message is empty. After
        it, the output stage holds a pair of the same slot or the message is
        open, and the head's LDR is no lower than the pair's and the last
        written LDR
    * - Frontier
-     - Valid bubbles are packed and ordered by sum, then row. Each sits on
-       arrived entries of the current check and holds their sum, and its
-       right and down flags tell whether the next column or row exists, with
-       the successor sums where they do
+     - Valid bubbles are packed and ordered by value, then row. Each sits on
+       arrived entries of the current check and holds their value in the
+       check's mode, and its right and down flags tell whether the next
+       column or row exists, with the successor values where they do
    * - Output stage
-     - The pair is one operand pair of its slot, its duplicate flag agrees
+     - The pair is one operand pair of its slot with its value in the
+       slot's mode, its duplicate flag agrees
        with the emitted set, and a pair that is not the first of its message
        follows an open message no lower than the last written entry
    * - Message being written
@@ -1557,6 +1620,18 @@ one cycle takes at least two steps. The induction of ``ecn:prove`` runs at
 depth 2 steps, and ``ecn:bmc`` runs to 16 steps, which are the 8 cycles it
 covered before the gates. The ASAP7 cell that synthesis places instead of
 the model is not read by the proofs.
+
+Every property and invariant holds in both modes, for any order of modes
+over the checks, including a check that starts in one mode in the cycle in
+which the previous check, in the other mode, takes its last extraction. In
+EMS mode each entry is the saturated sum of one operand pair, and in
+min-max mode the larger LDR of one pair. In both modes the output of a
+check is sorted, distinct and at most nm long, and a check whose operands
+are complete at its start finishes within nm + 4 cycles. The operands need not start at LDR 0, so the proof also covers the
+mode select of the start values, which the unit test cannot see. The proof
+does not show that the entries are the first nm distinct pairs in
+(value, i, j) order, in either mode. That order is checked in simulation
+against the reference (section 4.5).
 
 9.3 Results
 -----------
@@ -1589,12 +1664,14 @@ The results below were measured by the target named in each row on a shared
    * - ``ecn:prove``
      - Pass
      - Unbounded proof by induction of every property and invariant, with
-       the clock gates, 35 s and 56 s in two runs (``make formal-ecn-prove``)
+       the clock gates, 35 s and 56 s in two runs (``make formal-ecn-prove``).
+       With the free mode per check, 45 s
    * - ``ecn:bmc``
      - Pass, bounded
      - No property or invariant fails within 16 steps (8 cycles) of reset,
        511 s and 215 s in two runs (``make formal-ecn-bmc``). The slower run
-       came close to the time-out of 600 s. Before the clock gates, at 8
+       came close to the time-out of 600 s. With the free mode per check,
+       335 s in one run. Before the clock gates, at 8
        steps without ``multiclock``, it took 166 s. Not run in CI, because
        it checks the assertions that ``ecn:prove`` proves unbounded, from
        the same files and script
@@ -1610,7 +1687,15 @@ A step whose pair gate opens only after the first extraction of a check
 is modelled and not read as a free-running one. Before the gates, a step
 without its duplicate filter failed ``ecn:prove`` on ``p_distinct`` and ``ecn:bmc``
 at step 6. A step that allows nm + 5 extractions failed both tasks on the
-invariants ``h_busy_left`` and ``h_busy_age``. A job table that stores the
+invariants ``h_busy_left`` and ``h_busy_age``. Four faults of the min-max
+mode each failed the induction of ``ecn:prove`` and ``ecn:bmc`` at step 3
+or 5: a start value that selects on ``cur_minmax`` in place of
+``next_minmax`` and a successor value that selects on ``next_minmax`` in
+place of ``cur_minmax`` (``h_bubble_right``), a minimum in place of the
+maximum (``h_bubble_down`` and ``h_bubble``), and a mode that is never
+loaded (``h_busy_mode``). The unit test, seed 1 in the simulator, failed
+the last three against the reference, the successor and minimum faults also
+on ``a_minmax_operand``, and passed the first, as section 4.5 explains. A job table that stores the
 slot plus one failed ``rings:jobs`` on ``h_entry``, and a bounded run of the
 same task without the invariants found ``p_record_job`` failing at step 12,
 on the first record written. Earlier, a fetch

@@ -152,12 +152,12 @@ beside each.
 | Random regression with decode and encode jobs, aborts, bus errors and code swaps | every job and codeword checked | seed 3 passes in the simulator and seeds 1 and 2 in Verilator, as CI splits them (seeds 1 and 2 passed in the simulator and seed 3 in Verilator in earlier runs of this release), 18 to 21 codewords per seed, each checked by galois | `make test-top_random`, `make vtest-top_random`, `make vrun-top_random-2` |
 | Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every part | slack ≥ 0 | +68.5 ps (top, on 95f499b), +77.8 ps (VNU lane), +54.7 ps (CNP lane) | `make synth`, `make synth-part-bxb_top` |
 | Every unit alone, ASAP7 slow corner, 2.5 ns, netlist slack with the SDC's port budgets | slack ≥ 0 | +197.5 ps or more in every unit (table below) | `make synth-units` |
-| Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +512.0 ps | `make synth-ecn` |
+| Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +517.2 ps with the min-max mode (+512.0 ps before it) | `make synth-ecn` |
 | Flops behind a clock gate, whole block | | 1,059,244 of 1,207,228 (87.7%) | `make synth` |
 | One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 59,078 | `make synth-part-bxb_cnp_lane` |
 | Mutants, 33 rows | every row killed or proved equivalent, at most two waived | 29 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Ring proofs (fetch and completion rings, and the job table between them) | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
-| Elementary step at GF(16), nm = 4: sorted, distinct, within nm+4 cycles | proved | proved, unbounded (induction), with the step's clock gates | `make formal-ecn-prove` |
+| Elementary step at GF(16), nm = 4, EMS and min-max checks in any order: sorted, distinct, within nm+4 cycles, each entry the value of one pair | proved | proved, unbounded (induction), with the step's clock gates | `make formal-ecn-prove` |
 | RTL line and branch coverage, with every cover point of the test plan | 90% of lines and of branches in every RTL file, every point hit | 99.0% of lines (3,711 of 3,749) and 98.9% of branches (1,163 of 1,176) on commit b347b37; every file at 90% or more (lowest: `bxb_ratemat.sv` 91.0% of lines, `bxb_codetab_enc.sv` 91.7% of branches), `bxb_cnp_ctl.sv`, `bxb_vnu_tags.sv`, `bxb_regs.sv` and `bxb_regs_jobs.sv` at 100%; all 22 cover points hit; 408 lines and branches excluded with their reasons, most of them assertion code under `ifndef SYNTHESIS`, which grew with the checks of this release | `make coverage` in `.ci/run` |
 | CI time, 8 cores | at most 30 minutes | 22 min 14 s (met), passed, on commit b347b37 with nothing else running; 39 min 25 s before the cuts | `.ci/run` |
 | CI time, two CPUs | at most 100 minutes | 78 min 40 s (met), passed, on commit 89de4ab, with cores 2 to 7 loaded by layout runs and other simulations throughout (load average 5 to 33); 104 min 57 s on commit 54017c8 before the unit seed split, and part of the gain is the machine (table below) | `.ci/run` under `taskset -c 0,1` |

@@ -5,7 +5,7 @@
 import argparse
 import os
 import sys
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 import numpy as np
 
@@ -16,7 +16,8 @@ sys.path.insert(0, HERE)
 from bxbmodel import channel, encoder  # noqa: E402
 from bxbmodel.code import read_code  # noqa: E402
 from bxbmodel.job import (FLAG_CRC_EN, FLAG_EARLY_STOP, FLAG_HARQ_IN,  # noqa: E402
-                          FLAG_HARQ_OUT, Job, run_jobs)
+                          FLAG_HARQ_OUT, FLAG_MIN_MAX, Job, run_jobs)
+from bxbmodel.rtl_tables import reset_offsets  # noqa: E402
 from bxbmodel.trace import Trace  # noqa: E402
 from bxbmodel.vectors import write_vectors  # noqa: E402
 
@@ -56,19 +57,13 @@ SETS = [
 ]
 
 
-def offset_table():
-    """Offsets of the generated RTL table, so vectors match the reset values."""
-    from bxbmodel.rtl_tables import read_tables
-    path = os.path.join(ROOT, "rtl", "bxb_offset_table_pkg.sv")
-    table = read_tables(path)["OFFSET_RESET"]
-    return {16: table[0], 64: table[1], 256: table[2]}
-
-
 def build_set(spec, out_dir, trace_frames):
     code = read_code(os.path.join(CASES, spec.code + ".code"))
     m = code.bits_per_symbol
     rm = spec.rate_match or channel.RateMatch()
-    offset = spec.offset if spec.offset is not None else offset_table()[code.q][spec.nm]
+    offset = spec.offset
+    if offset is None:
+        offset = reset_offsets(bool(spec.flags & FLAG_MIN_MAX))[code.q][spec.nm]
     job = Job(spec.nm, spec.iter_max, spec.flags, offset, rm)
     rng = np.random.default_rng(spec.seed)
     info = channel.random_info(rng, spec.frames, code.k, m, rm, bool(spec.flags & FLAG_CRC_EN))
@@ -96,7 +91,7 @@ def build_set(spec, out_dir, trace_frames):
     write_vectors(path, code, job, np.arange(spec.frames), streams, soft_in, outcomes)
     ok = sum(o.status == 0 for o in outcomes)
     iters = [o.iterations for o in outcomes]
-    print(f"{spec.name:20s} {spec.code:22s} nm={spec.nm:2d} offset={offset:2d} "
+    print(f"{spec.name:24s} {spec.code:22s} nm={spec.nm:2d} offset={offset:2d} "
           f"frames={spec.frames} ok={ok} iterations={iters}")
 
 
@@ -105,11 +100,15 @@ def main():
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "model", "vectors"))
     parser.add_argument("--trace-frames", type=int, default=2)
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--min-max", action="store_true",
+                        help="decode the sets as min-max jobs, named <set>_mm")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     for spec in SETS:
         if args.only and spec.name not in args.only:
             continue
+        if args.min_max:
+            spec = replace(spec, name=spec.name + "_mm", flags=spec.flags | FLAG_MIN_MAX)
         build_set(spec, args.out, args.trace_frames)
 
 

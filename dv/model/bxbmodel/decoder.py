@@ -16,9 +16,13 @@ class Result:
 
 
 class Decoder:
-    """Layered EMS decoder of one code for one nm, offset and number format."""
+    """Layered decoder of one code for one nm, offset, number format and mode.
 
-    def __init__(self, code, nm, offset, fixed=True, iter_max=10, early_stop=True):
+    With min_max set the check nodes are min-max and offset is offset_mm.
+    """
+
+    def __init__(self, code, nm, offset, fixed=True, iter_max=10, early_stop=True,
+                 min_max=False):
         if not 4 <= nm <= 32 or nm > code.q:
             raise ValueError(f"nm {nm} outside 4..min(32, q)")
         if not 1 <= iter_max <= 32:
@@ -27,7 +31,7 @@ class Decoder:
         self.nm = nm
         self.iter_max = iter_max
         self.early_stop = early_stop
-        self.arith = ems.Arithmetic(fixed, code.q, offset)
+        self.arith = ems.Arithmetic(fixed, code.q, offset, min_max)
         self.block_index = {id(b): i for i, b in enumerate(code.blocks)}
         self.slot = {}
         for col in code.cols:

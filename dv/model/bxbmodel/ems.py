@@ -1,5 +1,5 @@
 # ============================================================================
-# ems.py : layered EMS decoder, bit-exact fixed point and floating point
+# ems.py : EMS and min-max node arithmetic, fixed and floating point
 # ============================================================================
 
 import numpy as np
@@ -12,17 +12,19 @@ INF_FIXED = 1 << 20
 # Number formats
 # ----------------------------------------------------------------------------
 class Arithmetic:
-    """Saturation, Lq and gamma for one number format.
+    """Saturation, Lq, pair value and gamma for one number format and mode.
 
     The fixed format is the decoder's: integers in units of 0.5, LDRs
     saturated at 31. The float format keeps the same unit with no rounding
     and no saturation, so the two decoders take the same channel values.
+    In min-max mode the offset is offset_mm.
     """
 
-    def __init__(self, fixed, q, offset):
+    def __init__(self, fixed, q, offset, min_max=False):
         self.fixed = fixed
         self.q = q
         self.offset = offset
+        self.min_max = min_max
         self.dtype = np.int32 if fixed else np.float64
         self.inf = INF_FIXED if fixed else np.inf
         k = np.arange(256)
@@ -37,10 +39,19 @@ class Arithmetic:
             return np.minimum(value, LDR_MAX)
         return value
 
+    def pair_value(self, a_ldr, b_ldr):
+        if self.min_max:
+            return np.maximum(a_ldr, b_ldr)
+        return a_ldr + b_ldr
+
     def gamma(self, ldr, count):
         """gamma of messages (B x nm entries, B counts); absent messages give 0."""
         last = np.take_along_axis(ldr, np.maximum(count - 1, 0)[:, None], axis=1)[:, 0]
-        value = self.sat(last + np.maximum(self.lq[np.clip(self.q - count, 0, 255)] - self.offset, 0))
+        if self.min_max:
+            value = self.sat(last + self.offset)
+        else:
+            value = self.sat(last + np.maximum(self.lq[np.clip(self.q - count, 0, 255)]
+                                               - self.offset, 0))
         value = np.where(count >= self.q, LDR_MAX, value)
         value = np.where(count == 0, 0, value)
         return value.astype(self.dtype)
@@ -121,7 +132,11 @@ _pair_cache = {}
 
 
 def _pairs(nm):
-    """(i, j) pairs that can fall in the first nm + 4 of (sum, i, j) order."""
+    """(i, j) pairs that can fall in the first nm + 4 of (value, i, j) order.
+
+    Every pair (i', j') with i' <= i and j' <= j comes no later than (i, j),
+    for the sum and the max alike, because both are monotone in i and j.
+    """
     if nm not in _pair_cache:
         limit = nm + 4
         pairs = [(i, j) for i in range(nm) for j in range(nm)
@@ -136,11 +151,11 @@ def ecn(a_sym, a_ldr, a_cnt, b_sym, b_ldr, b_cnt, nm, arith):
     """ECN(A, B) of section 7 over a batch; returns sym, ldr, count."""
     rows, cols = _pairs(nm)
     limit = nm + 4
-    sums = a_ldr[:, rows] + b_ldr[:, cols]
+    values = arith.pair_value(a_ldr[:, rows], b_ldr[:, cols])
     valid = (rows[None, :] < a_cnt[:, None]) & (cols[None, :] < b_cnt[:, None])
-    sums = np.where(valid, sums, arith.inf)
-    order = np.argsort(sums, axis=1, kind="stable")[:, :limit]
-    taken_sum = np.take_along_axis(sums, order, axis=1)
+    values = np.where(valid, values, arith.inf)
+    order = np.argsort(values, axis=1, kind="stable")[:, :limit]
+    taken_value = np.take_along_axis(values, order, axis=1)
     taken_valid = np.take_along_axis(valid, order, axis=1)
     taken_sym = a_sym[np.arange(len(a_sym))[:, None], rows[order]] ^ \
         b_sym[np.arange(len(b_sym))[:, None], cols[order]]
@@ -153,7 +168,7 @@ def ecn(a_sym, a_ldr, a_cnt, b_sym, b_ldr, b_cnt, nm, arith):
     count = keep.sum(axis=1)
     pick = np.argsort(~keep, axis=1, kind="stable")[:, :nm]
     out_sym = np.take_along_axis(taken_sym, pick, axis=1)
-    out_ldr = arith.sat(np.take_along_axis(taken_sum, pick, axis=1))
+    out_ldr = arith.sat(np.take_along_axis(taken_value, pick, axis=1))
     live = np.arange(nm)[None, :] < count[:, None]
     out_sym = np.where(live, out_sym, 0)
     out_ldr = np.where(live, out_ldr, LDR_MAX if arith.fixed else np.inf)

@@ -12,6 +12,7 @@ FLAG_EARLY_STOP = 0x1
 FLAG_CRC_EN = 0x2
 FLAG_HARQ_IN = 0x4
 FLAG_HARQ_OUT = 0x8
+FLAG_MIN_MAX = 0x10
 
 STATUS_OK = 0
 STATUS_DECODE_FAIL = 1
@@ -23,11 +24,16 @@ CPL_CRC_OK = 0x2
 
 @dataclass
 class Job:
+    """One decode descriptor. offset is offset_mm when FLAG_MIN_MAX is set."""
     nm: int
     iter_max: int
     flags: int = FLAG_EARLY_STOP
     offset: int = 0
     rate_match: channel.RateMatch = dc_field(default_factory=channel.RateMatch)
+
+    @property
+    def min_max(self):
+        return bool(self.flags & FLAG_MIN_MAX)
 
 
 @dataclass
@@ -61,7 +67,7 @@ def run_jobs(code, job, streams, soft_in=None, trace=None):
         softs.append(s)
     hard, mags, forced_all = channel.channel_record(code, np.array(values), forced)
     decoder = Decoder(code, job.nm, job.offset, fixed=True, iter_max=job.iter_max,
-                      early_stop=bool(job.flags & FLAG_EARLY_STOP))
+                      early_stop=bool(job.flags & FLAG_EARLY_STOP), min_max=job.min_max)
     result = decoder.decode(hard, mags, forced_all, trace=trace)
 
     crc_ok = channel.crc_matches(result.decisions, code.k, code.bits_per_symbol)

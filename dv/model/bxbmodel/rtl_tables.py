@@ -1,7 +1,12 @@
 # ============================================================================
 # rtl_tables.py : reads constant tables out of SystemVerilog packages
 # ============================================================================
+import os
 import re
+
+OFFSET_PACKAGE = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", "..",
+                                              "rtl", "bxb_offset_table_pkg.sv"))
+FIELDS = (16, 64, 256)
 
 _PARAM = re.compile(r"localparam\s+logic\s*\[[^\]]*\]\s*(\w+)\s*(\[[^=]*\])\s*=\s*'\{(.*?)\};",
                     re.S)
@@ -41,3 +46,12 @@ def _parse_body(body):
 def read_tables(path):
     text = open(path).read()
     return {name: _parse_body(body) for name, _, body in _PARAM.findall(text)}
+
+
+def reset_offsets(min_max=False, path=OFFSET_PACKAGE):
+    """Reset offsets of one bank as {q: values by nm}; min_max picks OFFSET_MM_RESET."""
+    name = "OFFSET_MM_RESET" if min_max else "OFFSET_RESET"
+    tables = read_tables(path)
+    if name not in tables:
+        raise KeyError(f"{path} holds no {name}")
+    return dict(zip(FIELDS, tables[name]))

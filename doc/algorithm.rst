@@ -177,9 +177,18 @@ told apart. The package header marks the neighbours that are resolved.
 ------------------------
 
 The reset values of the min-max offset table are chosen by the same sweep,
-codes, chains and rules as in section 4.1, run in min-max mode
-(``dv/model/offset_sweep.py --min-max``), and written to the same generated
-package as its second bank with their own sweep points in the header.
+codes, seeds, chains and rules as in section 4.1, run in min-max mode
+(``dv/model/offset_sweep.py --min-max``). The chains start from their own
+Eb/N0 and offset, because offset_mm replaces the Lq term as well as the
+offset and so lies higher at small nm. The header of the generated package
+gives these starting values, the rule and every sweep point of each bank, and
+states where a bank comes from a sweep with fewer frames than section 4.1
+gives or where a chosen value is 15, the top of the range.
+
+The sweep points of both banks are kept in ``dv/model/offset_points.json``,
+from which the generator writes the package. A sweep in one mode replaces
+the points of its own bank only, so the other bank and its header lines are
+written again unchanged.
 
 5 Variable-node update
 ======================
@@ -270,10 +279,12 @@ with "value" for "sum": the pairs are taken in ascending order of
 (value, i, j), at most nm + 4 of them, duplicates are dropped, and an output
 entry is (symbol, value). The value is non-decreasing along every row and
 column of the pair matrix, as the sum is, so the same frontier produces this
-order. Ties are far more frequent than in EMS: every set of pairs at or below
-a value is a rectangle of the matrix, and the (i, j) order takes the rows of
-a tied rectangle top to bottom. The first output entry is (A.sym[0] XOR
-B.sym[0], 0), so a min-max message keeps every invariant of section 4.
+order, and a pair outside (i + 1)(j + 1) ≤ nm + 4 is never taken. Ties are
+far more frequent than in EMS. The pairs at or below a value form a rectangle
+of the matrix, so the pairs tied at one value are that rectangle less the
+rectangle below the value, and the (i, j) order takes them row by row, top to
+bottom. The first output entry is (A.sym[0] XOR B.sym[0], 0), so a min-max
+message keeps every invariant of section 4.
 
 The check-node update (section 8), the variable-node update (section 5), the
 decision (section 9) and the schedule are the same in both modes, with

@@ -98,6 +98,105 @@
 //
 // Indexed OFFSET_RESET[f][nm] with f = 0 GF(16), 1 GF(64), 2 GF(256) and
 // nm = 0 to 32. Entries with nm below 4 or above q are 0 and never used.
+//
+// ----------------------------------------------------------------------------
+// OFFSET_MM_RESET holds offset_mm(q, nm) of min-max check nodes, chosen by
+// offset_sweep.py --min-max with the same codes, seeds and rule in min-max
+// mode and the same index as OFFSET_RESET. Every field and every nm from 4 to
+// min(32, q), 10 iterations, early stop. nm is swept in chains, each point
+// starting from the Eb/N0 and offset chosen for the nm before it. Eb/N0: 100
+// search frames at the starting offset, in steps of 0.25 dB (halved after a
+// reversal), until FER lies between 0.005 and 0.02. Offsets: the same 200
+// frames for every offset of one (q, nm). The starting offset and its
+// neighbours are decoded, then neighbours of the best until both are decoded.
+// Best: fewest frame errors, then fewest symbol errors, then the smaller
+// offset. Where the best FER falls outside 0.0025 to 0.04, and the best is not
+// the starting offset, Eb/N0 is searched again at the best offset and the
+// offsets are decoded again, at most 2 times. Resolution: with b and c the
+// frames that only the best and only the neighbour fail, the best is resolved
+// from the neighbour when c - b >= 2 sqrt(b + c). At FER 1e-2 this resolves a
+// FER difference of about 0.0200. This bank comes from a reduced sweep, with
+// fewer frames than the 250 search frames and 500 frames per offset of the
+// full sweep.
+// GF(16): gf16_z32_n384, seed base 1601, nm 4 from 3.00 dB offset 4, nm 11 from 2.75 dB offset 2.
+// GF(64): ref_gf64_n384, seed base 6401, nm 4 from 2.75 dB offset 7, nm 16 from 1.75 dB offset 3.
+// GF(256): gf256_z16_n128, seed base 25601, nm 4 from 3.00 dB offset 7, nm 16 from 2.00 dB offset 5.
+//
+// Sweep points: Eb/N0, frame errors at offset - 1, offset and offset + 1, and
+// r where the chosen offset is resolved from a neighbour.
+//
+//   q    nm  Eb/N0   offset  errors          resolved
+//   16   4    3.750  2          3    0    0  --
+//   16   5    3.500  2          3    2    2  --
+//   16   6    3.375  1          3    1    1  --
+//   16   7    2.812  3          6    6    7  --
+//   16   8    2.688  3         10    9   11  --
+//   16   9    2.688  3          5    4    9  --
+//   16   10   2.938  3          3    3    4  --
+//   16   11   2.750  3          7    6    9  --
+//   16   12   2.750  3          3    2    3  --
+//   16   13   3.000  2          3    2    2  --
+//   16   14   3.000  1          4    3    3  --
+//   16   15   2.750  3          5    5    5  --
+//   16   16   3.000  0          -    4    4  --
+//   64   4    2.750  7          2    1    5  -r
+//   64   5    2.625  5          2    0    1  --
+//   64   6    2.250  5          7    3   10  rr
+//   64   7    2.250  4          6    3    6  --
+//   64   8    2.219  4          7    1    1  r-
+//   64   9    2.219  4          4    2    2  --
+//   64   10   2.219  5          1    1    4  --
+//   64   11   2.125  4          3    2    2  --
+//   64   12   2.125  4          2    1    2  --
+//   64   13   2.000  4          5    4    4  --
+//   64   14   1.984  3         11    2    3  r-
+//   64   15   1.984  3          9    4    5  r-
+//   64   16   1.938  3         19   10   15  r-
+//   64   17   1.875  3         10    7   11  -r
+//   64   18   1.875  3         16   10   14  rr
+//   64   19   2.000  3          3    2    2  --
+//   64   20   2.000  3          3    2    2  --
+//   64   21   2.000  3          4    1    3  --
+//   64   22   2.000  3          5    4    7  --
+//   64   23   1.875  3          5    3    6  --
+//   64   24   2.000  2         12    2    3  r-
+//   64   25   1.938  3          8    4    8  r-
+//   64   26   1.938  2         10    4    6  r-
+//   64   27   1.938  3          6    3    6  --
+//   64   28   2.062  2          3    1    1  --
+//   64   29   2.062  2          2    1    1  --
+//   64   30   2.062  3          2    2    3  --
+//   64   31   1.938  2          8    5    5  --
+//   64   32   1.938  2          5    3    4  --
+//   256  4    3.062  8          1    1    1  --
+//   256  5    2.812  8          6    4    4  --
+//   256  6    2.625  7          4    2    4  --
+//   256  7    2.500  8          6    5   11  -r
+//   256  8    2.625  6          1    0    0  --
+//   256  9    2.375  6          7    6    6  --
+//   256  10   2.234  5         16    8    8  r-
+//   256  11   2.359  5         10    6    6  r-
+//   256  12   2.359  6          1    0    2  --
+//   256  13   2.359  6          3    3    5  --
+//   256  14   2.359  5          1    0    1  --
+//   256  15   2.297  7          3    3   10  -r
+//   256  16   2.156  5          4    4    5  --
+//   256  17   2.156  5          4    3    4  --
+//   256  18   2.156  5          3    1    3  --
+//   256  19   2.031  5          6    6   13  -r
+//   256  20   2.219  4          2    1    1  --
+//   256  21   2.156  4          4    2    3  --
+//   256  22   2.156  5          2    2    7  -r
+//   256  23   2.062  5          3    1    7  -r
+//   256  24   2.062  5          3    3    4  --
+//   256  25   2.062  5          1    1    5  -r
+//   256  26   2.062  5          1    0    5  -r
+//   256  27   2.188  5          1    0    5  -r
+//   256  28   2.000  4          5    3    4  --
+//   256  29   2.062  4          3    1    2  --
+//   256  30   2.062  4          5    2    3  --
+//   256  31   2.000  4          5    5    6  --
+//   256  32   2.000  4          5    3    4  --
 
 package bxb_offset_table_pkg;
 
@@ -106,6 +205,11 @@ package bxb_offset_table_pkg;
       '{4'd0, 4'd0, 4'd0, 4'd0, 4'd1, 4'd0, 4'd0, 4'd2, 4'd2, 4'd4, 4'd3, 4'd5, 4'd3, 4'd0, 4'd0, 4'd2, 4'd4, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0},
       '{4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd2, 4'd4, 4'd4, 4'd4, 4'd5, 4'd5, 4'd5, 4'd5, 4'd5, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd6, 4'd7, 4'd5, 4'd6, 4'd8, 4'd8, 4'd8, 4'd8, 4'd8},
       '{4'd0, 4'd0, 4'd0, 4'd0, 4'd3, 4'd4, 4'd3, 4'd4, 4'd5, 4'd6, 4'd6, 4'd6, 4'd6, 4'd5, 4'd7, 4'd7, 4'd7, 4'd7, 4'd7, 4'd7, 4'd7, 4'd8, 4'd8, 4'd8, 4'd8, 4'd8, 4'd8, 4'd8, 4'd8, 4'd9, 4'd8, 4'd8, 4'd9}
+  };
+  localparam logic [3:0] OFFSET_MM_RESET[3][33] = '{
+      '{4'd0, 4'd0, 4'd0, 4'd0, 4'd2, 4'd2, 4'd1, 4'd3, 4'd3, 4'd3, 4'd3, 4'd3, 4'd3, 4'd2, 4'd1, 4'd3, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0},
+      '{4'd0, 4'd0, 4'd0, 4'd0, 4'd7, 4'd5, 4'd5, 4'd4, 4'd4, 4'd4, 4'd5, 4'd4, 4'd4, 4'd4, 4'd3, 4'd3, 4'd3, 4'd3, 4'd3, 4'd3, 4'd3, 4'd3, 4'd3, 4'd3, 4'd2, 4'd3, 4'd2, 4'd3, 4'd2, 4'd2, 4'd3, 4'd2, 4'd2},
+      '{4'd0, 4'd0, 4'd0, 4'd0, 4'd8, 4'd8, 4'd7, 4'd8, 4'd6, 4'd6, 4'd5, 4'd5, 4'd6, 4'd6, 4'd5, 4'd7, 4'd5, 4'd5, 4'd5, 4'd5, 4'd4, 4'd4, 4'd5, 4'd5, 4'd5, 4'd5, 4'd5, 4'd5, 4'd4, 4'd4, 4'd4, 4'd4, 4'd4}
   };
   // verilog_format: on
 

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# offset_sweep.py : picks offset(q, nm) and writes the RTL reset table
+# offset_sweep.py : picks offset(q, nm) and writes the RTL reset tables
 # ============================================================================
 import argparse
 import concurrent.futures
@@ -39,8 +39,19 @@ CHAINS = (
     (256, range(4, 16),  3.00, 0),
     (256, range(16, 33), 2.00, 6),
 )
+CHAINS_MIN_MAX = (
+    (16,  range(4, 11),  3.00, 4),
+    (16,  range(11, 17), 2.75, 2),
+    (64,  range(4, 16),  2.75, 7),
+    (64,  range(16, 33), 1.75, 3),
+    (256, range(4, 16),  3.00, 7),
+    (256, range(16, 33), 2.00, 5),
+)
 ITERATIONS = 10
 OFFSETS = range(16)
+FULL_FRAMES = 500
+FULL_SEARCH_FRAMES = 250
+POINTS = os.path.join(HERE, "offset_points.json")
 CHUNK = 100
 ROUNDS = 2
 
@@ -66,7 +77,7 @@ def code_of(q):
     return _CODES[q]
 
 
-def decode_chunk(q, nm, offset, ebn0, seed, chunk, count):
+def decode_chunk(q, nm, offset, ebn0, seed, chunk, count, min_max=False):
     """Per-frame failure flags and symbol errors of one chunk of frames.
 
     The frames depend only on (Eb/N0, seed, chunk), so every offset decodes
@@ -75,7 +86,8 @@ def decode_chunk(q, nm, offset, ebn0, seed, chunk, count):
     code = code_of(q)
     words, _, quant = make_frames(code, ebn0, seed, chunk, count)
     hard, mags, forced = channel.channel_record(code, quant, np.zeros(code.n, dtype=bool))
-    result = Decoder(code, nm, offset, iter_max=ITERATIONS).decode(hard, mags, forced)
+    result = Decoder(code, nm, offset, iter_max=ITERATIONS, min_max=min_max).decode(
+        hard, mags, forced)
     wrong = result.decisions != words
     return wrong.any(axis=1), wrong.sum(axis=1), result.iterations
 
@@ -108,20 +120,22 @@ def paired(best, other):
     return only_best, only_other, resolved
 
 
-def run_offsets(pool, q, nm, offsets, ebn0, seed, frames):
+def run_offsets(pool, q, nm, offsets, ebn0, seed, frames, min_max=False):
     chunks = [(c, min(CHUNK, frames - c * CHUNK)) for c in range((frames + CHUNK - 1) // CHUNK)]
-    futures = {off: [pool.submit(decode_chunk, q, nm, off, ebn0, seed, c, n) for c, n in chunks]
+    futures = {off: [pool.submit(decode_chunk, q, nm, off, ebn0, seed, c, n, min_max)
+                     for c, n in chunks]
                for off in offsets}
     return {off: Outcome(off, [f.result() for f in futs]) for off, futs in futures.items()}
 
 
-def search_ebn0(pool, q, nm, offset, start, frames, log):
+def search_ebn0(pool, q, nm, offset, start, frames, log, min_max=False):
     """Eb/N0 on a 0.25 dB grid, halved after a reversal, near FER 1e-2."""
     seed = SETUP[q][1] * 100 + nm
     tried = {}
     ebn0, step = start, SEARCH_STEP
     for _ in range(SEARCH_TRIES):
-        errors = run_offsets(pool, q, nm, [offset], ebn0, seed, frames)[offset].frame_errors
+        errors = run_offsets(pool, q, nm, [offset], ebn0, seed, frames,
+                             min_max)[offset].frame_errors
         tried[ebn0] = errors
         log(f"search  q={q:3d} nm={nm:2d} Eb/N0 {ebn0:6.3f} offset {offset:2d} "
             f"errors {errors:3d}/{frames}")
@@ -136,13 +150,13 @@ def search_ebn0(pool, q, nm, offset, start, frames, log):
     return min(tried, key=lambda e: abs(math.log((tried[e] + 0.5) / (TARGET_FER * frames))))
 
 
-def local_search(pool, q, nm, ebn0, offset_start, frames):
+def local_search(pool, q, nm, ebn0, offset_start, frames, min_max=False):
     """Offsets around the start until the best has both neighbours decoded."""
     seed = SETUP[q][1] * 100 + 50 + nm
     outcomes = {}
     wanted = {o for o in (offset_start - 1, offset_start, offset_start + 1) if o in OFFSETS}
     while wanted:
-        outcomes.update(run_offsets(pool, q, nm, sorted(wanted), ebn0, seed, frames))
+        outcomes.update(run_offsets(pool, q, nm, sorted(wanted), ebn0, seed, frames, min_max))
         best = min(outcomes.values(), key=Outcome.key)
         wanted = {o for o in (best.offset - 1, best.offset + 1)
                   if o in OFFSETS and o not in outcomes}
@@ -152,8 +166,8 @@ def local_search(pool, q, nm, ebn0, offset_start, frames):
 def sweep_point(pool, q, nm, ebn0_start, offset_start, args, log):
     ebn0, offset = ebn0_start, offset_start
     for attempt in range(ROUNDS):
-        ebn0 = search_ebn0(pool, q, nm, offset, ebn0, args.search_frames, log)
-        outcomes, best = local_search(pool, q, nm, ebn0, offset, args.frames)
+        ebn0 = search_ebn0(pool, q, nm, offset, ebn0, args.search_frames, log, args.min_max)
+        outcomes, best = local_search(pool, q, nm, ebn0, offset, args.frames, args.min_max)
         if ACCEPT_LOW * args.frames <= best.frame_errors <= ACCEPT_HIGH * args.frames:
             break
         if best.offset == offset:
@@ -177,9 +191,9 @@ def chain(pool, q, nm_order, ebn0, offset, args, log, results):
         ebn0, offset = row["ebn0"], row["offset"]
 
 
-def chains_for(fields, nm_list):
+def chains_for(fields, nm_list, min_max=False):
     out = []
-    for q, order, ebn0, offset in CHAINS:
+    for q, order, ebn0, offset in (CHAINS_MIN_MAX if min_max else CHAINS):
         part = [nm for nm in order if nm in nm_list and nm <= q]
         if q in fields and part:
             out.append((q, part, ebn0, offset))
@@ -194,14 +208,35 @@ def resolution(frames):
     return 2.0 * math.sqrt(2.0 * TARGET_FER * frames) / frames
 
 
-def write_package(path, rows, frames, search_frames):
+def bank_record(rows, frames, search_frames, chains):
+    return {"frames": frames, "search_frames": search_frames,
+            "chains": [[q, order[0], ebn0, offset] for q, order, ebn0, offset in chains],
+            "rows": rows}
+
+
+def load_points(path=POINTS):
+    with open(path) as handle:
+        return json.load(handle)
+
+
+def save_points(points, path=POINTS):
+    with open(path, "w") as handle:
+        json.dump(points, handle, indent=1)
+        handle.write("\n")
+
+
+def bank_table(bank):
     fields = list(SETUP)
-    table = {(fields.index(r["q"]), r["nm"]): r["offset"] for r in rows}
+    table = {(fields.index(r["q"]), r["nm"]): r["offset"] for r in bank["rows"]}
     missing = [(q, nm) for q in fields for nm in range(4, min(32, q) + 1)
                if (fields.index(q), nm) not in table]
     if missing:
         raise ValueError(f"sweep misses {missing}")
+    return table
 
+
+def rule_text(bank):
+    frames, search_frames = bank["frames"], bank["search_frames"]
     rule = [
         f"Every field and every nm from 4 to min(32, q), {ITERATIONS} iterations, early stop.",
         "nm is swept in chains, each point starting from the Eb/N0 and offset chosen for",
@@ -220,17 +255,18 @@ def write_package(path, rows, frames, search_frames):
         "fail, the best is resolved from the neighbour when c - b >= 2 sqrt(b + c).",
         f"At FER 1e-2 this resolves a FER difference of about {resolution(frames):.4f}.",
     ]
-    lines = [
-        "// " + "=" * 76,
-        "// bxb_offset_table_pkg.sv : offset reset values, generated",
-        "// " + "=" * 76,
-        "",
-        "// Generated by dv/model/offset_sweep.py; do not edit by hand.",
-    ]
-    lines += ["// " + line for line in textwrap.wrap(" ".join(rule), 76)]
+    if frames < FULL_FRAMES or search_frames < FULL_SEARCH_FRAMES:
+        rule.append(f"This bank comes from a reduced sweep, with fewer frames than the "
+                    f"{FULL_SEARCH_FRAMES} search frames and {FULL_FRAMES} frames per offset "
+                    f"of the full sweep.")
+    return rule
+
+
+def bank_lines(bank):
+    lines = []
     for q, (name, seed) in SETUP.items():
-        starts = ", ".join(f"nm {order[0]} from {ebn0:.2f} dB offset {offset}"
-                           for qq, order, ebn0, offset in CHAINS if qq == q)
+        starts = ", ".join(f"nm {first} from {ebn0:.2f} dB offset {offset}"
+                           for qq, first, ebn0, offset in bank["chains"] if qq == q)
         lines.append(f"// GF({q}): {name[:-5]}, seed base {seed}, {starts}.")
     lines += [
         "//",
@@ -239,30 +275,63 @@ def write_package(path, rows, frames, search_frames):
         "//",
         "//   q    nm  Eb/N0   offset  errors          resolved",
     ]
-    for r in sorted(rows, key=lambda r: (r["q"], r["nm"])):
+    rows = sorted(bank["rows"], key=lambda r: (r["q"], r["nm"]))
+    for r in rows:
         tried = {int(k): v for k, v in r["tried"].items()}
         counts = " ".join(f"{tried[o][0]:4d}" if o in tried else "   -"
                           for o in (r["offset"] - 1, r["offset"], r["offset"] + 1))
-        marks = "".join("r" if r.get(side, (0, 0, False))[2] else "-"
+        marks = "".join("r" if (r.get(side) or (0, 0, False))[2] else "-"
                         for side in ("below", "above"))
         lines.append(f"//   {r['q']:<4d} {r['nm']:<3d} {r['ebn0']:6.3f}  {r['offset']:<6d}  "
                      f"{counts}  {marks}")
+    top = [f"GF({r['q']}) nm {r['nm']}" for r in rows if r["offset"] == OFFSETS[-1]]
+    if top:
+        text = (f"The chosen offset is {OFFSETS[-1]}, the top of the range, so the best "
+                f"value may lie above it, at: {', '.join(top)}.")
+        lines += ["//"] + ["// " + line for line in textwrap.wrap(text, 76)]
+    return lines
+
+
+def write_package(path, points):
+    ems, min_max = points["ems"], points["min_max"]
+    tables = {"OFFSET_RESET": bank_table(ems), "OFFSET_MM_RESET": bank_table(min_max)}
+
+    lines = [
+        "// " + "=" * 76,
+        "// bxb_offset_table_pkg.sv : offset reset values, generated",
+        "// " + "=" * 76,
+        "",
+        "// Generated by dv/model/offset_sweep.py; do not edit by hand.",
+    ]
+    lines += ["// " + line for line in textwrap.wrap(" ".join(rule_text(ems)), 76)]
+    lines += bank_lines(ems)
     lines += [
         "//",
         "// Indexed OFFSET_RESET[f][nm] with f = 0 GF(16), 1 GF(64), 2 GF(256) and",
         "// nm = 0 to 32. Entries with nm below 4 or above q are 0 and never used.",
+        "//",
+        "// " + "-" * 76,
+    ]
+    mm_rule = ["OFFSET_MM_RESET holds offset_mm(q, nm) of min-max check nodes, chosen",
+               "by offset_sweep.py --min-max with the same codes, seeds and rule in",
+               "min-max mode and the same index as OFFSET_RESET."] + rule_text(min_max)
+    lines += ["// " + line for line in textwrap.wrap(" ".join(mm_rule), 76)]
+    lines += bank_lines(min_max)
+    lines += [
         "",
         "package bxb_offset_table_pkg;",
         "",
         "  // verilog_format: off",
-        "  localparam logic [3:0] OFFSET_RESET[3][33] = '{",
     ]
-    body = []
-    for f in range(3):
-        values = [table.get((f, nm), 0) for nm in range(33)]
-        body.append("      '{" + ", ".join(f"4'd{v}" for v in values) + "}")
-    lines.append(",\n".join(body))
-    lines += ["  };", "  // verilog_format: on", "", "endpackage", ""]
+    for name, table in tables.items():
+        lines.append(f"  localparam logic [3:0] {name}[3][33] = '{{")
+        body = []
+        for f in range(3):
+            values = [table.get((f, nm), 0) for nm in range(33)]
+            body.append("      '{" + ", ".join(f"4'd{v}" for v in values) + "}")
+        lines.append(",\n".join(body))
+        lines.append("  };")
+    lines += ["  // verilog_format: on", "", "endpackage", ""]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
 
@@ -272,14 +341,22 @@ def write_package(path, rows, frames, search_frames):
 # ----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser(description="offset sweep over the fixed-point model")
-    parser.add_argument("--frames", type=int, default=500, help="frames per offset")
-    parser.add_argument("--search-frames", type=int, default=250)
+    parser.add_argument("--min-max", action="store_true", help="sweep offset_mm")
+    parser.add_argument("--frames", type=int, default=FULL_FRAMES, help="frames per offset")
+    parser.add_argument("--search-frames", type=int, default=FULL_SEARCH_FRAMES)
     parser.add_argument("--workers", type=int, default=4)
     parser.add_argument("--fields", type=int, nargs="+", default=list(SETUP))
     parser.add_argument("--nm", type=int, nargs="+", default=list(range(4, 33)))
     parser.add_argument("--results", default=None, help="JSON rows of every point")
+    parser.add_argument("--points", default=POINTS, help="sweep points of both banks")
+    parser.add_argument("--write-only", action="store_true",
+                        help="write the package from --points without sweeping")
     parser.add_argument("--out", default=os.path.join(ROOT, "rtl", "bxb_offset_table_pkg.sv"))
     args = parser.parse_args()
+
+    if args.write_only:
+        write_package(args.out, load_points(args.points))
+        return 0
 
     lock = threading.Lock()
     start = time.time()
@@ -289,8 +366,8 @@ def main():
             print(f"{time.time() - start:7.0f} s  {text}", flush=True)
 
     rows = []
+    plan = chains_for(args.fields, args.nm, args.min_max)
     with concurrent.futures.ProcessPoolExecutor(args.workers) as pool:
-        plan = chains_for(args.fields, args.nm)
         with concurrent.futures.ThreadPoolExecutor(len(plan)) as threads:
             jobs = [threads.submit(chain, pool, *item, args, log, rows) for item in plan]
             for job in jobs:
@@ -302,9 +379,15 @@ def main():
             json.dump(rows, handle, indent=1)
     full = all((q, nm) in {(r["q"], r["nm"]) for r in rows}
                for q in SETUP for nm in range(4, min(32, q) + 1))
+    log(f"sweep of {len(rows)} points took {time.time() - start:.0f} s")
     if full:
-        write_package(args.out, rows, args.frames, args.search_frames)
-        log(f"wrote {args.out}")
+        points = load_points(args.points)
+        points["min_max" if args.min_max else "ems"] = bank_record(
+            rows, args.frames, args.search_frames,
+            CHAINS_MIN_MAX if args.min_max else CHAINS)
+        save_points(points, args.points)
+        write_package(args.out, points)
+        log(f"wrote {args.points} and {args.out}")
     else:
         log("partial sweep, package not written")
     return 0

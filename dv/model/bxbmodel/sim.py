@@ -14,6 +14,14 @@ from .decoder import Decoder
 
 CHUNK = 100
 
+# Layered decoder kinds: fixed point, min-max
+DECODERS = {
+    "fixed":        (True,  False),
+    "float":        (False, False),
+    "fixed-minmax": (True,  True),
+    "float-minmax": (False, True),
+}
+
 
 @dataclass
 class Point:
@@ -51,11 +59,11 @@ def _run_chunk(args):
         decisions, iterations, success = SumProduct(code, iter_max).decode(
             channel_metric(code.gf, hard, mags))
     else:
-        fixed = decoder_kind == "fixed"
+        fixed, min_max = DECODERS[decoder_kind]
         hard, mags, forced = channel.channel_record(code, quant if fixed else real,
                                                     no_force, fixed=fixed)
-        result = Decoder(code, nm, offset, fixed=fixed, iter_max=iter_max).decode(
-            hard, mags, forced)
+        result = Decoder(code, nm, offset, fixed=fixed, iter_max=iter_max,
+                         min_max=min_max).decode(hard, mags, forced)
         decisions, iterations, success = result.decisions, result.iterations, result.success
     wrong = (decisions != words).any(axis=1)
     return int(wrong.sum()), int((wrong & success).sum()), int(iterations.sum())

@@ -108,8 +108,9 @@ def test_rtl_lq_table():
     assert (tables["LQ"][1], tables["LQ"][63], tables["LQ"][255]) == (0, 8, 11)
 
 
-def test_offset_table_shape_and_range():
-    table = read_tables(os.path.join(ROOT, "rtl", "bxb_offset_table_pkg.sv"))["OFFSET_RESET"]
+@pytest.mark.parametrize("name", ["OFFSET_RESET", "OFFSET_MM_RESET"])
+def test_offset_table_shape_and_range(name):
+    table = read_tables(os.path.join(ROOT, "rtl", "bxb_offset_table_pkg.sv"))[name]
     assert len(table) == 3 and all(len(row) == 33 for row in table)
     for f, q in enumerate((16, 64, 256)):
         for nm in range(33):

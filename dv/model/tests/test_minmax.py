@@ -2,16 +2,18 @@
 # test_minmax.py : min-max check nodes, gamma_mm and min-max jobs
 # ============================================================================
 import io
+import os
 
 import numpy as np
 import pytest
 
 import scalar_reference as ref
-from bxbmodel import channel, ems, gf
+from bxbmodel import channel, ems, gf, sim
 from bxbmodel.decoder import Decoder
 from bxbmodel.job import FLAG_EARLY_STOP, FLAG_MIN_MAX, Job, run_jobs
 from bxbmodel.trace import KIND_CNP_IN, KIND_CNP_OUT, Trace
 from bxbmodel.vectors import read_vectors, write_vectors
+from conftest import CASES
 from test_decoder import noisy_frames
 from test_units import pack, unpack
 
@@ -212,3 +214,44 @@ def test_minmax_job_trace_and_vectors(codes, tmp_path):
                for frame in frames)
     assert all(np.array_equal(frame["decisions"], outcome.decisions)
                for frame, outcome in zip(frames, outcomes))
+
+
+# ----------------------------------------------------------------------------
+# Floating-point min-max
+# ----------------------------------------------------------------------------
+def float_message(rng, q, nm):
+    syms = rng.choice(q, size=nm, replace=False)
+    values = np.concatenate([[0.0], np.sort(25.0 + rng.random(nm - 1) * 40.0)])
+    return [(int(s), float(v)) for s, v in zip(syms, values)]
+
+
+def test_float_minmax_ecn_keeps_unsaturated_values():
+    q, nm = 64, 8
+    rng = np.random.default_rng(88)
+    arith = ems.Arithmetic(False, q, 1.5, min_max=True)
+    full = np.array([nm])
+    above = 0
+    for _ in range(50):
+        a, b = float_message(rng, q, nm), float_message(rng, q, nm)
+        pairs = sorted((max(a[i][1], b[j][1]), i, j) for i in range(nm) for j in range(nm))
+        want, seen = [], set()
+        for value, i, j in pairs[:nm + 4]:
+            sym = a[i][0] ^ b[j][0]
+            if sym not in seen and len(want) < nm:
+                seen.add(sym)
+                want.append((sym, value))
+        out_sym, out_ldr, count = ems.ecn(
+            np.array([[s for s, _ in a]]), np.array([[v for _, v in a]]), full,
+            np.array([[s for s, _ in b]]), np.array([[v for _, v in b]]), full, nm, arith)
+        got = [(int(out_sym[0, i]), float(out_ldr[0, i])) for i in range(int(count[0]))]
+        assert got == want
+        above += sum(v > 31 for _, v in got)
+    assert above > 0
+
+
+def test_float_minmax_run_point_agrees_with_fixed():
+    path = os.path.join(CASES, "gf16_z16_n64.code")
+    fixed = sim.run_point(path, "fixed-minmax", 8, 3, 3.0, 60, 5, 8, workers=1)
+    floating = sim.run_point(path, "float-minmax", 8, 3.0, 3.0, 60, 5, 8, workers=1)
+    assert fixed.frames == floating.frames == 60
+    assert floating.frame_errors <= 6 and fixed.frame_errors <= 6

@@ -93,11 +93,11 @@ def test_ecn_saturates_sum():
     assert got == ref.ecn(a, b, nm)
 
 
-def frontier_order(a_ldr, b_ldr, limit):
+def frontier_order(a_ldr, b_ldr, limit, combine=lambda x, y: x + y):
     """Bubble frontier of the minimal unextracted pairs; returns order and peak size."""
     a, b = len(a_ldr), len(b_ldr)
     extracted = set()
-    heap = [(a_ldr[0] + b_ldr[0], 0, 0)]
+    heap = [(combine(a_ldr[0], b_ldr[0]), 0, 0)]
     queued = {(0, 0)}
     order, peak = [], 1
     while heap and len(order) < limit:
@@ -109,19 +109,21 @@ def frontier_order(a_ldr, b_ldr, limit):
             if ni >= a or nj >= b or (ni, nj) in queued:
                 continue
             if (ni == 0 or (ni - 1, nj) in extracted) and (nj == 0 or (ni, nj - 1) in extracted):
-                heapq.heappush(heap, (a_ldr[ni] + b_ldr[nj], ni, nj))
+                heapq.heappush(heap, (combine(a_ldr[ni], b_ldr[nj]), ni, nj))
                 queued.add((ni, nj))
     return order, peak
 
 
-def test_bubble_frontier_bound_at_nm_32():
+@pytest.mark.parametrize("combine", [lambda x, y: x + y, max], ids=["sum", "max"])
+def test_bubble_frontier_bound_at_nm_32(combine):
     rng = np.random.default_rng(32)
     worst = 0
     for k in range(400):
         a = np.sort(rng.integers(0, 4 if k % 2 else 32, size=32)); a -= a[0]
         b = np.sort(rng.integers(0, 4, size=32)); b -= b[0]
-        order, peak = frontier_order(a.tolist(), b.tolist(), 36)
-        direct = sorted((int(a[i] + b[j]), i, j) for i in range(32) for j in range(32))[:36]
+        order, peak = frontier_order(a.tolist(), b.tolist(), 36, combine)
+        direct = sorted((int(combine(a[i], b[j])), i, j)
+                        for i in range(32) for j in range(32))[:36]
         assert [(int(s), i, j) for s, i, j in order] == direct
         worst = max(worst, peak)
     assert worst <= 9

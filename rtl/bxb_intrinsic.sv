@@ -12,7 +12,8 @@ module bxb_intrinsic
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
-    // The offset of the mode is not used here
+    // Only field and nm are used. The intrinsic list does not depend on the
+    // offset or on the check-node mode.
     /* verilator lint_off UNUSEDSIGNAL */
     input  mode_t                     mode,
     /* verilator lint_on UNUSEDSIGNAL */

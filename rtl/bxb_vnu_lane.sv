@@ -182,14 +182,23 @@ module bxb_vnu_lane
   // ==========================================================================
   // Gamma of V1 and V2
   // ==========================================================================
+  // The mode selects the addend rather than the sum. The select then works
+  // beside the list read of the last LDR and adds no level after it.
   function automatic logic [LDR_W-1:0] gamma(input entry_t list[LIST_N], input count_t count,
-                                             input logic [8:0] q, input offset_t offset);
+                                             input logic [8:0] q, input offset_t offset,
+                                             input logic minmax);
     logic [INDEX_W-1:0] last;
     logic [        7:0] lq;
+    logic [        7:0] addend;
     logic [        7:0] sum;
     last = INDEX_W'(count - 1'b1);
     lq   = bxb_gf_tables_pkg::LQ[8'(q-9'(count))];
-    sum  = 8'(list[last].ldr) + ((lq > 8'(offset)) ? lq - 8'(offset) : 8'd0);
+    if (minmax) begin
+      addend = 8'(offset);
+    end else begin
+      addend = (lq > 8'(offset)) ? lq - 8'(offset) : 8'd0;
+    end
+    sum = 8'(list[last].ldr) + addend;
     if (9'(count) == q || sum > 8'(LDR_MAX)) begin
       return LDR_W'(LDR_MAX);
     end
@@ -208,8 +217,8 @@ module bxb_vnu_lane
 
   assign use1   = !head_absent1 && !head_chan.forced;
   assign use2   = (head_dv == 2'd3) && !head_absent2 && !head_chan.forced;
-  assign gamma1 = use1 ? gamma(v1, head_count1, field_q, mode_q.offset) : '0;
-  assign gamma2 = use2 ? gamma(v2, head_count2, field_q, mode_q.offset) : '0;
+  assign gamma1 = use1 ? gamma(v1, head_count1, field_q, mode_q.offset, mode_q.minmax) : '0;
+  assign gamma2 = use2 ? gamma(v2, head_count2, field_q, mode_q.offset, mode_q.minmax) : '0;
 
   for (genvar i = 0; i < LIST_N; i++) begin : g_valid
     assign valid1[i] = use1 && (COUNT_W'(i) < head_count1);

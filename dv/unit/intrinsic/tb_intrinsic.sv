@@ -206,6 +206,7 @@ module tb_intrinsic;
     mode.field  = phase.field;
     mode.nm     = NM_W'(phase.nm);
     mode.offset = offset_t'($urandom);
+    mode.minmax = 1'($urandom);
     m           = field_m(phase.field);
 
     order.delete();

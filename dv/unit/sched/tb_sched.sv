@@ -199,6 +199,8 @@ module tb_sched;
     int           index;
     code_c        code;
     int           nm;
+    int           offset;
+    bit           minmax;
     int           iters;
     bit           early_stop;
     bit           crc_check;
@@ -275,6 +277,8 @@ module tb_sched;
     q = 1 << field_m(field);
     f.nm = (kind == 0 || kind == 6 || kind == 7) ? 4 : (kind == 5) ?
         $urandom_range(17, (q < 32) ? q : 32) : $urandom_range(4, (q < 32) ? q : 32);
+    f.offset = $urandom_range(0, 15);
+    f.minmax = 1'($urandom());
     f.iters = (kind == 0) ? 5 : (kind == 2) ? 2 : $urandom_range(3, 5);
     f.early_stop = (kind != 2 && kind != 7);
     f.crc_check = (kind == 2) ? 1'b1 : 1'($urandom());
@@ -546,7 +550,8 @@ module tb_sched;
       job.info.mb          = f.code.mb;
       job.info.nb          = f.code.nb;
       job.nm               = NM_W'(f.nm);
-      job.offset           = offset_t'($urandom());
+      job.offset           = offset_t'(f.offset);
+      job.minmax           = f.minmax;
       job.iters            = ITER_W'(f.iters);
       job.flags.early_stop = f.early_stop;
       job.flags.crc_check  = f.crc_check;
@@ -708,6 +713,17 @@ module tb_sched;
       last_group_cycle = cycles;
     end
     if (iter >= f.iters) fail("group read past the iteration limit");
+    if (mode.field != field_e'(f.code.field) || mode.nm != NM_W'(f.nm) ||
+        mode.offset != offset_t'(f.offset) || mode.minmax != f.minmax) begin
+      fail($sformatf(
+           "frame %0d VNU mode field %0d nm %0d offset %0d minmax %0d",
+           f.index,
+           mode.field,
+           mode.nm,
+           mode.offset,
+           mode.minmax
+           ));
+    end
 
     for (int k = 0; k < LANES; k++) begin
       int j;
@@ -817,7 +833,8 @@ module tb_sched;
       if (checks_held > CNP_CHECKS) fail("more checks in the CNP than credits");
       if (cnp_in_ctl.port != in_port || cnp_in_ctl.dc != f.code.dc[layer] ||
           cnp_in_ctl.last_port != (in_port == f.code.dc[layer] - 1) || cnp_in_ctl.mode.nm != f.nm ||
-          cnp_in_ctl.mode.field != field_e'(f.code.field)) begin
+          cnp_in_ctl.mode.field != field_e'(f.code.field) ||
+          cnp_in_ctl.mode.offset != offset_t'(f.offset) || cnp_in_ctl.mode.minmax != f.minmax) begin
         fail($sformatf("CNP control port %0d", in_port));
       end
       j = f.code.port_col[layer][in_port];

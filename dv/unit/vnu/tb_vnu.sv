@@ -51,6 +51,8 @@ module tb_vnu;
     field_e      field;
     int unsigned nm;
     int unsigned offset;
+    bit          minmax;
+    bit          back_to_back;
     int unsigned messages;
     int unsigned gap_pct;
     int unsigned absent_pct;
@@ -67,17 +69,20 @@ module tb_vnu;
   mode_t       mode;
   logic        in_valid;
   tag_t        in_tag;
-  vnu_req_t    in_req    [LANES];
+  vnu_req_t    in_req       [LANES];
   logic        out_valid;
   tag_t        out_tag;
-  msg_beat_t   out_msg   [LANES];
+  msg_beat_t   out_msg      [LANES];
 
   int unsigned errors;
   int unsigned edges;
   int unsigned checked;
   int unsigned beats_in;
-  lane_job_t   jobs      [int unsigned][LANES];
-  due_t        pending   [    $];
+  int unsigned mm_gammas;
+  int unsigned mm_saturated;
+  int unsigned mm_full;
+  lane_job_t   jobs         [int unsigned][LANES];
+  due_t        pending      [    $];
   int unsigned slot_next;
 
   bxb_vnu #(
@@ -118,17 +123,25 @@ module tb_vnu;
     return $rtoi($floor(2.0 * $ln(real'(k)) + 0.5));
   endfunction
 
+  // gamma in EMS mode, gamma_mm in min-max mode
   function automatic int unsigned gamma_of(input ref_msg_t msg, input int unsigned q,
-                                           input int unsigned offset);
+                                           input int unsigned offset, input bit minmax);
     int unsigned value;
     if (msg.absent) begin
       return 0;
     end
     if (msg.count == q) begin
+      mm_full += minmax;
       return 31;
     end
-    value = msg.entries[msg.count-1].ldr +
-        ((lq(q - msg.count) > offset) ? lq(q - msg.count) - offset : 0);
+    value = msg.entries[msg.count-1].ldr;
+    if (minmax) begin
+      value += offset;
+      mm_gammas++;
+      mm_saturated += (value > 31);
+    end else if (lq(q - msg.count) > offset) begin
+      value += lq(q - msg.count) - offset;
+    end
     return (value > 31) ? 31 : value;
   endfunction
 
@@ -169,9 +182,9 @@ module tb_vnu;
   endfunction
 
   function automatic void reference_update(
-      input int unsigned m, input int unsigned nm, input int unsigned offset, input int unsigned dv,
-      input ref_msg_t v1, input ref_msg_t v2, input ref_entry_t intr[$], input chan_t chan,
-      output ref_entry_t result[$]);
+      input int unsigned m, input int unsigned nm, input int unsigned offset, input bit minmax,
+      input int unsigned dv, input ref_msg_t v1, input ref_msg_t v2, input ref_entry_t intr[$],
+      input chan_t chan, output ref_entry_t result[$]);
     int unsigned q;
     int unsigned g1;
     int unsigned g2;
@@ -195,7 +208,7 @@ module tb_vnu;
     end
 
     q  = 1 << m;
-    g1 = gamma_of(v1, q, offset);
+    g1 = gamma_of(v1, q, offset, minmax);
     if (dv == 2) begin
       m_syms.delete();
       m_values.delete();
@@ -207,7 +220,7 @@ module tb_vnu;
       end
       gm = g1;
     end else begin
-      g2 = gamma_of(v2, q, offset);
+      g2 = gamma_of(v2, q, offset, minmax);
       syms.delete();
       values.delete();
       if (!v1.absent) begin
@@ -361,7 +374,7 @@ module tb_vnu;
     intrinsic_list(m, phase.nm, chan.hard, chan.mag, intr);
     v1 = random_msg(m, phase.nm, chan.hard, phase);
     v2 = random_msg(m, phase.nm, chan.hard, phase);
-    reference_update(m, phase.nm, phase.offset, dv, v1, v2, intr, chan, job.expected);
+    reference_update(m, phase.nm, phase.offset, phase.minmax, dv, v1, v2, intr, chan, job.expected);
     job.nm = phase.nm;
 
     for (int unsigned beat = 0; beat < 2; beat++) begin
@@ -399,12 +412,22 @@ module tb_vnu;
     int unsigned beats;
     int unsigned slot;
 
-    // Mode changes only with the pipeline empty
-    repeat (LATENCY + 4) @(posedge clk);
-    #1;
+    // The mode may change only with the pipeline empty. A back-to-back phase
+    // changes it right after the last output beat and sends its first beat
+    // in the next cycle, the earliest that the lanes allow.
+    if (phase.back_to_back) begin
+      while (pending.size() != 0) begin
+        @(posedge clk);
+        #1;
+      end
+    end else begin
+      repeat (LATENCY + 4) @(posedge clk);
+      #1;
+    end
     mode.field  = phase.field;
     mode.nm     = NM_W'(phase.nm);
     mode.offset = offset_t'(phase.offset);
+    mode.minmax = phase.minmax;
     beats       = (phase.nm > BEAT_ENTRIES) ? 2 : 1;
 
     for (int unsigned message = 0; message < phase.messages; message++) begin
@@ -434,7 +457,18 @@ module tb_vnu;
     @(posedge clk);
     #1;
     idle_inputs();
-    repeat (LATENCY + 4) @(posedge clk);
+  endtask
+
+  // The same knobs in EMS, min-max and EMS again, each phase starting as
+  // soon as the one before has drained
+  task automatic run_mode_pair(input phase_t phase);
+    phase.minmax = 1'b0;
+    run_phase(phase);
+    phase.minmax       = 1'b1;
+    phase.back_to_back = 1'b1;
+    run_phase(phase);
+    phase.minmax = 1'b0;
+    run_phase(phase);
   endtask
 
   // ==========================================================================
@@ -511,32 +545,37 @@ module tb_vnu;
   function automatic phase_t make_phase(input string name, input field_e field,
                                         input int unsigned nm, input int unsigned messages);
     phase_t phase;
-    phase.name       = name;
-    phase.field      = field;
-    phase.nm         = nm;
-    phase.offset     = $urandom_range(15);
-    phase.messages   = messages;
-    phase.gap_pct    = 0;
-    phase.absent_pct = 10;
-    phase.forced_pct = 3;
-    phase.short_pct  = 25;
-    phase.dv3_pct    = 50;
-    phase.step_max   = 4;
-    phase.mag_kind   = 0;
-    phase.near_pct   = 60;
+    phase.name         = name;
+    phase.field        = field;
+    phase.nm           = nm;
+    phase.offset       = $urandom_range(15);
+    phase.minmax       = 1'b0;
+    phase.back_to_back = 1'b0;
+    phase.messages     = messages;
+    phase.gap_pct      = 0;
+    phase.absent_pct   = 10;
+    phase.forced_pct   = 3;
+    phase.short_pct    = 25;
+    phase.dv3_pct      = 50;
+    phase.step_max     = 4;
+    phase.mag_kind     = 0;
+    phase.near_pct     = 60;
     return phase;
   endfunction
 
   initial begin
     phase_t phase;
     field_e field;
-    errors    = 0;
-    edges     = 0;
-    checked   = 0;
-    beats_in  = 0;
-    slot_next = 0;
-    rst_n     = 1'b1;
-    mode      = '{field: GF64, nm: NM_W'(16), offset: '0, minmax: 1'b0};
+    errors       = 0;
+    edges        = 0;
+    checked      = 0;
+    beats_in     = 0;
+    mm_gammas    = 0;
+    mm_saturated = 0;
+    mm_full      = 0;
+    slot_next    = 0;
+    rst_n        = 1'b1;
+    mode         = '{field: GF64, nm: NM_W'(16), offset: '0, minmax: 1'b0};
     idle_inputs();
     // A falling edge after time 0, so the asynchronous reset acts at once
     #1;
@@ -604,7 +643,41 @@ module tb_vnu;
     phase.dv3_pct = 100;
     run_phase(phase);
 
-    // Every nm from 4 to 32 with random knobs
+    // Min-max gamma, with only the mode bit changing between phases
+    run_mode_pair(make_phase("gf64 nm16", GF64, 16, 30));
+    run_mode_pair(make_phase("gf256 nm32", GF256, 32, 20));
+    run_mode_pair(make_phase("gf16 nm4", GF16, 4, 30));
+    run_mode_pair(make_phase("gf256 nm17", GF256, 17, 20));
+
+    phase = make_phase("gf16 nm16 short", GF16, 16, 40);
+    phase.short_pct = 70;
+    run_mode_pair(phase);
+
+    phase = make_phase("absent", GF64, 24, 30);
+    phase.absent_pct = 60;
+    run_mode_pair(phase);
+
+    // The largest offset clamps the EMS addend to 0 and saturates gamma_mm
+    phase = make_phase("offset 15", GF256, 32, 30);
+    phase.offset = 15;
+    phase.step_max = 3;
+    phase.short_pct = 60;
+    run_mode_pair(phase);
+
+    phase = make_phase("min-max saturation", GF64, 32, 30);
+    phase.offset = 15;
+    phase.minmax = 1'b1;
+    phase.step_max = 12;
+    phase.mag_kind = 3;
+    run_phase(phase);
+
+    phase = make_phase("min-max offset 0", GF256, 20, 30);
+    phase.offset = 0;
+    phase.minmax = 1'b1;
+    phase.back_to_back = 1'b1;
+    run_phase(phase);
+
+    // Every nm from 4 to 32 with random knobs and mode
     for (int unsigned nm = 4; nm <= 32; nm++) begin
       field = (nm > 16) ? (($urandom_range(1) == 0) ? GF64 : GF256) : field_e'($urandom_range(2));
       phase = make_phase($sformatf("nm %0d", nm), field, nm, 24);
@@ -615,17 +688,25 @@ module tb_vnu;
       phase.step_max = $urandom_range(1, 10);
       phase.mag_kind = $urandom_range(3);
       phase.near_pct = $urandom_range(20, 90);
+      phase.minmax = 1'($urandom_range(1));
+      phase.back_to_back = 1'($urandom_range(1));
       run_phase(phase);
     end
 
+    repeat (LATENCY + 4) @(posedge clk);
     if (pending.size() != 0) begin
       fail($sformatf("%0d output beats never came", pending.size()));
+    end
+    if (mm_gammas < 1000 || mm_saturated == 0 || mm_full == 0) begin
+      fail($sformatf(
+           "min-max gamma: %0d formed, %0d saturated, %0d full", mm_gammas, mm_saturated, mm_full));
     end
     if (checked < 30000) begin
       fail($sformatf("only %0d entries checked", checked));
     end
     if (errors == 0) begin
-      $display("PASS vnu (%0d beats in, %0d entries checked)", beats_in, checked);
+      $display("PASS vnu (%0d beats in, %0d entries checked, min-max gamma %0d, saturated %0d)",
+               beats_in, checked, mm_gammas, mm_saturated);
       $finish;
     end else begin
       $display("FAIL vnu: %0d errors (%0d beats in, %0d entries checked)", errors, beats_in,

@@ -122,6 +122,38 @@ outside a valid beat therefore holds its last value, and ``out_msg`` is
 defined only with ``out_valid``. The tag line (``bxb_vnu_tags``) has one gate
 per stage in the same way.
 
+Each lane works from its registered copy of the mode (``mode_q``), so the
+mode must hold from the cycle before the first beat of a frame until its last
+output beat. The assertion ``a_mode_stable`` in ``bxb_vnu`` checks every
+field of ``mode_t``, ``minmax`` included. Gamma of V1 and V2 (algorithm
+section 4) is formed in the first cycle of the merge as the last LDR of the
+message plus an addend, saturated at 31. The registered ``minmax`` selects
+the addend, max(0, Lq(q - c) - offset) in EMS mode and the offset in min-max
+mode, in parallel with the read of the last LDR through the count. A full
+message gives 31 and an absent one 0 in both modes.
+
+The synthesis results of one lane at the ASAP7 slow corner against the
+2.5 ns clock (``make synth-part-bxb_vnu_lane``) are listed below.
+
+.. table:: Synthesis of one VNU lane
+
+   ===================================  ==============
+   Figure                               Value
+   ===================================  ==============
+   Cells                                119,121
+   Flops                                9,242
+   Area                                 14,507.5 µm²
+   Worst setup slack, netlist           +45.3 ps
+   Worst setup slack, layout estimate   +1.5 ps
+   ===================================  ==============
+
+The worst netlist paths run from the V1 entries of the beat input through
+the merge candidates to merge level 1. The latest path of the layout
+estimate runs from union level 16 to the output tail. Note that the netlist
+slack of the lane is sensitive to unrelated changes. Two builds of the same
+target that differed only in an unused mode bit gave +77.8 ps and -9.6 ps,
+with their worst paths in the union network and the output stage.
+
 2.2 CNP
 -------
 
@@ -576,11 +608,13 @@ offset of the job's field and nm from the min-max bank when
 ``flags.MIN_MAX`` is set and from the EMS bank otherwise, in the same cycle
 and through the same index, and registers ``minmax`` with it. An encode job
 carries ``minmax`` = 0, as its other flags are 0. The scheduler
-takes both into its frame configuration with nm and offset, and the mode
-reaches the VNU lanes, the CNP input control (``check_ctl_t``) and the
-intrinsic lanes as before. ``bxb_cnp_ctl`` stores the whole ``mode_t`` of a
-check in its check slot (``slot_mode``), so each check keeps its own mode
-while the previous frame's checks drain.
+takes both into its frame configuration with nm and offset when a frame
+starts, and drives ``mode.minmax`` from it to the VNU lanes and the CNP input
+control (``check_ctl_t``). The load stage passes the mode to the intrinsic
+unit as before. That unit uses only field and nm, because the intrinsic list
+does not depend on the check-node mode. ``bxb_cnp_ctl`` stores the whole
+``mode_t`` of a check in its check slot (``slot_mode``), so each check keeps
+its own mode while the previous frame's checks drain.
 
 Elementary step. ``bxb_cnp_lane`` registers ``minmax`` of the next check
 slot in the step's look-ahead stage, with ``ahead_nm``, and hands it to
@@ -605,7 +639,9 @@ read of the last LDR, which is the longer arm. The VNU lane selects on its
 registered mode (``mode_q.minmax``). The decision unit forms gamma in two
 places, gamma of U in the V-read loop and gamma of V in the partial stage,
 and both select on the check slot's mode, read through ``bxb_cnp_port`` with
-the offset and registered with the field.
+the offset and registered with the field. A frame starts only after the
+previous one has drained, and a VNU lane therefore never applies the mode of
+one job to a message of another.
 
 Rate. A min-max check can emit fewer distinct entries than EMS within its
 nm + 4 extractions (design review DR-MM-2), so downstream steps wait more
@@ -624,7 +660,10 @@ Timing. The mode select adds a compare and one select level to the
 successor values inside the extraction loop (design review DR-MM-1). The
 step alone leaves out the ring read that feeds the loop, so the slack is
 taken from synthesis of the step (``make synth-ecn``) and of one CNP lane,
-netlist and layout estimate, and for the VNU from the full-size lane.
+netlist and layout estimate, and for the VNU from the full-size lane. The
+VNU lane with the addend select meets 2.5 ns with +45.3 ps in the netlist
+(section 2.1). That margin is smaller than the spread between builds and
+does not measure the cost of the select alone.
 
 3 Message memory
 ================

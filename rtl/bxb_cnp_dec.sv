@@ -25,6 +25,7 @@ module bxb_cnp_dec
     output logic    [    SLOT_W-1:0] cur_slot,
     input  field_e                   field,
     input  offset_t                  offset,
+    input  logic                     minmax,
     input  ldr_t                     u_ldr     [U_DEPTH],
     input  sym_t                     u_sym     [U_DEPTH],
     input  logic    [CNP_ADDR_W-1:0] u_base,
@@ -58,11 +59,14 @@ module bxb_cnp_dec
   // ==========================================================================
   // Gamma of a message from its count and last LDR
   // ==========================================================================
+  // The mode picks the addend rather than the result, so the select sits
+  // beside the ring read of the last LDR and not behind the adder.
   function automatic ldr_t gamma(input count_t count, input ldr_t last_ldr, input field_e gf,
-                                 input offset_t add);
+                                 input offset_t add, input logic mm);
     logic [8:0] q;
     logic [7:0] missing;
     logic [7:0] log_missing;
+    logic [8:0] distance;
     logic [8:0] sum;
     case (gf)
       GF16:    q = 9'd16;
@@ -74,7 +78,8 @@ module bxb_cnp_dec
     end
     missing     = 8'(q - 9'(count));
     log_missing = bxb_gf_tables_pkg::LQ[missing];
-    sum         = 9'(last_ldr) + ((log_missing > 8'(add)) ? 9'(log_missing - 8'(add)) : 9'd0);
+    distance    = (log_missing > 8'(add)) ? 9'(log_missing - 8'(add)) : 9'd0;
+    sum         = 9'(last_ldr) + (mm ? 9'(add) : distance);
     return (sum > 9'(LDR_MAX)) ? ldr_t'(LDR_MAX) : ldr_t'(sum);
   endfunction
 
@@ -150,7 +155,7 @@ module bxb_cnp_dec
       rd_sym <= v_entry.sym;
       rd_ldr <= v_entry.ldr;
     end
-    gamma_u <= gamma(u_count, u_ldr[u_base|CNP_ADDR_W'(u_count-1'b1)], field, offset);
+    gamma_u <= gamma(u_count, u_ldr[u_base|CNP_ADDR_W'(u_count-1'b1)], field, offset, minmax);
   end
 
   // ==========================================================================
@@ -272,6 +277,7 @@ module bxb_cnp_dec
   count_t               part_v_count;
   field_e               part_field;
   offset_t              part_offset;
+  logic                 part_minmax;
   logic                 final_valid;
   logic    [SLOT_W-1:0] final_slot;
   cand_t                final_u;
@@ -303,6 +309,7 @@ module bxb_cnp_dec
       part_v_count <= v_count;
       part_field   <= field;
       part_offset  <= offset;
+      part_minmax  <= minmax;
     end
   end
 
@@ -322,7 +329,7 @@ module bxb_cnp_dec
     if (part_valid) begin
       final_slot  <= part_slot;
       final_u     <= part_best;
-      final_gamma <= gamma(part_v_count, part_v_last, part_field, part_offset);
+      final_gamma <= gamma(part_v_count, part_v_last, part_field, part_offset, part_minmax);
       final_total <= part_total;
       final_sym   <= part_sym;
     end
@@ -361,6 +368,30 @@ module bxb_cnp_dec
       busy && u_done && !u_ready |-> (32'(u_base) + 32'(u_count) <= U_DEPTH) && (u_count != '0)
                                   && (32'(u_base) % WINDOW + 32'(u_count) <= WINDOW))
   else $error("bxb_cnp_dec: U block past the ring, across a window or empty");
+
+  // Gamma of U by the formula of each mode, with the select on the result
+  function automatic ldr_t mode_gamma(input count_t count, input ldr_t last_ldr, input field_e gf,
+                                      input offset_t add, input logic mm);
+    int unsigned q;
+    int          value;
+    q = (gf == GF16) ? 16 : ((gf == GF64) ? 64 : 256);
+    if (32'(count) >= q) begin
+      return ldr_t'(LDR_MAX);
+    end
+    if (mm) begin
+      value = int'(last_ldr) + int'(add);
+    end else begin
+      value = int'(bxb_gf_tables_pkg::LQ[q-32'(count)]) - int'(add);
+      value = int'(last_ldr) + ((value > 0) ? value : 0);
+    end
+    return ldr_t'((value > int'(LDR_MAX)) ? int'(LDR_MAX) : value);
+  endfunction
+
+  a_gamma_u_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> gamma_u == mode_gamma(
+      u_count, u_ldr[u_base|CNP_ADDR_W'(u_count-1'b1)], field, offset, minmax
+  ))
+  else $error("bxb_cnp_dec: gamma of U differs from the gamma of the check's mode");
 
   a_result_known :
   assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> !$isunknown(res_sym))

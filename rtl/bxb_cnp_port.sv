@@ -102,6 +102,7 @@ module bxb_cnp_port
       .cur_slot    (cur_slot),
       .field       (slot_mode[cur_slot].field),
       .offset      (slot_mode[cur_slot].offset),
+      .minmax      (slot_mode[cur_slot].minmax),
       .u_ldr       (u_ldr),
       .u_sym       (u_sym),
       .u_base      (slot_ubase[cur_slot]),

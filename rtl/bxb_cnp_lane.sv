@@ -343,6 +343,7 @@ module bxb_cnp_lane
     logic                          ahead_valid;
     logic                          ahead_active;
     logic   [   NM_W-1:0]          ahead_nm;
+    logic                          ahead_minmax;
     logic                          ahead_alias;
     addr_t                         ahead_a_base;
     addr_t                         ahead_b_base;
@@ -415,6 +416,7 @@ module bxb_cnp_lane
         ahead_valid  <= 1'b0;
         ahead_active <= 1'b0;
         ahead_nm     <= '0;
+        ahead_minmax <= 1'b0;
         ahead_alias  <= 1'b0;
         ahead_a_base <= '0;
         ahead_b_base <= '0;
@@ -424,6 +426,7 @@ module bxb_cnp_lane
         ahead_valid  <= (slot_lap[next_slot] == next_lap) && !take;
         ahead_active <= (32'(slot_dc[next_slot]) > K);
         ahead_nm     <= slot_mode[next_slot].nm;
+        ahead_minmax <= slot_mode[next_slot].minmax;
         ahead_alias  <= next_alias;
         ahead_a_base <= next_a_base;
         ahead_b_base <= next_b_base;
@@ -503,6 +506,7 @@ module bxb_cnp_lane
         .next_arrived(ahead_valid),
         .next_active (ahead_active),
         .next_nm     (ahead_nm),
+        .next_minmax (ahead_minmax),
         .next_a_ldr  (next_a_ldr),
         .next_a_count(ahead_alias ? ring_count[A_ALT][next_slot] : ring_count[A][next_slot]),
         .next_a_done (ahead_alias ? ring_done[A_ALT][next_slot] : ring_done[A][next_slot]),
@@ -676,6 +680,7 @@ module bxb_cnp_lane
                                 && (g_step[s].ahead_a_base == g_step[s].next_a_base)
                                 && (g_step[s].ahead_b_base == g_step[s].next_b_base)
                                 && (g_step[s].ahead_nm == slot_mode[g_step[s].next_slot].nm)
+                                && (g_step[s].ahead_minmax == slot_mode[g_step[s].next_slot].minmax)
                                 && (!g_step[s].ahead_room || g_step[s].next_room))
     else $error("bxb_cnp_lane: look-ahead of the next check disagrees with the table");
 

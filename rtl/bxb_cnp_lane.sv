@@ -612,6 +612,28 @@ module bxb_cnp_lane
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // Distance from first up to last, zero where first is already past it
+  function automatic base_t span(input base_t last, input base_t first);
+    base_t distance;
+    distance = last - first;
+    return distance[CNP_BASE_W-1] ? '0 : distance;
+  endfunction
+
+  function automatic base_t later(input base_t first, input base_t second);
+    return (span(first, second) != '0) ? first : second;
+  endfunction
+
+  // Start of each step, with the end and dc of the check it takes
+  logic             step_start    [STEPS];
+  base_t            step_start_end[STEPS];
+  logic  [DC_W-1:0] step_start_dc [STEPS];
+
+  for (genvar s = 0; s < STEPS; s++) begin : g_step_start
+    assign step_start[s]     = g_step[s].cur_load;
+    assign step_start_end[s] = g_step[s].ahead_end;
+    assign step_start_dc[s]  = slot_dc[g_step[s].next_slot];
+  end
+
   /* verilator lint_off SYNCASYNCNET */
   // No write lands less than a ring depth above a reader that still needs
   // the entry there
@@ -633,6 +655,74 @@ module bxb_cnp_lane
 
     base_t forward_pos;
     assign forward_pos = slot_base[g_ring[r].wr_slot[1]] + base_t'(g_ring[r].wr_index[1]);
+
+    // Occupancy from the slowest reader to the end of the newest block that
+    // a writer has taken, kept for the figures of the testbench. A skipped
+    // block is never written and does not count. Once every reader has
+    // passed that end, it follows the slowest reader, so that a ring left
+    // unwritten for long does not wrap the 9-bit distance.
+    logic  taking;
+    base_t taken_end;
+    logic  forward_taking;
+    base_t forward_taken_end;
+    base_t newest_end;
+    base_t occupancy;
+    base_t slowest;
+    base_t newest_next;
+    logic  found;
+
+    if (r < PORTS) begin : g_input_taken
+      assign taking    = g_ring[r].beat_valid;
+      assign taken_end = block_end(in_base, NM_W'(in_msg.count));
+    end else begin : g_step_taken
+      assign taking    = step_start[r-PORTS];
+      assign taken_end = step_start_end[r-PORTS];
+    end
+
+    if (r > ring_v(2) && r < ring_v(2) + MIDS) begin : g_forward_taken
+      localparam int unsigned K = r - ring_v(2) + 2;
+      assign forward_taking    = step_start[K-3] && (32'(step_start_dc[K-3]) == K);
+      assign forward_taken_end = step_start_end[K-3];
+    end else begin : g_no_forward_taken
+      assign forward_taking    = 1'b0;
+      assign forward_taken_end = '0;
+    end
+
+    always_comb begin
+      occupancy = '0;
+      slowest   = newest_end;
+      for (int i = 0; i < READERS; i++) begin
+        if (READ_MASK[i] && (span(newest_end, progress[i]) > occupancy)) begin
+          occupancy = span(newest_end, progress[i]);
+        end
+      end
+      found = 1'b0;
+      for (int i = 0; i < READERS; i++) begin
+        if (READ_MASK[i] && (!found || (span(slowest, progress[i]) != '0))) begin
+          slowest = progress[i];
+          found   = 1'b1;
+        end
+      end
+      newest_next = (occupancy == '0) ? later(slowest, newest_end) : newest_end;
+      if (taking) begin
+        newest_next = later(taken_end, newest_next);
+      end
+      if (forward_taking) begin
+        newest_next = later(forward_taken_end, newest_next);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        newest_end <= '0;
+      end else begin
+        newest_end <= newest_next;
+      end
+    end
+
+    a_ring_occupancy :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(occupancy) <= DEPTH)
+    else $error("bxb_cnp_lane: ring %0d holds %0d entries, above its depth", r, occupancy);
 
     for (genvar i = 0; i < READERS; i++) begin : g_reader
       if (READ_MASK[i]) begin : g_check

@@ -36,6 +36,7 @@ module tb_cnp;
   localparam int unsigned ENTRIES = `TB_CNP_ENTRIES;
   localparam int unsigned CYCLES_MAX = 4000000;
   localparam int unsigned RANDOM_CHECKS = 400;
+  localparam int unsigned APART_CHECKS = 48;
   localparam int unsigned RATE_CHECKS = 50;
   localparam int unsigned RATE_WARMUP = 12;
   // Scheduler read pipeline, VNU and multiply, ahead of the CNP
@@ -49,6 +50,7 @@ module tb_cnp;
     int unsigned nm;
     field_e      field;
     offset_t     offset;
+    bit          minmax;
     msg_t        u[LANES][PORTS];
     msg_t        v[LANES][PORTS];
     sym_t        dec[LANES][PORTS];
@@ -133,19 +135,19 @@ module tb_cnp;
       // Messages are numbered 1..dc as in the rules, U_k in port k-1
       fwd[1] = chk.u[l][0];
       for (int unsigned k = 2; k <= dc - 1; k++) begin
-        fwd[k] = ecn(fwd[k-1], chk.u[l][k-1], chk.nm);
+        fwd[k] = ecn(fwd[k-1], chk.u[l][k-1], chk.nm, chk.minmax);
       end
       bwd[dc] = chk.u[l][dc-1];
       for (int unsigned k = dc - 1; k >= 2; k--) begin
-        bwd[k] = ecn(bwd[k+1], chk.u[l][k-1], chk.nm);
+        bwd[k] = ecn(bwd[k+1], chk.u[l][k-1], chk.nm, chk.minmax);
       end
       chk.v[l][0]    = bwd[2];
       chk.v[l][dc-1] = fwd[dc-1];
       for (int unsigned k = 2; k <= dc - 1; k++) begin
-        chk.v[l][k-1] = ecn(fwd[k-1], bwd[k+1], chk.nm);
+        chk.v[l][k-1] = ecn(fwd[k-1], bwd[k+1], chk.nm, chk.minmax);
       end
       for (int unsigned p = 0; p < dc; p++) begin
-        chk.dec[l][p] = decide(chk.u[l][p], chk.v[l][p], q, 32'(chk.offset));
+        chk.dec[l][p] = decide(chk.u[l][p], chk.v[l][p], q, 32'(chk.offset), chk.minmax);
       end
     end
   endtask
@@ -175,6 +177,28 @@ module tb_cnp;
     return msg;
   endfunction
 
+  // Random basis of a subspace of dim dimensions
+  function automatic void make_basis(input int unsigned q, input int unsigned dim,
+                                     output sym_t basis[$]);
+    basis.delete();
+    while (basis.size() < dim) begin
+      sym_t cand;
+      cand = sym_t'($urandom_range(q - 1, 1));
+      if (!in_span(basis, cand)) basis.push_back(cand);
+    end
+  endfunction
+
+  function automatic bit in_span(input sym_t basis[$], input sym_t value);
+    for (int unsigned c = 0; c < (1 << basis.size()); c++) begin
+      sym_t combo = '0;
+      foreach (basis[k]) begin
+        if (c[k]) combo ^= basis[k];
+      end
+      if (combo == value) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Symbols from a random subspace just large enough for nm, so most pair
   // sums repeat a symbol and the steps run short of distinct entries
   function automatic msg_t make_dup_msg(input int unsigned nm, input int unsigned q);
@@ -189,21 +213,7 @@ module tb_cnp;
     if (dim < bits && $urandom_range(2) == 0) begin
       dim++;
     end
-    while (basis.size() < dim) begin
-      sym_t cand;
-      bit   fresh;
-      cand  = sym_t'($urandom_range(q - 1, 1));
-      fresh = 1'b1;
-      // Reject a vector already in the span of the basis
-      for (int unsigned c = 0; c < (1 << basis.size()); c++) begin
-        sym_t combo = '0;
-        foreach (basis[k]) begin
-          if (c[k]) combo ^= basis[k];
-        end
-        if (combo == cand) fresh = 1'b0;
-      end
-      if (fresh) basis.push_back(cand);
-    end
+    make_basis(q, dim, basis);
     for (int unsigned c = 0; c < (1 << dim); c++) begin
       sym_t combo = '0;
       foreach (basis[k]) begin
@@ -225,7 +235,9 @@ module tb_cnp;
   typedef enum {
     MSG_PLAIN,
     MSG_DUP,
-    MSG_STALL
+    MSG_STALL,
+    MSG_STALL_MM,
+    MSG_APART
   } msg_kind_e;
 
   // The directed stall input of the test plan: symbols 0 to 3 at LDRs
@@ -248,20 +260,100 @@ module tb_cnp;
     return msg;
   endfunction
 
+  // Min-max stall input: the four symbols of one two-dimensional subspace at
+  // LDRs 0 to 3, in an order drawn per message, and symbols outside it at 20
+  function automatic msg_t make_stall_mm_msg(input int unsigned nm, input int unsigned q,
+                                             input sym_t basis[$]);
+    msg_t msg;
+    sym_t head[$];
+    sym_t rest[$];
+    head = '{sym_t'(0), basis[0], basis[1], basis[0] ^ basis[1]};
+    head.shuffle();
+    for (int unsigned s = 1; s < q; s++) begin
+      if (!in_span(basis, sym_t'(s))) rest.push_back(sym_t'(s));
+    end
+    rest.shuffle();
+    for (int unsigned k = 0; k < nm; k++) begin
+      if (k < 4) begin
+        msg.push_back('{sym: head[k], ldr: ldr_t'(k)});
+      end else begin
+        msg.push_back('{sym: rest[k-4], ldr: ldr_t'(20)});
+      end
+    end
+    return msg;
+  endfunction
+
+  // Each port draws its symbols from its own coset of one subspace, with the
+  // cosets summing outside it. Every V then lies in a coset other than that
+  // of its U, so no V symbol is in U and both gammas settle every decision.
+  function automatic void make_apart_msgs(inout check_t chk, input int unsigned lane);
+    int unsigned q;
+    int unsigned bits;
+    int unsigned dim;
+    sym_t        basis [    $];
+    sym_t        coset [PORTS];
+    sym_t        total;
+    q    = field_q(chk.field);
+    bits = $clog2(q);
+    dim  = $clog2(chk.nm);
+    if (dim + 1 < bits && $urandom_range(1) == 0) begin
+      dim++;
+    end
+    make_basis(q, dim, basis);
+    forever begin
+      total = '0;
+      for (int unsigned p = 0; p < chk.dc; p++) begin
+        coset[p] = sym_t'($urandom_range(q - 1));
+        total ^= coset[p];
+      end
+      if (!in_span(basis, total)) break;
+    end
+    for (int unsigned p = 0; p < chk.dc; p++) begin
+      int unsigned order[$];
+      int unsigned ldr;
+      for (int unsigned c = 0; c < (1 << dim); c++) begin
+        order.push_back(c);
+      end
+      order.shuffle();
+      ldr = 0;
+      chk.u[lane][p].delete();
+      for (int unsigned k = 0; k < chk.nm; k++) begin
+        sym_t sym = coset[p];
+        foreach (basis[b]) begin
+          if (order[k][b]) sym ^= basis[b];
+        end
+        if (k > 0) begin
+          ldr += $urandom_range(3);
+        end
+        chk.u[lane][p].push_back('{sym: sym, ldr: ldr_t'((ldr > 31) ? 31 : ldr)});
+      end
+    end
+  endfunction
+
   function automatic check_t make_check(input int unsigned dc, input int unsigned nm,
                                         input field_e field, input tag_t tag,
-                                        input msg_kind_e kind = MSG_PLAIN);
+                                        input msg_kind_e kind = MSG_PLAIN, input bit minmax = 1'b0);
     check_t chk;
+    sym_t   basis[$];
     chk.tag    = tag;
     chk.dc     = dc;
     chk.nm     = nm;
     chk.field  = field;
     chk.offset = offset_t'($urandom_range(15));
+    chk.minmax = minmax;
     for (int unsigned l = 0; l < LANES; l++) begin
+      if (kind == MSG_APART) begin
+        make_apart_msgs(chk, l);
+        continue;
+      end
+      if (kind == MSG_STALL_MM) begin
+        make_basis(field_q(field), 2, basis);
+      end
       for (int unsigned p = 0; p < dc; p++) begin
         case (kind)
-          MSG_DUP:   chk.u[l][p] = make_dup_msg(nm, field_q(field));
-          MSG_STALL: chk.u[l][p] = make_stall_msg(nm, field_q(field), p == dc - 1);
+          MSG_DUP:      chk.u[l][p] = make_dup_msg(nm, field_q(field));
+          MSG_STALL:    chk.u[l][p] = make_stall_msg(nm, field_q(field), p == dc - 1);
+          MSG_STALL_MM: chk.u[l][p] = make_stall_mm_msg(nm, field_q(field), basis);
           default: begin
             chk.u[l][p] = make_msg(nm, field_q(field), $urandom_range(6, 1), $urandom_range(40));
             // An occasional forced symbol: 0 at LDR 0, the rest at 31
@@ -278,8 +370,10 @@ module tb_cnp;
   endfunction
 
   function automatic check_t random_check(input tag_t tag);
+    int unsigned dc;
     int unsigned nm;
     field_e      field;
+    msg_kind_e   kind;
     case ($urandom_range(
         4
     ))
@@ -298,9 +392,26 @@ module tb_cnp;
     if (nm > 16 && field == GF16) begin
       field = GF64;
     end
-    return make_check(
-        $urandom_range(8, 4), nm, field, tag, ($urandom_range(3) == 0) ? MSG_DUP : MSG_PLAIN
-    );
+    dc   = $urandom_range(8, 4);
+    kind = ($urandom_range(3) == 0) ? MSG_DUP : MSG_PLAIN;
+    return make_check(dc, nm, field, tag, kind, $urandom_range(1));
+  endfunction
+
+  // Every V apart from its U, at an nm of at most half the field
+  function automatic check_t apart_check(input tag_t tag, input bit minmax);
+    int unsigned dc;
+    int unsigned nm;
+    field_e      field;
+    case ($urandom_range(
+        2
+    ))
+      0:       field = GF16;
+      1:       field = GF64;
+      default: field = GF256;
+    endcase
+    dc = $urandom_range(8, 4);
+    nm = $urandom_range((field == GF16) ? 8 : 32, 4);
+    return make_check(dc, nm, field, tag, MSG_APART, minmax);
   endfunction
 
   check_t      expected    [$];
@@ -405,6 +516,7 @@ module tb_cnp;
         beat.ctl.mode.field  = chk.field;
         beat.ctl.mode.nm     = NM_W'(chk.nm);
         beat.ctl.mode.offset = chk.offset;
+        beat.ctl.mode.minmax = chk.minmax;
         for (int unsigned l = 0; l < LANES; l++) begin
           beat.msg[l].first = (b == 0);
           beat.msg[l].last  = (b == beat_count - 1);
@@ -548,6 +660,44 @@ module tb_cnp;
   /* verilator lint_on SYNCASYNCNET */
 
   // ==========================================================================
+  // Ring occupancy
+  // ==========================================================================
+  // Worst occupancy of each ring over every lane since the last clear, read
+  // from the lanes' own monitors, whose assertions hold it within each depth
+  localparam int unsigned MIDS = PORTS - 2;
+  localparam int unsigned RINGS = PORTS + 3 * MIDS;
+
+  int unsigned lane_occupancy [LANES] [RINGS];
+  int unsigned occupancy_worst[RINGS];
+
+  for (genvar l = 0; l < LANES; l++) begin : g_occupancy
+    for (genvar r = 0; r < RINGS; r++) begin : g_ring
+      assign lane_occupancy[l][r] = 32'(dut.g_lane[l].u_lane.g_live_checks[r].occupancy);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int unsigned r = 0; r < RINGS; r++) begin
+      for (int unsigned l = 0; l < LANES; l++) begin
+        if (lane_occupancy[l][r] > occupancy_worst[r]) begin
+          occupancy_worst[r] = lane_occupancy[l][r];
+        end
+      end
+    end
+  end
+
+  function automatic string ring_name(input int unsigned r);
+    if (r < PORTS) begin
+      return $sformatf("U_%0d", r + 1);
+    end
+    case ((r - PORTS) / MIDS)
+      0:       return $sformatf("F_%0d", (r - PORTS) % MIDS + 2);
+      1:       return $sformatf("B_%0d", (r - PORTS) % MIDS + 2);
+      default: return $sformatf("V_%0d", (r - PORTS) % MIDS + 2);
+    endcase
+  endfunction
+
+  // ==========================================================================
   // Acceptance interval
   // ==========================================================================
   // The testbench issues like the scheduler: a check at least nm+4 cycles
@@ -560,17 +710,21 @@ module tb_cnp;
   endtask
 
   task automatic rate_run(input string name, input int unsigned dc, input int unsigned nm,
-                          input field_e field, input msg_kind_e kind);
+                          input field_e field, input msg_kind_e kind, input bit minmax);
     int unsigned first;
     int unsigned worst;
     int unsigned latency_worst;
     real         mean;
+    string       mode;
+    string       line;
+    mode      = minmax ? "min-max" : "EMS";
     ready_pct = 100;
     drain();
+    foreach (occupancy_worst[r]) occupancy_worst[r] = 0;
     first = issue_cycle.size();
     for (int unsigned n = 0; n < RATE_WARMUP + RATE_CHECKS; n++) begin
       check_t chk;
-      chk = make_check(dc, nm, field, tag_t'(32'h8000 + n), kind);
+      chk = make_check(dc, nm, field, tag_t'(32'h8000 + n), kind, minmax);
       reference(chk);
       if (n != 0) begin
         while (cycles < issue_cycle[$] + nm + 4) begin
@@ -595,13 +749,20 @@ module tb_cnp;
       if (latency > latency_worst) latency_worst = latency;
     end
     $display(
-        "cnp: rate %-6s dc %0d nm %2d q %3d interval mean %5.2f max %0d (limit %0d) latency %0d loop %0d (budget %0d)",
-        name, dc, nm, field_q(field), mean, worst, nm + 4, latency_worst,
+        "cnp: rate %-6s %-7s dc %0d nm %2d q %3d interval mean %5.2f max %0d (limit %0d) latency %0d loop %0d (budget %0d)",
+        name, mode, dc, nm, field_q(field), mean, worst, nm + 4, latency_worst,
         latency_worst + LOOP_OUTSIDE, loop_budget(nm));
+    line = $sformatf("cnp: occupancy %-6s %-7s dc %0d nm %2d q %3d:", name, mode, dc, nm,
+                     field_q(field));
+    for (int unsigned r = 0; r < RINGS; r++) begin
+      line = {line, $sformatf(" %s %0d", ring_name(r), occupancy_worst[r])};
+    end
+    $display("%s", line);
     if (worst > nm + 4) begin
       fail($sformatf(
-           "%s dc %0d nm %0d q %0d: interval %0d above nm+4 = %0d",
+           "%s %s dc %0d nm %0d q %0d: interval %0d above nm+4 = %0d",
            name,
+           mode,
            dc,
            nm,
            field_q(
@@ -613,8 +774,9 @@ module tb_cnp;
     end
     if (latency_worst + LOOP_OUTSIDE > loop_budget(nm)) begin
       fail($sformatf(
-           "%s dc %0d nm %0d q %0d: latency %0d + %0d outside the CNP above the loop budget %0d",
+           "%s %s dc %0d nm %0d q %0d: latency %0d + %0d outside the CNP above the loop budget %0d",
            name,
+           mode,
            dc,
            nm,
            field_q(
@@ -641,9 +803,10 @@ module tb_cnp;
     received  = 0;
     cur_port  = -1;
     ready_pct = 70;
-    in_valid  = 1'b0;
-    in_ctl    = '0;
-    in_tag    = '0;
+    foreach (occupancy_worst[r]) occupancy_worst[r] = 0;
+    in_valid = 1'b0;
+    in_ctl   = '0;
+    in_tag   = '0;
     for (int unsigned l = 0; l < LANES; l++) begin
       in_msg[l] = '0;
     end
@@ -658,16 +821,17 @@ module tb_cnp;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    // Directed: nm = q at GF(16), every dc at nm 4 and 32
+    // Directed: nm = q at GF(16), every dc at nm 4 and 32, the mode
+    // changing from check to check
     for (int unsigned dc = 4; dc <= PORTS; dc++) begin
       check_t chk;
-      chk = make_check(dc, 16, GF16, tag_t'(32'h100 + dc));
+      chk = make_check(dc, 16, GF16, tag_t'(32'h100 + dc), MSG_PLAIN, dc[0]);
       reference(chk);
       send(chk);
-      chk = make_check(dc, 4, GF64, tag_t'(32'h200 + dc));
+      chk = make_check(dc, 4, GF64, tag_t'(32'h200 + dc), MSG_PLAIN, !dc[0]);
       reference(chk);
       send(chk);
-      chk = make_check(dc, 32, GF256, tag_t'(32'h300 + dc));
+      chk = make_check(dc, 32, GF256, tag_t'(32'h300 + dc), MSG_PLAIN, dc[0]);
       reference(chk);
       send(chk);
     end
@@ -680,8 +844,17 @@ module tb_cnp;
           (n % 3 == 0) ? 4 : ((n % 3 == 1) ? 32 : 12),
           GF256,
           tag_t'(32'h400 + n),
-          (n % 2 == 0) ? MSG_DUP : MSG_PLAIN
+          (n % 2 == 0) ? MSG_DUP : MSG_PLAIN,
+          n[1]
       );
+      reference(chk);
+      send(chk);
+    end
+
+    // No V symbol in its U, both modes in turn
+    for (int unsigned n = 0; n < APART_CHECKS; n++) begin
+      check_t chk;
+      chk = apart_check(tag_t'(32'h500 + n), n[0]);
       reference(chk);
       send(chk);
     end
@@ -697,21 +870,24 @@ module tb_cnp;
       repeat ($urandom_range(3) == 0 ? $urandom_range(30) : 0) @(posedge clk);
     end
 
-    // Directed stall case, then duplicate-heavy inputs in every field at
-    // dc = 8, then every dc below 8
-    rate_run("stall", 8, 32, GF64, MSG_STALL);
-    foreach (RATE_FIELDS[f]) begin
-      foreach (RATE_NM[k]) begin
-        if (RATE_NM[k] <= field_q(RATE_FIELDS[f])) begin
-          rate_run("dup", 8, RATE_NM[k], RATE_FIELDS[f], MSG_DUP);
+    // Directed stall case of each mode, then duplicate-heavy inputs in
+    // every field at dc = 8, then every dc below 8, in both modes
+    rate_run("stall", 8, 32, GF64, MSG_STALL, 1'b0);
+    rate_run("stall", 8, 32, GF64, MSG_STALL_MM, 1'b1);
+    for (int minmax = 0; minmax <= 1; minmax++) begin
+      foreach (RATE_FIELDS[f]) begin
+        foreach (RATE_NM[k]) begin
+          if (RATE_NM[k] <= field_q(RATE_FIELDS[f])) begin
+            rate_run("dup", 8, RATE_NM[k], RATE_FIELDS[f], MSG_DUP, minmax[0]);
+          end
         end
       end
+      for (int unsigned dc = 4; dc < PORTS; dc++) begin
+        rate_run("dup", dc, 4, GF64, MSG_DUP, minmax[0]);
+        rate_run("dup", dc, 32, GF256, MSG_DUP, minmax[0]);
+      end
+      rate_run("plain", 8, 16, GF16, MSG_PLAIN, minmax[0]);
     end
-    for (int unsigned dc = 4; dc < PORTS; dc++) begin
-      rate_run("dup", dc, 4, GF64, MSG_DUP);
-      rate_run("dup", dc, 32, GF256, MSG_DUP);
-    end
-    rate_run("plain", 8, 16, GF16, MSG_PLAIN);
 
     if (received != sent) begin
       fail($sformatf("%0d checks sent, %0d received", sent, received));

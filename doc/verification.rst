@@ -1724,15 +1724,15 @@ line with its reason. They are given below.
    * - ``bxb_msgmem.sv`` line 81
      - Intrinsic address of a one-beat build, which no build at ``nm_max``
        32 takes
-   * - ``bxb_cnp_dec.sv`` lines 72 to 73
+   * - ``bxb_cnp_dec.sv`` lines 76 to 77
      - Gamma of a list of all q symbols, an arm that ends in a return and is
        taken by the checks with nm = q
-   * - ``bxb_cnp_dec.sv`` lines 238 to 239
+   * - ``bxb_cnp_dec.sv`` lines 243 to 244
      - Candidate pick, whose first arm ends in a return
-   * - ``bxb_cnp_dec.sv`` line 255
+   * - ``bxb_cnp_dec.sv`` line 260
      - Odd-width arm of the 32-entry minimum tree, whose widths 32, 16 and 8
        are all even
-   * - ``bxb_cnp_dec.sv`` line 315
+   * - ``bxb_cnp_dec.sv`` line 322
      - Odd-width arm of the four-part tree, whose widths 4 and 2 are both
        even
 

@@ -56,7 +56,10 @@ package bxb_host_pkg;
   localparam reg_addr_t REG_OFFSET = 12'h100;
   localparam reg_addr_t REG_OFFSET_MM = 12'h180;
 
-  // Offset table, one block of words per field
+  // Offset tables, one bank per check-node mode (the MIN_MAX flag is the
+  // bank index) and one block of words per field
+  localparam int unsigned OFFSET_BANKS = 2;
+  localparam int unsigned OFFSET_BANK_MM = 1;
   localparam int unsigned OFFSET_FIELDS = 3;
   localparam int unsigned OFFSET_WORDS = 5;
   localparam int unsigned OFFSET_FIELD_STEP = 32'h20;

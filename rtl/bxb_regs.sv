@@ -100,9 +100,9 @@ module bxb_regs
   // Register state
   // ==========================================================================
   logic       [        RINGS-1:0] ring_enable;
-  logic       [             63:0] ring_base       [        RINGS];
-  ring_log2_t                     ring_log2       [        RINGS];
-  ring_idx_t                      ring_prod       [        RINGS];
+  logic       [             63:0] ring_base       [       RINGS];
+  ring_log2_t                     ring_log2       [       RINGS];
+  ring_idx_t                      ring_prod       [       RINGS];
   logic       [        RINGS-1:0] ring_clear;
   logic       [             63:0] cq_base;
   ring_log2_t                     cq_log2;
@@ -120,13 +120,13 @@ module bxb_regs
   logic       [    COUNTER_W-1:0] cnt_bus_err;
   logic       [    COUNTER_W-1:0] cnt_aborted;
   logic       [    COUNTER_W-1:0] cnt_invalid;
-  offset_t                        offset_table    [OFFSET_FIELDS] [OFFSET_NM_MAX+1];
+  offset_t                        offset_table    [OFFSET_BANKS] [OFFSET_FIELDS][OFFSET_NM_MAX+1];
   logic                           abort_req_valid;
   logic                           abort_req_ring;
   ring_idx_t                      abort_req_slot;
 
   // From the job and code units
-  ring_idx_t                      ring_cons       [        RINGS];
+  ring_idx_t                      ring_cons       [       RINGS];
   logic       [        RINGS-1:0] ring_active;
   logic       [              2:0] in_flight;
   logic                           idle;
@@ -201,6 +201,7 @@ module bxb_regs
   logic        wr_window_ok;
   logic        ct_code_ok;
   logic        ct_word_ok;
+  logic        off_bank_w;
   logic [ 1:0] off_field_w;
   logic [ 2:0] off_word_w;
   logic        off_hit_w;
@@ -208,9 +209,10 @@ module bxb_regs
 
   assign ct_code_ok = (32'(ct_sel_code) < CFG.codes);
   assign ct_word_ok = (32'(ct_sel_word) <= CT_BLOCKS_MAX);
+  assign off_bank_w = (aw_addr[REG_ADDR_W-1:7] == REG_OFFSET_MM[REG_ADDR_W-1:7]);
   assign off_field_w = aw_addr[6:5];
   assign off_word_w = aw_addr[4:2];
-  assign off_hit_w   = (aw_addr[REG_ADDR_W-1:7] == REG_OFFSET[REG_ADDR_W-1:7])
+  assign off_hit_w   = (off_bank_w || (aw_addr[REG_ADDR_W-1:7] == REG_OFFSET[REG_ADDR_W-1:7]))
                     && (off_field_w != 2'd3) && (32'(off_word_w) < OFFSET_WORDS);
   assign commit_codes = w_data[15:0] & 16'((17'd1 << CFG.codes) - 17'd1);
 
@@ -244,13 +246,15 @@ module bxb_regs
   // ==========================================================================
   // Read decode
   // ==========================================================================
+  logic       off_bank_r;
   logic [1:0] off_field_r;
   logic [2:0] off_word_r;
   logic       off_hit_r;
 
+  assign off_bank_r = (ar_addr[REG_ADDR_W-1:7] == REG_OFFSET_MM[REG_ADDR_W-1:7]);
   assign off_field_r = ar_addr[6:5];
   assign off_word_r = ar_addr[4:2];
-  assign off_hit_r   = (ar_addr[REG_ADDR_W-1:7] == REG_OFFSET[REG_ADDR_W-1:7])
+  assign off_hit_r   = (off_bank_r || (ar_addr[REG_ADDR_W-1:7] == REG_OFFSET[REG_ADDR_W-1:7]))
                     && (off_field_r != 2'd3) && (32'(off_word_r) < OFFSET_WORDS);
 
   always_comb begin
@@ -309,7 +313,8 @@ module bxb_regs
           for (int nibble = 0; nibble < 8; nibble++) begin
             if (((int'(off_word_r) * 8 + nibble) >= OFFSET_NM_MIN)
                 && ((int'(off_word_r) * 8 + nibble) <= OFFSET_NM_MAX)) begin
-              rd_value[nibble*4+:4] = offset_table[off_field_r][int'(off_word_r)*8+nibble];
+              rd_value[nibble*4+:4] =
+                  offset_table[off_bank_r][off_field_r][int'(off_word_r)*8+nibble];
             end
           end
         end
@@ -394,7 +399,7 @@ module bxb_regs
             abort_req_ring  <= w_data[ABORT_RING];
             abort_req_slot  <= w_data[RING_IDX_W-1:0];
           end
-          // Offset table, in its own section below
+          // Offset tables, in their own section below
           default: begin
           end
         endcase
@@ -403,41 +408,46 @@ module bxb_regs
   end
 
   // ==========================================================================
-  // Offset table, one clock gate per register word
+  // Offset tables, one clock gate per register word
   // ==========================================================================
-  for (genvar field = 0; field < OFFSET_FIELDS; field++) begin : g_offset_field
-    for (genvar nm = 0; nm < OFFSET_NM_MIN; nm++) begin : g_unused
-      assign offset_table[field][nm] = '0;
-    end
+  for (genvar bank = 0; bank < OFFSET_BANKS; bank++) begin : g_offset_bank
+    for (genvar field = 0; field < OFFSET_FIELDS; field++) begin : g_offset_field
+      for (genvar nm = 0; nm < OFFSET_NM_MIN; nm++) begin : g_unused
+        assign offset_table[bank][field][nm] = '0;
+      end
 
-    for (genvar word = 0; word < OFFSET_WORDS; word++) begin : g_offset_word
-      logic word_write;
-      logic word_clk;
+      for (genvar word = 0; word < OFFSET_WORDS; word++) begin : g_offset_word
+        logic word_write;
+        logic word_clk;
 
-      assign word_write = wr_do && off_hit_w && (off_field_w == 2'(field)) && (off_word_w == 3'(word));
+        assign word_write = wr_do && off_hit_w && (off_bank_w == 1'(bank))
+                         && (off_field_w == 2'(field)) && (off_word_w == 3'(word));
 
-      bxb_clk_gate u_gate (
-          .clk        (clk),
-          .enable     (word_write),
-          .test_enable(1'b0),
-          .clk_gated  (word_clk)
-      );
+        bxb_clk_gate u_gate (
+            .clk        (clk),
+            .enable     (word_write),
+            .test_enable(1'b0),
+            .clk_gated  (word_clk)
+        );
 
-      for (genvar nibble = 0; nibble < 8; nibble++) begin : g_nibble
-        localparam int unsigned NM = word * 8 + nibble;
+        for (genvar nibble = 0; nibble < 8; nibble++) begin : g_nibble
+          localparam int unsigned NM = word * 8 + nibble;
 
-        if ((NM >= OFFSET_NM_MIN) && (NM <= OFFSET_NM_MAX)) begin : g_entry
-          offset_t value;
+          if ((NM >= OFFSET_NM_MIN) && (NM <= OFFSET_NM_MAX)) begin : g_entry
+            offset_t value;
 
-          always_ff @(posedge word_clk or negedge rst_n) begin
-            if (!rst_n) begin
-              value <= offset_t'(bxb_offset_table_pkg::OFFSET_RESET[field][NM]);
-            end else begin
-              value <= w_data[nibble*4+:4];
+            always_ff @(posedge word_clk or negedge rst_n) begin
+              if (!rst_n) begin
+                value <= (bank == OFFSET_BANK_MM)
+                    ? offset_t'(bxb_offset_table_pkg::OFFSET_MM_RESET[field][NM])
+                    : offset_t'(bxb_offset_table_pkg::OFFSET_RESET[field][NM]);
+              end else begin
+                value <= w_data[nibble*4+:4];
+              end
             end
-          end
 
-          assign offset_table[field][NM] = value;
+            assign offset_table[bank][field][NM] = value;
+          end
         end
       end
     end
@@ -716,6 +726,32 @@ module bxb_regs
   assert property (@(posedge clk) disable iff (!rst_n)
                    win_rd_valid |-> ((win_rd_code_q == ct_sel_code) && (win_rd_word_q == ct_sel_word)))
   else $error("bxb_regs: window word requested ahead differs from the selected word");
+
+  // Each bank changes only at a write to it
+  localparam int unsigned BANK_BITS = OFFSET_FIELDS * (OFFSET_NM_MAX + 1) * OFFSET_W;
+
+  logic [OFFSET_BANKS-1:0][BANK_BITS-1:0] bank_bits;
+
+  always_comb begin
+    for (int bank = 0; bank < OFFSET_BANKS; bank++) begin
+      for (int field = 0; field < OFFSET_FIELDS; field++) begin
+        for (int nm = 0; nm <= OFFSET_NM_MAX; nm++) begin
+          bank_bits[bank][(field*(OFFSET_NM_MAX+1)+nm)*OFFSET_W+:OFFSET_W] =
+              offset_table[bank][field][nm];
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < OFFSET_BANKS; bank++) begin : g_bank_assert
+    logic written;
+
+    assign written = wr_do && off_hit_w && (off_bank_w == 1'(bank));
+
+    a_bank_written_alone :
+    assert property (@(posedge clk) disable iff (!rst_n) !written |=> $stable(bank_bits[bank]))
+    else $error("bxb_regs: offset bank %0d changed without a write to it", bank);
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -18,7 +18,7 @@ module bxb_regs_check
     input desc_t                      in_desc,
     input logic                       in_err,
     input logic    [CFG.jobs_max-1:0] aborted,
-    input offset_t                    offset_table[OFFSET_FIELDS][OFFSET_NM_MAX+1],
+    input offset_t                    offset_table[OFFSET_BANKS][OFFSET_FIELDS][OFFSET_NM_MAX+1],
 
     // Code table
     output logic       [CODE_W-1:0] lookup_code,
@@ -63,6 +63,7 @@ module bxb_regs_check
   logic    [SPAN_W-1:0] v1_punct_end;
   logic    [SPAN_W-1:0] v1_short_end;
   logic    [SPAN_W-1:0] v1_removed;
+  offset_t              v1_bank      [OFFSET_FIELDS][OFFSET_NM_MAX+1];
   offset_t              v1_offset;
 
   assign v1_idx = idx_t'(in_seq);
@@ -87,10 +88,14 @@ module bxb_regs_check
   assign v1_short_end = SPAN_W'(in_desc.short_start) + SPAN_W'(in_desc.short_len);
   assign v1_removed = SPAN_W'(in_desc.punct_len) + SPAN_W'(in_desc.short_len);
 
+  // Select the bank on the descriptor flag first. The field arrives late
+  // from the code lookup, and this keeps the mode select off its path.
+  assign v1_bank = offset_table[in_desc.min_max];
+
   always_comb begin
     v1_offset = '0;
     if ((in_desc.nm <= 8'(OFFSET_NM_MAX)) && (lookup.info.field != 2'd3)) begin
-      v1_offset = offset_table[lookup.info.field][in_desc.nm[5:0]];
+      v1_offset = v1_bank[lookup.info.field][in_desc.nm[5:0]];
     end
   end
 
@@ -227,6 +232,7 @@ module bxb_regs_check
     out_job.info = v2_lookup.info;
     out_job.nm = NM_W'(v2_desc.nm);
     out_job.offset = v2_offset;
+    out_job.minmax = !v2_encode && v2_desc.min_max;
     out_job.iters = ITER_W'(v2_desc.iter_max);
     if (!v2_encode) begin
       out_job.flags = '{
@@ -274,6 +280,10 @@ module bxb_regs_check
   assert property (@(posedge clk) disable iff (!rst_n)
                    (out_valid && out_to_engine && out_encode) |-> v2_lookup.info.encodable)
   else $error("bxb_regs_check: encode job sent on for a code that is not encodable");
+
+  a_encode_ems :
+  assert property (@(posedge clk) disable iff (!rst_n) (out_valid && out_encode) |-> !out_job.minmax)
+  else $error("bxb_regs_check: encode job marked min-max");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

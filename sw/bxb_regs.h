@@ -49,6 +49,7 @@
 #define BXB_OFFSET_MM(f, nm)    (0x180u + 0x20u * (f) + 4u * ((nm) / 8u))
 
 #define BXB_ID_VALUE            0x4E424C44u
+#define BXB_VERSION_VALUE       0x00010001u
 
 /* Register fields */
 #define BXB_CTRL_RING0_EN       (1u << 0)

@@ -18,7 +18,7 @@ module bxb_jobs_formal
 
     // Host
     input logic       [RINGS-1:0] ring_enable,
-    input logic       [     63:0] ring_base       [        RINGS],
+    input logic       [     63:0] ring_base       [       RINGS],
     input logic       [RINGS-1:0] post,
     input logic       [RINGS-1:0] consume,
     input logic                   cq_consume,
@@ -28,7 +28,7 @@ module bxb_jobs_formal
     input logic                   abort_req_valid,
     input logic                   abort_req_ring,
     input ring_idx_t              abort_req_slot,
-    input offset_t                offset_table    [OFFSET_FIELDS][OFFSET_NM_MAX+1],
+    input offset_t                offset_table    [OFFSET_BANKS][OFFSET_FIELDS][OFFSET_NM_MAX+1],
     input ct_lookup_t             lookup,
 
     // DMA

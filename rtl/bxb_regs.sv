@@ -743,13 +743,15 @@ module bxb_regs
     end
   end
 
+  logic [OFFSET_BANKS-1:0] bank_write;
+
+  assign bank_write = (wr_do && off_hit_w) ? (OFFSET_BANKS'(1) << off_bank_w) : '0;
+
   for (genvar bank = 0; bank < OFFSET_BANKS; bank++) begin : g_bank_assert
-    logic written;
-
-    assign written = wr_do && off_hit_w && (off_bank_w == 1'(bank));
-
-    a_bank_written_alone :
-    assert property (@(posedge clk) disable iff (!rst_n) !written |=> $stable(bank_bits[bank]))
+    a_bank_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) !bank_write[bank] |=> $stable(
+        bank_bits[bank]
+    ))
     else $error("bxb_regs: offset bank %0d changed without a write to it", bank);
   end
 

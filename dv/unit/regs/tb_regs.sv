@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_regs.sv : register port, rings, completions and code window
+// tb_regs.sv : register port, offset tables, rings, completions and window
 // ============================================================================
 
 module tb_regs;
@@ -290,6 +290,136 @@ module tb_regs;
   endtask
 
   // ==========================================================================
+  // Offset tables as the host wrote them
+  // ==========================================================================
+  localparam int BANKS = 2;
+  localparam int FIELDS = 3;
+  localparam int WORDS = 5;
+  localparam int NM_MIN = 4;
+  localparam int NM_MAX = 32;
+  localparam int TABLE_BITS = BANKS * FIELDS * (NM_MAX + 1) * 4;
+  localparam logic [11:0] BANK_BASE[BANKS] = '{12'h100, 12'h180};
+
+  typedef logic [TABLE_BITS-1:0] tables_t;
+
+  function automatic int nibble_at(input int bank, input int field, input int nm);
+    return ((bank * FIELDS + field) * (NM_MAX + 1) + nm) * 4;
+  endfunction
+
+  function automatic tables_t reset_tables();
+    tables_t tables;
+    tables = '0;
+    for (int field = 0; field < FIELDS; field++) begin
+      for (int nm = NM_MIN; nm <= NM_MAX; nm++) begin
+        tables[nibble_at(0, field, nm)+:4] = bxb_offset_table_pkg::OFFSET_RESET[field][nm];
+        tables[nibble_at(1, field, nm)+:4] = bxb_offset_table_pkg::OFFSET_MM_RESET[field][nm];
+      end
+    end
+    return tables;
+  endfunction
+
+  function automatic logic [11:0] table_addr(input int bank, input int field, input int word);
+    return BANK_BASE[bank] + 12'(field * 32 + word * 4);
+  endfunction
+
+  // Bank, field and word of a table register, or 0 for any other address
+  function automatic bit table_word(input logic [11:0] addr, output int bank, output int field,
+                                    output int word);
+    bank  = (addr >= BANK_BASE[1]) ? 1 : 0;
+    field = int'(addr - BANK_BASE[bank]) / 32;
+    word  = (int'(addr - BANK_BASE[bank]) % 32) / 4;
+    return (addr >= BANK_BASE[0]) && (addr < BANK_BASE[1] + 12'h80) && (field < FIELDS)
+        && (word < WORDS);
+  endfunction
+
+  function automatic logic [31:0] table_read(input tables_t tables, input int bank, input int field,
+                                             input int word);
+    logic [31:0] value;
+    value = '0;
+    for (int n = 0; n < 8; n++) begin
+      if (word * 8 + n >= NM_MIN && word * 8 + n <= NM_MAX) begin
+        value[n*4+:4] = tables[nibble_at(bank, field, word*8+n)+:4];
+      end
+    end
+    return value;
+  endfunction
+
+  // The model takes a write in the first cycle of its OKAY response. It is
+  // kept for every descriptor as it stood in the cycle of validation step 2
+  // and in the cycles just before and after it.
+  tables_t             tables;
+  tables_t             tables_at_step2    [logic [SEQ_W-1:0]];
+  tables_t             tables_before_step2[logic [SEQ_W-1:0]];
+  tables_t             tables_after_step2 [logic [SEQ_W-1:0]];
+  logic    [     11:0] aw_queue           [$];
+  logic    [     31:0] w_queue            [$];
+  logic                bvalid_q;
+  logic                bready_q;
+  logic                step2_q;
+  logic    [SEQ_W-1:0] step2_seq_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tables   = reset_tables();
+      bvalid_q = 1'b0;
+      bready_q = 1'b0;
+      step2_q  = 1'b0;
+      aw_queue.delete();
+      w_queue.delete();
+    end else begin
+      tables_t previous;
+      previous = tables;
+      if (awvalid && awready) aw_queue.push_back(awaddr[11:0]);
+      if (wvalid && wready) w_queue.push_back(wdata);
+      if (bvalid && !(bvalid_q && !bready_q)) begin
+        logic [11:0] addr;
+        logic [31:0] data;
+        int          bank;
+        int          field;
+        int          word;
+        check(aw_queue.size() != 0 && w_queue.size() != 0, "write response with no write");
+        addr = aw_queue.pop_front();
+        data = w_queue.pop_front();
+        if (bresp == OKAY && table_word(addr, bank, field, word)) begin
+          for (int n = 0; n < 8; n++) begin
+            if (word * 8 + n >= NM_MIN && word * 8 + n <= NM_MAX) begin
+              tables[nibble_at(bank, field, word*8+n)+:4] = data[n*4+:4];
+            end
+          end
+        end
+      end
+      if (step2_q) tables_after_step2[step2_seq_q] = tables;
+      if (dut.u_jobs.u_check.in_valid) begin
+        tables_at_step2[dut.u_jobs.u_check.in_seq]     = tables;
+        tables_before_step2[dut.u_jobs.u_check.in_seq] = previous;
+      end
+      step2_q     = dut.u_jobs.u_check.in_valid;
+      step2_seq_q = dut.u_jobs.u_check.in_seq;
+      bvalid_q    = bvalid;
+      bready_q    = bready;
+    end
+  end
+
+  // The model is read once the read has returned, so that a write just
+  // answered has reached it
+  task automatic expect_table(input int bank, input int field, input int word, input string what);
+    logic [31:0] data;
+    logic [31:0] want;
+    rd(table_addr(bank, field, word), data);
+    want = table_read(tables, bank, field, word);
+    check(data == want, $sformatf(
+          "%s: %03h read %08h want %08h", what, table_addr(bank, field, word), data, want));
+  endtask
+
+  task automatic check_tables(input string what);
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int field = 0; field < FIELDS; field++) begin
+        for (int word = 0; word < WORDS; word++) expect_table(bank, field, word, what);
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Host memory: descriptors and completion records
   // ==========================================================================
   logic [7:0] memory[logic [63:0]];
@@ -473,6 +603,7 @@ module tb_regs;
   enc_job_t             enc_seen    [$];
   logic     [SEQ_W-1:0] aborts_seen [$];
   bit                   enc_hold;
+  int                   enc_due_min;
   int                   enc_due_max;
 
   always @(posedge clk) begin
@@ -488,7 +619,7 @@ module tb_regs;
       if (enc_job_valid && enc_job_ready) begin
         pending_t p;
         p.seq       = enc_job.seq;
-        p.due       = cycles + $urandom_range(5, enc_due_max);
+        p.due       = cycles + $urandom_range(enc_due_min, enc_due_max);
         p.iters     = 0;
         p.crc_ok    = 0;
         p.soft_full = 0;
@@ -525,9 +656,12 @@ module tb_regs;
   localparam int CODE_ROWS[12] = '{0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 2, 2};
   localparam int CODE_COLS[12] = '{0, 1, 2, 3, 0, 2, 4, 5, 1, 3, 4, 5};
 
-  task automatic load_code(input int code, input logic [1:0] want = OKAY);
+  int code_field[int];
+
+  task automatic load_code(input int code, input logic [1:0] want = OKAY, input int field = 1);
     wr(REG_CT_SEL, 32'(code));
-    wr(REG_CT_DATA, {8'd0, 1'b0, 7'd12, 2'b00, 6'd6, 4'd3, 2'd3, 2'd1}, want);
+    wr(REG_CT_DATA, {8'd0, 1'b0, 7'd12, 2'b00, 6'd6, 4'd3, 2'd3, 2'(field)}, want);
+    if (want == OKAY) code_field[code] = field;
     for (int b = 0; b < 12; b++) begin
       wr(REG_CT_DATA, {8'd0, 8'(b + 1), 6'(b * 5), 6'(CODE_COLS[b]), 4'(CODE_ROWS[b])}, want);
     end
@@ -563,6 +697,7 @@ module tb_regs;
     desc.crc_en       = $urandom_range(0, 1);
     desc.harq_in      = $urandom_range(0, 1);
     desc.harq_out     = $urandom_range(0, 1);
+    desc.min_max      = $urandom_range(0, 1);
     desc.soft_in_addr = 64'($urandom());
     desc.punct_len    = 16'($urandom_range(0, 1000));
     desc.tag          = 32'(tag) ^ 32'h5E5E_0000;
@@ -583,24 +718,29 @@ module tb_regs;
     check(!data[code], $sformatf("code %0d stays busy", code));
   endtask
 
-  // Valid decode descriptor for the test code: N = 384, K = 192, m = 6
+  function automatic int symbol_bits(input int code);
+    return (code_field[code] == 0) ? 4 : (code_field[code] == 1) ? 6 : 8;
+  endfunction
+
+  // Valid decode descriptor for the test code: N = 384, K = 192
   function automatic desc_t good_desc(input int tag, input int code);
     desc_t desc;
     desc               = '0;
     desc.job_type      = DESC_TYPE_DECODE;
     desc.code          = 8'(code);
-    desc.nm            = 8'($urandom_range(4, 32));
+    desc.nm            = 8'($urandom_range(4, (code_field[code] == 0) ? 16 : 32));
     desc.iter_max      = 8'($urandom_range(1, 32));
     desc.early_stop    = $urandom_range(0, 1);
     desc.crc_en        = $urandom_range(0, 1);
     desc.harq_in       = $urandom_range(0, 1);
     desc.harq_out      = $urandom_range(0, 1);
+    desc.min_max       = $urandom_range(0, 1);
     desc.tag           = 32'(tag) ^ 32'hA5A5_0000;
     desc.punct_start   = 16'd0;
     desc.punct_len     = 16'($urandom_range(0, 2) * 16);
     desc.short_start   = 16'd64;
     desc.short_len     = 16'($urandom_range(0, 3) * 8);
-    desc.llr_len       = 32'((384 - desc.punct_len - desc.short_len) * 6);
+    desc.llr_len       = 32'((384 - desc.punct_len - desc.short_len) * symbol_bits(code));
     desc.llr_addr      = 64'h5_0000_0000 + 64'(tag * 4096);
     desc.soft_in_addr  = 64'h6_0000_0000 + 64'(tag * 4096);
     desc.soft_out_addr = 64'h7_0000_0000 + 64'(tag * 4096);
@@ -654,10 +794,13 @@ module tb_regs;
     end
   endtask
 
+  int unsigned encode_min_max;
+
   task automatic submit(input int ring, input int slot, input desc_t desc, input int kind,
                         input status_e status);
     expect_t e;
     put_desc(RING_BASE[ring] + 64'(slot * 64), desc);
+    if (desc.job_type == DESC_TYPE_ENCODE && desc.min_max) encode_min_max++;
     e.ring   = ring;
     e.slot   = slot;
     e.tag    = int'(desc.tag);
@@ -692,6 +835,56 @@ module tb_regs;
     end
   endtask
 
+  // The decoder got the job with the nm and mode of its descriptor, and the
+  // offset of that mode's table as it stood at validation step 2. A job whose
+  // entry was written in the cycle of step 2 or the cycle after it is counted.
+  int unsigned written_at_step2;
+  int unsigned written_after_step2;
+
+  task automatic check_dec_job(input logic [SEQ_W-1:0] seq, input expect_t e);
+    job_t       job_found;
+    bit         found;
+    int         entry;
+    logic [3:0] want;
+    found = 0;
+    for (int i = jobs_seen.size() - 1; i >= 0 && !found; i--) begin
+      if (jobs_seen[i].seq == seq) begin
+        job_found = jobs_seen[i];
+        found     = 1;
+      end
+    end
+    check(found, $sformatf("decode job %0d never reached the decoder", seq));
+    check(tables_at_step2.exists(seq), $sformatf("decode job %0d never reached step 2", seq));
+    if (!found || !tables_at_step2.exists(seq)) return;
+    entry = nibble_at(e.desc.min_max, code_field[int'(e.desc.code)], int'(e.desc.nm));
+    want  = tables_at_step2[seq][entry+:4];
+    if (tables_before_step2[seq][entry+:4] != want) written_at_step2++;
+    if (tables_after_step2.exists(seq) && tables_after_step2[seq][entry+:4] != want) begin
+      written_after_step2++;
+    end
+    check(job_found.nm == NM_W'(e.desc.nm), $sformatf("decode job %0d nm", seq));
+    check(job_found.minmax == e.desc.min_max, $sformatf(
+          "decode job %0d minmax %0b want %0b", seq, job_found.minmax, e.desc.min_max));
+    check(job_found.offset == want, $sformatf(
+          "decode job %0d offset %0d want %0d (min-max %0b)",
+          seq,
+          job_found.offset,
+          want,
+          e.desc.min_max
+          ));
+  endtask
+
+  // An encode job leaves validation with minmax 0 whatever its flags. Its
+  // job_t is not on the ports, so it is read at the check's output.
+  int unsigned encode_checked;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_jobs.u_check.out_valid && dut.u_jobs.u_check.out_encode) begin
+      encode_checked++;
+      check(!dut.u_jobs.u_check.out_job.minmax, "encode job leaves validation with minmax set");
+    end
+  end
+
   // Records in dispatch order; per ring the order of submission
   task automatic check_records(input int count);
     int      next_seq;
@@ -724,6 +917,7 @@ module tb_regs;
         check_enc_job(r.seq[SEQ_W-1:0], e);
       end else if (e.kind == 0) begin
         check(int'(r.iterations) == engine_iters[r.seq[SEQ_W-1:0]], "record iterations");
+        check_dec_job(r.seq[SEQ_W-1:0], e);
         check(r.crc_checked == (e.crc_en && (want inside {ST_OK, ST_DECODE_FAIL, ST_CRC_FAIL})),
               "record CRC checked flag");
       end else begin
@@ -793,6 +987,7 @@ module tb_regs;
     engine_hold      = 0;
     dec_hold         = 0;
     enc_hold         = 0;
+    enc_due_min      = 5;
     enc_due_max      = 60;
     enc_result       = '0;
     counts_expected  = '{default: 0};
@@ -821,25 +1016,56 @@ module tb_regs;
     check(data == 32'h4E42_4C44 && resp == OKAY, "ID right after reset");
 
     // Reset values
-    expect_reg(REG_VERSION, 32'h0001_0000, "version");
+    expect_reg(REG_VERSION, 32'h0001_0001, "version");
     expect_reg(REG_CTRL, 0, "ctrl reset");
     expect_reg(REG_STATUS, 32'h6, "status reset");
     expect_reg(REG_IRQ_COUNT, 1, "irq count reset");
     expect_reg(REG_IRQ_TIMER, 0, "irq timer reset");
     expect_reg(REG_CT_VALID, 0, "codes invalid after reset");
     expect_reg(REG_CT_ACTIVE, 0, "active bits after reset");
-    for (int f = 0; f < 3; f++) begin
-      for (int w = 0; w < 5; w++) begin
-        logic [31:0] want;
-        want = '0;
-        for (int n = 0; n < 8; n++) begin
-          if (w * 8 + n >= 4 && w * 8 + n <= 32) begin
-            want[n*4+:4] = bxb_offset_table_pkg::OFFSET_RESET[f][w*8+n];
+    check(tables == reset_tables(), "table model out of reset");
+    check_tables("offset tables after reset");
+
+    // Both tables, every nibble to both values. Each write to one bank is
+    // followed by a read of the same word in the other bank.
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        for (int field = 0; field < FIELDS; field++) begin
+          for (int word = 0; word < WORDS; word++) begin
+            logic [31:0] value;
+            value = (pass == 0) ? 32'hA5C3_5A3C ^ 32'(bank * 15 + field * 5 + word) :
+                ~table_read(tables, bank, field, word);
+            wr(table_addr(bank, field, word), value);
+            expect_table(bank, field, word, "offset word read back");
+            expect_table(1 - bank, field, word, "offset word of the other bank");
           end
         end
-        expect_reg(12'(REG_OFFSET + f * 32 + w * 4), want, "offset reset");
       end
     end
+    check_tables("offset tables after every nibble was written");
+
+    // Reserved nibbles (nm 0 to 3 and 33 to 39) read 0 after a write of ones
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int field = 0; field < FIELDS; field++) begin
+        wr(table_addr(bank, field, 0), 32'hFFFF_FFFF);
+        expect_reg(table_addr(bank, field, 0), 32'hFFFF_0000, "reserved nibbles of nm 0 to 3");
+        wr(table_addr(bank, field, 4), 32'hFFFF_FFFF);
+        expect_reg(table_addr(bank, field, 4), 32'h0000_000F, "reserved nibbles of nm 33 to 39");
+      end
+    end
+
+    // Words of both tables outside the map
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int field = 0; field < 4; field++) begin
+        for (int word = (field < FIELDS) ? WORDS : 0; word < 8; word++) begin
+          axil_read(table_addr(bank, field, word), data, resp);
+          check(resp == SLVERR && data == 0, $sformatf(
+                "refused table word %03h read", table_addr(bank, field, word)));
+          wr(table_addr(bank, field, word), 32'hFFFF_FFFF, SLVERR);
+        end
+      end
+    end
+    check_tables("offset tables after refused writes");
 
     // Read-write registers and their masks
     for (int round = 0; round < 20; round++) begin
@@ -862,16 +1088,14 @@ module tb_regs;
       wr(REG_R0_PROD, value);
       expect_reg(REG_R0_PROD, value & 32'((1 << value[2:0]) - 1), "producer masked to size");
       begin
-        int f;
-        int w;
-        f = $urandom_range(0, 2);
-        w = $urandom_range(0, 4);
-        wr(12'(REG_OFFSET + f * 32 + w * 4), value);
-        data = '0;
-        for (int n = 0; n < 8; n++) begin
-          if (w * 8 + n >= 4 && w * 8 + n <= 32) data[n*4+:4] = value[n*4+:4];
-        end
-        expect_reg(12'(REG_OFFSET + f * 32 + w * 4), data, "offset register");
+        int bank;
+        int field;
+        int word;
+        bank  = $urandom_range(0, 1);
+        field = $urandom_range(0, 2);
+        word  = $urandom_range(0, 4);
+        wr(table_addr(bank, field, word), value);
+        expect_table(bank, field, word, "offset register");
       end
     end
 
@@ -956,13 +1180,20 @@ module tb_regs;
     expect_reg(REG_CT_VALID, 32'(1) << 2, "code 2 valid");
     expect_reg(REG_CT_ACTIVE, 32'(1) << 2, "code 2 switched");
 
+    // Codes 5 and 6 as code 2 in GF(16) and GF(256)
+    load_code(5, OKAY, 0);
+    load_code(6, OKAY, 2);
+    wr(REG_CT_COMMIT, (32'(1) << 5) | (32'(1) << 6));
+    wait_not_busy(5);
+    wait_not_busy(6);
+
     // Code 3 is encodable, code 4 has C = 0 and code 2 no dual diagonal
     load_enc_code(3, 2);
     load_enc_code(4, 1);
     wr(REG_CT_COMMIT, (32'(1) << 3) | (32'(1) << 4));
     wait_not_busy(3);
     wait_not_busy(4);
-    expect_reg(REG_CT_VALID, 32'h1C, "codes 2 to 4 valid");
+    expect_reg(REG_CT_VALID, 32'h7C, "codes 2 to 6 valid");
     expect_reg(REG_CT_ENCODABLE, 32'h08, "only code 3 encodable");
 
     // Rings and interrupts
@@ -991,7 +1222,7 @@ module tb_regs;
         if (slot_of[ring] == ((ring == 0) ? 7 : 3)) ring = 1 - ring;
         if (slot_of[ring] == ((ring == 0) ? 7 : 3)) break;
         desc = good_desc(jobs_total, 2);
-        kind = $urandom_range(0, 19);
+        kind = $urandom_range(0, 21);
         case (kind)
           0: begin
             desc.nm = 8'd3;
@@ -1046,6 +1277,13 @@ module tb_regs;
             desc.dec_addr[2] = 1'b1;
             submit(ring, slot_of[ring], desc, 1, ST_INVALID);
           end
+          15: begin
+            desc = good_desc(jobs_total, 5);
+            desc.nm = 8'($urandom_range(17, 32));
+            submit(ring, slot_of[ring], desc, 1, ST_INVALID);
+          end
+          16, 17: submit(ring, slot_of[ring], good_desc(jobs_total, 5), 0, ST_OK);
+          18, 19: submit(ring, slot_of[ring], good_desc(jobs_total, 6), 0, ST_OK);
           default: submit(ring, slot_of[ring], desc, 0, ST_OK);
         endcase
         slot_of[ring]++;
@@ -1064,6 +1302,11 @@ module tb_regs;
       wr(REG_R1_PROD, 32'(slot_of[1]));
       if (batch == 0 && slot_of[0] > 0) wr(REG_ABORT, 32'(slot_of[0] - 1));
       wr(REG_CTRL, 32'h3);
+      // Table writes while the batch is validated
+      repeat (8) begin
+        wr(table_addr($urandom_range(0, 1), $urandom_range(0, 2), $urandom_range(0, 4)),
+           $urandom());
+      end
       // Let the batch drain, then rewind the rings for the next one
       begin
         int polls;
@@ -1091,6 +1334,39 @@ module tb_regs;
       records.delete();
       expected.delete();
       jobs_total = 0;
+    end
+
+    // Entries written beside validation step 2: rounds of seven jobs on one
+    // entry while the host rewrites it, until both edges have been met
+    begin
+      int rounds;
+      int bank;
+      int nm;
+      rounds       = 0;
+      backpressure = 0;
+      while ((written_at_step2 == 0 || written_after_step2 == 0) && rounds < 20) begin
+        rewind();
+        wr(REG_CQ_SIZE, 6);
+        bank = $urandom_range(0, 1);
+        nm   = $urandom_range(4, 32);
+        for (int slot = 0; slot < 7; slot++) begin
+          desc_t desc;
+          desc         = good_desc(1000 + rounds * 7 + slot, 2);
+          desc.nm      = 8'(nm);
+          desc.min_max = 1'(bank);
+          submit(0, slot, desc, 0, ST_OK);
+        end
+        wr(REG_R0_PROD, 7);
+        wr(REG_CTRL, 32'h1);
+        repeat (60) wr(table_addr(bank, 1, nm / 8), $urandom());
+        drain_and_check(7, "entry written beside step 2");
+        rounds++;
+      end
+      backpressure = 30;
+      check(written_at_step2 > 0, "no job had its entry written in the cycle of step 2");
+      check(written_after_step2 > 0, "no job had its entry written in the cycle after step 2");
+      rewind();
+      wr(REG_CQ_SIZE, 6);
     end
 
     // Encode jobs aborted in each place
@@ -1137,8 +1413,9 @@ module tb_regs;
       check(enc_got(seq), "offered encode job not handed over after its abort");
       check(abort_sent(seq), "no abort sent to the encoder");
 
-      // In the encoder
+      // In the encoder, which holds the job long enough for the abort to meet it
       rewind();
+      enc_due_min = 1000;
       enc_due_max = 3000;
       submit(0, 0, enc_desc(704, 3), 1, ST_ABORTED);
       wr(REG_CTRL, 32'h1);
@@ -1152,6 +1429,7 @@ module tb_regs;
 
       // After its record, ignored
       rewind();
+      enc_due_min = 5;
       enc_due_max = 20;
       submit(0, 0, enc_desc(705, 3), 0, ST_OK);
       wr(REG_CTRL, 32'h1);
@@ -1266,6 +1544,14 @@ module tb_regs;
     axil_read(REG_STATUS, data, resp);
     check(resp == OKAY && data == 32'h6, "status after reset");
     expect_reg(REG_CT_VALID, 0, "codes invalid after reset");
+    check(tables == reset_tables(), "table model after reset");
+    check_tables("offset tables after a reset in mid-traffic");
+
+    check(encode_min_max > 0, "no encode descriptor with MIN_MAX set was submitted");
+    check(encode_checked > 0, "no encode job left validation");
+    $display(
+        "regs: %0d encode descriptors with MIN_MAX, %0d jobs with their entry written at step 2, %0d after it",
+        encode_min_max, written_at_step2, written_after_step2);
 
     if (errors == 0) begin
       $display("PASS regs (%0d checks)", checks);

@@ -1244,6 +1244,14 @@ elapsed cycles with ``count_next`` and ``timer_next``, the settings that the
 same edge leaves in ``IRQ_COUNT`` and ``IRQ_TIMER``, so a write that lowers a
 setting raises its event at its own edge.
 
+The register file holds two offset tables of 15 words, the EMS table at
+``0x100`` and the min-max table at ``0x180``, and each resets from its own
+generated table (``OFFSET_RESET`` or ``OFFSET_MM_RESET``). A register access
+selects the table by address bit 7. Validation step 2 selects it by the
+descriptor's ``MIN_MAX`` flag before the field and nm selects, because the
+field arrives late from the code lookup. The offset and ``minmax`` are
+registered with the job, and an encode job carries ``minmax`` = 0.
+
 The register banks below load only on a write and sit behind clock gates.
 Each gate is enabled in exactly the cycles its bank is written, and the
 flops behind it are reset asynchronously, so the reset needs no clock.
@@ -1253,7 +1261,7 @@ flops behind it are reset asynchronously, so the reset needs no clock.
    ==================================  =======  =====================================
    Bank                                Gates    Enable
    ==================================  =======  =====================================
-   offset table word                   15       write of that register
+   offset table word                   30       write of that register
    job table entry fields              4        allocation, validation, drop, result
    descriptor step 2 register          1        descriptor entering step 2
    AXI4-Lite write data and strobes    1        W handshake

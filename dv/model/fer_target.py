@@ -33,7 +33,7 @@ def crossing(low, high):
 
 
 def report(label, point):
-    print(f"{label:28s} Eb/N0 {point.ebn0:5.3f} dB  frames {point.frames:5d}  "
+    print(f"{label:30s} Eb/N0 {point.ebn0:5.3f} dB  frames {point.frames:5d}  "
           f"errors {point.frame_errors:4d}  FER {point.fer:.4f}  undetected "
           f"{point.undetected}  mean iterations {point.iterations:.2f}  "
           f"{point.seconds:.0f} s", flush=True)

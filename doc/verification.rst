@@ -106,8 +106,12 @@ reached fails the test instead of passing it silently.
    * - Check
      - Expected value
    * - Status, iteration count, ``CRC_CHECKED`` and ``CRC_OK``
-     - Fixed-point model, or the outcome the test forces (abort, bus error,
-       invalid descriptor or code)
+     - Fixed-point model in the job's mode (EMS or min-max), or the outcome
+       the test forces (abort, bus error, invalid descriptor or code)
+   * - Offset of a decode job
+     - When the job is submitted, the table of its mode holds the offset
+       that the model used for its vector, as reset or as written by the
+       test
    * - Decisions
      - Fixed-point model; shortened symbols and bits above the field are 0
    * - Syndrome of the decisions
@@ -260,10 +264,16 @@ the handshake takes effect at the rising edge that ends cycle c.
 ``build/tb/vectors``. It encodes random information (with a CRC-32 tail
 where the job checks it) with the model's encoder, checks each codeword with
 galois, sends it over BPSK and AWGN with a fixed seed, decodes it with the
-model's job function at the offset of the reset table, and converts the
-model trace. Where a test needs a given outcome (an early stop, a limit
-failure, a CRC failure or short check messages) the generator tries up to 12
-fixed seeds and fails when none reaches it.
+model's job function in the job's mode, and converts the model trace. The
+offset is the reset value of the table of that mode unless the plan names
+a value for the test to write. A test whose frames would need two values
+of one table entry is refused by the generator, because the entry holds one
+value for every job that reads it. Where a test needs a given outcome (an early stop, a limit
+failure, a CRC failure, short check messages or saturation) the generator
+tries up to 12 fixed seeds and fails when none reaches it. Saturation is
+reached when some message entry has LDR 31 and some message of fewer than q
+entries has its last LDR plus the offset above 31, so that gamma_mm is
+clipped to 31.
 
 3.1 Vector records
 ------------------
@@ -281,10 +291,15 @@ lists are a decimal count followed by that many hexadecimal bytes.
      - definition, q, Z, mb, nb, blocks, then one ``row col shift h`` line
        per block in window order
    * - ``offset``
-     - field (0 to 2), nm, offset value used by the model
+     - field (0 to 2), nm, reset value of the EMS offset table, for every
+       field and nm of the test's EMS jobs
+   * - ``offset_mm``
+     - field, nm, reset value of the min-max offset table, for every field
+       and nm of the test's min-max jobs
    * - ``job``
-     - vector, definition, nm, iteration limit, flags, punctured start and
-       length, shortened start and length, offset
+     - vector, definition, nm, iteration limit, flags (bit 4 ``MIN_MAX``),
+       punctured start and length, shortened start and length, offset of
+       the job's mode that the model used
    * - ``llr``
      - LLR buffer bytes; bits [7:6] carry noise and some -31 values are
        written as -32
@@ -373,7 +388,7 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
    * - ``reset``
      - Reset in mid-decode with DMA traffic, reset during a register write,
        accesses in the first cycle after each release
-     - Reset value of every register but the offset table, decoding after
+     - Reset value of every register but the offset tables, decoding after
        a new setup
    * - ``dr1_early_stop``
      - Four early-stopping frames back to back, then an abort during decode
@@ -430,9 +445,13 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
        directed frames (nm = q at GF(16), limits 1 and 32 with and without
        early stop, a wrong CRC, two limit failures, Z = 48, dc = 8 at
        N = 576, mixed column weights, HARQ input and output, a fully
-       shortened block column with a punctured parity column) and a pool of
-       22 drawn frames over the eight test codes, nm 4 to 32, limits 1 to
-       32, CRC on and off, puncturing and shortening. Mixed in at random:
+       shortened block column with a punctured parity column), two directed
+       min-max frames (GF(64) at nm = 32 with CRC and HARQ input and output,
+       GF(256) at Z = 48 with shortening and puncturing) and a pool of 22
+       drawn frames over the eight test codes, nm 4 to 32, limits 1 to 32,
+       CRC on and off, puncturing and shortening. Each pool frame is in
+       min-max mode with probability 0.4, drawn by a generator of its own so
+       that the other draws of the pool are unchanged. Mixed in at random:
        aborts with LLR bursts held outstanding, aborts at a drawn point of
        the job or of its decode, aborts before the descriptor read with
        ring 1 stopped, SLVERR on LLR and soft input reads, on decision and
@@ -448,8 +467,9 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
        write. The rewritten entries hold encodable codes only, and each
        rewrite holds the information of an encode job of the old code until
        after the commit
-     - Every check of section 2 on every job; a successful job in every
-       field, early stop, limit failure, CRC failure, limits 1 and 32 and
+     - Every check of section 2 on every job; a decoded job matching the
+       model in each mode, a successful job in every field, early stop,
+       limit failure, CRC failure, limits 1 and 32 and
        a fully shortened column all reached, every armed error met, no
        decision write and no ``SOFT_OUT_FULL`` after a load abort, no LLR
        read for a job aborted before its fetch. Every codeword equal to the
@@ -514,12 +534,15 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
      - Codeword interval between completion record writes at most
        mb·Z = 192 cycles, printed by ``make enc-rate`` (DR-10)
    * - ``regs``
-     - Every register read after reset, the offset table against
-       ``OFFSET_RESET``. Every word below 0x200 that the map does not name,
+     - Every register read after reset, ``VERSION`` as 0x00010001 and the
+       offset tables against ``OFFSET_RESET`` and ``OFFSET_MM_RESET``.
+       Every word below 0x200 that the map does not name, among them the
+       34 words that interface section 6 leaves out of the offset tables,
        and 33 words above it, read and written, also through addresses
        with other bits [31:12] and [1:0]. A walking one and a walking zero
        on every field bit of every RW register (per nibble in the offset
-       table), strobes other than 0xf on every RW register, ``IRQ_STATUS``,
+       tables, with the reserved nibbles of nm below 4 and above 32
+       written and read as 0), strobes other than 0xf on every RW register, ``IRQ_STATUS``,
        ``CTRL.CNT_CLEAR``, ``CT_DATA`` and ``CT_COMMIT``, writes to every RO
        register, the code window of two codes up to word 96 and the refused
        words 97 and 127. Bursts of writes and of reads back to back, with
@@ -535,6 +558,29 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
        whole; a busy window read but not written; the indices, fetch
        index, pending abort and phase reset by the size writes; the
        ordering readings of section 2.1
+   * - ``minmax``
+     - Min-max jobs on both rings: GF(16) at nm = q with CRC, GF(16) at
+       nm = 8 with offset_mm 15 written and LLRs at 8 dB Eb/N0 that drive
+       LDRs to 31 and clip gamma_mm at 31 (section 3), the reference code,
+       GF(64) at nm = 20 with offset_mm written as 15 minus its reset value,
+       GF(256) at nm = 32 and a GF(256) limit failure. Among them an EMS job
+       of GF(16) at nm = 8 and two encode jobs whose descriptors carry flags
+       0x10 and 0xff
+     - Every message entry, decision, status and iteration count against
+       the model in min-max mode; a matching min-max job in every field, at
+       nm = q, at offset_mm 15 and at a written offset_mm. Each written
+       nibble reads back, and the nibble of the other table at the same
+       field and nm keeps its value. Both codewords equal to the model, with
+       ``iterations`` and ``flags`` 0 in their records, and galois H·c = 0
+   * - ``mode_switch``
+     - Nine decode jobs at five fixed iterations, submitted back to back on
+       ring 0 with a fast memory. EMS and min-max take turns on the
+       reference code at nm = 16, then across codes: GF(256), GF(16) at
+       nm = q, the reference code at nm = 12, GF(256) and GF(16)
+     - Every message entry against the model in both modes. A switch to
+       each mode, on the same code and on another code, with the LLR read of
+       the later job issued before the decision write of the job ahead, so
+       that it loaded while that job decoded
 
 4.1 Encoder unit test
 ---------------------
@@ -841,6 +887,13 @@ last column fails when its count stays at zero.
    * - Back-to-back codewords within mb·Z cycles each
      - test interval
      - ``enc_rate``
+   * - Min-max job matching the model in GF(16), GF(64) and GF(256)
+     - scoreboard ``min_max_matched``
+     - ``minmax``
+   * - Switch to each mode, on the same code and on another, loaded during
+       the decode ahead
+     - test counter
+     - ``mode_switch``
 
 The run summary also prints the status counts, the message counts, the short
 and extra messages and the number of frames, which are not required.

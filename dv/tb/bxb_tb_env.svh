@@ -26,6 +26,10 @@ class bxb_tb_env;
   bxb_tb_region                 cq_region;
   bit                    [31:0] irq_status_seen;
 
+  // offset tables as reset or last written, by mode, field and nm
+  int unsigned                  offset_now      [2][3][33];
+  bit                           offset_known    [2][3][33];
+
   // completion service
   bit                           in_reset;
   int unsigned                  epoch;
@@ -85,6 +89,8 @@ class bxb_tb_env;
     cq_cons   = 0;
     cq_phase  = 1;
     ctrl      = 0;
+    offset_now   = vectors.offsets;
+    offset_known = vectors.offset_given;
   endtask
 
   // Rings, completion ring, interrupt coalescing, offsets and codes
@@ -129,13 +135,37 @@ class bxb_tb_env;
     ring_prod[ring] = 0;
   endtask
 
+  // The min-max table is written only where a vector needs it
   task program_offsets();
-    for (int f = 0; f < 3; f++) begin
-      for (int nm = 4; nm <= 32; nm++) begin
-        if (vectors.offset_given[f][nm]) host.set_offset(f, nm, vectors.offsets[f][nm]);
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int f = 0; f < 3; f++) begin
+        for (int nm = 4; nm <= 32; nm++) begin
+          if (vectors.offset_given[mode][f][nm]) write_offset(mode, f, nm, vectors.offsets[mode][f][nm]);
+        end
       end
     end
   endtask
+
+  task write_offset(bit min_max, int unsigned field, int unsigned nm, int unsigned value);
+    host.set_offset(field, nm, value, min_max);
+    offset_now[min_max][field][nm]   = value;
+    offset_known[min_max][field][nm] = 1;
+  endtask
+
+  // A decode job takes its offset when it is validated, so the table must
+  // already hold the value that the model used for its vector
+  function void check_offset(bxb_tb_job job);
+    bit mode = job.min_max();
+    int unsigned field = job.code.field_code();
+    if (job.encode || job.type_field != TYPE_DECODE || job.nm != job.vec.nm || job.nm > 32) return;
+    if (!offset_known[mode][field][job.nm]) begin
+      fail($sformatf("%s: %s offset of field %0d nm %0d never set", job.name(),
+                     mode ? "min-max" : "EMS", field, job.nm));
+    end else if (offset_now[mode][field][job.nm] != job.vec.offset) begin
+      fail($sformatf("%s: the table holds offset %0d, the model used %0d", job.name(),
+                     offset_now[mode][field][job.nm], job.vec.offset));
+    end
+  endfunction
 
   task program_code(int unsigned entry, int unsigned code_def);
     host.program_code(entry, vectors.codes[code_def]);
@@ -263,6 +293,7 @@ class bxb_tb_env;
     byte unsigned bytes[64];
     bit [31:0] prod_register = REG_RING_BASE + 32 * job.ring + RING_PROD;
     while (ring_free(job.ring) == 0) @(posedge vif.clk);
+    check_offset(job);
     job.slot         = ring_prod[job.ring];
     job.desc_address = ring_base[job.ring] + 64'(64 * job.slot);
     job.descriptor(bytes);
@@ -418,6 +449,8 @@ class bxb_tb_env;
         "%s: %0d vnu_out and %0d wr_msg port messages, %0d short lane messages, %0d extra, %0d frames",
         test_name, sb.u_messages, sb.v_messages, sb.short_messages, sb.extra_messages,
         sb.frames_started);
+    $display("%s: min-max jobs matching the model by field %p, %0d vnu_out and %0d wr_msg lane messages",
+             test_name, sb.min_max_matched, sb.min_max_u_messages, sb.min_max_v_messages);
   endfunction
 endclass
 

@@ -29,6 +29,11 @@ localparam bit [31:0] REG_CT_ENCODABLE = 'h0b4;
 localparam bit [31:0] REG_CT_BUSY = 'h0b8;
 localparam bit [31:0] REG_CNT_DONE = 'h0c0;
 localparam bit [31:0] REG_OFFSET = 'h100;
+localparam bit [31:0] REG_OFFSET_MM = 'h180;
+
+// Identification registers as the interface specification gives them
+localparam bit [31:0] ID_EXPECTED = 32'h4e42_4c44;
+localparam bit [31:0] VERSION_EXPECTED = 32'h0001_0001;
 
 localparam bit [1:0] AXI_OKAY = 2'b00;
 localparam bit [1:0] AXI_SLVERR = 2'b10;
@@ -275,8 +280,8 @@ class bxb_tb_host;
     commit(16'(1 << entry), 16'(1 << entry));
   endtask
 
-  task set_offset(int unsigned field, int unsigned nm, int unsigned value);
-    bit [31:0] address = REG_OFFSET + 32'(32 * field + 4 * (nm / 8));
+  task set_offset(int unsigned field, int unsigned nm, int unsigned value, bit min_max = 0);
+    bit [31:0] address = (min_max ? REG_OFFSET_MM : REG_OFFSET) + 32'(32 * field + 4 * (nm / 8));
     bit [31:0] word;
     read_ok(address, word);
     word[4*(nm%8)+:4] = 4'(value);

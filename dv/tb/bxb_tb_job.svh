@@ -40,6 +40,7 @@ localparam int unsigned FLAG_EARLY_STOP = 1;
 localparam int unsigned FLAG_CRC_EN = 2;
 localparam int unsigned FLAG_HARQ_IN = 4;
 localparam int unsigned FLAG_HARQ_OUT = 8;
+localparam int unsigned FLAG_MIN_MAX = 16;
 
 // Completion record as read from memory
 typedef struct {
@@ -86,6 +87,7 @@ class bxb_tb_job;
   bxb_tb_region           info;
   bxb_tb_region           cw;
   longint unsigned        cw_address;
+  int                     encode_flags       = -1;
 
   // runtime
   bit                     fetched;
@@ -106,12 +108,17 @@ class bxb_tb_job;
   int unsigned            u_extra;
   int unsigned            v_extra;
   int unsigned            msg_mismatches;
+  int unsigned            mismatches;
   int unsigned            short_seen;
   string                  first_mismatch;
 
   function string name();
-    return $sformatf("%sjob %0d (vector %0d, ring %0d slot %0d)", encode ? "encode " : "", id,
-                     vec.id, ring, slot);
+    string kind = encode ? "encode " : min_max() ? "min-max " : "";
+    return $sformatf("%sjob %0d (vector %0d, ring %0d slot %0d)", kind, id, vec.id, ring, slot);
+  endfunction
+
+  function bit min_max();
+    return !encode && (flags & FLAG_MIN_MAX) != 0;
   endfunction
 
   function bit decoded(int unsigned status);
@@ -119,9 +126,11 @@ class bxb_tb_job;
   endfunction
 
   // Encode descriptor. The bytes that an encode job ignores carry values that
-  // a decode descriptor would refuse.
+  // a decode descriptor would refuse, and encode_flags, where set, takes the
+  // place of the flags byte.
   function void encode_descriptor(ref byte unsigned bytes[64]);
     foreach (bytes[i]) bytes[i] = 8'(8'h3c + 8'(7 * i));
+    if (encode_flags >= 0) bytes[4] = 8'(encode_flags);
     bytes[0] = 8'(type_field);
     bytes[1] = 8'(code_entry);
     bytes[2] = 8'd2;

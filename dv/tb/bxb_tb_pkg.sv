@@ -34,6 +34,10 @@ package bxb_tb_pkg;
     COV_ENC_INFO_ERR,
     COV_ENC_CW_ERR,
     COV_ENC_BACK_TO_BACK,
+    COV_MINMAX_GF16,
+    COV_MINMAX_GF64,
+    COV_MINMAX_GF256,
+    COV_MODE_SWITCH,
     COV_POINTS
   } cover_point_e;
 

@@ -32,6 +32,11 @@ class bxb_tb_scoreboard;
   int unsigned     extra_messages;
   longint unsigned record_cycles        [$];
 
+  // min-max jobs that matched the model, by field, and their lane messages
+  int unsigned     min_max_matched      [3];
+  int unsigned     min_max_u_messages;
+  int unsigned     min_max_v_messages;
+
   // encoded codewords, written out for the galois check
   int              dump_fd;
   string           dump_path;
@@ -52,6 +57,7 @@ class bxb_tb_scoreboard;
   endfunction
 
   function void mismatch(bxb_tb_job job, string what);
+    job.mismatches++;
     fail({job.name(), ": ", what});
     mismatch_list.push_back($sformatf("%s seq %0d: %s", job.name(), job.seq, what));
   endfunction
@@ -226,6 +232,16 @@ class bxb_tb_scoreboard;
 
     if (job.soft_in != null) check_soft_in(job);
     if (job.source != null && rec.status == STATUS_OK) check_information(job);
+
+    if (job.min_max() && job.expect_kind == EXPECT_MODEL && job.decoded(rec.status) &&
+        job.mismatches == 0) begin
+      min_max_matched[job.code.field_code()]++;
+      case (job.code.field_code())
+        0: plan_hit[COV_MINMAX_GF16] = 1'b1;
+        1: plan_hit[COV_MINMAX_GF64] = 1'b1;
+        default: plan_hit[COV_MINMAX_GF256] = 1'b1;
+      endcase
+    end
   endfunction
 
   // ==========================================================================
@@ -635,6 +651,7 @@ class bxb_tb_scoreboard;
       extra(frame, "vnu_out");
       return;
     end
+    if (frame.min_max()) min_max_u_messages += lanes;
     for (int unsigned lane = 0; lane < lanes; lane++) begin
       bxb_tb_msg_t want = vec.u[frame.u_next+lane];
       if (!msg_equal(msgs[lane], want, vec.nm, 0)) begin
@@ -709,6 +726,7 @@ class bxb_tb_scoreboard;
                      ), msgs[lane], want);
       end
     end
+    if (frame.min_max()) min_max_v_messages += lanes;
     frame.v_port_used[match] = 1;
     frame.v_group_ports_done++;
     if (frame.v_group_ports_done == ports) begin

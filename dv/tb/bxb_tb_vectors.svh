@@ -61,6 +61,10 @@ class bxb_tb_vec;
     return flags[0];
   endfunction
 
+  function bit min_max();
+    return !encode && flags[4];
+  endfunction
+
   // Message trace, read on the first frame start of the vector. The model
   // writes it in groups of 16 checks (lane k of group g is check 16g + k);
   // it is regrouped here for a decoder of `lanes` lanes, which the
@@ -128,8 +132,10 @@ class bxb_tb_vectors;
   string       dir;
   bxb_tb_code  codes[int unsigned];
   bxb_tb_vec   vecs[int unsigned];
-  int unsigned offsets             [3][33];
-  bit          offset_given        [3][33];
+
+  // Reset values of the offset tables by mode (1 for min-max), field and nm
+  int unsigned offsets             [2][3][33];
+  bit          offset_given        [2][3][33];
 
   local function void read_bytes(int fd, ref byte unsigned data[]);
     int unsigned count;
@@ -171,11 +177,12 @@ class bxb_tb_vectors;
           codes[index].name      = name;
           codes[index].encodable = encodable[0];
         end
-      end else if (kind == "offset") begin
+      end else if (kind == "offset" || kind == "offset_mm") begin
         int unsigned field, nm, value;
+        int unsigned mode = (kind == "offset_mm");
         void'($fscanf(fd, "%d %d %d", field, nm, value));
-        offsets[field][nm] = value;
-        offset_given[field][nm] = 1;
+        offsets[mode][field][nm] = value;
+        offset_given[mode][field][nm] = 1;
       end else if (kind == "job") begin
         bxb_tb_vec vec = new();
         void'($fscanf(

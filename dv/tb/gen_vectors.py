@@ -32,12 +32,15 @@ FLAG_EARLY_STOP = 1
 FLAG_CRC_EN = 2
 FLAG_HARQ_IN = 4
 FLAG_HARQ_OUT = 8
+FLAG_MIN_MAX = 16
 
 STATUS_OK = 0
 STATUS_DECODE_FAIL = 1
 STATUS_CRC_FAIL = 2
 
 REFERENCE = "ref_gf64_n384"
+# A written offset of 15 minus the reset value, which always differs from it
+OFFSET_MIRRORED = -2
 FIELDS = [16, 64, 256]
 ATTEMPTS = 12
 
@@ -64,6 +67,11 @@ class Frame:
     want: str = ""           # outcome the search must reach
     encode: bool = False     # an encode job of random information
     from_encode: int = -1    # encode vector whose codeword the testbench sends
+    offset: int = -1         # table value the test writes, -1 for the reset value
+
+    @property
+    def min_max(self):
+        return not self.encode and bool(self.flags & FLAG_MIN_MAX)
 
 
 def plan_ref_ebn0():
@@ -253,7 +261,8 @@ def random_frame(rng, code_name, code, seed):
 
 def plan_random():
     """Directed frames for every corner the random test needs, then a drawn pool."""
-    es, crc, h_in, h_out = FLAG_EARLY_STOP, FLAG_CRC_EN, FLAG_HARQ_IN, FLAG_HARQ_OUT
+    es, crc, h_in, h_out, mm = (FLAG_EARLY_STOP, FLAG_CRC_EN, FLAG_HARQ_IN, FLAG_HARQ_OUT,
+                                FLAG_MIN_MAX)
     frames = [
         Frame("gf16_z16_n64", 16, 32, crc, 3.0, 1400, want="ok"),
         Frame("gf16_z16_n64", 4, 1, 0, 2.0, 1401),
@@ -269,18 +278,60 @@ def plan_random():
         Frame(REFERENCE, 16, 3, es | crc, 0.5, 1411, want="limit"),
         Frame("gf64_dv3_z16_n192", 5, 24, es, 1.0, 1412, want="limit"),
         Frame("gf16_z16_n64", 16, 32, es | h_in, 1.0, 1413),
+        Frame("gf64_mixed_z32_n384", 32, 6, mm | es | crc | h_in | h_out, 3.0, 1414, want="ok"),
+        Frame("gf256_z48_n576", 16, 4, mm | es, 3.5, 1415, short=(48, 48), punct=(500, 40)),
     ]
     codes = {name: read_code(os.path.join(CASES, name + ".code")) for name in RANDOM_CODES}
     rng = random.Random(1450)
+    # The mode has a generator of its own, so the pool draws as it did
+    # before min-max mode
+    modes = random.Random(1451)
     for index in range(22):
         name = rng.choice(RANDOM_CODES)
-        frames.append(random_frame(rng, name, codes[name], 1450 + index))
+        frame = random_frame(rng, name, codes[name], 1450 + index)
+        if modes.random() < 0.4:
+            frame.flags |= mm
+        frames.append(frame)
 
     # Two encode vectors of every code, the CRC on the second
     for index, name in enumerate(RANDOM_CODES + RANDOM_ENCODE_ONLY):
         for k in range(2):
             frames.append(Frame(name, 0, 0, crc * k, 0.0, 1480 + 2 * index + k, encode=True))
     return RANDOM_CODES + RANDOM_ENCODE_ONLY, frames
+
+
+def plan_minmax():
+    """Min-max frames of every field, the saturation corners and a written offset_mm.
+
+    The frame of field 0 at nm 8 runs with offset_mm 15 written to the
+    table, and the one of field 1 at nm 20 with another value than the reset
+    one. An EMS frame at field 0 and nm 8 shows that the EMS table is left
+    alone, and two encode vectors serve descriptors with flag bit 4 set."""
+    es, crc, mm = FLAG_EARLY_STOP, FLAG_CRC_EN, FLAG_MIN_MAX
+    small16, small64, small256 = "gf16_z16_n64", "gf64_dv3_z16_n192", "gf256_z16_n128"
+    frames = [
+        Frame(small16, 16, 8, mm | es | crc, 3.0, 2200, want="ok"),
+        Frame(small16, 8, 4, mm, 8.0, 2201, offset=15, want="saturate"),
+        Frame(small16, 8, 6, es, 3.0, 2202, want="ok"),
+        Frame(REFERENCE, 16, 10, mm | es | crc, 3.0, 2203, want="ok"),
+        Frame(small64, 20, 6, mm | es, 3.0, 2204, offset=OFFSET_MIRRORED, want="ok"),
+        Frame(small256, 32, 8, mm | es, 3.0, 2205, want="ok"),
+        Frame(small256, 12, 4, mm | es, 1.0, 2206, want="limit"),
+        Frame(small16, 0, 0, crc, 0.0, 2207, encode=True),
+        Frame(small16, 0, 0, 0, 0.0, 2208, encode=True),
+    ]
+    return [small16, REFERENCE, small64, small256], frames
+
+
+def plan_mode_switch():
+    """EMS and min-max frames in turn, on one code and then across codes."""
+    mm = FLAG_MIN_MAX
+    small16, small256 = "gf16_z16_n64", "gf256_z16_n128"
+    plan = [(REFERENCE, 16, 0), (REFERENCE, 16, mm), (REFERENCE, 16, 0), (REFERENCE, 16, mm),
+            (small256, 16, 0), (small16, 16, mm), (REFERENCE, 12, 0), (small256, 16, mm),
+            (small16, 8, 0)]
+    frames = [Frame(code, nm, 5, flags, 3.0, 2300 + k) for k, (code, nm, flags) in enumerate(plan)]
+    return [REFERENCE, small16, small256], frames
 
 
 def plan_irq():
@@ -356,6 +407,8 @@ PLANS = {
     "encode": plan_encode,
     "enc_rate": plan_enc_rate,
     "regs": plan_regs,
+    "minmax": plan_minmax,
+    "mode_switch": plan_mode_switch,
 }
 
 # Plans of tests outside CI, written only when named
@@ -368,10 +421,18 @@ EXTRA_PLANS = {
 # ----------------------------------------------------------------------------
 # Frames through the model
 # ----------------------------------------------------------------------------
-def offset_table():
-    """Reset values of the offset table, which the model also uses."""
-    path = os.path.join(REPO, "rtl", "bxb_offset_table_pkg.sv")
-    return read_tables(path)["OFFSET_RESET"]
+def offset_tables():
+    """Reset values of the EMS and min-max offset tables, by mode (1 for min-max)."""
+    tables = read_tables(os.path.join(REPO, "rtl", "bxb_offset_table_pkg.sv"))
+    return [tables["OFFSET_RESET"], tables["OFFSET_MM_RESET"]]
+
+
+def frame_offset(frame, q, offsets):
+    """Offset of the frame's mode, field and nm that the model decodes with."""
+    reset = offsets[frame.min_max][FIELDS.index(q)][frame.nm]
+    if frame.offset == OFFSET_MIRRORED:
+        return 15 - reset
+    return reset if frame.offset < 0 else frame.offset
 
 
 def llr_bytes(llr, rng):
@@ -432,7 +493,17 @@ def run_frame(code, frame, offset, soft_in, rng, words):
     return word, llr, outcome, u, v
 
 
-def reached(frame, outcome, v):
+def saturated(u, v, q, offset):
+    """An LDR of 31 in a message, and a message whose gamma_mm reaches past 31."""
+    messages = list(u.values()) + list(v.values())
+    at_top = any(ldr == 31 for msg in messages for _, ldr in msg.entries)
+    clipped = any(msg.count < q and msg.entries[-1][1] + offset > 31 for msg in messages)
+    return at_top and clipped
+
+
+def reached(frame, outcome, u, v, q, offset):
+    if frame.want == "saturate":
+        return saturated(u, v, q, offset)
     shorts = sum(1 for msg in v.values() if msg.count < frame.nm)
     return {
         "": True,
@@ -505,9 +576,20 @@ def make_test(name, out_dir, offsets):
         out.append(f"code {d} {code.q} {code.z} {code.mb} {code.nb} {len(code.blocks)}")
         out += [f"{b.row} {b.col} {b.shift} {b.h}" for b in code.blocks]
         out.append(f"codename {d} {code_names[d]} {int(code.encodable())}")
-    for q, nm in sorted({(codes[index[f.code]].q, f.nm) for f in frames}):
-        field = FIELDS.index(q)
-        out.append(f"offset {field} {nm} {offsets[field][nm]}")
+    # Reset values of the tables; min-max ones only where a frame uses them.
+    # The table holds one value per mode, field and nm, so the frames of one
+    # test must agree on it.
+    used = {}
+    for frame in frames:
+        if frame.encode:
+            continue
+        q = codes[index[frame.code]].q
+        key = (int(frame.min_max), FIELDS.index(q), frame.nm)
+        value = frame_offset(frame, q, offsets)
+        if used.setdefault(key, value) != value:
+            raise RuntimeError(f"{name}: two offsets for mode, field and nm {key}")
+    for mode, field, nm in sorted(used):
+        out.append(f"{('offset', 'offset_mm')[mode]} {field} {nm} {offsets[mode][field][nm]}")
 
     words, soft_out = {}, {}
     for vid, frame in enumerate(frames):
@@ -516,7 +598,7 @@ def make_test(name, out_dir, offsets):
             out += encode_vector(name, vid, index[frame.code], code, frame, words)
             continue
         n_bits = code.n * code.bits_per_symbol
-        offset = offsets[FIELDS.index(code.q)][frame.nm]
+        offset = frame_offset(frame, code.q, offsets)
         for attempt in range(ATTEMPTS):
             rng = np.random.default_rng(frame.seed * 1000 + attempt)
             soft_in = None
@@ -525,7 +607,7 @@ def make_test(name, out_dir, offsets):
             elif frame.flags & FLAG_HARQ_IN:
                 soft_in = rng.integers(-40, 41, size=n_bits)
             word, llr, outcome, u, v = run_frame(code, frame, offset, soft_in, rng, words)
-            if reached(frame, outcome, v):
+            if reached(frame, outcome, u, v, code.q, offset):
                 break
         else:
             raise RuntimeError(f"{name} vector {vid} never reached '{frame.want}'")
@@ -553,6 +635,7 @@ def make_test(name, out_dir, offsets):
             handle.write("\n".join(trace_lines("u", u, frame.nm) + trace_lines("v", v, frame.nm))
                          + "\n")
         print(f"{name:15s} vector {vid:2d}: {frame.code:20s} nm {frame.nm:2d} "
+              f"{('EMS', 'min-max')[frame.min_max]:7s} offset {offset:2d} "
               f"Eb/N0 {frame.ebn0:3.1f} status {outcome.status} iterations {outcome.iterations} "
               f"short {v_short}")
     with open(os.path.join(directory, "vectors.txt"), "w") as handle:
@@ -565,7 +648,7 @@ def main():
     parser.add_argument("--tests", default=",".join(PLANS))
     parser.add_argument("--jobs", type=int, default=JOBS_DEFAULT)
     args = parser.parse_args()
-    offsets = offset_table()
+    offsets = offset_tables()
     names = args.tests.split(",")
     for name in names:
         if name not in PLANS and name not in EXTRA_PLANS:

@@ -263,6 +263,14 @@ module tb_top;
   cover property (@(posedge clk) plan_hit[COV_ENC_CW_ERR]);
   c_enc_back_to_back :
   cover property (@(posedge clk) plan_hit[COV_ENC_BACK_TO_BACK]);
+  c_minmax_gf16 :
+  cover property (@(posedge clk) plan_hit[COV_MINMAX_GF16]);
+  c_minmax_gf64 :
+  cover property (@(posedge clk) plan_hit[COV_MINMAX_GF64]);
+  c_minmax_gf256 :
+  cover property (@(posedge clk) plan_hit[COV_MINMAX_GF256]);
+  c_mode_switch :
+  cover property (@(posedge clk) plan_hit[COV_MODE_SWITCH]);
 
   a_axil_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

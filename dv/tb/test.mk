@@ -4,7 +4,7 @@
 
 TOP_TESTS := ref_ebn0 fields throughput bus_errors reset dr1_early_stop dr3_short \
              abort code_swap harq_chain abort_wrap abort_late abort_queued short_column \
-             random irq priority encode enc_rate regs
+             random irq priority encode enc_rate regs minmax mode_switch
 
 # Stimulus seeds per test; protocol-heavy tests run two
 TOP_SEEDS_DEFAULT    := 1
@@ -51,6 +51,7 @@ top_encode_POST     = $(codeword_check)
 top_enc_rate_POST   = $(codeword_check)
 top_random_POST     = $(codeword_check)
 top_abort_late_POST = $(codeword_check)
+top_minmax_POST     = $(codeword_check)
 
 # Cycles per codeword of the reference code, back to back
 .PHONY: enc-rate

@@ -23,6 +23,8 @@
 `include "test_encode.svh"
 `include "test_enc_rate.svh"
 `include "test_regs.svh"
+`include "test_minmax.svh"
+`include "test_mode_switch.svh"
 
 function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
   case (name)
@@ -108,6 +110,14 @@ function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
     end
     "regs": begin
       test_regs t = new(env);
+      return t;
+    end
+    "minmax": begin
+      test_minmax t = new(env);
+      return t;
+    end
+    "mode_switch": begin
+      test_mode_switch t = new(env);
       return t;
     end
     default: return null;

@@ -13,7 +13,7 @@ class test_bus_errors extends bxb_tb_test;
     bit [31:0] value;
     env.host.expect_slverr_read('h054, "gap after ring 1");
     env.host.expect_slverr_write('h054, 1, "gap after ring 1");
-    env.host.expect_slverr_read('h200, "above the offset table");
+    env.host.expect_slverr_read('h200, "above the offset tables");
     env.host.expect_slverr_write(REG_ID, 0, "read-only register");
     env.host.expect_slverr_write(REG_CT_ACTIVE, 0, "read-only register");
     env.host.expect_slverr_write(REG_IRQ_TIMER, 5, "partial strobes", 4'h3);

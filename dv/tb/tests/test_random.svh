@@ -2,16 +2,17 @@
 // test_random.svh : seeded random mix of jobs, faults, aborts and code swaps
 // ============================================================================
 
-// Vectors 0 to 13 are directed corners (nm = q at GF(16), limits 1 and 32,
+// Vectors 0 to 15 are directed corners (nm = q at GF(16), limits 1 and 32,
 // CRC failure, limit failures, early stop, a fully shortened block column,
-// HARQ input and output, Z = 48, dc = 8, N = 576), then a drawn pool over
-// the eight test codes, then two encode vectors of each of the ten codes.
+// HARQ input and output, Z = 48, dc = 8, N = 576, and two min-max frames),
+// then a drawn pool over the eight test codes with min-max mode drawn per
+// frame, then two encode vectors of each of the ten codes.
 // Definition d sits in entry d, and definitions 8 and 9 (encode only, not
 // encodable) sit in entries 12 and 13. Entries 8 to 11 hold drawn encodable
 // definitions and are rewritten while jobs run. Entry 15 is never
 // programmed.
 class test_random extends bxb_tb_test;
-  localparam int unsigned DIRECTED = 14;
+  localparam int unsigned DIRECTED = 16;
   localparam int unsigned DEFINITIONS = 8;
   localparam int unsigned ENCODE_ONLY = 2;
   localparam int unsigned ENCODE_ONLY_ENTRY = 12;
@@ -575,6 +576,7 @@ class test_random extends bxb_tb_test;
 
   function void final_checks();
     int unsigned ok_by_field[3];
+    int unsigned by_mode[2];
     bit limits_seen[33];
     int unsigned full_short = 0;
     int unsigned encoded_by_field[3];
@@ -627,6 +629,7 @@ class test_random extends bxb_tb_test;
       bxb_tb_job job = env.sb.jobs[i];
       if (!job.done || job.encode || !job.decoded(job.record.status)) continue;
       if (job.record.status == STATUS_OK) ok_by_field[job.code.field_code()]++;
+      if (job.expect_kind == EXPECT_MODEL && job.mismatches == 0) by_mode[job.min_max()]++;
       limits_seen[job.iter_max] = 1;
       if (job.vec.short_len >= job.code.z && job.vec.short_start % job.code.z == 0) full_short++;
     end
@@ -636,8 +639,11 @@ class test_random extends bxb_tb_test;
     $display(
         "random: aborts %0d held, %0d before decode end, %0d late; %0d rewrites, %0d with old jobs in flight",
         held_aborts, strict_aborts, late_aborts, rewrites, rewrites_in_flight);
+    $display("random: decoded jobs matching the model, %0d EMS and %0d min-max", by_mode[0],
+             by_mode[1]);
     foreach (ok_by_field[f])
     check(ok_by_field[f] > 0, $sformatf("no successful job in field %0d", f));
+    check(by_mode[0] > 0 && by_mode[1] > 0, "a mode has no decoded job that matched the model");
     check(ring_jobs[0] > 0 && ring_jobs[1] > 0, "one ring was never used");
     check(held_aborts > 0, "no abort with LLR bursts outstanding");
     check(strict_aborts > 0, "no abort before the end of a decode");

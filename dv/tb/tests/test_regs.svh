@@ -68,13 +68,21 @@ class test_regs extends bxb_tb_test;
     by_address[address] = entry;
   endfunction
 
-  function bit [31:0] offset_reset(int unsigned field, int unsigned index);
+  function bit [31:0] offset_reset(bit min_max, int unsigned field, int unsigned index);
     bit [31:0] value = 0;
     for (int nibble = 0; nibble < 8; nibble++) begin
       int unsigned nm = 8 * index + nibble;
-      if (nm >= 4 && nm <= 32) value[4*nibble+:4] = bxb_offset_table_pkg::OFFSET_RESET[field][nm];
+      if (nm < 4 || nm > 32) continue;
+      value[4*nibble+:4] = min_max ? bxb_offset_table_pkg::OFFSET_MM_RESET[field][nm] :
+          bxb_offset_table_pkg::OFFSET_RESET[field][nm];
     end
     return value;
+  endfunction
+
+  // Words of the offset tables' address range that the map leaves out
+  function bit offset_gap(bit [31:0] address);
+    bit [31:0] word = (address - REG_OFFSET) % 32'h80;
+    return address >= REG_OFFSET && address < 'h200 && (word % 32 > 16 || word >= 32'h54);
   endfunction
 
   function bit [31:0] offset_mask(int unsigned index);
@@ -88,8 +96,8 @@ class test_regs extends bxb_tb_test;
 
   // CT_DATA is left out, since every read of it moves CT_SEL
   function void build_map();
-    add('h000, "ID", REG_RO, 32'h4e42_4c44, 0);
-    add('h004, "VERSION", REG_RO, 32'h0001_0000, 0);
+    add(REG_ID, "ID", REG_RO, ID_EXPECTED, 0);
+    add(REG_VERSION, "VERSION", REG_RO, VERSION_EXPECTED, 0);
     add('h008, "CTRL", REG_RW, 0, 32'h3);
     add('h00c, "STATUS", REG_RO, 32'h6, 0);
     for (int r = 0; r < 2; r++) begin
@@ -119,10 +127,13 @@ class test_regs extends bxb_tb_test;
     for (int i = 0; i < 6; i++) begin
       add(REG_CNT_DONE + 32'(4 * i), $sformatf("CNT_%0d", i), REG_RO, 0, 0);
     end
-    for (int f = 0; f < 3; f++) begin
-      for (int i = 0; i < 5; i++) begin
-        add(REG_OFFSET + 32'(32 * f + 4 * i), $sformatf("OFFSET_%0d_%0d", f, i), REG_RW,
-            offset_reset(f, i), offset_mask(i));
+    for (int mode = 0; mode < 2; mode++) begin
+      bit [31:0] base = mode ? REG_OFFSET_MM : REG_OFFSET;
+      for (int f = 0; f < 3; f++) begin
+        for (int i = 0; i < 5; i++) begin
+          add(base + 32'(32 * f + 4 * i), $sformatf("OFFSET%s_%0d_%0d", mode ? "_MM" : "", f, i),
+              REG_RW, offset_reset(mode, f, i), offset_mask(i));
+        end
       end
     end
     // write-only and W1C registers read 0 here
@@ -467,11 +478,14 @@ class test_regs extends bxb_tb_test;
     bxb_tb_port_op reads[$];
     bxb_tb_port_op none[$];
     bit [31:0] upper[$];
+    int unsigned gaps = 0;
     for (int unsigned address = 0; address < 'h200; address += 4) begin
       if (mapped(address)) continue;
+      if (offset_gap(address)) gaps++;
       writes.push_back(wop(address, 32'hffff_ffff, AXI_SLVERR));
       reads.push_back(op(address));
     end
+    check(gaps == 34, $sformatf("%0d words of the offset tables refused, 34 expected", gaps));
     write_burst(writes, "not in the map");
     port_run(none, reads);
     foreach (reads[i]) begin
@@ -533,14 +547,15 @@ class test_regs extends bxb_tb_test;
     bit [31:0] list[$];
     bit [31:0] mask = by_address[address].mask;
     if (address >= REG_OFFSET) begin
-      int unsigned field = (address - REG_OFFSET) / 32;
+      int unsigned mode = address >= REG_OFFSET_MM;
+      int unsigned field = ((address - REG_OFFSET) % 'h80) / 32;
       int unsigned index = ((address - REG_OFFSET) % 32) / 4;
       bit [31:0] distinct;
       for (int b = 0; b < 4; b++) begin
         list.push_back(32'h1111_1111 << b);
         list.push_back(~(32'h1111_1111 << b));
       end
-      for (int n = 0; n < 8; n++) distinct[4*n+:4] = 4'(8 * index + n + 5 * field);
+      for (int n = 0; n < 8; n++) distinct[4*n+:4] = 4'(8 * index + n + 5 * field + 3 * mode);
       list.push_back(distinct);
       list.push_back(~distinct);
     end else begin
@@ -636,7 +651,8 @@ class test_regs extends bxb_tb_test;
         REG_CQ_CONS,
         REG_IRQ_TIMER,
         REG_CT_SEL,
-        REG_OFFSET + 32'h28
+        REG_OFFSET + 32'h28,
+        REG_OFFSET_MM + 32'h4c
     };
     foreach (regs[i]) begin
       bit [31:0] address = regs[i].address;

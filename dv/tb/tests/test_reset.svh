@@ -17,8 +17,8 @@ class test_reset extends bxb_tb_test;
 
   task check_reset_values();
     bxb_tb_reg_reset_t values[$] = '{
-        '{REG_ID, 32'h4e42_4c44},
-        '{REG_VERSION, 32'h0001_0000},
+        '{REG_ID, ID_EXPECTED},
+        '{REG_VERSION, VERSION_EXPECTED},
         '{REG_CTRL, 0},
         '{REG_STATUS, 32'h6},
         '{'h020, 0},

@@ -562,7 +562,8 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
      - Min-max jobs on both rings: GF(16) at nm = q with CRC, GF(16) at
        nm = 8 with offset_mm 15 written and LLRs at 8 dB Eb/N0 that drive
        LDRs to 31 and clip gamma_mm at 31 (section 3), the reference code,
-       GF(64) at nm = 20 with offset_mm written as 15 minus its reset value,
+       GF(64) at nm = 20 with offset_mm written one above its reset value
+       (one below where that is 15),
        GF(256) at nm = 32 and a GF(256) limit failure. Among them an EMS job
        of GF(16) at nm = 8 and two encode jobs whose descriptors carry flags
        0x10 and 0xff

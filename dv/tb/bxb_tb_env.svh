@@ -140,7 +140,8 @@ class bxb_tb_env;
     for (int mode = 0; mode < 2; mode++) begin
       for (int f = 0; f < 3; f++) begin
         for (int nm = 4; nm <= 32; nm++) begin
-          if (vectors.offset_given[mode][f][nm]) write_offset(mode, f, nm, vectors.offsets[mode][f][nm]);
+          if (!vectors.offset_given[mode][f][nm]) continue;
+          write_offset(mode, f, nm, vectors.offsets[mode][f][nm]);
         end
       end
     end
@@ -449,8 +450,9 @@ class bxb_tb_env;
         "%s: %0d vnu_out and %0d wr_msg port messages, %0d short lane messages, %0d extra, %0d frames",
         test_name, sb.u_messages, sb.v_messages, sb.short_messages, sb.extra_messages,
         sb.frames_started);
-    $display("%s: min-max jobs matching the model by field %p, %0d vnu_out and %0d wr_msg lane messages",
-             test_name, sb.min_max_matched, sb.min_max_u_messages, sb.min_max_v_messages);
+    $display("%s: min-max jobs matching the model by field %p", test_name, sb.min_max_matched);
+    $display("%s: min-max lane messages, %0d vnu_out and %0d wr_msg", test_name,
+             sb.min_max_u_messages, sb.min_max_v_messages);
   endfunction
 endclass
 

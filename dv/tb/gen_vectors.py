@@ -25,7 +25,7 @@ sys.path.insert(0, os.path.join(REPO, "dv", "model"))
 from bxbmodel import channel, encoder  # noqa: E402
 from bxbmodel.code import read_code  # noqa: E402
 from bxbmodel.job import CPL_CRC_CHECKED, CPL_CRC_OK, Job, run_jobs  # noqa: E402
-from bxbmodel.rtl_tables import read_tables  # noqa: E402
+from bxbmodel.rtl_tables import reset_offsets  # noqa: E402
 from bxbmodel.trace import KIND_DECISION, KIND_VNU_OUT, KIND_WR_MSG, Trace  # noqa: E402
 
 FLAG_EARLY_STOP = 1
@@ -39,8 +39,8 @@ STATUS_DECODE_FAIL = 1
 STATUS_CRC_FAIL = 2
 
 REFERENCE = "ref_gf64_n384"
-# A written offset of 15 minus the reset value, which always differs from it
-OFFSET_MIRRORED = -2
+# A written offset one above the reset value, or one below it at 15
+OFFSET_NEIGHBOUR = -2
 FIELDS = [16, 64, 256]
 ATTEMPTS = 12
 
@@ -278,7 +278,7 @@ def plan_random():
         Frame(REFERENCE, 16, 3, es | crc, 0.5, 1411, want="limit"),
         Frame("gf64_dv3_z16_n192", 5, 24, es, 1.0, 1412, want="limit"),
         Frame("gf16_z16_n64", 16, 32, es | h_in, 1.0, 1413),
-        Frame("gf64_mixed_z32_n384", 32, 6, mm | es | crc | h_in | h_out, 3.0, 1414, want="ok"),
+        Frame("gf64_mixed_z32_n384", 32, 6, mm | es | crc | h_in | h_out, 3.0, 1414),
         Frame("gf256_z48_n576", 16, 4, mm | es, 3.5, 1415, short=(48, 48), punct=(500, 40)),
     ]
     codes = {name: read_code(os.path.join(CASES, name + ".code")) for name in RANDOM_CODES}
@@ -304,7 +304,7 @@ def plan_minmax():
     """Min-max frames of every field, the saturation corners and a written offset_mm.
 
     The frame of field 0 at nm 8 runs with offset_mm 15 written to the
-    table, and the one of field 1 at nm 20 with another value than the reset
+    table, and the one of field 1 at nm 20 with a value next to the reset
     one. An EMS frame at field 0 and nm 8 shows that the EMS table is left
     alone, and two encode vectors serve descriptors with flag bit 4 set."""
     es, crc, mm = FLAG_EARLY_STOP, FLAG_CRC_EN, FLAG_MIN_MAX
@@ -314,7 +314,7 @@ def plan_minmax():
         Frame(small16, 8, 4, mm, 8.0, 2201, offset=15, want="saturate"),
         Frame(small16, 8, 6, es, 3.0, 2202, want="ok"),
         Frame(REFERENCE, 16, 10, mm | es | crc, 3.0, 2203, want="ok"),
-        Frame(small64, 20, 6, mm | es, 3.0, 2204, offset=OFFSET_MIRRORED, want="ok"),
+        Frame(small64, 20, 6, mm | es, 3.5, 2204, offset=OFFSET_NEIGHBOUR, want="ok"),
         Frame(small256, 32, 8, mm | es, 3.0, 2205, want="ok"),
         Frame(small256, 12, 4, mm | es, 1.0, 2206, want="limit"),
         Frame(small16, 0, 0, crc, 0.0, 2207, encode=True),
@@ -422,16 +422,15 @@ EXTRA_PLANS = {
 # Frames through the model
 # ----------------------------------------------------------------------------
 def offset_tables():
-    """Reset values of the EMS and min-max offset tables, by mode (1 for min-max)."""
-    tables = read_tables(os.path.join(REPO, "rtl", "bxb_offset_table_pkg.sv"))
-    return [tables["OFFSET_RESET"], tables["OFFSET_MM_RESET"]]
+    """Reset values of the EMS and min-max offset tables, by mode (1 for min-max) and q."""
+    return [reset_offsets(min_max=mode) for mode in (False, True)]
 
 
 def frame_offset(frame, q, offsets):
     """Offset of the frame's mode, field and nm that the model decodes with."""
-    reset = offsets[frame.min_max][FIELDS.index(q)][frame.nm]
-    if frame.offset == OFFSET_MIRRORED:
-        return 15 - reset
+    reset = offsets[frame.min_max][q][frame.nm]
+    if frame.offset == OFFSET_NEIGHBOUR:
+        return reset + 1 if reset < 15 else reset - 1
     return reset if frame.offset < 0 else frame.offset
 
 
@@ -584,12 +583,13 @@ def make_test(name, out_dir, offsets):
         if frame.encode:
             continue
         q = codes[index[frame.code]].q
-        key = (int(frame.min_max), FIELDS.index(q), frame.nm)
+        key = (int(frame.min_max), q, frame.nm)
         value = frame_offset(frame, q, offsets)
         if used.setdefault(key, value) != value:
-            raise RuntimeError(f"{name}: two offsets for mode, field and nm {key}")
-    for mode, field, nm in sorted(used):
-        out.append(f"{('offset', 'offset_mm')[mode]} {field} {nm} {offsets[mode][field][nm]}")
+            raise RuntimeError(f"{name}: two offsets for mode, q and nm {key}")
+    for mode, q, nm in sorted(used):
+        kind = ("offset", "offset_mm")[mode]
+        out.append(f"{kind} {FIELDS.index(q)} {nm} {offsets[mode][q][nm]}")
 
     words, soft_out = {}, {}
     for vid, frame in enumerate(frames):

@@ -77,7 +77,7 @@ class test_minmax extends bxb_tb_test;
       bxb_tb_job job = list[i];
       bit clean = job.done && job.mismatches == 0;
       if (job.encode) begin
-        check(clean && job.record.status == STATUS_OK, {job.name(), ": no codeword with flag bit 4"});
+        check(clean && job.record.status == STATUS_OK, {job.name(), ": flag bit 4 changed it"});
         continue;
       end
       if (!job.min_max() || !clean) continue;

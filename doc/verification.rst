@@ -1184,6 +1184,26 @@ runs below are deliberate test bugs as well.
      - Fails: one error, ``irq`` high one cycle before the model's ``ERR``
        in the first failed record write
 
+The min-max tests were checked against vectors whose expected values come
+from the model in EMS mode while every descriptor still carries
+``MIN_MAX`` and the offset of the min-max table. The vectors were written by
+a wrapper of ``gen_vectors.py`` outside the repository, and ``minmax`` and
+``mode_switch`` ran on them at seed 1 in the simulator against the RTL of
+main 2fed4f0. These runs are deliberate test bugs as well.
+
+.. list-table:: Planted vector faults
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Outcome
+   * - ``minmax``
+     - Fails: every one of the six min-max decode jobs has message
+       mismatches, the first in each on ``wr_msg`` of iteration 1. The EMS
+       job and both encode jobs pass
+   * - ``mode_switch``
+     - Fails: the four min-max jobs mismatch and the five EMS jobs pass
+
 8 Mutants
 =========
 

@@ -6,7 +6,7 @@ import argparse
 import io
 import os
 import sys
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from functools import partial
 
 import numpy as np
@@ -18,8 +18,8 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 from bxbmodel import channel, encoder  # noqa: E402
 from bxbmodel.code import read_code  # noqa: E402
 from bxbmodel.decoder import Decoder  # noqa: E402
-from bxbmodel.job import FLAG_CRC_EN, FLAG_EARLY_STOP, Job, run_jobs  # noqa: E402
-from bxbmodel.rtl_tables import read_tables  # noqa: E402
+from bxbmodel.job import FLAG_CRC_EN, FLAG_EARLY_STOP, FLAG_MIN_MAX, Job, run_jobs  # noqa: E402
+from bxbmodel.rtl_tables import reset_offsets  # noqa: E402
 from bxbmodel.trace import (KIND_CNP_IN, KIND_CNP_OUT, KIND_DECISION,  # noqa: E402
                             KIND_ITERATION, KIND_VNU_OUT, KIND_WR_MSG, Trace)
 
@@ -94,13 +94,11 @@ RATE_STEPS += [
     for n in (560, 576) for q in (64, 256) for nm in FULL_NMS
 ]
 
-SETS = {"ci": CI_STEPS, "long": LONG_STEPS, "rate": RATE_STEPS,
+# The same frames decoded with min-max check nodes
+RATE_MM_STEPS = [replace(s, flags=s.flags | FLAG_MIN_MAX) for s in RATE_STEPS]
+
+SETS = {"ci": CI_STEPS, "long": LONG_STEPS, "rate": RATE_STEPS, "rate_mm": RATE_MM_STEPS,
         "full": [s for s in RATE_STEPS if s.code.startswith("full")]}
-
-
-def offset_reset():
-    table = read_tables(os.path.join(ROOT, "rtl", "bxb_offset_table_pkg.sv"))["OFFSET_RESET"]
-    return {16: table[0], 64: table[1], 256: table[2]}
 
 
 # ----------------------------------------------------------------------------
@@ -154,7 +152,7 @@ def front_end(code, job, stream):
     """Channel records and intrinsic lists, exactly as the model decodes them."""
     hard, mags, forced = channel_records(code, job, stream)
     decoder = Decoder(code, job.nm, job.offset, fixed=True, iter_max=job.iter_max,
-                      early_stop=bool(job.flags & FLAG_EARLY_STOP))
+                      early_stop=bool(job.flags & FLAG_EARLY_STOP), min_max=job.min_max)
     front = decoder.prepare(hard, mags, forced)
     return hard[0], mags[0], forced[0], front["i_sym"][0], front["i_ldr"][0]
 
@@ -175,7 +173,7 @@ def continuation_trace(code, job, stream, frame_id, iterations):
     """
     hard, mags, forced = channel_records(code, job, stream)
     decoder = Decoder(code, job.nm, job.offset, fixed=True, iter_max=iterations + 1,
-                      early_stop=False)
+                      early_stop=False, min_max=job.min_max)
     text = io.StringIO()
     trace = MonitoredTrace(text, frame_ids=[frame_id], iteration=iterations + 1)
     decoder.decode(hard, mags, forced, trace=trace)
@@ -267,7 +265,7 @@ def write_frame(out, frame):
 
 
 def build(steps, path, quiet=False):
-    offsets = offset_reset()
+    offsets = {False: reset_offsets(), True: reset_offsets(min_max=True)}
     codes, frames = [], []
     code_index = {}
     for step in steps:
@@ -275,7 +273,8 @@ def build(steps, path, quiet=False):
             code_index[step.code] = len(codes)
             codes.append(read_code(os.path.join(CASES, step.code + ".code")))
         code = codes[code_index[step.code]]
-        job = Job(step.nm, step.iter_max, step.flags, offsets[code.q][step.nm], step.rate_match)
+        offset = offsets[bool(step.flags & FLAG_MIN_MAX)][code.q][step.nm]
+        job = Job(step.nm, step.iter_max, step.flags, offset, step.rate_match)
         pool = 24 if step.need_fail else step.frames
         streams = draw_frames(code, step, pool)
         chosen = range(step.frames)

@@ -155,6 +155,7 @@ module tb_dec;
     value.info             = code.info();
     value.nm               = NM_W'(frame.nm);
     value.offset           = offset_t'(frame.offset);
+    value.minmax           = frame.flags[4];
     value.iters            = ITER_W'(frame.iter_max);
     value.flags.early_stop = frame.flags[0];
     value.flags.crc_check  = frame.flags[1];
@@ -891,8 +892,9 @@ module tb_dec;
     end
 
     $display(
-        "tb_dec: rate frame %0d GF(%0d) nm %0d: interval %0d/%0.2f/%0d (min/mean/max) over %0d of %0d intervals, limit %0d",
-        frame.id, code.q, frame.nm, (counted != 0) ? interval_min : 0,
+        "tb_dec: rate frame %0d GF(%0d) nm %0d %s: interval %0d/%0.2f/%0d (min/mean/max) over %0d of %0d intervals, limit %0d",
+        frame.id, code.q, frame.nm, frame.flags[4] ? "min-max" : "EMS",
+        (counted != 0) ? interval_min : 0,
         (counted != 0) ? real'(interval_sum) / real'(counted) : 0.0, interval_max, counted,
         checks - 1, limit);
     $display(

@@ -1,0 +1,1 @@
+-f dv/unit/dec/dec.f

@@ -620,16 +620,30 @@ Elementary step. ``bxb_cnp_lane`` registers ``minmax`` of the next check
 slot in the step's look-ahead stage, with ``ahead_nm``, and hands it to
 ``bxb_ecn`` as ``next_minmax``. The step registers it as ``cur_minmax`` when
 the check starts, with ``cur_nm``, so the mode is a flop for the whole check.
-Every value the step forms, the three of the starting bubble from the
-look-ahead operands and the four successor values formed in the extraction
-loop from the LDRs read that cycle, goes through one function: the 6-bit sum
-and the maximum are built side by side from the same two operands, and one
-final AND-OR select level, driven by the 5-bit compare and the registered
-mode, picks the sum, the first operand or the second. The start values select on
-``next_minmax``, which is a flop of the look-ahead stage. The frontier
-order, tie rule, free flags, duplicate filter and stop rules read only
-values, so they are unchanged, and the output saturation never acts on a
-maximum.
+The mode signals of the step are listed below.
+
+.. table:: Mode signals of the elementary step
+
+   ===============  =========  =========================================================
+   Signal           Kind       Use
+   ===============  =========  =========================================================
+   ``next_minmax``  input      mode of the next check, read with ``next_nm`` at ``start``
+   ``cur_minmax``   register   mode of the check in extraction, reset to 0 (EMS)
+   ===============  =========  =========================================================
+
+Every value the step forms goes through one function (``pair_value``). The
+6-bit sum and the maximum are built side by side from the same two operands,
+and one AND-OR level, driven by the 5-bit compare and the mode, picks the
+sum, the first operand or the second. The four successor values of the
+extraction loop select on ``cur_minmax``. The three values of the starting
+bubble are formed from the look-ahead operands and select on
+``next_minmax``. Because both first LDRs of a legal message are 0, these
+three values are the same in both modes, so the start select matters only
+for inputs outside the message rules, which the proof of the step allows.
+The frontier fields that hold the values are named ``value``,
+``value_right`` and ``value_down``. The frontier order, tie rule, free
+flags, duplicate filter and stop rules are unchanged, and the output
+saturation never acts on a maximum.
 
 Gamma. The VNU lanes (``bxb_vnu_lane``) and the decision units
 (``bxb_cnp_dec``) select the addend, not the result: gamma is last +
@@ -661,7 +675,28 @@ successor values inside the extraction loop (design review DR-MM-1). The
 step alone leaves out the ring read that feeds the loop, so the slack is
 taken from synthesis of the step (``make synth-ecn``) and of one CNP lane,
 netlist and layout estimate, and for the VNU from the full-size lane. The
-VNU lane with the addend select meets 2.5 ns with +45.3 ps in the netlist
+figures of ``make synth-ecn`` at the ASAP7 slow corner against the 2.5 ns
+clock, before the mode (5f0defe) and with it (d8f7011), are listed below.
+
+.. table:: Synthesis of the elementary step
+
+   ================================  ===============  ===============
+   Figure                            EMS only         With the mode
+   ================================  ===============  ===============
+   Cells                             4,265            4,320
+   Flops                             801              802
+   Area                              610.3 µm²        620.8 µm²
+   Worst setup slack, netlist        +512.0 ps        +517.2 ps
+   Worst setup slack, estimate       +449 ps          +419 ps
+   ================================  ===============  ===============
+
+In both runs the worst netlist path starts at a count input (``a_count`` or
+``b_count``, at its 750 ps input budget), passes the start decision
+(``cur_load``) and ends at the frontier data register, so it does not pass
+the mode select. The lane figures of section 2.3.8 were taken before the
+mode was added to the step and the lane.
+
+The VNU lane with the addend select meets 2.5 ns with +45.3 ps in the netlist
 (section 2.1). That margin is smaller than the spread between builds and
 does not measure the cost of the select alone.
 
@@ -1283,6 +1318,14 @@ elapsed cycles with ``count_next`` and ``timer_next``, the settings that the
 same edge leaves in ``IRQ_COUNT`` and ``IRQ_TIMER``, so a write that lowers a
 setting raises its event at its own edge.
 
+The register file holds two offset tables of 15 words, the EMS table at
+``0x100`` and the min-max table at ``0x180``, and each resets from its own
+generated table (``OFFSET_RESET`` or ``OFFSET_MM_RESET``). A register access
+selects the table by address bit 7. Validation step 2 selects it by the
+descriptor's ``MIN_MAX`` flag before the field and nm selects, because the
+field arrives late from the code lookup. The offset and ``minmax`` are
+registered with the job, and an encode job carries ``minmax`` = 0.
+
 The register banks below load only on a write and sit behind clock gates.
 Each gate is enabled in exactly the cycles its bank is written, and the
 flops behind it are reset asynchronously, so the reset needs no clock.
@@ -1292,7 +1335,7 @@ flops behind it are reset asynchronously, so the reset needs no clock.
    ==================================  =======  =====================================
    Bank                                Gates    Enable
    ==================================  =======  =====================================
-   offset table word                   15       write of that register
+   offset table word                   30       write of that register
    job table entry fields              4        allocation, validation, drop, result
    descriptor step 2 register          1        descriptor entering step 2
    AXI4-Lite write data and strobes    1        W handshake

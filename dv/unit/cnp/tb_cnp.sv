@@ -38,6 +38,10 @@ module tb_cnp;
   localparam int unsigned RANDOM_CHECKS = 400;
   localparam int unsigned APART_CHECKS = 48;
   localparam int unsigned RATE_CHECKS = 50;
+  // Min-max repeats of the rate cases measure fewer checks, which keeps a
+  // seed within one and a half times its EMS-only run time. Only nm 17, the
+  // tightest loop budget, measures as many as in EMS.
+  localparam int unsigned RATE_CHECKS_MM = 20;
   localparam int unsigned RATE_WARMUP = 12;
   // Scheduler read pipeline, VNU and multiply, ahead of the CNP
   localparam int unsigned LOOP_OUTSIDE = 21;
@@ -240,19 +244,20 @@ module tb_cnp;
     MSG_APART
   } msg_kind_e;
 
-  // The directed stall input of the test plan: symbols 0 to 3 at LDRs
-  // 0,0,0,0 on the last port and 0,1,1,1 elsewhere, later entries at 20
+  // Stall input: four head entries, then symbols outside the head at 20
   function automatic msg_t make_stall_msg(input int unsigned nm, input int unsigned q,
-                                          input bit last_port);
+                                          input entry_t head[4]);
     msg_t msg;
     sym_t rest[$];
-    for (int unsigned s = 4; s < q; s++) begin
-      rest.push_back(sym_t'(s));
+    for (int unsigned s = 0; s < q; s++) begin
+      bit used = 1'b0;
+      foreach (head[k]) used |= (head[k].sym == sym_t'(s));
+      if (!used) rest.push_back(sym_t'(s));
     end
     rest.shuffle();
     for (int unsigned k = 0; k < nm; k++) begin
       if (k < 4) begin
-        msg.push_back('{sym: sym_t'(k), ldr: ldr_t'((last_port || k == 0) ? 0 : 1)});
+        msg.push_back(head[k]);
       end else begin
         msg.push_back('{sym: rest[k-4], ldr: ldr_t'(20)});
       end
@@ -260,27 +265,27 @@ module tb_cnp;
     return msg;
   endfunction
 
-  // Min-max stall input: the four symbols of one two-dimensional subspace at
-  // LDRs 0 to 3, in an order drawn per message, and symbols outside it at 20
+  // EMS stall case: symbols 0 to 3 at LDRs 0,0,0,0 on the last port and
+  // 0,1,1,1 elsewhere
+  function automatic msg_t make_stall_ems_msg(input int unsigned nm, input int unsigned q,
+                                              input bit last_port);
+    entry_t head[4];
+    for (int unsigned k = 0; k < 4; k++) begin
+      head[k] = '{sym: sym_t'(k), ldr: ldr_t'((last_port || k == 0) ? 0 : 1)};
+    end
+    return make_stall_msg(nm, q, head);
+  endfunction
+
+  // Min-max stall case: the four symbols of one two-dimensional subspace at
+  // LDRs 0 to 3, in an order drawn per message
   function automatic msg_t make_stall_mm_msg(input int unsigned nm, input int unsigned q,
                                              input sym_t basis[$]);
-    msg_t msg;
-    sym_t head[$];
-    sym_t rest[$];
-    head = '{sym_t'(0), basis[0], basis[1], basis[0] ^ basis[1]};
-    head.shuffle();
-    for (int unsigned s = 1; s < q; s++) begin
-      if (!in_span(basis, sym_t'(s))) rest.push_back(sym_t'(s));
-    end
-    rest.shuffle();
-    for (int unsigned k = 0; k < nm; k++) begin
-      if (k < 4) begin
-        msg.push_back('{sym: head[k], ldr: ldr_t'(k)});
-      end else begin
-        msg.push_back('{sym: rest[k-4], ldr: ldr_t'(20)});
-      end
-    end
-    return msg;
+    sym_t   span[$];
+    entry_t head[4];
+    span = '{sym_t'(0), basis[0], basis[1], basis[0] ^ basis[1]};
+    span.shuffle();
+    foreach (head[k]) head[k] = '{sym: span[k], ldr: ldr_t'(k)};
+    return make_stall_msg(nm, q, head);
   endfunction
 
   // Each port draws its symbols from its own coset of one subspace, with the
@@ -352,7 +357,7 @@ module tb_cnp;
       for (int unsigned p = 0; p < dc; p++) begin
         case (kind)
           MSG_DUP:      chk.u[l][p] = make_dup_msg(nm, field_q(field));
-          MSG_STALL:    chk.u[l][p] = make_stall_msg(nm, field_q(field), p == dc - 1);
+          MSG_STALL:    chk.u[l][p] = make_stall_ems_msg(nm, field_q(field), p == dc - 1);
           MSG_STALL_MM: chk.u[l][p] = make_stall_mm_msg(nm, field_q(field), basis);
           default: begin
             chk.u[l][p] = make_msg(nm, field_q(field), $urandom_range(6, 1), $urandom_range(40));
@@ -710,7 +715,8 @@ module tb_cnp;
   endtask
 
   task automatic rate_run(input string name, input int unsigned dc, input int unsigned nm,
-                          input field_e field, input msg_kind_e kind, input bit minmax);
+                          input field_e field, input msg_kind_e kind, input bit minmax,
+                          input int unsigned measured = RATE_CHECKS);
     int unsigned first;
     int unsigned worst;
     int unsigned latency_worst;
@@ -722,7 +728,7 @@ module tb_cnp;
     drain();
     foreach (occupancy_worst[r]) occupancy_worst[r] = 0;
     first = issue_cycle.size();
-    for (int unsigned n = 0; n < RATE_WARMUP + RATE_CHECKS; n++) begin
+    for (int unsigned n = 0; n < RATE_WARMUP + measured; n++) begin
       check_t chk;
       chk = make_check(dc, nm, field, tag_t'(32'h8000 + n), kind, minmax);
       reference(chk);
@@ -736,22 +742,22 @@ module tb_cnp;
     drain();
     worst = 0;
     for (
-        int unsigned n = first + RATE_WARMUP + 1; n <= first + RATE_WARMUP + RATE_CHECKS - 1; n++
+        int unsigned n = first + RATE_WARMUP + 1; n <= first + RATE_WARMUP + measured - 1; n++
     ) begin
       automatic int unsigned gap = issue_cycle[n] - issue_cycle[n-1];
       if (gap > worst) worst = gap;
     end
-    mean = real'(issue_cycle[first+RATE_WARMUP+RATE_CHECKS-1] - issue_cycle[first+RATE_WARMUP])
-        / real'(RATE_CHECKS - 1);
+    mean = real'(issue_cycle[first+RATE_WARMUP+measured-1] - issue_cycle[first+RATE_WARMUP])
+        / real'(measured - 1);
     latency_worst = 0;
-    for (int unsigned n = first; n < first + RATE_WARMUP + RATE_CHECKS; n++) begin
+    for (int unsigned n = first; n < first + RATE_WARMUP + measured; n++) begin
       automatic int unsigned latency = credit_cycle[n] - issue_cycle[n];
       if (latency > latency_worst) latency_worst = latency;
     end
     $display(
-        "cnp: rate %-6s %-7s dc %0d nm %2d q %3d interval mean %5.2f max %0d (limit %0d) latency %0d loop %0d (budget %0d)",
-        name, mode, dc, nm, field_q(field), mean, worst, nm + 4, latency_worst,
-        latency_worst + LOOP_OUTSIDE, loop_budget(nm));
+        "cnp: rate %-6s %-7s dc %0d nm %2d q %3d checks %2d interval mean %5.2f max %0d (limit %0d) latency %0d loop %0d (budget %0d)",
+        name, mode, dc, nm, field_q(field), RATE_WARMUP + measured, mean, worst, nm + 4,
+        latency_worst, latency_worst + LOOP_OUTSIDE, loop_budget(nm));
     line = $sformatf("cnp: occupancy %-6s %-7s dc %0d nm %2d q %3d:", name, mode, dc, nm,
                      field_q(field));
     for (int unsigned r = 0; r < RINGS; r++) begin
@@ -875,18 +881,20 @@ module tb_cnp;
     rate_run("stall", 8, 32, GF64, MSG_STALL, 1'b0);
     rate_run("stall", 8, 32, GF64, MSG_STALL_MM, 1'b1);
     for (int minmax = 0; minmax <= 1; minmax++) begin
+      automatic int unsigned measured = minmax ? RATE_CHECKS_MM : RATE_CHECKS;
       foreach (RATE_FIELDS[f]) begin
         foreach (RATE_NM[k]) begin
           if (RATE_NM[k] <= field_q(RATE_FIELDS[f])) begin
-            rate_run("dup", 8, RATE_NM[k], RATE_FIELDS[f], MSG_DUP, minmax[0]);
+            rate_run("dup", 8, RATE_NM[k], RATE_FIELDS[f], MSG_DUP, minmax[0],
+                     (RATE_NM[k] == 17) ? RATE_CHECKS : measured);
           end
         end
       end
       for (int unsigned dc = 4; dc < PORTS; dc++) begin
-        rate_run("dup", dc, 4, GF64, MSG_DUP, minmax[0]);
-        rate_run("dup", dc, 32, GF256, MSG_DUP, minmax[0]);
+        rate_run("dup", dc, 4, GF64, MSG_DUP, minmax[0], measured);
+        rate_run("dup", dc, 32, GF256, MSG_DUP, minmax[0], measured);
       end
-      rate_run("plain", 8, 16, GF16, MSG_PLAIN, minmax[0]);
+      rate_run("plain", 8, 16, GF16, MSG_PLAIN, minmax[0], measured);
     end
 
     if (received != sent) begin

@@ -475,6 +475,102 @@ longer than four intervals. At nm 20 to 32 the credit loop at full
 occupancy is not reached in the decoder, and the computed loop of the table
 "Credit loop at dc = 8" remains its bound.
 
+In min-max mode the CNP unit test runs every rate case again with the same
+credits and budgets, and adds the min-max stall case of section 2.4. A
+min-max case measures 20 checks after the warm-up instead of 50, except at
+nm 17, the tightest budget, which measures 50 as in EMS mode. The worst
+latencies over seeds 1 and 2 in the simulator and seed 3 in Verilator are
+listed below in cycles, beside the EMS figures of the same runs. Each stall
+row takes the stall input of its own mode.
+
+.. table:: Credit loop in min-max mode
+
+   ==================  ===========  ===========  ==============  ===========
+   Case                EMS          Min-max      Min-max loop    Loop budget
+                       latency      latency      (+21)
+   ==================  ===========  ===========  ==============  ===========
+   stall, nm 32        145          135          156             180
+   GF(64), nm 32       121          132          153             180
+   GF(64), nm 24       100          103          124             140
+   GF(64), nm 20       84           83           104             120
+   GF(64), nm 17       82           82           103             105
+   GF(256), nm 32      99           99           120             180
+   GF(256), nm 17      75           74           95              105
+   GF(16), nm 12       79           82           103             160
+   nm 4                48           48           69              96
+   dc 4 to 7, nm 32    87           93           114             180
+   dc 4 to 7, nm 4     41           41           62              96
+   ==================  ===========  ===========  ==============  ===========
+
+Every min-max check was accepted every nm + 4 cycles within its budget. The
+min-max stall case does not stall the CNP. Every message of its chains
+holds 24 of its 32 entries, as in the EMS stall case, and its latency stays
+below that of the EMS stall case, so it is counted as a pass.
+
+At nm 17 the margin is small in both modes. An earlier version of the test,
+which measured 50 checks in every min-max case, failed at seed 2 on GF(64)
+at nm 17 with a latency of 86 cycles, a loop of 107 against 105. A copy of
+the testbench outside the suite then ran that case 24 times in each mode at
+seeds 1 and 2, 1,488 checks per mode. The mean latency was 73.5 cycles in
+EMS mode and 73.6 in min-max mode, and 5 EMS checks and 7 min-max checks
+took more than 84 cycles, the most 87 and 90. The budget at nm 17 is
+therefore not held on every duplicate-heavy input in either mode, and the
+mode adds no measurable latency there. Which seeds of the suite show it
+depends on the draw.
+
+``make test-dec_rate_mm`` decodes the same frames as min-max jobs, with the
+reset offsets of the min-max bank (``OFFSET_MM_RESET``), and compares every
+message with the model's min-max decoder. All 562,176 lane messages matched.
+Its figures at dc = 8 are listed below in cycles.
+
+.. table:: Rate at the scheduler, dc = 8, min-max mode
+
+   ====  ======  ========  ===============  ===============  ===============  ======
+   nm    nm + 4  Interval  Issue to credit  Issue to credit  Issue to credit  Budget
+                           GF(16)           GF(64)           GF(256)
+   ====  ======  ========  ===============  ===============  ===============  ======
+   4     8       8         66               63               62               96
+   12    16      16        97               86               76               160
+   17    21      21                         97               89               105
+   20    24      24                         109              96               120
+   24    28      28                         114              103              140
+   32    36      36                         140              124              180
+   ====  ======  ========  ===============  ===============  ===============  ======
+
+Every counted interval is exactly nm + 4 at the scheduler and at the CNP
+input, with the same 63 intervals, issue offset and hazards as in EMS mode.
+The issue-to-credit time is longer than in EMS mode in most cases, by up to
+21 cycles at GF(64) and nm 32, and stays within every budget. The
+full-credit codes gave the figures below.
+
+.. table:: Rate at the scheduler, full-credit codes, min-max mode
+
+   ====  =======  ==  =========  ========  ===============  ======
+   nm    Field    dc  Checks in  Interval  Issue to credit  Budget
+                      flight
+   ====  =======  ==  =========  ========  ===============  ======
+   17    GF(64)   7   5          21        94               105
+   17    GF(256)  7   4          21        85               105
+   17    GF(64)   6   4          21        81               105
+   17    GF(256)  6   5          21        89               105
+   32    GF(64)   7   4          36        129              180
+   32    GF(256)  7   3          36        109              180
+   32    GF(64)   6   4          36        119              180
+   32    GF(256)  6   3          36        106              180
+   ====  =======  ==  =========  ========  ===============  ======
+
+Every counted interval was exactly nm + 4. The credits filled four times in
+the GF(64) frame at dc = 7 and once in the GF(256) frame at dc = 6, both at
+nm 17, and each time the next check shared a node and was held by a layer
+hazard. No interval after an issue at full credits was therefore measured.
+The GF(256) frame at dc = 6 holds runs of six checks on distinct nodes, and
+the testbench fails such a frame when the credits fill and no interval after
+them is measured, so ``make test-dec_rate_mm`` fails on that frame alone. Its
+credits filled at issue 23, and check 24, which reads a node of a check in
+flight, was issued 70 cycles later and one cycle after that node was
+written, so the hazard and not a credit set its issue. The run is listed in
+``dv/known_failures.txt``.
+
 2.3.7 Lifetimes
 ~~~~~~~~~~~~~~~
 
@@ -485,8 +581,10 @@ inputs at nm 4, 8, 12, 16, 17, 20, 24 and 32, duplicate-heavy GF(16) and
 GF(64) inputs at the nm they allow, and the stall case, each over 62 checks
 issued every nm + 4 cycles. The worst cases are listed below in entries, and
 the lifetime in cycles (last column, for U_1) is the occupancy divided by
-A(nm) times nm + 4. The monitor that reads the progress pointers for this
-measurement is kept outside the suite.
+A(nm) times nm + 4. Each lane keeps the occupancy of every ring beside its
+assertions, where ``a_ring_occupancy`` holds it within the depth, and the
+testbench prints the worst of every ring for each rate case. A block that a
+step skips is never written and does not count.
 
 .. table:: Worst occupancy in entries
 
@@ -516,6 +614,29 @@ backward chain finishes late. At nm = 4 and dc = 8 a check arrives every 8
 cycles and the input rings hold a few checks of 4 entries, well inside the
 table limit of 12.
 
+In min-max mode the same runs gave the worst occupancies below, in entries,
+over seeds 1 to 3.
+
+.. table:: Worst occupancy in min-max mode
+
+   ================  =====  =====  =====  =====  =====  =====  =====  ==========
+   Case              U_1    U_8    F_2    F_3    F_7    B_7    V_7    U_1 cycles
+   ================  =====  =====  =====  =====  =====  =====  =====  ==========
+   stall, nm 32      128    96     96     96     64     96     64     144
+   GF(64), nm 32     128    96     96     96     96     64     96     144
+   GF(64), nm 24     128    96     96     96     96     64     96     112
+   GF(64), nm 17     128    96     96     96     96     64     96     84
+   GF(256), nm 32    96     64     64     64     64     64     64     108
+   GF(16), nm 16     80     64     64     48     48     48     48     100
+   GF(16), nm 12     80     64     64     48     64     48     64     80
+   GF(16), nm 4      20     16     16     12     12     12     12     40
+   ================  =====  =====  =====  =====  =====  =====  =====  ==========
+
+No ring comes closer to its depth than in EMS mode. The input rings reach
+128 entries, the rings of depth 128 at most 96 and the rings of depth 64 at
+most 64. The GF(16) row at nm 16 comes from plain inputs, as GF(16) has no
+duplicate-heavy case at nm 16.
+
 2.3.8 Size
 ~~~~~~~~~~
 
@@ -535,7 +656,7 @@ lane (``make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f``).
    Decision units and results                    about 2,300
    Output register                               222
    Total by count                                about 58,700
-   Total from synthesis                          59,078
+   Total from synthesis                          59,122
    ============================================  ============
 
 The count is above 40,000 for two reasons. The input rings must hold every
@@ -565,7 +686,7 @@ each gate.
    Output register                     1       222    ``out_load``
    ==================================  ======  =====  ==================================
 
-Of the 59,078 flops of the synthesized lane, 51,994 (88.0 %) are behind a
+Of the 59,122 flops of the synthesized lane, 51,994 (87.9 %) are behind a
 gate.
 
 The synthesis results of one lane at the ASAP7 slow corner against the
@@ -577,18 +698,18 @@ listed below.
    ===================================  ==============
    Figure                               Value
    ===================================  ==============
-   Cells                                385,337
-   Flops                                59,078
+   Cells                                387,985
+   Flops                                59,122
    Clock gates                          257
-   Area                                 52,688.1 µm²
-   Worst setup slack, netlist           +54.7 ps
-   Worst setup slack, layout estimate   +8.7 ps
+   Area                                 52,922.0 µm²
+   Worst setup slack, netlist           +124.8 ps
+   Worst setup slack, layout estimate   +22.9 ps
    ===================================  ==============
 
-The worst netlist paths run from the window register of a decision unit
-through the 5:1 window multiplexer and three levels of 13-bit compares to
-the group minima (``part_u``), and so does the latest path of the layout
-estimate.
+The latest path of the layout estimate runs from the window register of a
+decision unit through the 5:1 window multiplexer and three levels of 13-bit
+compares to the group minima (``part_u``). The worst netlist paths run from
+``out_slot`` through the beat read of a port to the output register.
 
 2.4 Min-max mode
 ----------------
@@ -617,9 +738,11 @@ does not depend on the check-node mode. ``bxb_cnp_ctl`` stores the whole
 its own mode while the previous frame's checks drain.
 
 Elementary step. ``bxb_cnp_lane`` registers ``minmax`` of the next check
-slot in the step's look-ahead stage, with ``ahead_nm``, and hands it to
-``bxb_ecn`` as ``next_minmax``. The step registers it as ``cur_minmax`` when
-the check starts, with ``cur_nm``, so the mode is a flop for the whole check.
+slot in the step's look-ahead stage as ``ahead_minmax``, beside
+``ahead_nm`` and under the same validity, and hands it to ``bxb_ecn`` as
+``next_minmax``. The look-ahead copy assertion (``a_ahead_copy``) covers
+it. The step registers it as ``cur_minmax`` when the check starts, with
+``cur_nm``, so the mode is a flop for the whole check.
 The mode signals of the step are listed below.
 
 .. table:: Mode signals of the elementary step
@@ -653,22 +776,29 @@ read of the last LDR, which is the longer arm. The VNU lane selects on its
 registered mode (``mode_q.minmax``). The decision unit forms gamma in two
 places, gamma of U in the V-read loop and gamma of V in the partial stage,
 and both select on the check slot's mode, read through ``bxb_cnp_port`` with
-the offset and registered with the field. A frame starts only after the
-previous one has drained, and a VNU lane therefore never applies the mode of
-one job to a message of another.
+the offset. Gamma of U is registered every cycle from the slot's field,
+offset and mode, as before, and the partial stage registers the mode with
+the field at handoff. No path gains a pipeline stage. The assertion
+``a_gamma_u_mode`` compares gamma of U with the formula of the slot's mode
+in every V-read cycle. A frame starts only after the previous one has
+drained, and a VNU lane therefore never applies the mode of one job to a
+message of another.
 
 Rate. A min-max check can emit fewer distinct entries than EMS within its
-nm + 4 extractions (design review DR-MM-2), so downstream steps wait more
+nm + 4 extractions (design review DR-MM-2), so downstream steps can wait more
 often for entries. No ring or credit can overflow or deadlock because of it,
 since every ring is guarded by credits or by the progress test and none of
 those reads a value, so the effect is on rate only. The ring depths and
 credits are not changed. The requirement is the EMS one, a check accepted
-every nm + 4 cycles within the same credit budgets, in every case of ``make
-test-cnp`` and ``make test-dec_rate`` in min-max mode. The stall case feeds
-every input of a check the four symbols of one two-dimensional subspace at
-LDRs 0 to 3 and its later entries at LDR 20, at GF(64) and nm 32. Where it
-stalls the CNP, its measured interval and the cause are given in section
-2.3.6 rather than counted as a pass.
+every nm + 4 cycles within the same credit budgets, in every rate case of
+``make test-cnp`` in min-max mode and in every frame of ``make
+test-dec_rate_mm``. The min-max stall case feeds every input of a check the
+four symbols of one two-dimensional subspace at LDRs 0 to 3 and its later
+entries at LDR 20, at GF(64) and nm 32. The figures are given in sections
+2.3.6 and 2.3.7. Every measured interval was nm + 4, and the stall case did
+not stall the CNP. The credit budget at nm 17 is not held on every input in
+either mode, and the full-credit rule of the decoder-core test fails on one
+min-max frame (section 2.3.6).
 
 Timing. The mode select adds a compare and one select level to the
 successor values inside the extraction loop (design review DR-MM-1). The
@@ -693,8 +823,15 @@ clock, before the mode (5f0defe) and with it (d8f7011), are listed below.
 In both runs the worst netlist path starts at a count input (``a_count`` or
 ``b_count``, at its 750 ps input budget), passes the start decision
 (``cur_load``) and ends at the frontier data register, so it does not pass
-the mode select. The lane figures of section 2.3.8 were taken before the
-mode was added to the step and the lane.
+the mode select.
+
+The CNP lane with the mode logic meets 2.5 ns with +124.8 ps in the netlist
+and +22.9 ps in the layout estimate (``make synth SYN_TOP=bxb_cnp_lane
+SYN_F=rtl/bxb_cnp.f``, section 2.3.8), against +54.7 ps and +8.7 ps before
+the change. Its latest estimated path is still the window multiplexer of a
+decision unit. Of the twelve paths that the estimate reports, the one to
+gamma of U, from the U base of a slot through the ring read of the last LDR
+to ``gamma_u``, has +91.1 ps, and none runs through an elementary step.
 
 The VNU lane with the addend select meets 2.5 ns with +45.3 ps in the netlist
 (section 2.1). That margin is smaller than the spread between builds and

@@ -1072,8 +1072,10 @@ The decoder-core test of ``dv/unit/dec`` compares the same interfaces at 16
 lanes in the simulator. ``make test-dec_rate`` runs it on 14 frames of dc = 8
 codes and 8 frames of the full-credit codes, and also measures the interval between checks at the scheduler's issue
 pulse and at the CNP input, the issue-to-credit time and the checks in flight
-(microarchitecture, section 2.3.6). Their Verilator build does not fit in the
-build machine's memory and is listed as a known failure.
+(microarchitecture, section 2.3.6). ``make test-dec_rate_mm`` runs the same
+frames as min-max jobs, from the vector set ``rate_mm`` of
+``dv/unit/dec/gen_dec_vectors.py``. Their Verilator builds do not fit in the
+build machine's memory and are listed as known failures.
 
 7.1 Deliberate test bugs
 ------------------------

@@ -1009,7 +1009,14 @@ The testbench compiles without warnings in slang and in Verilator lint with
 ``-Wall``. The simulator runs every top-level test at the full configuration
 (16 lanes), and Verilator runs them on the reduced configuration
 ``CFG_REDUCED`` (4 lanes, the same results) from one shared build. The
-results of ``make test`` are listed below.
+results of ``make test`` are listed below. The rows of ``minmax`` and
+``mode_switch`` and the min-max figures of ``random`` and ``regs`` were
+measured on the RTL of main f38bd56, the first with min-max mode in every
+unit and the offset_mm table of the full sweep. On that RTL ``reset`` also
+passed, seed 2 in the simulator and seed 1 in Verilator, with ``VERSION``
+read as 0x00010001, and the simulator runs of ``make test`` of the other
+sixteen tests before ``regs`` in the test list, all but ``abort_queued``,
+passed with the testbench of min-max mode.
 
 .. list-table:: Results on the RTL
    :header-rows: 1
@@ -1049,7 +1056,13 @@ results of ``make test`` are listed below.
        built in Verilator, whose 4-lane build does not give the 16-lane cycles
    * - ``random``
      - 1, 2, 3
-     - Pass in the simulator (``make test-top_random``) with 69 to 72 jobs
+     - With min-max frames, seed 3 passes in the simulator (``make
+       test-top_random``) with 69 jobs, of which 20 EMS and 4 min-max
+       decode jobs (one GF(16), two GF(64), one GF(256)) matched the model
+       on every message, and 19 codewords confirmed by galois. Seeds 1 and
+       2 pass in Verilator (``make vtest-top_random``) with 70 jobs each, 5
+       and 6 min-max decode jobs matching the model and 21 and 19 codewords.
+       Before min-max mode: pass in the simulator with 69 to 72 jobs
        each, all matching the model, 20 or 21 codewords confirmed by galois,
        5 to 9 encoded codewords per field, 6 of a weight-3 first parity
        column, 6 or 7 ``NOT_ENCODABLE`` records and an encode job of the old
@@ -1090,7 +1103,29 @@ results of ``make test`` are listed below.
        write and read 3 times. The first run, against the earlier reading
        that a read address waits for the previous read data, failed on
        that check alone, and the interface specification (section 1) now
-       states when the next read address can be taken
+       states when the next read address can be taken. With the min-max
+       table it passes in the simulator with the same counts and in
+       Verilator (``make vtest-top_regs``), every ``OFFSET_MM`` nibble
+       against ``OFFSET_MM_RESET`` and walked, and the 34 words outside the
+       tables refused
+   * - ``minmax``
+     - 1
+     - Passes in the simulator (``make test-top_minmax``). Two min-max jobs
+       in each field match the model, among them the GF(16) job at
+       nm = q, the saturation job at offset_mm 15 and the GF(64) job at a
+       written offset_mm of 4 (reset value 3), with 6,096 ``vnu_out`` and
+       6,096 ``wr_msg`` lane messages of min-max jobs compared. The GF(256)
+       limit failure, the EMS job and both encode jobs with flag bit 4 match
+       too, and galois confirms both codewords. Passes in Verilator
+       (``make vtest-top_minmax``) with the same counts
+   * - ``mode_switch``
+     - 1
+     - Passes in the simulator (``make test-top_mode_switch``). Every job
+       loaded while the job ahead decoded, its first LLR read 2 cycles
+       after the decision write of the job before that, which gave 3 and 2
+       switches to EMS and to min-max across codes and 1 and 2 on the same
+       code. Passes in Verilator (``make vtest-top_mode_switch``) with the
+       same switch counts
    * - ``ecn`` (unit)
      - 1, 3 and 2
      - Pass in the simulator, seeds 1 and 3 (``make test-ecn``), with 1,562
@@ -1121,6 +1156,11 @@ under a load average of about 30. The top-level Verilator build
 took about an hour of wall time at two jobs under a load average of 20 to
 30. All were measured on a shared and loaded machine. The vector generator spends about two minutes on
 the ``random`` set, in one process beside the other tests' sets.
+On one core of the loaded machine, ``minmax`` and ``mode_switch`` took
+84 s and 90 s of wall time in the simulator with their vectors written and
+the compile included, 118 s and 137 s with the vectors, and 42 s and 78 s
+in Verilator. A Verilator seed of ``random`` with min-max frames
+took about 5 minutes.
 
 The decoder-core test of ``dv/unit/dec`` compares the same interfaces at 16
 lanes in the simulator. ``make test-dec_rate`` runs it on 14 frames of dc = 8

@@ -99,7 +99,7 @@ runs are known failures.
 |---|---|---|
 | `top_random` | 3 | 1, 2 |
 | `top_bus_errors`, `top_reset`, `top_abort`, `top_irq` | 2 | 1 |
-| the other fifteen top-level tests | 1 | 1 |
+| the other seventeen top-level tests | 1 | 1 |
 | `cnp` | 1, 2 | 3 |
 | `ecn` | 1, 3 | 2 |
 | `enc` | 2 | 1 |
@@ -140,6 +140,7 @@ beside each.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | RTL against the fixed-point model on every message entry, decision and iteration count, all three fields | no mismatching frame | no mismatch in any top-level test; `top_fields` compares 12 frames over GF(16), GF(64) and GF(256) (1,464 VNU-output and 1,464 message-write port messages), `top_ref_ebn0` 21 frames (3,420 each) | `make test-top_fields`, `make test-top_ref_ebn0` |
+| RTL against the fixed-point model in min-max mode, every message entry, decision and iteration count, all three fields, and EMS and min-max frames back to back | no mismatching frame | `top_minmax`: two min-max jobs per field, nm = q, offset_mm 15 with saturation and a written offset_mm (6,096 VNU-output and 6,096 message-write lane messages); `top_mode_switch`: 9 frames alternating modes, each loaded during the decode ahead | `make test-top_minmax`, `make test-top_mode_switch` |
 | Reference frame interval, 10 iterations, next frame loading | at most 4,500 cycles | 2,458.3 cycles | `make test-top_throughput` |
 | Fixed-point FER where the floating-point EMS has FER 1e-2, 3,000 frames | at most 2e-2 | 1.33e-2 at 1.802 dB (float EMS 1.07e-2), offset table of this release | `make model-fer` |
 | Encoder codeword interval, reference code back to back, at the top's ports, no decode traffic | at most mb·Z = 192 cycles | 68.0 cycles | `make enc-rate` |

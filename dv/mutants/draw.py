@@ -532,12 +532,16 @@ def shares(units):
 
 def draw_unit(unit, control, datapath, taken, start_id, label):
     pool, _ = candidates(unit)
+    return draw_pool(unit, pool, control, datapath, taken, start_id, label, f"{label}/{unit}")
+
+
+def draw_pool(unit, pool, control, datapath, taken, start_id, label, pool_label):
     pool = [c for c in pool if (c["file"].name, c["text"]) not in taken]
     rows = []
     chosen = []
     for kind, count in (("control", control), ("datapath", datapath)):
         keys = [f"{c['file'].name}:{c['line']}" for c in pool if c["class"] == kind]
-        picked = shuf(keys, count, f"{label}/{unit}/{kind}")
+        picked = shuf(keys, count, f"{pool_label}/{kind}")
         if len(picked) < count:
             print(f"{unit}: only {len(picked)} {kind} lines for {count}", file=sys.stderr)
         chosen += [(kind, key) for key in picked]
@@ -626,6 +630,82 @@ def command_add(args):
     add_rows(args.unit, *split(count, True))
 
 
+# ============================================================================
+# Lines changed since a commit
+# ============================================================================
+HUNK = re.compile(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@")
+
+
+def changed_lines(commit):
+    """Line numbers of rtl/ added or changed since commit, by path."""
+    diff = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", "--no-color", "--no-ext-diff",
+                           "--src-prefix=a/", "--dst-prefix=b/", commit, "--", "rtl/"],
+                          capture_output=True, text=True, check=True).stdout
+    lines = {}
+    path = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        elif path and (match := HUNK.match(text)):
+            first, count = int(match[1]), int(match[2] or 1)
+            lines.setdefault(path, set()).update(range(first, first + count))
+    return lines
+
+
+def changed_pools(commit, taken):
+    """Candidate lines changed since commit, by path, each path with its unit."""
+    changed = changed_lines(commit)
+    pools = {}
+    for unit in UNITS:
+        for line in candidates(unit)[0] if unit_files(unit) else []:
+            path = str(line["file"].relative_to(ROOT))
+            if line["line"] in changed.get(path, ()) and (line["file"].name, line["text"]) not in taken:
+                pools.setdefault(path, (unit, []))[1].append(line)
+    return pools
+
+
+def plan_changed(pools, count):
+    """Control and datapath rows per path: seats in turn, most lines first, then halved."""
+    capacity = {path: tuple(sum(c["class"] == kind for c in lines) for kind in ("control", "datapath"))
+                for path, (_, lines) in pools.items()}
+    order = sorted(capacity, key=lambda path: (-sum(capacity[path]), path))
+    seats = {path: 0 for path in order}
+    left = count
+    while left and any(seats[path] < sum(capacity[path]) for path in order):
+        for path in order:
+            if left and seats[path] < sum(capacity[path]):
+                seats[path] += 1
+                left -= 1
+    if left:
+        print(f"add-changed: only {count - left} lines for {count} rows", file=sys.stderr)
+    plan = balance(seats, capacity)
+    return {path: plan[path] for path in order}
+
+
+def command_add_changed(args):
+    commit = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--verify", f"{args.commit}^{{commit}}"],
+                            capture_output=True, text=True, check=True).stdout.strip()
+    rows = read_rows(TABLE)
+    removed = read_rows(REMOVED)
+    taken = {(Path(row["file"]).name, row["old"]) for row in rows + removed}
+    pools = changed_pools(commit, taken)
+    count = len(pools) if args.count is None else args.count
+    plan = plan_changed(pools, count)
+    start = next_id(rows + removed)
+    label = f"changed{start}"
+    added = []
+    for path, (control, datapath) in plan.items():
+        unit, lines = pools[path]
+        print(f"{path:28} {len(lines):3} changed lines {control + datapath} rows "
+              f"({control} control, {datapath} datapath)")
+        if control + datapath:
+            added += draw_pool(unit, lines, control, datapath, taken, start + len(added), label,
+                               f"{label}/{commit}/{path}")
+    write_rows(TABLE, rows + added, COLUMNS)
+    for row in added:
+        print(f"added {row['id']} {row['unit']} {row['class']} {row['file']}")
+
+
 def locate(row):
     """File that holds the row's old text exactly once within its unit, or None."""
     path = ROOT / row["file"]
@@ -675,11 +755,14 @@ def main():
     add = commands.add_parser("add", help="add rows for one unit, its share by default")
     add.add_argument("unit")
     add.add_argument("count", nargs="?", type=int)
+    changed = commands.add_parser("add-changed", help="add rows over the RTL lines changed since a commit")
+    changed.add_argument("commit")
+    changed.add_argument("count", nargs="?", type=int, help="rows to add, one per changed file by default")
     commands.add_parser("refresh", help="move rows that are gone or did not build, draw their replacements")
     commands.add_parser("check", help="list rows whose old text is not found exactly once")
     args = parser.parse_args()
-    {"draw": command_draw, "add": command_add, "refresh": command_refresh, "check": command_check}[
-        args.command](args)
+    {"draw": command_draw, "add": command_add, "add-changed": command_add_changed,
+     "refresh": command_refresh, "check": command_check}[args.command](args)
 
 
 if __name__ == "__main__":

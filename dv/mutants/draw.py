@@ -93,6 +93,12 @@ DECLARATION = re.compile(
     r"endpackage|function|endfunction|task|endtask|genvar|for|always_ff|always_comb|"
     r"always_latch|initial|final|default\s+disable)\b"
 )
+# A variable of a named type, where an unpacked size such as [N+1] would
+# otherwise take a fault
+VARIABLE = re.compile(
+    r"^(?!(return|assign|force|release|disable|wait|break|continue)\b)[A-Za-z_][\w:]*"
+    r"(\s*\[[^\]]*\])*\s+[A-Za-z_]\w*(\s*\[[^\]]*\])*(\s*,\s*[A-Za-z_]\w*(\s*\[[^\]]*\])*)*\s*;$"
+)
 SKIP_WORDS = re.compile(r"\b(assert|assume|cover|property|sequence|\$error|\$fatal|\$display|"
                         r"\$warning|\$info|\$isunknown|\$stable|\$past|\$rose|\$fell)\b")
 
@@ -392,7 +398,7 @@ def logic_lines(path):
             yield number, text, "reset"
         elif in_reset and reset_depth is not None:
             yield number, text, "reset branch"
-        elif DECLARATION.match(text):
+        elif DECLARATION.match(text) or VARIABLE.match(text):
             yield number, text, "declaration or structure"
         else:
             yield number, text, None

@@ -644,7 +644,7 @@ HUNK = re.compile(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@")
 
 def changed_lines(commit):
     """Line numbers of rtl/ added or changed since commit, by path."""
-    diff = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", "--no-color", "--no-ext-diff",
+    diff = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", "-w", "--no-color", "--no-ext-diff",
                            "--src-prefix=a/", "--dst-prefix=b/", commit, "--", "rtl/"],
                           capture_output=True, text=True, check=True).stdout
     lines = {}
@@ -685,6 +685,18 @@ def plan_changed(pools, count):
     if left:
         print(f"add-changed: only {count - left} lines for {count} rows", file=sys.stderr)
     plan = balance(seats, capacity)
+
+    # A file of few control lines can leave the halves unequal, so move rows
+    # between the classes inside the files that have room
+    drawn = count - left
+    for path in order:
+        control, datapath = plan[path]
+        owed = drawn - drawn // 2 - sum(entry[0] for entry in plan.values())
+        if owed > 0:
+            shift = min(owed, datapath, capacity[path][0] - control)
+        else:
+            shift = -min(-owed, control, capacity[path][1] - datapath)
+        plan[path] = [control + shift, datapath - shift]
     return {path: plan[path] for path in order}
 
 

@@ -1151,7 +1151,8 @@ the rows overall are control logic and half datapath.
 
 A line can be drawn when it holds at least one place where an operator of
 section 8.2 applies and its text occurs exactly once in its file. Lines in
-assertion sections, declarations, module and loop headers, register reset
+assertion sections, declarations (a variable of a named type included),
+module and loop headers, register reset
 branches and lines that name ``rst_n`` are left out. A changed reset value of
 a data register is usually invisible, so such a mutant would only add a
 sequential proof. Ranges, part selects, cast widths and replication counts
@@ -1312,8 +1313,14 @@ from the RTL, and it then moves to ``dv/mutants/removed.tsv`` with the reason.
 ``draw.py refresh`` does this in one step. It also follows a line that moved
 to another file of the same unit, and it draws one added row of the same unit
 and class for every row that left. ``draw.py add UNIT`` adds the share of a
-new unit, which is how the encoder rows will be drawn. Existing rows are never
-drawn again, and row names are never reused.
+new unit, which is how the encoder rows will be drawn. ``draw.py add-changed
+COMMIT [COUNT]`` draws rows over the lines of ``rtl/`` added or changed since
+a commit, under the rules of section 8.1 and with the same seed and
+operators. Whitespace is ignored in that diff, so a line that only moved to a
+new indent is not counted. The rows go to the changed files in turn, the file
+with the most candidate lines first, one row a file unless COUNT is given,
+and half of them are control where the files allow it. Existing rows are
+never drawn again, and row names are never reused.
 
 8.5 Results
 -----------
@@ -1388,6 +1395,69 @@ were drawn by ``draw.py refresh`` and are killed by the ``intrinsic``,
 ``perm`` and ``sched`` tests in the simulator. M13 (the read of the
 decision array) left when the decisions moved behind RAM wrappers, and its
 replacement M40 is killed by the ``msgmem`` test.
+
+The min-max check nodes changed the RTL after commit edf99cf. M03 (the EMS
+gamma sum of the decision unit) left the table when its line was split into
+the clipped distance and a sum whose addend follows the check's mode, and
+``draw.py refresh`` drew M41 in its place. ``draw.py add-changed edf99cf 6``
+then drew M42 to M47 on commit 2fed4f0, one row in each of the five changed
+files that hold candidate lines and a second one in ``bxb_ecn.sv``. The other
+changed files hold no candidate line outside assertions, because their
+min-max lines only register or connect the mode bit. Each row was run once by
+``make mutant-ID``, with the results below.
+
+.. list-table:: Rows of the min-max lines and the replacement of M03
+   :header-rows: 1
+   :widths: 8 30 14 48
+
+   * - Row
+     - Line
+     - Test
+     - Outcome
+   * - M41
+     - ``bxb_cnp_lane.sv``, address of the idle writer 0 of an input ring
+     - ``cnp``
+     - Survived. Writer 0 of an input ring is tied invalid and its address is
+       read only with its valid, so an equivalence proof is needed
+   * - M42
+     - ``bxb_ecn.sv``, order of two bubbles of equal value
+     - ``ecn``
+     - Killed
+   * - M43
+     - ``bxb_ecn.sv``, choice between the right and the down successor of equal value
+     - ``ecn``
+     - Killed
+   * - M44
+     - ``bxb_regs.sv``, write decode of the ``OFFSET_MM`` bank
+     - ``regs``
+     - Killed by 24 offset register errors on every seed
+   * - M45
+     - ``bxb_vnu_lane.sv``, gamma addend of the mode
+     - ``vnu``
+     - Killed
+   * - M46
+     - ``bxb_cnp_dec.sv``, clipped EMS distance of the gamma
+     - ``cnp``
+     - Killed
+   * - M47
+     - ``bxb_regs_check.sv``, minmax bit of a decode job taken from the
+       descriptor
+     - ``regs``
+     - Survived. The test sends no ``MIN_MAX`` descriptor and does not check
+       the job's minmax bit, so a test is needed
+
+Two of the named tests fail on the RTL of 2fed4f0 in the simulator. The
+``regs`` test expects ``VERSION`` 0x00010000, where the interface now gives
+0x00010001, and fails on every seed. Seed 2 of the ``cnp`` test fails the
+credit-loop budget of its duplicate-heavy min-max case at GF(64), nm 17 and
+dc 8 (107 cycles against 105). The runner therefore reported M41 and M47 as
+killed, and the table records them as survived, because their runs failed
+only these two checks. M44 and M47 were also run against a copy of the
+``regs`` testbench under ``build/`` that expects 0x00010001. The RTL passed
+its three seeds there, M44 failed all three and M47 passed all three.
+
+The table now holds 39 rows: 33 killed, 2 proved equivalent (M19 and M28),
+2 waived (M05 and M06) and 2 survived (M41 and M47).
 
 ``make mutants`` covers all 13 units, because each unit's own tests pass in
 the simulator. It took 3 min 54 s of wall time at ``-j3`` on a shared

@@ -161,24 +161,25 @@ beside each.
 | RTL line and branch coverage, with every cover point of the test plan | 90% of lines and of branches in every RTL file, every point hit | 99.0% of lines (3,711 of 3,749) and 98.9% of branches (1,163 of 1,176) on commit b347b37; every file at 90% or more (lowest: `bxb_ratemat.sv` 91.0% of lines, `bxb_codetab_enc.sv` 91.7% of branches), `bxb_cnp_ctl.sv`, `bxb_vnu_tags.sv`, `bxb_regs.sv` and `bxb_regs_jobs.sv` at 100%; all 22 cover points hit; 408 lines and branches excluded with their reasons, most of them assertion code under `ifndef SYNTHESIS`, which grew with the checks of this release | `make coverage` in `.ci/run` |
 | CI time, 8 cores | at most 30 minutes | 22 min 14 s (met), passed, on commit b347b37 with nothing else running; 39 min 25 s before the cuts | `.ci/run` |
 | CI time, two CPUs | at most 100 minutes | 78 min 40 s (met), passed, on commit 89de4ab, with cores 2 to 7 loaded by layout runs and other simulations throughout (load average 5 to 33); 104 min 57 s on commit 54017c8 before the unit seed split, and part of the gain is the machine (table below) | `.ci/run` under `taskset -c 0,1` |
-| Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack at WC and BC | 26 runs on dfd3655, regs and load again on 95f499b (tables below): every net routed and no router DRC violation in any run; every run meets setup and hold at both corners, perm with its 15 ps hold margin (BC hold +10.9 ps), the whole CNP lane (run cnp_lane, 430,106 cells) at +492.1 / +44.3 ps WC and +1,109.9 / +12.1 ps BC | `make pnr`, `make pnr-NAME` |
-| Equivalence of every routed netlist and of the synthesized netlist of every part | proved | On dfd3655: 25 of 26 routed netlists proved, cnp_lane no answer in 1,200 s; of the parts, the VNU lane proved and the CNP lane no answer; the top part, proved unit by unit, 8 of 13 jobs proved and 5 no answer (listed in the known issues). The routed regs and load netlists of 95f499b proved | `make equiv`, `make equiv-NAME`, `make equiv-synth`, `make equiv-part-bxb_top` |
+| Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack at WC and BC | 26 runs on dfd3655, of which the 14 that the min-max mode reaches were made again on 4919bdd and 2fed4f0 (tables below): every net routed and no router DRC violation in any run; every run meets setup and hold at both corners, perm with its 15 ps hold margin (BC hold +10.9 ps), the whole CNP lane (run cnp_lane, 432,472 cells on 2fed4f0) at +526.1 / +33.4 ps WC and +1,160.9 / +3.2 ps BC | `make pnr`, `make pnr-NAME` |
+| Equivalence of every routed netlist and of the synthesized netlist of every part | proved | On dfd3655: 25 of 26 routed netlists proved, cnp_lane no answer in 1,200 s; of the parts, the VNU lane proved and the CNP lane no answer; the top part, proved unit by unit, 8 of 13 jobs proved and 5 no answer (listed in the known issues). Of the 14 runs made again for the min-max mode on 4919bdd and 2fed4f0, 13 routed netlists proved and cnp_lane gave no answer in 1,182 s, twice | `make equiv`, `make equiv-NAME`, `make equiv-synth`, `make equiv-part-bxb_top` |
 | Gate-level test of the synthesized netlist, from X | passes, control outputs known after reset | On dfd3655 and again on 95f499b, `top_ref_ebn0` passes on the netlist of the whole block at CFG_REDUCED (4 lanes, 2,354,662 cells on dfd3655) on 3 frames, with every control output known on all 9,465 cycles after reset; the encoder unit test passes on the synthesized and on the routed encoder netlist (82 codewords, outputs known on 11,713 cycles); the 16-lane block was not simulated | `make gls-top`, `make gls-enc` |
 
 The encoder, CNP and VNU figures of the unit tests were measured again after
-the changes of this release and are unchanged. The block is not marked
-release 1.0, because it does not pass the layout sign-off a release needs.
-`make pnr` and `make equiv` were run through the whole run list on dfd3655
-(the layout half as its per-run targets, see Layout, equivalence and gate
-level), with `make gls-top` and `make gls-enc`. Every module with logic lies
-in a layout run and every run meets timing at both corners with every net
-routed and no router DRC violation, but the CNP lane (routed and
-synthesized) and five jobs of the top part are not proved equal to their
-RTL. The register block and the load stage changed after dfd3655 (DR-39 to
-DR-41), and their runs and the gate-level test of the block were made again
-on the RTL of the last commit. No data corruption or hang is known. The
-`VERSION` register reads 0x00010000 (1.0), the version the release will
-carry.
+the changes of this release and are unchanged. The block is not marked release
+1.0, because it does not pass the layout sign-off a release needs. `make pnr`
+and `make equiv` were run through the whole run list on dfd3655 (the layout
+half as its per-run targets, see Layout, equivalence and gate level), with
+`make gls-top` and `make gls-enc`. Every module with logic lies in a layout
+run and every run meets timing at both corners with every net routed and no
+router DRC violation, but the CNP lane (routed and synthesized) and five jobs
+of the top part are not proved equal to their RTL. The register block and the
+load stage changed after dfd3655 (DR-39 to DR-41), and their runs and the
+gate-level test of the block were made again on the RTL of 95f499b. The
+min-max mode then changed 14 layout runs, which were made again on 4919bdd and
+2fed4f0. The gate-level test and the proofs of the synthesized parts were not
+run again on that RTL. No data corruption or hang is known. The `VERSION`
+register reads 0x00010001, minor version 1 for the min-max mode.
 
 `.ci/run` on a fresh clone held to cores 0 and 1 (`taskset -c 0,1`, so `nproc`
 gave 2) with an empty HOME passed in 78 min 40 s on commit 89de4ab. Its 134
@@ -402,14 +403,14 @@ pins along M4. The macro's own M4 rails end 0.024 µm past its pins, and the
 M4 pad of a via dropped onto a pin from M5 would come closer to a rail than
 the spacing rule allows.
 
-Every row of the table below comes from one pass of `make pnr` and `make
-equiv` over the whole run list on commit dfd3655. Because of the `-j` fault
-above, the layout half was run as `make pnr-NAME PNR_CORES=2 SYN_THREADS=2
-EQUIV_THREADS=2` for each run in the order of `make pnr`, two runs at a time
-on two cores each, followed by `make pnr-table`. That pass took 75.2 min.
-The routed half of `make equiv` was then run once over the same list (every
-`equiv-NAME` target under `make -k -j2 EQUIV_THREADS=2`, on four cores, in
-19.8 min) and gave the same verdicts as the proofs inside the layout runs.
+The rows of the table below that name dfd3655 come from one pass of `make pnr`
+and `make equiv` over the whole run list on that commit. Because of the `-j`
+fault above, the layout half was run as `make pnr-NAME PNR_CORES=2
+SYN_THREADS=2 EQUIV_THREADS=2` for each run in the order of `make pnr`, two
+runs at a time on two cores each, followed by `make pnr-table`. That pass took
+75.2 min. The routed half of `make equiv` was then run once over the same list
+(every `equiv-NAME` target under `make -k -j2 EQUIV_THREADS=2`, on four cores,
+in 19.8 min) and gave the same verdicts as the proofs inside the layout runs.
 The proof times in the table are those of this second proof.
 
 After dfd3655 the register block and the load stage changed
@@ -420,16 +421,55 @@ text as on dfd3655 when preprocessed with `SYNTHESIS` defined. The regs and
 load runs were therefore made again on 95f499b, whose RTL is that of the
 last commit, with `make pnr-regs` and `make pnr-load` (`PNR_CORES=2
 SYN_THREADS=2`), and `make gls-top` and `make synth-part-bxb_top` were run
-again on the same RTL. Their rows are listed below. The rows of the table
-further down, the synthesized proofs and the gate-level table at the end of
-this section come from dfd3655.
+again on the same RTL. Both runs have since been made again for the min-max
+mode (below). The results of the two targets on 95f499b are listed below.
+The synthesized proofs and the gate-level table at the end of this section
+come from dfd3655.
 
-| Run or target | Result on 95f499b |
+| Target | Result on 95f499b |
 |---|---|
-| regs | 72,282 cells, 42 macros, 280.94 × 280.94 µm, WC +561.1 / +38.3 ps, BC +871.4 / +4.3 ps, 0 router DRC, every net routed, proved, 5.5 min in all |
-| load | 2,819 cells, 44.02 × 44.02 µm, WC +749.0 / +73.0 ps, BC +850.6 / +23.9 ps, 0 router DRC, every net routed, proved, 1.0 min in all |
 | `make gls-top` | PASS, control outputs known on 9,465 of 9,465 cycles, 726 s (simulation 356 s at 3.6 GB) |
 | `make synth-part-bxb_top` | 588,392 cells, 114,107 registers, slack +68.5 ps (ideal clock) |
+
+The min-max check-node mode changed the RTL after commit edf99cf. To find
+the runs it reaches, the top of every run was synthesized from edf99cf and
+from 2fed4f0, the merge that completed the mode (`make synth SYN_TOP=TOP
+SYN_F=LIST`, with the run's wrapper where it has one), and the two netlists
+were compared. Twelve runs gave the same netlist to the byte (dma, codetab,
+enc, vnu_sortnet, cnp_ring, sched_out, sched_hazard, sched_table, perm,
+msgmem, vnu_tags and rst_sync), so their rows of dfd3655 stand. The netlists
+of the other 14 changed as listed below. A struct that grew by the mode bit
+changes the netlist even where the module never reads that bit, because the
+bits above it move, and those runs were made again as well.
+
+| Run | Change of the netlist since edf99cf |
+|---|---|
+| load | minmax bit of the job registered into the intrinsic mode, 376 registers against 375 |
+| ratemat | job port one bit wider and the bit unread, 8,440 cells against 8,420 |
+| regs | second offset bank (`OFFSET_MM`) and the job's minmax bit, 11,372 registers against 11,016 |
+| ecn | min-max pair value, 802 registers against 801 |
+| cnp_dec | gamma addend of the check's mode, 230 registers against 229 |
+| cnp_port | mode bit passed to the decision unit, 347 registers against 346 |
+| cnp_ctl | mode bit held in the slot mode table, 727 registers against 715 |
+| cnp_lane | the changed step, decision unit and port inside it, and the next check's mode bit registered in the lane, 59,122 registers against 59,078 |
+| sched_frame | mode bit held in the frame configuration, 126 registers against 125 |
+| sched_write, sched_issue, sched_synd | frame configuration port one bit wider and the bit unread, 4,404, 10,456 and 59,262 cells against 4,399, 10,527 and 59,243 |
+| intrinsic | mode port one bit wider and the bit unread, 18,606 cells against 18,653 |
+| vnu_lane | gamma addend of the mode, 4,097 registers against 4,096 |
+
+Each of the 14 runs was made with `make pnr-NAME PNR_CORES=2 SYN_THREADS=2
+EQUIV_THREADS=2 EQUIV_RSS_GB=7` and proved again with `make equiv-NAME
+EQUIV_THREADS=2 EQUIV_RSS_GB=7`, one run at a time on two cores of the
+shared machine, in the order in which the units reached the main branch.
+ecn, vnu_lane, sched_frame, sched_write and sched_issue were made on 4919bdd,
+after the merges of the elementary step and the VNU lane, and their netlists
+there are the same as on 2fed4f0. The other nine were made on 2fed4f0, after
+the merges of the CNP and the register block. Their rows below name the
+commit, and their proof times are those of the second proof, which gave the
+same verdicts as the first. The proof memory budget was 7 GB instead of
+10 GB, to keep to the memory share of the machine, and no proof reached it.
+`make pnr-table` in that build folder lists the 14 runs and fails on
+cnp_lane and on the 12 runs that were not made there.
 
 Every run ends with every net routed and no router DRC. The slack is the
 worst of the run at each corner at 2.5 ns, with the SDC unchanged. Hold is
@@ -443,34 +483,34 @@ budget.
 The runs are listed below, with the wall time of each step as `times.txt`
 records it.
 
-| Run | Top | Configuration | Cells | Macros | Die (µm) | WC setup / hold (ps) | BC setup / hold (ps) | Router DRC | Routed netlist equal to RTL | Synthesis / flow / proof (s) |
-|---|---|---|---:|---|---|---|---|---:|---|---|
-| load | bxb_load | full, utilization 15% | 2,795 | 0 | 43.85 × 43.85 | +746.8 / +73.1 | +849.1 / +24.0 | 0 | proved | 1 / 61 / 3 |
-| ratemat | bxb_ratemat | full, 40% | 10,213 | 0 | 57.04 × 57.04 | +858.4 / +54.8 | +906.1 / +13.8 | 0 | proved | 4 / 75 / 8 |
-| dma | bxb_dma | full, 40% | 21,135 | 3 fakeregfile_128x64 | 92.88 × 92.88 | +564.7 / +54.9 | +901.4 / +14.0 | 0 | proved | 6 / 113 / 10 |
-| codetab | bxb_codetab | full, 25%, halo 8 × 4 µm | 50,737 | 42 fakeregfile_128x64 | 259.34 × 259.34 | +428.9 / +57.8 | +684.1 / +7.0 | 0 | proved | 13 / 225 / 39 |
-| regs | bxb_regs with bxb_codetab | full, 25%, halo 8 × 4 µm | 72,243 | 42 fakeregfile_128x64 | 280.94 × 280.94 | +664.2 / +34.1 | +868.0 / +3.7 | 0 | proved | 24 / 317 / 56 |
-| enc | bxb_enc | full, 40% | 59,164 | 4 fakeregfile_128x64 | 150.23 × 150.23 | +763.3 / +53.3 | +861.5 / +13.3 | 0 | proved | 18 / 212 / 47 |
-| ecn | bxb_ecn | full, 40% | 4,962 | 0 | 43.06 × 43.06 | +571.7 / +41.8 | +771.4 / +12.0 | 0 | proved | 1 / 70 / 6 |
-| vnu_sortnet | bxb_vnu_sortnet | module defaults, 40% | 1,140 | 0 | 20.34 × 20.34 | +385.9 / +31.8 | +1,055.2 / +2.3 | 0 | proved | 0 / 56 / 2 |
-| cnp_dec | bxb_cnp_dec | full, 7% | 7,929 | 0 | 91.53 × 91.53 | +366.8 / +63.9 | +688.8 / +18.5 | 0 | proved | 2 / 79 / 7 |
-| cnp_ring | bxb_cnp_ring | full, depth 64, 7% | 10,161 | 0 | 113.12 × 113.12 | +491.9 / +73.7 | +729.5 / +23.0 | 0 | proved | 2 / 82 / 6 |
-| cnp_port | bxb_cnp_port | full, port 0, 2% | 15,822 | 0 | 215.08 × 215.08 | +319.5 / +54.3 | +634.1 / +13.6 | 0 | proved | 3 / 109 / 14 |
-| cnp_ctl | bxb_lay_cnp_ctl | full, decoder tag, 7% | 6,850 | 0 | 88.41 × 88.41 | +441.8 / +65.0 | +704.2 / +19.6 | 0 | proved | 2 / 80 / 5 |
-| cnp_lane | bxb_cnp_lane | full, 40% | 430,106 | 0 | 366.93 × 366.93 | +492.1 / +44.3 | +1,109.9 / +12.1 | 0 | no answer in 1,183 s | 313 / 2,218 / 1,186 |
-| sched_frame | bxb_sched_frame | full, 15% | 895 | 0 | 26.40 × 26.40 | +789.9 / +70.8 | +870.6 / +22.1 | 0 | proved | 0 / 58 / 2 |
-| sched_out | bxb_sched_out | full, 40% | 6,626 | 0 | 49.83 × 49.83 | +982.7 / +71.1 | +1,355.8 / +21.9 | 0 | proved | 2 / 78 / 7 |
-| sched_write | bxb_sched_write | full, 1% | 15,955 | 0 | 249.39 × 249.39 | +199.4 / +54.5 | +577.5 / +17.5 | 0 | proved | 2 / 107 / 17 |
-| sched_hazard | bxb_sched_hazard | full, 40% | 12,557 | 0 | 65.23 × 65.23 | +988.3 / +60.5 | +1,348.4 / +15.7 | 0 | proved | 5 / 119 / 11 |
-| sched_issue | bxb_sched_issue | full, 3% | 21,618 | 0 | 224.56 × 224.56 | +414.8 / +26.1 | +737.3 / +9.6 | 0 | proved | 6 / 145 / 40 |
-| sched_table | bxb_sched_table | full, 4% | 49,413 | 0 | 316.50 × 316.50 | +969.1 / +60.4 | +1,359.4 / +17.2 | 0 | proved | 10 / 194 / 15 |
-| sched_synd | bxb_sched_synd | full, 40% | 68,117 | 0 | 153.00 × 153.00 | +1,127.9 / +33.9 | +1,437.7 / +11.9 | 0 | proved | 16 / 191 / 32 |
-| intrinsic | bxb_lay_intrinsic | CFG_LAYOUT, 40% | 22,178 | 0 | 87.27 × 87.27 | +1,105.5 / +27.9 | +1,416.9 / +1.4 | 0 | proved | 5 / 124 / 13 |
-| perm | bxb_lay_perm | CFG_LAYOUT, 5%, hold margin 15 ps | 70,660 | 0 | 319.13 × 319.13 | +922.5 / +50.4 | +1,364.8 / +10.9 | 0 | proved | 9 / 198 / 15 |
-| vnu_lane | bxb_lay_vnu_lane | CFG_LAYOUT, 40% | 46,540 | 0 | 117.14 × 117.14 | +370.6 / +23.9 | +1,068.2 / +2.1 | 0 | proved | 22 / 189 / 49 |
-| msgmem | bxb_lay_msgmem | CFG_LAYOUT, 40% | 105,472 | 108 fakeregfile_128x64 | 317.24 × 317.24 | +318.6 / +86.6 | +979.7 / +31.5 | 0 | proved | 17 / 1,610 / 62 |
-| vnu_tags | bxb_lay_vnu_tags | full, decoder tag, 40% | 711 | 0 | 18.79 × 18.79 | +1,423.9 / +30.6 | +1,570.2 / +2.5 | 0 | proved | 0 / 60 / 2 |
-| rst_sync | bxb_rst_sync | full, 1% | 78 | 0 | 13.43 × 13.43 | +1,555.9 / +48.0 | +1,633.9 / +11.5 | 0 | proved | 0 / 59 / 2 |
+| Run | Top | Commit | Configuration | Cells | Macros | Die (µm) | WC setup / hold (ps) | BC setup / hold (ps) | Router DRC | Routed netlist equal to RTL | Synthesis / flow / proof (s) |
+|---|---|---|---|---:|---|---|---|---|---:|---|---|
+| load | bxb_load | 2fed4f0 | full, utilization 15% | 2,827 | 0 | 44.09 × 44.09 | +741.6 / +73.0 | +847.9 / +24.0 | 0 | proved | 1 / 64 / 2 |
+| ratemat | bxb_ratemat | 2fed4f0 | full, 40% | 10,213 | 0 | 57.05 × 57.05 | +851.3 / +54.8 | +903.0 / +13.9 | 0 | proved | 5 / 100 / 9 |
+| dma | bxb_dma | dfd3655 | full, 40% | 21,135 | 3 fakeregfile_128x64 | 92.88 × 92.88 | +564.7 / +54.9 | +901.4 / +14.0 | 0 | proved | 6 / 113 / 10 |
+| codetab | bxb_codetab | dfd3655 | full, 25%, halo 8 × 4 µm | 50,737 | 42 fakeregfile_128x64 | 259.34 × 259.34 | +428.9 / +57.8 | +684.1 / +7.0 | 0 | proved | 13 / 225 / 39 |
+| regs | bxb_regs with bxb_codetab | 2fed4f0 | full, 25%, halo 8 × 4 µm | 72,648 | 42 fakeregfile_128x64 | 282.46 × 282.46 | +603.3 / +45.6 | +877.8 / +8.4 | 0 | proved | 19 / 300 / 56 |
+| enc | bxb_enc | dfd3655 | full, 40% | 59,164 | 4 fakeregfile_128x64 | 150.23 × 150.23 | +763.3 / +53.3 | +861.5 / +13.3 | 0 | proved | 18 / 212 / 47 |
+| ecn | bxb_ecn | 4919bdd | full, 40% | 5,026 | 0 | 43.39 × 43.39 | +554.7 / +44.5 | +761.6 / +12.9 | 0 | proved | 3 / 82 / 5 |
+| vnu_sortnet | bxb_vnu_sortnet | dfd3655 | module defaults, 40% | 1,140 | 0 | 20.34 × 20.34 | +385.9 / +31.8 | +1,055.2 / +2.3 | 0 | proved | 0 / 56 / 2 |
+| cnp_dec | bxb_cnp_dec | 2fed4f0 | full, 7% | 7,919 | 0 | 91.58 × 91.58 | +351.7 / +59.8 | +705.8 / +16.1 | 0 | proved | 2 / 65 / 7 |
+| cnp_ring | bxb_cnp_ring | dfd3655 | full, depth 64, 7% | 10,161 | 0 | 113.12 × 113.12 | +491.9 / +73.7 | +729.5 / +23.0 | 0 | proved | 2 / 82 / 6 |
+| cnp_port | bxb_cnp_port | 2fed4f0 | full, port 0, 2% | 15,800 | 0 | 215.19 × 215.19 | +250.1 / +53.8 | +605.3 / +13.4 | 0 | proved | 3 / 97 / 14 |
+| cnp_ctl | bxb_lay_cnp_ctl | 2fed4f0 | full, decoder tag, 7% | 6,876 | 0 | 88.86 × 88.86 | +443.7 / +66.3 | +706.5 / +20.0 | 0 | proved | 1 / 67 / 4 |
+| cnp_lane | bxb_cnp_lane | 2fed4f0 | full, 40% | 432,472 | 0 | 367.74 × 367.74 | +526.1 / +33.4 | +1,160.9 / +3.2 | 0 | no answer in 1,182 s | 170 / 1,600 / 1,185 |
+| sched_frame | bxb_sched_frame | 4919bdd | full, 15% | 914 | 0 | 26.47 × 26.47 | +791.2 / +72.7 | +871.6 / +23.9 | 0 | proved | 0 / 54 / 2 |
+| sched_out | bxb_sched_out | dfd3655 | full, 40% | 6,626 | 0 | 49.83 × 49.83 | +982.7 / +71.1 | +1,355.8 / +21.9 | 0 | proved | 2 / 78 / 7 |
+| sched_write | bxb_sched_write | 4919bdd | full, 1% | 15,854 | 0 | 249.64 × 249.64 | +177.5 / +45.7 | +552.0 / +10.6 | 0 | proved | 2 / 105 / 14 |
+| sched_hazard | bxb_sched_hazard | dfd3655 | full, 40% | 12,557 | 0 | 65.23 × 65.23 | +988.3 / +60.5 | +1,348.4 / +15.7 | 0 | proved | 5 / 119 / 11 |
+| sched_issue | bxb_sched_issue | 4919bdd | full, 3% | 21,491 | 0 | 223.58 × 223.58 | +400.4 / +58.7 | +727.3 / +13.0 | 0 | proved | 7 / 140 / 50 |
+| sched_table | bxb_sched_table | dfd3655 | full, 4% | 49,413 | 0 | 316.50 × 316.50 | +969.1 / +60.4 | +1,359.4 / +17.2 | 0 | proved | 10 / 194 / 15 |
+| sched_synd | bxb_sched_synd | 2fed4f0 | full, 40% | 67,903 | 0 | 153.01 × 153.01 | +1,088.2 / +49.9 | +1,420.0 / +13.8 | 0 | proved | 22 / 305 / 65 |
+| intrinsic | bxb_lay_intrinsic | 2fed4f0 | CFG_LAYOUT, 40% | 22,100 | 0 | 87.19 × 87.19 | +1,115.0 / +30.7 | +1,413.2 / +3.2 | 0 | proved | 10 / 169 / 18 |
+| perm | bxb_lay_perm | dfd3655 | CFG_LAYOUT, 5%, hold margin 15 ps | 70,660 | 0 | 319.13 × 319.13 | +922.5 / +50.4 | +1,364.8 / +10.9 | 0 | proved | 9 / 198 / 15 |
+| vnu_lane | bxb_lay_vnu_lane | 4919bdd | CFG_LAYOUT, 40% | 46,091 | 0 | 116.97 × 116.97 | +373.1 / +21.5 | +1,089.9 / +1.1 | 0 | proved | 23 / 257 / 64 |
+| msgmem | bxb_lay_msgmem | dfd3655 | CFG_LAYOUT, 40% | 105,472 | 108 fakeregfile_128x64 | 317.24 × 317.24 | +318.6 / +86.6 | +979.7 / +31.5 | 0 | proved | 17 / 1,610 / 62 |
+| vnu_tags | bxb_lay_vnu_tags | dfd3655 | full, decoder tag, 40% | 711 | 0 | 18.79 × 18.79 | +1,423.9 / +30.6 | +1,570.2 / +2.5 | 0 | proved | 0 / 60 / 2 |
+| rst_sync | bxb_rst_sync | dfd3655 | full, 1% | 78 | 0 | 13.43 × 13.43 | +1,555.9 / +48.0 | +1,633.9 / +11.5 | 0 | proved | 0 / 59 / 2 |
 
 Utilization is set from the port count where it is low, at about 6 pins per
 µm of die edge. The flows took between 0.9 min (vnu_sortnet) and 37.0 min
@@ -529,34 +569,34 @@ The cnp_lane run holds the lane's own logic (the look-ahead of the next
 check, the room test, the ring read multiplexers, the fill-state registers
 and the output register) with its 26 rings, 18 elementary steps and 8 ports.
 Its 993 ports need only about 41 µm of die edge, so the cells set the die
-at the default utilization. Synthesis gave 385,337 cells and 59,078 flops,
-and the router 430,106 cells. The times and peak memory of `make
-pnr-cnp_lane PNR_CORES=2 SYN_THREADS=2 EQUIV_THREADS=2` in the pass above,
-on two cores of a shared machine, are given below. The peak memory of each
-flow step is the one its log reports.
+at the default utilization. On 2fed4f0 synthesis gave 387,985 cells with
+59,122 registers, and the router 432,472 cells. The times and peak memory of
+`make pnr-cnp_lane PNR_CORES=2 SYN_THREADS=2 EQUIV_THREADS=2
+EQUIV_RSS_GB=7` on that commit, on two cores of a shared machine, are given
+below. The peak memory of each flow step is the one its log reports.
 
 | Step | Wall time | Peak memory |
 |---|---:|---:|
-| Synthesis | 313 s | |
-| Floorplan | 2.1 min | 2.0 GB |
-| Placement | 17.2 min | 3.5 GB |
-| Clock tree | 4.0 min | 4.6 GB |
-| Global route | 3.3 min | 4.2 GB |
-| Detailed route | 4.4 min | 6.5 GB |
-| Fill, GDS and reports | 4.3 min | 4.4 GB |
-| Flow in all | 37.0 min | 6.5 GB |
-| Proof | 1,185 s | 8.0 GB |
-| `make pnr-cnp_lane` in all | 62.0 min | 8.0 GB |
+| Synthesis | 170 s | |
+| Floorplan | 0.8 min | 2.0 GB |
+| Placement | 7.8 min | 3.5 GB |
+| Clock tree | 5.0 min | 5.0 GB |
+| Global route | 3.0 min | 4.3 GB |
+| Detailed route | 4.7 min | 6.6 GB |
+| Fill, GDS and reports | 4.0 min | 4.4 GB |
+| Flow in all | 26.7 min | 6.6 GB |
+| Proof | 1,182 s | 5.7 GB |
+| `make pnr-cnp_lane` in all | 49.2 min | 6.6 GB |
 
-The routed lane is not proved. With the clock gates boxed and the standard
-budgets (1,200 s and 10 GB, with 2 threads), the proof inside `make
-pnr-cnp_lane` ran its search to the end of the wall budget (1,183 s, 6.5 GB,
-8.0 GB in the checker) without finding a relation between the registers.
-`make equiv-cnp_lane` in the routed half of `make equiv` ended the same way
-(1,183 s, 6.4 GB, 7.9 GB in the checker). An earlier copy of the routed
-netlist in which the enables of two gates (ring 5, rows 1 and 2) are swapped
-failed as not equivalent at the enable pin of the first gate, in 882 s. That
-check was not repeated on dfd3655.
+The routed lane is not proved. On 2fed4f0, with the clock gates boxed and
+budgets of 1,200 s and 7 GB with 2 threads, the proof inside `make
+pnr-cnp_lane` ran its search to the end of the wall budget (1,182 s, 4.1 GB,
+5.7 GB in the checker) without an answer, and `make equiv-cnp_lane` ended the
+same way (1,182 s, 4.0 GB, 5.6 GB in the checker). On dfd3655, with the
+standard 10 GB, both proofs had ended the same way after 1,183 s. An earlier
+copy of the routed netlist in which the enables of two gates (ring 5, rows 1
+and 2) are swapped failed as not equivalent at the enable pin of the first
+gate, in 882 s. That check was not repeated on dfd3655.
 
 `make equiv-synth` proves the synthesized netlists of the three parts equal
 to their RTL, one after the other, and `make equiv` runs the routed proofs
@@ -660,8 +700,9 @@ reports them apart from new failures.
   cnp_lane, which therefore fails in the layout table) nor synthesized.
   With the clock gates boxed both proofs ran to the end of their 1,200 s
   without finding a relation between the registers, at 7.1 GB, and the
-  guide of the synthesis stages went unused. The lane's own logic is
-  therefore proved in no netlist. `make pnr` now holds this run, which
+  guide of the synthesis stages went unused. The routed proof of 2fed4f0
+  ended the same way twice (1,182 s, 5.7 GB in the checker). The lane's own
+  logic is therefore proved in no netlist. `make pnr` now holds this run, which
   takes about an hour of flow on four cores.
 - Every proof that holds clock gates runs with the checker's rule against
   pulses on clocks and resets off, because the boxed gates give it several

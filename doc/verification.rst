@@ -1452,15 +1452,19 @@ Two of the named tests fail on the RTL of 2fed4f0 in the simulator. The
 credit-loop budget of its duplicate-heavy min-max case at GF(64), nm 17 and
 dc 8 (107 cycles against 105). The runner therefore reported M41 and M47 as
 killed, and the table records them as survived, because their runs failed
-only these two checks. M44 and M47 were also run against a copy of the
-``regs`` testbench under ``build/`` that expects 0x00010001. The RTL passed
-its three seeds there, M44 failed all three and M47 passed all three.
+only these two checks. The runner stops at the first failed seed, so seed 3
+of M41 was run by hand with the runner's command, and it passed. M44 and M47
+were also run against a copy of the ``regs`` testbench under ``build/`` that
+expects 0x00010001. The RTL passed its three seeds there, M44 failed all
+three and M47 passed all three.
 
 The table now holds 39 rows: 33 killed, 2 proved equivalent (M19 and M28),
 2 waived (M05 and M06) and 2 survived (M41 and M47).
 
-``make mutants`` covers all 13 units, because each unit's own tests pass in
-the simulator. It took 3 min 54 s of wall time at ``-j3`` on a shared
+``make mutants`` covers all 13 units, because each unit's own tests passed
+in the simulator when the table was drawn. On 2fed4f0 the ``regs`` test fails
+its version check whatever the row, so a ``regs`` row counts as killed there
+without showing that the test sees its fault. It took 3 min 54 s of wall time at ``-j3`` on a shared
 8-core machine under a load of about 30, and 5 min of processor time, with
 the top-level and decoder-core vectors already built. The proofs run outside CI. On the same
 machine they took 17 min (M05), 7 min (M19 at two jobs) and under 1 min

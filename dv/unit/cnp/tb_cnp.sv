@@ -103,6 +103,7 @@ module tb_cnp;
   int unsigned credits;
   int unsigned sent;
   int unsigned received;
+  int unsigned nm17_repeats;
 
   initial begin
     clk = 1'b0;
@@ -714,6 +715,23 @@ module tb_cnp;
     end
   endtask
 
+  task automatic finish_test();
+    if (received != sent) begin
+      fail($sformatf("%0d checks sent, %0d received", sent, received));
+    end
+    if (credits != CHECKS) begin
+      fail($sformatf("%0d credits back of %0d", credits, CHECKS));
+    end
+    $display("cnp: %0d checks compared on %0d lanes", received, LANES);
+    if (errors == 0) begin
+      $display("PASS cnp");
+    end else begin
+      $display("FAIL cnp: %0d mismatches", errors);
+      $fatal(1, "cnp failed");
+    end
+    $finish;
+  endtask
+
   task automatic rate_run(input string name, input int unsigned dc, input int unsigned nm,
                           input field_e field, input msg_kind_e kind, input bit minmax,
                           input int unsigned measured = RATE_CHECKS);
@@ -827,6 +845,15 @@ module tb_cnp;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
+    // Tightest loop budget only, repeated in both modes
+    if ($value$plusargs("nm17_repeats=%d", nm17_repeats)) begin
+      for (int unsigned n = 0; n < nm17_repeats; n++) begin
+        rate_run("dup", 8, 17, GF64, MSG_DUP, 1'b0);
+        rate_run("dup", 8, 17, GF64, MSG_DUP, 1'b1);
+      end
+      finish_test();
+    end
+
     // Directed: nm = q at GF(16), every dc at nm 4 and 32, the mode
     // changing from check to check
     for (int unsigned dc = 4; dc <= PORTS; dc++) begin
@@ -897,20 +924,7 @@ module tb_cnp;
       rate_run("plain", 8, 16, GF16, MSG_PLAIN, minmax[0], measured);
     end
 
-    if (received != sent) begin
-      fail($sformatf("%0d checks sent, %0d received", sent, received));
-    end
-    if (credits != CHECKS) begin
-      fail($sformatf("%0d credits back of %0d", credits, CHECKS));
-    end
-    $display("cnp: %0d checks compared on %0d lanes", received, LANES);
-    if (errors == 0) begin
-      $display("PASS cnp");
-    end else begin
-      $display("FAIL cnp: %0d mismatches", errors);
-      $fatal(1, "cnp failed");
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

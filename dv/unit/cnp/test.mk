@@ -10,3 +10,13 @@ cnp_VSEEDS := 3
 # because its runs take about a minute; against -Os it took a quarter less
 # compile time
 cnp_VMAKE := OPT_FAST=-O1
+
+# The loop budget at GF(64), dc 8, nm 17, repeated in both modes. Some
+# duplicate-heavy checks exceed it in either mode, so this run is a known
+# failure and stays out of the test target.
+EXTRA_TESTS       += cnp_nm17
+cnp_nm17_TOP      := tb_cnp
+cnp_nm17_F        := dv/unit/cnp/cnp.f
+cnp_nm17_SEEDS    := 1
+cnp_nm17_PLUSARGS := +nm17_repeats=24
+cnp_nm17_VMAKE    := OPT_FAST=-O1

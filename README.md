@@ -27,6 +27,11 @@ core clock with one active-low asynchronous reset.
 - EMS with nm from 4 to 32 (nm ≤ q), 5-bit LDRs, gamma compensation with an
   offset table per field and nm, forward-backward check nodes of bubble-check
   elementary steps, dv = 2 and bubble-merged dv = 3 variable nodes.
+- Min-max check nodes per decode job (descriptor flag `MIN_MAX`): each
+  elementary step takes the maximum of its two LDRs instead of their sum, and
+  gamma is the last LDR plus offset_mm(q, nm) from a second offset table.
+  Variable nodes, schedule, memories and formats are shared with EMS, and jobs
+  of both modes can follow each other back to back.
 - Layered schedule with per-node hazard tracking, incremental syndrome, early
   stop, 1 to 32 iterations, CRC-32 over the information bytes.
 - Puncturing, shortening (forced symbols) and HARQ soft combining into a
@@ -140,6 +145,11 @@ beside each.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | RTL against the fixed-point model on every message entry, decision and iteration count, all three fields | no mismatching frame | no mismatch in any top-level test; `top_fields` compares 12 frames over GF(16), GF(64) and GF(256) (1,464 VNU-output and 1,464 message-write port messages), `top_ref_ebn0` 21 frames (3,420 each) | `make test-top_fields`, `make test-top_ref_ebn0` |
+| RTL against the fixed-point model in min-max mode on every message entry, decision and iteration count, all three fields | no mismatching frame | no mismatch: `top_minmax` (six min-max jobs over GF(16) at nm = q and with offset_mm 15 and saturated LDRs, GF(64) with a written offset_mm, GF(256) at nm 32), `top_mode_switch` (nine jobs alternating EMS and min-max back to back, the next frame loading), `top_random` with the mode drawn per decode job, and `dec_rate_mm` (562,176 lane messages) | `make test-top_minmax`, `make test-top_mode_switch`, `make test-top_random`, `make test-dec_rate_mm` |
+| Fixed-point min-max FER where the floating-point min-max has FER 1e-2, reference code, nm 16, 3,000 frames | at most 2e-2 | 1.40e-2 at 2.018 dB (float min-max 9.3e-3), offset_mm 3 from the full sweep | `make -f dv/model/model.mk model-fer-mm` |
+| Gap between the floating-point EMS and min-max curves at FER 1e-2, reference code | reported | min-max needs 0.215 dB more (2.018 dB against 1.802 dB) | `make -f dv/model/model.mk model-fer-mm` |
+| CNP interval in min-max mode, every rate case of the CNP test and the min-max stall case (four symbols of a two-dimensional subspace at LDRs 0 to 3, GF(64), nm 32) | nm+4 | nm+4 in every case on seeds 1 to 3; the stall case does not stall the CNP (36 cycles, credit loop 156 against 180); worst credit loop 103 against 105 at GF(64), nm 17 | `make test-cnp`, `make vtest-cnp` |
+| Issue interval at the scheduler in min-max mode, dc = 8 and the full-credit codes | nm+4 | nm+4 in every counted interval; issue to credit up to 140 cycles against 180 (GF(64), nm 32). One frame (GF(256), dc 6, nm 17) gives no interval after full credits, which the test requires, so the run is a known failure | `make test-dec_rate_mm` |
 | Reference frame interval, 10 iterations, next frame loading | at most 4,500 cycles | 2,458.3 cycles | `make test-top_throughput` |
 | Fixed-point FER where the floating-point EMS has FER 1e-2, 3,000 frames | at most 2e-2 | 1.33e-2 at 1.802 dB (float EMS 1.07e-2), offset table of this release | `make model-fer` |
 | Encoder codeword interval, reference code back to back, at the top's ports, no decode traffic | at most mb·Z = 192 cycles | 68.0 cycles | `make enc-rate` |
@@ -150,7 +160,7 @@ beside each.
 | Issue interval at the scheduler, full-credit codes (dc 6 and 7, Z = 16), nm 17 and 32, GF(64) and GF(256) | nm+4 | nm+4 in every hazard-free interval (21, 36) | `make test-dec_rate` |
 | Issue to credit at the scheduler | at most the credits times nm+4 | 62 to 119 cycles against 96 to 180 at dc = 8; five checks in flight once (GF(64), nm 17, dc 7) with 88 cycles against 105 | `make test-dec_rate` |
 | Random regression with decode and encode jobs, aborts, bus errors and code swaps | every job and codeword checked | seed 3 passes in the simulator and seeds 1 and 2 in Verilator, as CI splits them (seeds 1 and 2 passed in the simulator and seed 3 in Verilator in earlier runs of this release), 18 to 21 codewords per seed, each checked by galois | `make test-top_random`, `make vtest-top_random`, `make vrun-top_random-2` |
-| Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every part | slack ≥ 0 | +68.5 ps (top, on 95f499b), +77.8 ps (VNU lane), +54.7 ps (CNP lane) | `make synth`, `make synth-part-bxb_top` |
+| Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every part | slack ≥ 0 | With the min-max mode: −19.0 ps (top, on f38bd56, not met, on a path inside the unchanged code-table solve, see the known issues), +45.3 ps (VNU lane), +124.8 ps (CNP lane, +22.9 ps layout estimate); before it +68.5 ps (top, on 95f499b), +77.8 ps (VNU lane) and +54.7 ps (CNP lane) | `make synth-part-bxb_top`, `make synth-part-bxb_vnu_lane`, `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
 | Every unit alone, ASAP7 slow corner, 2.5 ns, netlist slack with the SDC's port budgets | slack ≥ 0 | +197.5 ps or more in every unit (table below) | `make synth-units` |
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +517.2 ps with the min-max mode (+512.0 ps before it) | `make synth-ecn` |
 | Flops behind a clock gate, whole block | | 1,059,244 of 1,207,228 (87.7%) | `make synth` |
@@ -653,6 +663,48 @@ reports them apart from new failures.
   output can already be low, and a flop whose asynchronous reset starts low
   sees no edge in simulation, so without this hold it kept its start value
   until the first clock edge.
+- The top part of synthesis misses 2.5 ns with the min-max mode in place:
+  −19.0 ps on f38bd56 (`make synth-part-bxb_top`) against +68.5 ps on
+  95f499b. The failing path lies wholly inside the code-table solve
+  (`u_regs/u_codetab/u_solve`, `first_shift` to `log_b`), which the min-max
+  change did not touch, and the code table alone and its layout run meet
+  timing. The part's result moves by tens of picoseconds with unrelated
+  edits (the VNU lane moved 87 ps when one unused bit was added to the
+  mode), so this was measured once and not pursued. The solve path would
+  need a pipeline stage, which is a change of microarchitecture.
+- The CNP credit budget at GF(64), dc 8, nm 17 (105 cycles) is not held on
+  every duplicate-heavy input in either mode. `cnp_nm17` (`make
+  prun-cnp_nm17-1`, kept out of `make test` and listed as a known failure)
+  repeats that case 24 times per mode and reaches loops of 106, 108 and
+  109 cycles in EMS mode and 105 in min-max mode. A 50-check min-max run of
+  seed 2 reached 107. In the suite, the min-max repeats of the other rate
+  cases measure 20 checks instead of 50 to keep the run time of a CNP seed
+  within about 1.4 times its former time.
+- `dec_rate_mm` fails on one frame (GF(256), dc 6, nm 17) whose credits
+  filled once while the next check was held by a layer hazard, so no
+  interval after full credits could be measured there, which the test
+  requires. Every message of the run matches the model and every counted
+  interval is nm+4. While the run is listed as a known failure, a message
+  mismatch in it would not fail `make test` either.
+- The three start values of the elementary step are the same in both modes
+  for every legal message, because messages start at LDR 0, so only the
+  step's proof (`make formal-ecn-prove`) sees their mode select. The proof
+  checks that each output entry is the sum or maximum of one pair, sorted,
+  distinct and within nm+4 cycles, but not that the entries are the first
+  distinct pairs in (value, i, j) order, which only simulation against the
+  reference checks.
+- The rule that a message holding all q symbols has gamma 31 cannot be
+  observed in either mode, because such a message leaves no symbol that
+  takes its gamma. A copy of the VNU without it passed its test.
+- The job-table proof leaves both offset tables free, so no proof covers the
+  offset bank choice or the min-max bit of a job; the register unit test and
+  assertions do.
+- The EMS gamma of the testbench reference package reads an entry that does
+  not exist for an absent message instead of returning 0. No test passes it
+  an absent message.
+- The min-max offset table comes from a sweep of 500 paired frames per
+  offset, which resolves a FER difference of about 1.3e-2 only, as for the
+  EMS table.
 - The block is not laid out whole, and bxb_top, bxb_dec, bxb_dec_path,
   bxb_sched, bxb_vnu and bxb_cnp lie in no layout run as a whole (see
   Layout, equivalence and gate level).

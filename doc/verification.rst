@@ -1479,8 +1479,9 @@ the clipped distance and a sum whose addend follows the check's mode, and
 then drew M42 to M47 on commit 2fed4f0, one row in each of the five changed
 files that hold candidate lines and a second one in ``bxb_ecn.sv``. The other
 changed files hold no candidate line outside assertions, because their
-min-max lines only register or connect the mode bit. Each row was run once by
-``make mutant-ID``, with the results below.
+min-max lines only register or connect the mode bit. Each row was run by
+``make mutant-ID`` on 2fed4f0 and again on a03f6c5, after the ``regs`` and
+``cnp`` tests had changed. The results of the second run are listed below.
 
 .. list-table:: Rows of the min-max lines and the replacement of M03
    :header-rows: 1
@@ -1500,13 +1501,14 @@ min-max lines only register or connect the mode bit. Each row was run once by
      - ``ecn``
      - Killed
    * - M43
-     - ``bxb_ecn.sv``, choice between the right and the down successor of equal value
+     - ``bxb_ecn.sv``, choice between the right and the down successor of
+       equal value
      - ``ecn``
      - Killed
    * - M44
      - ``bxb_regs.sv``, write decode of the ``OFFSET_MM`` bank
      - ``regs``
-     - Killed by 24 offset register errors on every seed
+     - Killed
    * - M45
      - ``bxb_vnu_lane.sv``, gamma addend of the mode
      - ``vnu``
@@ -1519,28 +1521,21 @@ min-max lines only register or connect the mode bit. Each row was run once by
      - ``bxb_regs_check.sv``, minmax bit of a decode job taken from the
        descriptor
      - ``regs``
-     - Survived. The test sends no ``MIN_MAX`` descriptor and does not check
-       the job's minmax bit, so a test is needed
+     - Killed. It survived on 2fed4f0, whose ``regs`` test sent no
+       ``MIN_MAX`` descriptor
 
-Two of the named tests fail on the RTL of 2fed4f0 in the simulator. The
-``regs`` test expects ``VERSION`` 0x00010000, where the interface now gives
-0x00010001, and fails on every seed. Seed 2 of the ``cnp`` test fails the
-credit-loop budget of its duplicate-heavy min-max case at GF(64), nm 17 and
-dc 8 (107 cycles against 105). The runner therefore reported M41 and M47 as
-killed, and the table records them as survived, because their runs failed
-only these two checks. The runner stops at the first failed seed, so seed 3
-of M41 was run by hand with the runner's command, and it passed. M44 and M47
-were also run against a copy of the ``regs`` testbench under ``build/`` that
-expects 0x00010001. The RTL passed its three seeds there, M44 failed all
-three and M47 passed all three.
+On a03f6c5 the four named tests pass every seed on the RTL in the
+simulator. On 2fed4f0 two of them failed on the RTL: the ``regs`` test
+expected ``VERSION`` 0x00010000 on every seed, and seed 2 of the ``cnp`` test
+missed the credit-loop budget of its duplicate-heavy min-max case at GF(64),
+nm 17 and dc 8. The runner then reported M41 and M47 as killed on failures
+that the RTL shared, so both were read as survived until the second run.
 
-The table now holds 39 rows: 33 killed, 2 proved equivalent (M19 and M28),
-2 waived (M05 and M06) and 2 survived (M41 and M47).
+The table now holds 39 rows: 34 killed, 2 proved equivalent (M19 and M28),
+2 waived (M05 and M06) and 1 survived (M41).
 
-``make mutants`` covers all 13 units, because each unit's own tests passed
-in the simulator when the table was drawn. On 2fed4f0 the ``regs`` test fails
-its version check whatever the row, so a ``regs`` row counts as killed there
-without showing that the test sees its fault. It took 3 min 54 s of wall time at ``-j3`` on a shared
+``make mutants`` covers all 13 units, because each unit's own tests pass in
+the simulator. It took 3 min 54 s of wall time at ``-j3`` on a shared
 8-core machine under a load of about 30, and 5 min of processor time, with
 the top-level and decoder-core vectors already built. The proofs run outside CI. On the same
 machine they took 17 min (M05), 7 min (M19 at two jobs) and under 1 min

@@ -165,14 +165,14 @@ beside each.
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +517.2 ps with the min-max mode (+512.0 ps before it) | `make synth-ecn` |
 | Flops behind a clock gate, whole block | | 1,059,244 of 1,207,228 (87.7%) | `make synth` |
 | One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 59,078 | `make synth-part-bxb_cnp_lane` |
-| Mutants, 39 rows | every row killed or proved equivalent, at most two waived | 33 killed, 2 proved equivalent, 2 waived, 2 survived (M41, which needs a proof, and M47, which needs a regs test of the minmax bit), see verification section 8.5; M41 to M47 on 2fed4f0 | `make mutants`, `make mutant-M41` to `make mutant-M47` |
+| Mutants, 39 rows | every row killed or proved equivalent, at most two waived | 34 killed, 2 proved equivalent, 2 waived, 1 survived (M41, which needs an equivalence proof), see verification section 8.5; M41 to M47 on a03f6c5 | `make mutants`, `make mutant-M41` to `make mutant-M47` |
 | Ring proofs (fetch and completion rings, and the job table between them) | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
 | Elementary step at GF(16), nm = 4, EMS and min-max checks in any order: sorted, distinct, within nm+4 cycles, each entry the value of one pair | proved | proved, unbounded (induction), with the step's clock gates | `make formal-ecn-prove` |
 | RTL line and branch coverage, with every cover point of the test plan | 90% of lines and of branches in every RTL file, every point hit | 99.0% of lines (3,711 of 3,749) and 98.9% of branches (1,163 of 1,176) on commit b347b37; every file at 90% or more (lowest: `bxb_ratemat.sv` 91.0% of lines, `bxb_codetab_enc.sv` 91.7% of branches), `bxb_cnp_ctl.sv`, `bxb_vnu_tags.sv`, `bxb_regs.sv` and `bxb_regs_jobs.sv` at 100%; all 22 cover points hit; 408 lines and branches excluded with their reasons, most of them assertion code under `ifndef SYNTHESIS`, which grew with the checks of this release | `make coverage` in `.ci/run` |
 | CI time, 8 cores | at most 30 minutes | 22 min 14 s (met), passed, on commit b347b37 with nothing else running; 39 min 25 s before the cuts | `.ci/run` |
 | CI time, two CPUs | at most 100 minutes | 78 min 40 s (met), passed, on commit 89de4ab, with cores 2 to 7 loaded by layout runs and other simulations throughout (load average 5 to 33); 104 min 57 s on commit 54017c8 before the unit seed split, and part of the gain is the machine (table below) | `.ci/run` under `taskset -c 0,1` |
-| Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack at WC and BC | 26 runs on dfd3655, of which the 14 that the min-max mode reaches were made again on 4919bdd and 2fed4f0 (tables below): every net routed and no router DRC violation in any run; every run meets setup and hold at both corners, perm with its 15 ps hold margin (BC hold +10.9 ps), the whole CNP lane (run cnp_lane, 432,472 cells on 2fed4f0) at +526.1 / +33.4 ps WC and +1,160.9 / +3.2 ps BC | `make pnr`, `make pnr-NAME` |
-| Equivalence of every routed netlist and of the synthesized netlist of every part | proved | On dfd3655: 25 of 26 routed netlists proved, cnp_lane no answer in 1,200 s; of the parts, the VNU lane proved and the CNP lane no answer; the top part, proved unit by unit, 8 of 13 jobs proved and 5 no answer (listed in the known issues). Of the 14 runs made again for the min-max mode on 4919bdd and 2fed4f0, 13 routed netlists proved and cnp_lane gave no answer in 1,182 s, twice | `make equiv`, `make equiv-NAME`, `make equiv-synth`, `make equiv-part-bxb_top` |
+| Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack at WC and BC | 26 runs on dfd3655, of which the 14 that the min-max mode reaches were made again on 4919bdd, 2fed4f0 and a03f6c5 (tables below): every net routed and no router DRC violation in any run; every run meets setup and hold at both corners, perm with its 15 ps hold margin (BC hold +10.9 ps), the whole CNP lane (run cnp_lane, 432,472 cells on 2fed4f0) at +526.1 / +33.4 ps WC and +1,160.9 / +3.2 ps BC | `make pnr`, `make pnr-NAME` |
+| Equivalence of every routed netlist and of the synthesized netlist of every part | proved | On dfd3655: 25 of 26 routed netlists proved, cnp_lane no answer in 1,200 s; of the parts, the VNU lane proved and the CNP lane no answer; the top part, proved unit by unit, 8 of 13 jobs proved and 5 no answer (listed in the known issues). Of the 14 runs made again for the min-max mode on 4919bdd, 2fed4f0 and a03f6c5, 13 routed netlists proved and cnp_lane gave no answer in 1,182 s, twice | `make equiv`, `make equiv-NAME`, `make equiv-synth`, `make equiv-part-bxb_top` |
 | Gate-level test of the synthesized netlist, from X | passes, control outputs known after reset | On dfd3655 and again on 95f499b, `top_ref_ebn0` passes on the netlist of the whole block at CFG_REDUCED (4 lanes, 2,354,662 cells on dfd3655) on 3 frames, with every control output known on all 9,465 cycles after reset; the encoder unit test passes on the synthesized and on the routed encoder netlist (82 codewords, outputs known on 11,713 cycles); the 16-lane block was not simulated | `make gls-top`, `make gls-enc` |
 
 The encoder, CNP and VNU figures of the unit tests were measured again after
@@ -186,10 +186,10 @@ router DRC violation, but the CNP lane (routed and synthesized) and five jobs
 of the top part are not proved equal to their RTL. The register block and the
 load stage changed after dfd3655 (DR-39 to DR-41), and their runs and the
 gate-level test of the block were made again on the RTL of 95f499b. The
-min-max mode then changed 14 layout runs, which were made again on 4919bdd and
-2fed4f0. The gate-level test and the proofs of the synthesized parts were not
-run again on that RTL. No data corruption or hang is known. The `VERSION`
-register reads 0x00010001, minor version 1 for the min-max mode.
+min-max mode then changed 14 layout runs, which were made again on 4919bdd,
+2fed4f0 and a03f6c5. The gate-level test and the proofs of the synthesized
+parts were not run again on that RTL. No data corruption or hang is known. The
+`VERSION` register reads 0x00010001, minor version 1 for the min-max mode.
 
 `.ci/run` on a fresh clone held to cores 0 and 1 (`taskset -c 0,1`, so `nproc`
 gave 2) with an empty HOME passed in 78 min 40 s on commit 89de4ab. Its 134
@@ -456,7 +456,7 @@ bits above it move, and those runs were made again as well.
 |---|---|
 | load | minmax bit of the job registered into the intrinsic mode, 376 registers against 375 |
 | ratemat | job port one bit wider and the bit unread, 8,440 cells against 8,420 |
-| regs | second offset bank (`OFFSET_MM`) and the job's minmax bit, 11,372 registers against 11,016 |
+| regs | second offset bank (`OFFSET_MM`) and the job's minmax bit, 11,372 registers against 11,016, and on a03f6c5 new reset values of that bank |
 | ecn | min-max pair value, 802 registers against 801 |
 | cnp_dec | gamma addend of the check's mode, 230 registers against 229 |
 | cnp_port | mode bit passed to the decision unit, 347 registers against 346 |
@@ -474,7 +474,9 @@ shared machine, in the order in which the units reached the main branch.
 ecn, vnu_lane, sched_frame, sched_write and sched_issue were made on 4919bdd,
 after the merges of the elementary step and the VNU lane, and their netlists
 there are the same as on 2fed4f0. The other nine were made on 2fed4f0, after
-the merges of the CNP and the register block. Their rows below name the
+the merges of the CNP and the register block. The reset values of the
+`OFFSET_MM` bank then changed, and regs was made again on a03f6c5. No file
+of any other run changed there outside assertions. Their rows below name the
 commit, and their proof times are those of the second proof, which gave the
 same verdicts as the first. The proof memory budget was 7 GB instead of
 10 GB, to keep to the memory share of the machine, and no proof reached it.
@@ -499,7 +501,7 @@ records it.
 | ratemat | bxb_ratemat | 2fed4f0 | full, 40% | 10,213 | 0 | 57.05 × 57.05 | +851.3 / +54.8 | +903.0 / +13.9 | 0 | proved | 5 / 100 / 9 |
 | dma | bxb_dma | dfd3655 | full, 40% | 21,135 | 3 fakeregfile_128x64 | 92.88 × 92.88 | +564.7 / +54.9 | +901.4 / +14.0 | 0 | proved | 6 / 113 / 10 |
 | codetab | bxb_codetab | dfd3655 | full, 25%, halo 8 × 4 µm | 50,737 | 42 fakeregfile_128x64 | 259.34 × 259.34 | +428.9 / +57.8 | +684.1 / +7.0 | 0 | proved | 13 / 225 / 39 |
-| regs | bxb_regs with bxb_codetab | 2fed4f0 | full, 25%, halo 8 × 4 µm | 72,648 | 42 fakeregfile_128x64 | 282.46 × 282.46 | +603.3 / +45.6 | +877.8 / +8.4 | 0 | proved | 19 / 300 / 56 |
+| regs | bxb_regs with bxb_codetab | a03f6c5 | full, 25%, halo 8 × 4 µm | 72,382 | 42 fakeregfile_128x64 | 282.46 × 282.46 | +591.6 / +35.9 | +897.0 / +6.8 | 0 | proved | 25 / 452 / 67 |
 | enc | bxb_enc | dfd3655 | full, 40% | 59,164 | 4 fakeregfile_128x64 | 150.23 × 150.23 | +763.3 / +53.3 | +861.5 / +13.3 | 0 | proved | 18 / 212 / 47 |
 | ecn | bxb_ecn | 4919bdd | full, 40% | 5,026 | 0 | 43.39 × 43.39 | +554.7 / +44.5 | +761.6 / +12.9 | 0 | proved | 3 / 82 / 5 |
 | vnu_sortnet | bxb_vnu_sortnet | dfd3655 | module defaults, 40% | 1,140 | 0 | 20.34 × 20.34 | +385.9 / +31.8 | +1,055.2 / +2.3 | 0 | proved | 0 / 56 / 2 |
@@ -807,16 +809,6 @@ reports them apart from new failures.
   the RTL's value there as open, so they hold only while the tests and
   assertions keep those indices in range. The proofs also start from two
   cycles of reset and compare cells coarsely.
-- The `regs` unit test expects `VERSION` 0x00010000, where the interface and
-  the RTL give 0x00010001 since the min-max mode, so it fails on every seed
-  in the simulator on 2fed4f0 (`make test-regs`). Its other checks pass. It
-  also sends no `MIN_MAX` descriptor, so the minmax bit of a decode job is
-  not checked there (mutant M47 survives).
-- Seed 2 of the `cnp` unit test fails on 2fed4f0 in the simulator
-  (`make prun-cnp-2`). The credit loop of its duplicate-heavy min-max case at
-  GF(64), nm 17 and dc 8 took 107 cycles against a budget of 105 (latency 86
-  plus 21). Seed 1 gave exactly 105 and seed 3 gave 100, and the EMS case at
-  the same point gave 99 to 103.
 - Mutant M41 survives. Writer 0 of an input ring of the CNP lane is tied
   invalid, and the copy leaves its address undriven, which the ring reads
   only with the valid. No equivalence proof has been written for it.

@@ -809,6 +809,11 @@ reports them apart from new failures.
   the RTL's value there as open, so they hold only while the tests and
   assertions keep those indices in range. The proofs also start from two
   cycles of reset and compare cells coarsely.
+- CI on eight cores took 36 min 30 s with the min-max tests (commit
+  8b87beb), above its 30-minute aim, and its two-CPU time was not measured
+  again. The new top-level tests `minmax` and `mode_switch`, the CNP seeds,
+  which take up to 1.4 times their former time, and `dec_rate_mm` account
+  for the growth, with a Verilator build of another checkout beside the run.
 - One drawn mutant row is not in the table. Replacing M41 and M48, which
   do not build, `draw.py refresh` drew `bxb_cnp_dec.sv` `w_sym[e] = '0`
   made `'1`. It survived the `cnp` test on all three seeds, because the

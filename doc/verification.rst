@@ -1014,9 +1014,12 @@ results of ``make test`` are listed below. The rows of ``minmax`` and
 measured on the RTL of main f38bd56, the first with min-max mode in every
 unit and the offset_mm table of the full sweep. On that RTL ``reset`` also
 passed, seed 2 in the simulator and seed 1 in Verilator, with ``VERSION``
-read as 0x00010001, and the simulator runs of ``make test`` of the other
-sixteen tests before ``regs`` in the test list, all but ``abort_queued``,
-passed with the testbench of min-max mode.
+read as 0x00010001. The simulator runs of ``ref_ebn0``, ``fields``,
+``throughput``, ``bus_errors``, ``dr1_early_stop``, ``dr3_short``,
+``abort``, ``code_swap``, ``harq_chain``, ``abort_wrap``, ``abort_late``,
+``short_column``, ``irq``, ``priority``, ``encode`` and ``enc_rate`` passed
+there as well, with the testbench of min-max mode. ``abort_queued`` and
+their Verilator runs were not run on it.
 
 .. list-table:: Results on the RTL
    :header-rows: 1
@@ -1157,9 +1160,9 @@ took about an hour of wall time at two jobs under a load average of 20 to
 30. All were measured on a shared and loaded machine. The vector generator spends about two minutes on
 the ``random`` set, in one process beside the other tests' sets.
 On one core of the loaded machine, ``minmax`` and ``mode_switch`` took
-84 s and 90 s of wall time in the simulator with their vectors written and
-the compile included, 118 s and 137 s with the vectors, and 42 s and 78 s
-in Verilator. A Verilator seed of ``random`` with min-max frames
+118 s and 137 s of wall time in the simulator, vector generation and
+compile included, and 42 s and 78 s in Verilator on a built binary. The
+shared Verilator build took 1,900 s on one core at a peak of 2.1 GB. A Verilator seed of ``random`` with min-max frames
 took about 5 minutes.
 
 The decoder-core test of ``dv/unit/dec`` compares the same interfaces at 16

@@ -1162,7 +1162,8 @@ the ``random`` set, in one process beside the other tests' sets.
 On one core of the loaded machine, ``minmax`` and ``mode_switch`` took
 118 s and 137 s of wall time in the simulator, vector generation and
 compile included, and 42 s and 78 s in Verilator on a built binary. The
-shared Verilator build took 1,900 s on one core at a peak of 2.1 GB. A Verilator seed of ``random`` with min-max frames
+shared Verilator build took 1,900 s on one core at a peak of 2.1 GB, with
+``VERILATOR_GROUPS=16``. A Verilator seed of ``random`` with min-max frames
 took about 5 minutes.
 
 The decoder-core test of ``dv/unit/dec`` compares the same interfaces at 16

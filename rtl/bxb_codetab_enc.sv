@@ -38,14 +38,21 @@ module bxb_codetab_enc
   localparam int unsigned ROWS = CFG.mb_max;
   localparam int unsigned FIRST_MAX = 3;
   localparam int unsigned FIRST_W = $clog2(FIRST_MAX + 1);
+  localparam int unsigned STATE_W = 4;
 
   typedef logic [7:0] log_t;
 
-  typedef enum logic [2:0] {
+  typedef struct packed {
+    sym_t               value;
+    logic [SHIFT_W-1:0] shift;
+  } term_t;
+
+  typedef enum logic [STATE_W-1:0] {
     ENC_IDLE,
     ENC_WEIGHTS,
     ENC_PRODUCTS,
     ENC_MERGE,
+    ENC_LOG,
     ENC_SETUP,
     ENC_WALK,
     ENC_INVERT,
@@ -170,17 +177,22 @@ module bxb_codetab_enc
     end
   end
 
-  log_t                 log_a;
-  log_t                 log_b;
-  logic                 two_terms;
-  log_t                 log_c;
-  logic [  SHIFT_W-1:0] walk_delta;
-  logic [   ZIDX_W-1:0] walk_pos;
-  logic [     ZIDX_W:0] walk_next;
-  logic [   ZIDX_W-1:0] walk_wrap;
-  log_t                 walk_log;
-  logic [ENC_LEN_W-1:0] walk_len;
-  sym_t                 one_plus;
+  // Terms after the merge, registered ahead of their logs
+  logic  [          1:0] kept_count;
+  term_t                 kept_low;
+  term_t                 kept_high;
+
+  log_t                  log_a;
+  log_t                  log_b;
+  logic                  two_terms;
+  log_t                  log_c;
+  logic  [  SHIFT_W-1:0] walk_delta;
+  logic  [   ZIDX_W-1:0] walk_pos;
+  logic  [     ZIDX_W:0] walk_next;
+  logic  [   ZIDX_W-1:0] walk_wrap;
+  log_t                  walk_log;
+  logic  [ENC_LEN_W-1:0] walk_len;
+  sym_t                  one_plus;
 
   assign walk_next = (ZIDX_W + 1)'(walk_pos) + (ZIDX_W + 1)'(walk_delta);
   assign walk_wrap = (walk_next >= z_size(
@@ -197,6 +209,9 @@ module bxb_codetab_enc
       result        <= '0;
       weight_index  <= '0;
       product_index <= '0;
+      kept_count    <= '0;
+      kept_low      <= '0;
+      kept_high     <= '0;
       log_a         <= '0;
       log_b         <= '0;
       two_terms     <= 1'b0;
@@ -255,11 +270,18 @@ module bxb_codetab_enc
         end
 
         ENC_MERGE: begin
-          log_a      <= gf_log(field, (term_count == 2'd1) ? low_value : high_value);
-          log_b      <= gf_log(field, low_value);
-          two_terms  <= (term_count == 2'd2);
-          result.tau <= low_shift;
-          if ((term_count == 2'd0) || (term_count == 2'd3)) begin
+          kept_count <= term_count;
+          kept_low   <= '{value: low_value, shift: low_shift};
+          kept_high  <= '{value: high_value, shift: high_shift};
+          state      <= ENC_LOG;
+        end
+
+        ENC_LOG: begin
+          log_a      <= gf_log(field, (kept_count == 2'd1) ? kept_low.value : kept_high.value);
+          log_b      <= gf_log(field, kept_low.value);
+          two_terms  <= (kept_count == 2'd2);
+          result.tau <= kept_low.shift;
+          if ((kept_count == 2'd0) || (kept_count == 2'd3)) begin
             encodable <= 1'b0;
           end
           state <= ENC_SETUP;
@@ -278,9 +300,9 @@ module bxb_codetab_enc
             log_c        <= log_sub(field, log_a, log_b);
             result.c     <= gf_ratio(field, log_a, log_b);
             result.beta  <= gf_alog(field, 9'(log_neg(field, log_b)));
-            result.delta <= high_shift - result.tau;
-            walk_delta   <= high_shift - result.tau;
-            walk_pos     <= ZIDX_W'(high_shift - result.tau);
+            result.delta <= kept_high.shift - result.tau;
+            walk_delta   <= kept_high.shift - result.tau;
+            walk_pos     <= ZIDX_W'(kept_high.shift - result.tau);
             walk_log     <= log_sub(field, log_a, log_b);
             walk_len     <= ENC_LEN_W'(1);
             state        <= ENC_WALK;
@@ -321,6 +343,25 @@ module bxb_codetab_enc
   end
 
   // ==========================================================================
+  // Elaboration checks
+  // ==========================================================================
+  // These stand outside the simulation-only section so that synthesis and
+  // the elaboration check refuse a configuration that the widths cannot hold.
+  if (CFG.mb_max >= 2 ** ROW_W) begin : g_rows_too_many
+    $error("bxb_codetab_enc: %0d block rows do not fit the %0d-bit row index", CFG.mb_max, ROW_W);
+  end
+
+  if (CFG.nb_max >= 2 ** COL_W) begin : g_columns_too_many
+    $error(
+        "bxb_codetab_enc: %0d block columns do not fit the %0d-bit column index", CFG.nb_max, COL_W
+    );
+  end
+
+  if (Z_MAX >= 2 ** ENC_LEN_W) begin : g_length_too_narrow
+    $error("bxb_codetab_enc: a coset of %0d does not fit the %0d-bit length", Z_MAX, ENC_LEN_W);
+  end
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
@@ -333,6 +374,29 @@ module bxb_codetab_enc
   a_first_column_weight :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(first_count) <= FIRST_MAX)
   else $error("bxb_codetab_enc: first parity column past three blocks");
+
+  // The solve reads the records of the block pass over many cycles, so no
+  // block pass may run beside it
+  a_records_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state != ENC_IDLE) |-> !clear && !block_valid)
+  else $error("bxb_codetab_enc: first-column records changed while solving");
+
+  a_log_after_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) (state == ENC_MERGE) |=> (state == ENC_LOG))
+  else $error("bxb_codetab_enc: merge not followed by the log state");
+
+  a_kept_terms :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state == ENC_LOG) |-> (kept_count == term_count)
+                   && (kept_low.value == low_value) && (kept_low.shift == low_shift)
+                   && (kept_high.value == high_value) && (kept_high.shift == high_shift))
+  else $error("bxb_codetab_enc: registered terms differ from the merge");
+
+  a_terms_ascending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state == ENC_LOG) && (kept_count == 2'd2) |-> (kept_low.shift < kept_high.shift))
+  else $error("bxb_codetab_enc: two terms out of shift order");
 
   a_walk_bound :
   assert property (@(posedge clk) disable iff (!rst_n)

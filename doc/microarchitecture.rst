@@ -1736,9 +1736,10 @@ antilog table of 512 entries takes a sum of two logs without a modulo.
    cycle (mb - 1 cycles).
 #. For each first-column entry, the product w_r·h is antilog(log w_r + log h),
    one entry per cycle. Entries of equal shift are added and zero sums are
-   dropped, which gives T, a, b and their shifts (4 cycles). T = 0 or 3 clears
-   the flag. T = 1 sets the constants of the T = 1 column of the table in
-   section 8.1.
+   dropped, which gives T, a, b and their shifts. These terms are registered,
+   and their logs are taken in the next cycle (5 cycles in all). T = 0 or 3
+   clears the flag. T = 1 sets the constants of the T = 1 column of the table
+   in section 8.1.
 #. For T = 2, log c = log a - log b, log beta = -log b, tau = sb and
    delta = sa - sb are set, and a walk finds L and log c^L: from v = delta, L = 1, e = log c, each
    cycle sets v = (v + delta) mod Z, L = L + 1 and e = (e + log c) mod (q - 1),
@@ -1746,13 +1747,43 @@ antilog table of 512 entries takes a sum of two logs without a modulo.
 #. e = 0 means c^L = 1 and clears the flag. Otherwise kappa is
    antilog(-log(1 + antilog(e))) (2 cycles).
 
-These steps add at most mb + Z + 8 cycles, so the validation of a code takes
-at most 2·blocks + nb + mb + Z + 24 cycles. The constants and the flag are
-written to the slot under validation, which is the inactive one, and take
-effect with the active bit in the cycle the validation ends, with the same
-busy rules as the row table. A slot that fails validation is not encodable.
-The lookup of descriptor validation reports the flag of the active slot in
-``code_info_t.encodable``, and ``CT_ENCODABLE`` shows it for every code.
+The constants and the flag are written to the slot under validation, which
+is the inactive one, and take effect with the active bit in the cycle the
+validation ends, with the same busy rules as the row table. A slot that fails
+validation is not encodable. The lookup of descriptor validation reports the
+flag of the active slot in ``code_info_t.encodable``, and ``CT_ENCODABLE``
+shows it for every code.
+
+``bxb_codetab_enc`` runs steps 2 to 5 in the states listed below. The unit
+starts in ``ENC_IDLE`` in the cycle of ``VAL_ROWS_END`` and raises ``done``
+as it returns there. The merge and the order of the terms are registered in
+``ENC_MERGE`` and their logs taken in ``ENC_LOG``, because the merge, the
+order and the log table lookup together do not fit the 2.5 ns clock.
+
+.. table:: Solve states
+
+   ==================  ===============================================  ===================
+   State               Work                                             Cycles
+   ==================  ===============================================  ===================
+   ``ENC_IDLE``        takes the structure flag at the start            1
+   ``ENC_WEIGHTS``     log w_t, one row per cycle                       mb - 1
+   ``ENC_PRODUCTS``    w_r·h of each first-column entry                 1 to 3
+   ``ENC_MERGE``       merge of equal shifts and order of the terms     1
+   ``ENC_LOG``         log a and log b, T = 0 or 3 clears the flag      1
+   ``ENC_SETUP``       constants of T = 1, or c, beta, tau and delta    1
+   ``ENC_WALK``        coset walk to L and log c^L                      L - 1, T = 2 only
+   ``ENC_INVERT``      test of c^L = 1 and 1 + c^L                      1, T = 2 only
+   ``ENC_KAPPA``       kappa                                            1, T = 2 only
+   ==================  ===============================================  ===================
+
+Counted from ``VAL_ROWS_END`` to ``VAL_DONE``, both included, the solve adds
+at most mb + Z + 9 cycles, reached at T = 2 with three first-column entries
+and L = Z. The block passes before it, from ``VAL_HEADER`` to the end of
+``VAL_ROWS``, take 2·blocks + nb + 4 cycles when no host read takes the read
+port of the window. A validation then runs within 2·blocks + nb + mb + Z + 13
+cycles, against the 2·blocks + nb + mb + Z + 24 cycles of the interface
+specification, section 5.3. Every host read of a block word during the block
+passes delays them by one cycle.
 
 8.9 Jobs, aborts and errors
 ---------------------------

@@ -160,8 +160,8 @@ beside each.
 | Issue interval at the scheduler, full-credit codes (dc 6 and 7, Z = 16), nm 17 and 32, GF(64) and GF(256) | nm+4 | nm+4 in every hazard-free interval (21, 36) | `make test-dec_rate` |
 | Issue to credit at the scheduler | at most the credits times nm+4 | 62 to 119 cycles against 96 to 180 at dc = 8; five checks in flight once (GF(64), nm 17, dc 7) with 88 cycles against 105 | `make test-dec_rate` |
 | Random regression with decode and encode jobs, aborts, bus errors and code swaps | every job and codeword checked | seed 3 passes in the simulator and seeds 1 and 2 in Verilator, as CI splits them (seeds 1 and 2 passed in the simulator and seed 3 in Verilator in earlier runs of this release), 18 to 21 codewords per seed, each checked by galois | `make test-top_random`, `make vtest-top_random`, `make vrun-top_random-2` |
-| Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every part | slack ≥ 0 | With the min-max mode: −19.0 ps (top, on f38bd56, not met, on a path inside the unchanged code-table solve, see the known issues), +45.3 ps (VNU lane), +124.8 ps (CNP lane, +22.9 ps layout estimate); before it +68.5 ps (top, on 95f499b), +77.8 ps (VNU lane) and +54.7 ps (CNP lane) | `make synth-part-bxb_top`, `make synth-part-bxb_vnu_lane`, `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
-| Every unit alone, ASAP7 slow corner, 2.5 ns, netlist slack with the SDC's port budgets | slack ≥ 0 | +197.5 ps or more in every unit (table below) | `make synth-units` |
+| Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every part | slack ≥ 0 | +12.2 ps (top, on f823861, with the merged terms of the code-table solve registered ahead of their logs, against −19.0 ps on f38bd56), +45.3 ps (VNU lane) and +124.8 ps (CNP lane, +22.9 ps layout estimate) with the min-max mode; before the min-max mode +68.5 ps (top, on 95f499b), +77.8 ps (VNU lane) and +54.7 ps (CNP lane) | `make synth-part-bxb_top`, `make synth-part-bxb_vnu_lane`, `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
+| Every unit alone, ASAP7 slow corner, 2.5 ns, netlist slack with the SDC's port budgets | slack ≥ 0 | +162.8 ps or more in every unit (table below), bxb_codetab measured again on f823861 | `make synth-units`, `make synth-unit-bxb_codetab` |
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +517.2 ps with the min-max mode (+512.0 ps before it) | `make synth-ecn` |
 | Flops behind a clock gate, whole block | | 1,059,244 of 1,207,228 (87.7%) | `make synth` |
 | One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 59,078 | `make synth-part-bxb_cnp_lane` |
@@ -347,7 +347,7 @@ figures, measured with `make synth-units`, are given below.
 | Unit | Cells | Flops | Gated flops | Netlist slack (ps) |
 |---|---:|---:|---:|---:|
 | bxb_regs (with bxb_codetab) | 46,816 | 11,020 | 3,725 (33.8%) | +268.3 |
-| bxb_codetab | 30,309 | 6,284 | 2,528 (40.2%) | +278.2 |
+| bxb_codetab | 30,341 | 6,315 | 2,528 (40.0%) | +162.8 |
 | bxb_load | 1,595 | 374 | 0 | +746.9 |
 | bxb_ratemat | 8,420 | 1,432 | 893 (62.4%) | +341.1 |
 | bxb_intrinsic | 102,354 | 23,889 | 21,008 (87.9%) | +368.1 |
@@ -360,6 +360,13 @@ figures, measured with `make synth-units`, are given below.
 | bxb_cnp (lanes boxed) | 2,781 | 507 | 0 | +784.8 |
 | bxb_enc | 51,693 | 9,439 | 0 | +266.4 |
 
+The bxb_codetab row was measured again on f823861 with `make
+synth-unit-bxb_codetab`, after its solve gained a state. The same run on the
+RTL before that change gave 30,309 cells and +278.2 ps. The worst path of the
+unit moved to the products step of the solve (`product_index` to `product`),
+whose logic did not change. The other rows, bxb_regs among them, which holds
+the code table, were not measured again.
+
 Every unit meets its port budgets alone, so no register was added between
 units where a path is combinational on both sides (the handshakes between the
 DMA, the rate matcher, the load stage, the registers and the decoder, the
@@ -370,6 +377,7 @@ The timing changes of this release are listed below.
 
 | Path before | Change |
 |---|---|
+| Code-table solve, `first_shift` through the merge of equal shifts and the log to `log_b`, −19.0 ps in the top part | merged terms registered at the end of `ENC_MERGE` and their logs taken in a new state, `ENC_LOG`, one more solve cycle per commit |
 | Code-table row RAM address, −1,244 ps | read and write registered inside the RAM wrapper, one copy per tile row of 6 macros, the adder ahead of the register; row responses come two cycles after the request |
 | VNU union network, −375 ps | sort keys without their valid bit; stage plan and latency 10 kept |
 | CNP decision group minima, −223 ps | the U minimum is taken over the 32-entry window that holds the block |
@@ -482,6 +490,10 @@ same verdicts as the first. The proof memory budget was 7 GB instead of
 10 GB, to keep to the memory share of the machine, and no proof reached it.
 `make pnr-table` in that build folder lists the 14 runs and fails on
 cnp_lane and on the 12 runs that were not made there.
+
+The code-table solve then gained a state (f823861), which changes the
+netlists of the codetab and regs runs. Those two runs, their proofs and the
+proofs of the synthesized top part were not made again on that RTL.
 
 Every run ends with every net routed and no router DRC. The slack is the
 worst of the run at each corner at 2.5 ns, with the SDC unchanged. Hold is
@@ -705,15 +717,12 @@ reports them apart from new failures.
   output can already be low, and a flop whose asynchronous reset starts low
   sees no edge in simulation, so without this hold it kept its start value
   until the first clock edge.
-- The top part of synthesis misses 2.5 ns with the min-max mode in place:
-  −19.0 ps on f38bd56 (`make synth-part-bxb_top`) against +68.5 ps on
-  95f499b. The failing path lies wholly inside the code-table solve
-  (`u_regs/u_codetab/u_solve`, `first_shift` to `log_b`), which the min-max
-  change did not touch, and the code table alone and its layout run meet
-  timing. The part's result moves by tens of picoseconds with unrelated
-  edits (the VNU lane moved 87 ps when one unused bit was added to the
-  mode), so this was measured once and not pursued. The solve path would
-  need a pipeline stage, which is a change of microarchitecture.
+- The top part of synthesis meets 2.5 ns by only 12.2 ps on f823861 (`make
+  synth-part-bxb_top`). Its ten worst paths all run in the products step of
+  the code-table solve (`u_regs/u_codetab/u_solve`, `product_index` to
+  `product`), which has +162.8 ps when the code table is synthesized alone.
+  The part's result moves by tens of picoseconds with unrelated edits, so a
+  later change elsewhere can make it miss again.
 - The CNP credit budget at GF(64), dc 8, nm 17 (105 cycles) is not held on
   every duplicate-heavy input in either mode. `cnp_nm17` (`make
   prun-cnp_nm17-1`, kept out of `make test` and listed as a known failure)

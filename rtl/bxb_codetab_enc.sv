@@ -39,6 +39,8 @@ module bxb_codetab_enc
   localparam int unsigned FIRST_MAX = 3;
   localparam int unsigned FIRST_W = $clog2(FIRST_MAX + 1);
   localparam int unsigned STATE_W = 4;
+  localparam int unsigned ROW_SPAN = 2 ** ROW_W;
+  localparam int unsigned FIRST_SPAN = 2 ** FIRST_W;
 
   typedef logic [7:0] log_t;
 
@@ -70,12 +72,33 @@ module bxb_codetab_enc
   logic [  COL_W-1:0] diag_t;
   logic               structure_ok;
   logic [FIRST_W-1:0] first_count;
-  logic [  ROW_W-1:0] first_row    [FIRST_MAX];
-  logic [SHIFT_W-1:0] first_shift  [FIRST_MAX];
-  log_t               first_log    [FIRST_MAX];
-  log_t               upper_log    [     ROWS];
-  log_t               lower_log    [     ROWS];
+  logic [  ROW_W-1:0] first_row     [ FIRST_MAX];
+  logic [SHIFT_W-1:0] first_shift   [ FIRST_MAX];
+  log_t               first_log     [ FIRST_MAX];
+  log_t               upper_log     [      ROWS];
+  log_t               lower_log     [      ROWS];
   log_t               block_log;
+
+  // Read views over every index value
+  // An index past the end reads the last entry. The views widen the read
+  // muxes instead of clamping their indexes, which would lengthen the
+  // products step.
+  log_t               upper_read    [  ROW_SPAN];
+  log_t               lower_read    [  ROW_SPAN];
+  logic [  ROW_W-1:0] first_row_read[FIRST_SPAN];
+  log_t               first_log_read[FIRST_SPAN];
+
+  for (genvar index = 0; index < ROW_SPAN; index++) begin : g_row_read
+    localparam int unsigned KEPT = (index < ROWS) ? index : ROWS - 1;
+    assign upper_read[index] = upper_log[KEPT];
+    assign lower_read[index] = lower_log[KEPT];
+  end
+
+  for (genvar index = 0; index < FIRST_SPAN; index++) begin : g_first_read
+    localparam int unsigned KEPT = (index < FIRST_MAX) ? index : FIRST_MAX - 1;
+    assign first_row_read[index] = first_row[KEPT];
+    assign first_log_read[index] = first_log[KEPT];
+  end
 
   assign kb        = nb - COL_W'(mb);
   assign diag_t    = block.col - kb;
@@ -124,6 +147,7 @@ module bxb_codetab_enc
   enc_state_e                 state;
   logic       [    ROW_W-1:0] weight_index;
   log_t                       weight_log    [     ROWS];
+  log_t                       weight_read   [ ROW_SPAN];
   logic       [  FIRST_W-1:0] product_index;
   sym_t                       product       [FIRST_MAX];
 
@@ -194,6 +218,11 @@ module bxb_codetab_enc
   logic  [ENC_LEN_W-1:0] walk_len;
   sym_t                  one_plus;
 
+  for (genvar index = 0; index < ROW_SPAN; index++) begin : g_weight_read
+    localparam int unsigned KEPT = (index < ROWS) ? index : ROWS - 1;
+    assign weight_read[index] = weight_log[KEPT];
+  end
+
   assign walk_next = (ZIDX_W + 1)'(walk_pos) + (ZIDX_W + 1)'(walk_delta);
   assign walk_wrap = (walk_next >= z_size(
       zsel
@@ -245,9 +274,9 @@ module bxb_codetab_enc
         ENC_WEIGHTS: begin
           weight_log[weight_index] <= log_add(
               field,
-              weight_log[weight_index-1'b1],
+              weight_read[weight_index-1'b1],
               log_sub(
-                  field, upper_log[weight_index], lower_log[weight_index])
+                  field, upper_read[weight_index], lower_read[weight_index])
           );
           weight_index <= weight_index + 1'b1;
           if (5'(weight_index) + 5'd1 >= 5'(mb)) begin
@@ -260,7 +289,7 @@ module bxb_codetab_enc
           if (product_index < first_count) begin
             product[product_index[1:0]] <= gf_alog(
                 field,
-                9'(weight_log[first_row[product_index[1:0]]]) + 9'(first_log[product_index[1:0]])
+                9'(weight_read[first_row_read[product_index]]) + 9'(first_log_read[product_index])
             );
           end
           product_index <= product_index + 1'b1;

@@ -69,6 +69,7 @@ module bxb_codetab
   localparam int unsigned WIN_DEPTH = SLOTS * BLOCKS_MAX;
   localparam int unsigned WIN_ADDR_W = $clog2(WIN_DEPTH);
   localparam int unsigned NB_MAX = CFG.nb_max;
+  localparam int unsigned COL_SPAN = 2 ** COL_W;
   localparam int unsigned HOLD_W = 3;
   localparam int unsigned WEIGHT_W = 2;
   localparam int unsigned DC_MIN = 4;
@@ -285,6 +286,19 @@ module bxb_codetab
   assign block     = ct_block_t'(win_ram_rd_data);
   assign block_col = (32'(block.col) < NB_MAX) ? block.col : '0;
 
+  // Column records over every column index
+  // Entries past the end read column 0, as block_col does.
+  logic [WEIGHT_W-1:0] weight_read   [COL_SPAN];
+  logic [WEIGHT_W-1:0] seen_read     [COL_SPAN];
+  logic [SYMIDX_W-1:0] edge_base_read[COL_SPAN];
+
+  for (genvar index = 0; index < COL_SPAN; index++) begin : g_column_read
+    localparam int unsigned KEPT = (index < NB_MAX) ? index : 0;
+    assign weight_read[index]    = weight[KEPT];
+    assign seen_read[index]      = seen[KEPT];
+    assign edge_base_read[index] = edge_base[KEPT];
+  end
+
   always_comb begin
     case (val_header.field)
       GF16:    h_in_field = (block.h[7:4] == '0);
@@ -303,7 +317,7 @@ module bxb_codetab
                  && (block.h != '0)
                  && h_in_field
                  && block_order_ok
-                 && (weight[block_col] != 2'd3);
+                 && (weight_read[block_col] != 2'd3);
   assign row_count_ok = (row_blocks >= 4'(DC_MIN)) && (row_blocks <= 4'(DC_MAX));
 
   // Port entry of the current block for the row table
@@ -314,9 +328,9 @@ module bxb_codetab
     block_port.col       = block.col;
     block_port.shift     = block.shift;
     block_port.h         = block.h;
-    block_port.dv        = weight[block_col];
-    block_port.slot      = seen[block_col];
-    block_port.edge_base = edge_base[block_col];
+    block_port.dv        = weight_read[block_col];
+    block_port.slot      = seen_read[block_col];
+    block_port.edge_base = edge_base_read[block_col];
     block_port.node_base = SYMIDX_W'(block.col) * SYMIDX_W'(z_units(val_header.zsel));
   end
 
@@ -353,7 +367,7 @@ module bxb_codetab
       end
       VAL_COLUMNS: begin
         if (columns_end) begin
-          val_state_next = (val_error || (weight[column] < 2'd2)) ? VAL_DONE : VAL_ROWS;
+          val_state_next = (val_error || (weight_read[column] < 2'd2)) ? VAL_DONE : VAL_ROWS;
         end
       end
       VAL_ROWS: begin
@@ -438,7 +452,7 @@ module bxb_codetab
               val_error <= 1'b1;
             end
             if (block_ok) begin
-              weight[block_col] <= weight[block_col] + 1'b1;
+              weight[block_col] <= weight_read[block_col] + 1'b1;
             end
             if (block_new_row) begin
               row_blocks <= 4'd1;
@@ -460,11 +474,13 @@ module bxb_codetab
 
         // Pass 2: column weights and edge bases
         VAL_COLUMNS: begin
-          if (weight[column] < 2'd2) begin
+          if (weight_read[column] < 2'd2) begin
             val_error <= 1'b1;
           end
           edge_base[column] <= edge_sum;
-          edge_sum <= edge_sum + SYMIDX_W'(weight[column]) * SYMIDX_W'(z_units(val_header.zsel));
+          edge_sum <= edge_sum + SYMIDX_W'(weight_read[column]) * SYMIDX_W'(z_units(
+              val_header.zsel
+          ));
           column <= column + 1'b1;
           if (column == val_header.nb - 1'b1) begin
             for (int col = 0; col < NB_MAX; col++) begin
@@ -476,7 +492,7 @@ module bxb_codetab
         // Pass 3: row table
         VAL_ROWS: begin
           if (data_valid) begin
-            seen[block_col] <= seen[block_col] + 1'b1;
+            seen[block_col] <= seen_read[block_col] + 1'b1;
             prev_row        <= block.row;
             if (block_new_row) begin
               row_acc         <= '0;
@@ -551,7 +567,7 @@ module bxb_codetab
       .clear      (val_state == VAL_HEADER),
       .block_valid((val_state == VAL_ROWS) && data_valid),
       .block      (block),
-      .block_dv   (weight[block_col]),
+      .block_dv   (weight_read[block_col]),
       .start      (val_state == VAL_ROWS_END),
       .done       (solve_done),
       .encodable  (solve_encodable),

@@ -96,6 +96,10 @@ module bxb_regs
     output enc_rsp_t    enc_ct_rsp
 );
 
+  // Offset indexes of the read decode, 2 and 6 bits
+  localparam int unsigned OFFSET_FIELD_SPAN = 4;
+  localparam int unsigned OFFSET_NM_SPAN = 64;
+
   // ==========================================================================
   // Register state
   // ==========================================================================
@@ -246,10 +250,13 @@ module bxb_regs
   // ==========================================================================
   // Read decode
   // ==========================================================================
-  logic       off_bank_r;
-  logic [1:0] off_field_r;
-  logic [2:0] off_word_r;
-  logic       off_hit_r;
+  logic          off_bank_r;
+  logic    [1:0] off_field_r;
+  logic    [2:0] off_word_r;
+  logic          off_hit_r;
+
+  // Offset table as read back, defined with the tables below
+  offset_t       offset_read [OFFSET_BANKS][OFFSET_FIELD_SPAN][OFFSET_NM_SPAN];
 
   assign off_bank_r = (ar_addr[REG_ADDR_W-1:7] == REG_OFFSET_MM[REG_ADDR_W-1:7]);
   assign off_field_r = ar_addr[6:5];
@@ -314,7 +321,7 @@ module bxb_regs
             if (((int'(off_word_r) * 8 + nibble) >= OFFSET_NM_MIN)
                 && ((int'(off_word_r) * 8 + nibble) <= OFFSET_NM_MAX)) begin
               rd_value[nibble*4+:4] =
-                  offset_table[off_bank_r][off_field_r][int'(off_word_r)*8+nibble];
+                  offset_read[off_bank_r][off_field_r][int'(off_word_r)*8+nibble];
             end
           end
         end
@@ -410,6 +417,19 @@ module bxb_regs
   // ==========================================================================
   // Offset tables, one clock gate per register word
   // ==========================================================================
+  // Read-back view over every field and nm index, zero past the table
+  for (genvar bank = 0; bank < OFFSET_BANKS; bank++) begin : g_offset_read_bank
+    for (genvar field = 0; field < OFFSET_FIELD_SPAN; field++) begin : g_offset_read_field
+      for (genvar nm = 0; nm < OFFSET_NM_SPAN; nm++) begin : g_offset_read_nm
+        if ((field < OFFSET_FIELDS) && (nm <= OFFSET_NM_MAX)) begin : g_kept
+          assign offset_read[bank][field][nm] = offset_table[bank][field][nm];
+        end else begin : g_past
+          assign offset_read[bank][field][nm] = '0;
+        end
+      end
+    end
+  end
+
   for (genvar bank = 0; bank < OFFSET_BANKS; bank++) begin : g_offset_bank
     for (genvar field = 0; field < OFFSET_FIELDS; field++) begin : g_offset_field
       for (genvar nm = 0; nm < OFFSET_NM_MIN; nm++) begin : g_unused

@@ -47,6 +47,8 @@ module bxb_regs_check
   localparam int unsigned JOBS = CFG.jobs_max;
   localparam int unsigned IDX_W = $clog2(JOBS);
   localparam int unsigned SPAN_W = SYMIDX_W + 8;
+  localparam int unsigned FIELD_SPAN = 4;
+  localparam int unsigned NM_SPAN = 64;
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [SEQ_W-1:0] seq_t;
@@ -63,7 +65,7 @@ module bxb_regs_check
   logic    [SPAN_W-1:0] v1_punct_end;
   logic    [SPAN_W-1:0] v1_short_end;
   logic    [SPAN_W-1:0] v1_removed;
-  offset_t              v1_bank      [OFFSET_FIELDS][OFFSET_NM_MAX+1];
+  offset_t              v1_bank      [FIELD_SPAN][NM_SPAN];
   offset_t              v1_offset;
 
   assign v1_idx = idx_t'(in_seq);
@@ -89,8 +91,17 @@ module bxb_regs_check
   assign v1_removed = SPAN_W'(in_desc.punct_len) + SPAN_W'(in_desc.short_len);
 
   // Select the bank on the descriptor flag first. The field arrives late
-  // from the code lookup, and this keeps the mode select off its path.
-  assign v1_bank = offset_table[in_desc.min_max];
+  // from the code lookup, and this keeps the mode select off its path. The
+  // bank covers every field and nm index, with zeros past the table.
+  for (genvar field = 0; field < FIELD_SPAN; field++) begin : g_bank_field
+    for (genvar nm = 0; nm < NM_SPAN; nm++) begin : g_bank_nm
+      if ((field < OFFSET_FIELDS) && (nm <= OFFSET_NM_MAX)) begin : g_kept
+        assign v1_bank[field][nm] = offset_table[in_desc.min_max][field][nm];
+      end else begin : g_past
+        assign v1_bank[field][nm] = '0;
+      end
+    end
+  end
 
   always_comb begin
     v1_offset = '0;

@@ -1780,10 +1780,18 @@ Counted from ``VAL_ROWS_END`` to ``VAL_DONE``, both included, the solve adds
 at most mb + Z + 9 cycles, reached at T = 2 with three first-column entries
 and L = Z. The block passes before it, from ``VAL_HEADER`` to the end of
 ``VAL_ROWS``, take 2·blocks + nb + 4 cycles when no host read takes the read
-port of the window. A validation then runs within 2·blocks + nb + mb + Z + 13
-cycles, against the 2·blocks + nb + mb + Z + 24 cycles of the interface
-specification, section 5.3. Every host read of a block word during the block
-passes delays them by one cycle.
+port of the window. Every host read of a block word during the block passes
+delays them by one cycle, and a read at any other time delays nothing. With
+R such reads a validation runs within 2·blocks + nb + mb + Z + 13 + R
+cycles, against the 2·blocks + nb + mb + Z + 24 + R cycles of the interface
+specification, section 5.3.
+
+Host reads are not held back for validation. The window RAM has one read
+port, and ``bxb_regs`` decides a window read one cycle ahead and takes the
+word at a fixed cycle (section 7.5), so serving validation first would need a
+stall path through the AXI4-Lite read channel, and a second read port would
+double the 24 macros of the window. ``bxb_regs`` performs one register read at
+a time, so host reads can never starve the validation.
 
 8.9 Jobs, aborts and errors
 ---------------------------

@@ -341,6 +341,14 @@ module tb_codetab;
     model_enc_known[code][!model_active[code]] = 0;
   endtask
 
+  // Longest validation of one code, one more cycle for each window read of a
+  // block word accepted while it runs. Broken headers count at their field
+  // widths.
+  function automatic int validation_bound(input code_m value, input int block_reads);
+    return 2 * ((value.blocks > 96) ? 96 : value.blocks) + ((value.nb > 63) ? 63 : value.nb)
+        + ((value.mb > 15) ? 15 : value.mb) + z_of(value) + 24 + block_reads;
+  endfunction
+
   function automatic bit model_busy(input int code, input bit pending);
     return pending || (model_hold[code][!model_active[code]] != 0);
   endfunction
@@ -365,10 +373,7 @@ module tb_codetab;
       if (mask[code]) begin
         code_m value;
         value = model_code[code][!model_active[code]];
-        bound += 2 * ((value.blocks > 96) ? 96 : value.blocks) + ((value.nb > 63) ? 63 : value.nb)
-               + ((value.mb > 15) ? 15 : value.mb) + z_of(
-            value
-        ) + 24;
+        bound += validation_bound(value, 0);
         while (dut.pending[code] || (dut.val_busy && dut.val_code == CODE_W'(code))) begin
           @(posedge clk);
           waited++;
@@ -394,6 +399,9 @@ module tb_codetab;
     logic [23:0] old_word;
     logic [23:0] data;
     bit          flipped;
+    int          waited;
+    int          block_reads;
+    int          bound;
     new_word = block_word(model_code[code][!model_active[code]], word - 1);
     old_word = block_word(model_code[code][model_active[code]], word - 1);
     @(posedge clk);
@@ -402,13 +410,29 @@ module tb_codetab;
     @(posedge clk);
     commit_valid <= 1'b0;
     flipped = 0;
-    do begin
-      repeat ($urandom_range(0, 2)) @(posedge clk);
-      read_word(code, word, data);
-      if (data != new_word) flipped = 1;
-      check(data == (flipped ? old_word : new_word), $sformatf(
-            "window word %0d of code %0d read %06h during its validation", word, code, data));
-    end while (dut.pending[code] || (dut.val_busy && dut.val_code == CODE_W'(code)));
+    waited = 0;
+    block_reads = 0;
+    #1;
+    fork
+      // Validation time and the block reads this testbench gave meanwhile
+      while (dut.pending[code] || (dut.val_busy && dut.val_code == CODE_W'(code))) begin
+        @(posedge clk);
+        waited++;
+        if (win_rd_valid && (win_rd_word != '0)) block_reads++;
+      end
+      do begin
+        repeat ($urandom_range(0, 2)) @(posedge clk);
+        read_word(code, word, data);
+        if (data != new_word) flipped = 1;
+        check(data == (flipped ? old_word : new_word), $sformatf(
+              "window word %0d of code %0d read %06h during its validation", word, code, data));
+      end while (dut.pending[code] || (dut.val_busy && dut.val_code == CODE_W'(code)));
+    join
+    bound = validation_bound(model_code[code][!model_active[code]], block_reads);
+    check(block_reads > 0, $sformatf("no window read during the validation of code %0d", code));
+    check(waited <= bound, $sformatf(
+          "validation with %0d window reads took %0d cycles, limit %0d", block_reads, waited, bound
+          ));
     read_word(code, word, data);
     check(data == old_word, $sformatf("window word %0d of code %0d after its validation", word, code
           ));

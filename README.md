@@ -817,7 +817,11 @@ reports them apart from new failures.
   `bxb_msgmem.sv`). Synthesis warns on them, and the equivalence proofs take
   the RTL's value there as open, so they hold only while the tests and
   assertions keep those indices in range. The proofs also start from two
-  cycles of reset and compare cells coarsely.
+  cycles of reset and compare cells coarsely. The code table
+  (`bxb_codetab.sv`, `bxb_codetab_enc.sv`) and the offset tables of the
+  register file (`bxb_regs.sv`, `bxb_regs_check.sv`) no longer read past an
+  array, because their reads go through views that cover every value of the
+  index.
 - CI on eight cores took 36 min 30 s with the min-max tests (commit
   8b87beb), above its 30-minute aim, and its two-CPU time was not measured
   again. The new top-level tests `minmax` and `mode_switch`, the CNP seeds,

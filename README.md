@@ -160,7 +160,7 @@ beside each.
 | Issue interval at the scheduler, full-credit codes (dc 6 and 7, Z = 16), nm 17 and 32, GF(64) and GF(256) | nm+4 | nm+4 in every hazard-free interval (21, 36) | `make test-dec_rate` |
 | Issue to credit at the scheduler | at most the credits times nm+4 | 62 to 119 cycles against 96 to 180 at dc = 8; five checks in flight once (GF(64), nm 17, dc 7) with 88 cycles against 105 | `make test-dec_rate` |
 | Random regression with decode and encode jobs, aborts, bus errors and code swaps | every job and codeword checked | seed 3 passes in the simulator and seeds 1 and 2 in Verilator, as CI splits them (seeds 1 and 2 passed in the simulator and seed 3 in Verilator in earlier runs of this release), 18 to 21 codewords per seed, each checked by galois | `make test-top_random`, `make vtest-top_random`, `make vrun-top_random-2` |
-| Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every part | slack ≥ 0 | +12.2 ps (top, on f823861, with the merged terms of the code-table solve registered ahead of their logs, against −19.0 ps on f38bd56), +45.3 ps (VNU lane) and +124.8 ps (CNP lane, +22.9 ps layout estimate) with the min-max mode; before the min-max mode +68.5 ps (top, on 95f499b), +77.8 ps (VNU lane) and +54.7 ps (CNP lane) | `make synth-part-bxb_top`, `make synth-part-bxb_vnu_lane`, `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
+| Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every part | slack ≥ 0 | +60.2 ps (top, on 30ac7af, with every code-table read within its array; +12.2 ps on f823861, with the merged terms of the code-table solve registered ahead of their logs, against −19.0 ps on f38bd56), +45.3 ps (VNU lane) and +124.8 ps (CNP lane, +22.9 ps layout estimate) with the min-max mode; before the min-max mode +68.5 ps (top, on 95f499b), +77.8 ps (VNU lane) and +54.7 ps (CNP lane) | `make synth-part-bxb_top`, `make synth-part-bxb_vnu_lane`, `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
 | Every unit alone, ASAP7 slow corner, 2.5 ns, netlist slack with the SDC's port budgets | slack ≥ 0 | +162.8 ps or more in every unit (table below), bxb_codetab measured again on f823861 | `make synth-units`, `make synth-unit-bxb_codetab` |
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +517.2 ps with the min-max mode (+512.0 ps before it) | `make synth-ecn` |
 | Flops behind a clock gate, whole block | | 1,059,244 of 1,207,228 (87.7%) | `make synth` |
@@ -717,12 +717,15 @@ reports them apart from new failures.
   output can already be low, and a flop whose asynchronous reset starts low
   sees no edge in simulation, so without this hold it kept its start value
   until the first clock edge.
-- The top part of synthesis meets 2.5 ns by only 12.2 ps on f823861 (`make
-  synth-part-bxb_top`). Its ten worst paths all run in the products step of
-  the code-table solve (`u_regs/u_codetab/u_solve`, `product_index` to
-  `product`), which has +162.8 ps when the code table is synthesized alone.
-  The part's result moves by tens of picoseconds with unrelated edits, so a
-  later change elsewhere can make it miss again.
+- The top part of synthesis meets 2.5 ns by 60.2 ps on 30ac7af (`make
+  synth-part-bxb_top`), against 12.2 ps on f823861. Its worst path now runs
+  in the DMA read unit (`u_dma/u_rd.drain_ptr` to `u_rd.issued`), which was
+  not among the 20 worst paths of f823861 although that unit did not change.
+  The products step of the code-table solve (`u_regs/u_codetab/u_solve`,
+  `product_index` to `product`), worst on f823861, is not among the 20 worst
+  paths, which have 60.2 to 151.5 ps. The part's result moves by
+  tens of picoseconds with unrelated edits, so a later change elsewhere can
+  make it miss again.
 - The CNP credit budget at GF(64), dc 8, nm 17 (105 cycles) is not held on
   every duplicate-heavy input in either mode. `cnp_nm17` (`make
   prun-cnp_nm17-1`, kept out of `make test` and listed as a known failure)

@@ -24,6 +24,9 @@ package bxb_tb_ecn_ref_pkg;
                                         input int unsigned offset);
     int unsigned value;
     int unsigned distance;
+    if (m.size() == 0) begin
+      return 0;
+    end
     if (m.size() >= q) begin
       return 31;
     end

@@ -609,6 +609,40 @@ module tb_ecn;
   /* verilator lint_on BLKSEQ */
 
   // ==========================================================================
+  // Reference self-check
+  // ==========================================================================
+  // Values of algorithm sections 3 and 4: an absent message has gamma 0 in
+  // both modes and gives every symbol the value 0, Lq(63) = 8 and
+  // Lq(255) = 11
+  task automatic check_reference();
+    msg_t absent;
+    msg_t single;
+    msg_t other;
+    single.push_back('{sym: 8'd0, ldr: 5'd0});
+    other.push_back('{sym: 8'd5, ldr: 5'd0});
+    other.push_back('{sym: 8'd3, ldr: 5'd0});
+    other.push_back('{sym: 8'd9, ldr: 5'd4});
+    if (gamma(absent, 16, 0) != 0 || gamma(absent, 256, 15) != 0) begin
+      fail($sformatf("reference gamma of an absent message is %0d and %0d, expected 0",
+                     gamma(absent, 16, 0), gamma(absent, 256, 15)));
+    end
+    if (gamma_mm(absent, 64, 7) != 0) begin
+      fail($sformatf("reference gamma_mm of an absent message is %0d, expected 0",
+                     gamma_mm(absent, 64, 7)));
+    end
+    if (gamma(single, 64, 3) != 5 || gamma(single, 256, 0) != 11) begin
+      fail($sformatf("reference gamma of one entry is %0d at GF(64) offset 3 and %0d at GF(256), expected 5 and 11",
+                     gamma(single, 64, 3), gamma(single, 256, 0)));
+    end
+    if (decide(absent, other, 16, 0) != 8'd3) begin
+      fail($sformatf("reference decision against an absent message is %0d, expected 3",
+                     decide(absent, other, 16, 0)));
+    end
+    $display("ecn: reference gamma %0d of an absent message, %0d and %0d of one entry",
+             gamma(absent, 16, 0), gamma(single, 64, 3), gamma(single, 256, 0));
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -633,6 +667,7 @@ module tb_ecn;
       slot_busy[s]   = 0;
       free_timer[s]  = 0;
     end
+    check_reference();
     // A falling edge after time 0, so the asynchronous reset acts at once
     #1;
     rst_n = 1'b0;

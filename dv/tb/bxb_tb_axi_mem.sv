@@ -51,6 +51,7 @@ module bxb_tb_axi_mem
     longint unsigned address;
     int unsigned     beats;
     int unsigned     beat;
+    int unsigned     number;
     int unsigned     id;
     bit              error;
     longint unsigned due;
@@ -160,6 +161,8 @@ module bxb_tb_axi_mem
     burst.error   = !ok;
     if (burst.region != null) begin
       if (burst.region.reads_issued == 0) burst.region.first_read_cycle = tb_cycle();
+      burst.region.read_cycles.push_back(tb_cycle());
+      burst.number = burst.region.reads_issued;
       burst.region.reads_issued++;
       if (burst.region.read_errors > 0) begin
         burst.region.read_errors--;
@@ -187,6 +190,7 @@ module bxb_tb_axi_mem
     burst.error   = !ok;
     if (burst.region != null) begin
       if (burst.region.writes_issued == 0) burst.region.first_write_cycle = tb_cycle();
+      burst.region.write_cycles.push_back(tb_cycle());
       burst.region.writes_issued++;
       if (burst.region.write_errors > 0) begin
         burst.region.write_errors--;
@@ -230,7 +234,7 @@ module bxb_tb_axi_mem
         response.id     = writes[0].id;
         response.error  = writes[0].error;
         response.region = writes[0].region;
-        response.due    = now + 64'(tb_memory.rng.range(1, tb_memory.latency_max / 2 + 1));
+        response.due    = now + 64'(tb_memory.rng.range(1, tb_memory.response_max));
         bq.push_back(response);
         void'(writes.pop_front());
       end
@@ -245,7 +249,8 @@ module bxb_tb_axi_mem
     foreach (reads[i]) begin
       if (!seen[reads[i].id]) begin
         seen[reads[i].id] = 1;
-        if (reads[i].due <= now && !(reads[i].region != null && reads[i].region.hold_reads)) begin
+        if (reads[i].due <= now && !(reads[i].region != null && reads[i].region.hold_reads &&
+                                     reads[i].number >= reads[i].region.hold_from)) begin
           candidates.push_back(i);
         end
       end
@@ -318,6 +323,7 @@ module bxb_tb_axi_mem
           b_accepted = 1;
           if (bq[pick_bresp_sent].region != null) begin
             bq[pick_bresp_sent].region.writes_done++;
+            bq[pick_bresp_sent].region.write_done_cycles.push_back(tb_cycle());
             if (bq[pick_bresp_sent].region.kind == KIND_CPL) begin
               tb_memory.cpl_cycles.push_back(now);
               if (!bq[pick_bresp_sent].error) tb_memory.cpl_ok_time.push_back($time);

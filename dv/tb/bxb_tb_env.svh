@@ -7,6 +7,7 @@ class bxb_tb_env;
   bxb_tb_memory                 mem;
   bxb_tb_host                   host;
   bxb_tb_scoreboard             sb;
+  bxb_tb_enc_watch              enc;
   bxb_tb_vectors                vectors;
   bxb_tb_rng                    rng;
   string                        test_name;
@@ -50,6 +51,7 @@ class bxb_tb_env;
     mem            = new(seed);
     host           = new(vif, seed);
     sb             = new(mem, lanes);
+    enc            = new();
     vectors        = new();
     problem        = vectors.load(vector_dir);
     if (problem != "") fail(problem);
@@ -290,9 +292,10 @@ class bxb_tb_env;
     return (1 << ring_log2[ring]) - 1 - sb.in_ring[ring].size();
   endfunction
 
-  task submit(bxb_tb_job job);
+  // Without the doorbell the descriptor only goes into memory, and a later
+  // doorbell() announces it together with the ones after it
+  task submit(bxb_tb_job job, bit ring_it = 1);
     byte unsigned bytes[64];
-    bit [31:0] prod_register = REG_RING_BASE + 32 * job.ring + RING_PROD;
     while (ring_free(job.ring) == 0) @(posedge vif.clk);
     check_offset(job);
     job.slot         = ring_prod[job.ring];
@@ -302,7 +305,11 @@ class bxb_tb_env;
     job.submit_cycle = cycle;
     sb.submitted(job);
     ring_prod[job.ring] = (ring_prod[job.ring] + 1) % (1 << ring_log2[job.ring]);
-    host.write_ok(prod_register, ring_prod[job.ring]);
+    if (ring_it) doorbell(job.ring);
+  endtask
+
+  task doorbell(int unsigned ring);
+    host.write_ok(REG_RING_BASE + 32 * ring + RING_PROD, ring_prod[ring]);
   endtask
 
   task abort(int unsigned ring, int unsigned slot);

@@ -37,6 +37,11 @@ class bxb_tb_region;
   longint unsigned first_read_cycle;
   longint unsigned first_write_cycle;
 
+  // testbench cycles of every AR, AW and B handshake, in bus order
+  longint unsigned read_cycles[$];
+  longint unsigned write_cycles[$];
+  longint unsigned write_done_cycles[$];
+
   // injected faults and held responses
   int unsigned     read_errors;
   int unsigned     write_errors;
@@ -44,6 +49,7 @@ class bxb_tb_region;
   int unsigned     write_errors_given;
   bit              hold_reads;
   bit              hold_writes;
+  int unsigned     hold_from;  // first burst that hold_reads holds
 
   function bit contains(longint unsigned address);
     return address >= base && address < base + 64'(size);
@@ -72,6 +78,7 @@ class bxb_tb_memory;
   int unsigned     b_valid_pct;
   int unsigned     latency_min;
   int unsigned     latency_max;
+  int unsigned     response_max;
   int unsigned     interleave_pct;
 
   // descriptor read addresses in issue order, taken by the scoreboard
@@ -114,6 +121,18 @@ class bxb_tb_memory;
         b_valid_pct = 100;
         latency_min = 2;
         latency_max = 4;
+        response_max = 3;
+        interleave_pct = 0;
+      end
+      "fixed": begin
+        ar_ready_pct = 100;
+        r_valid_pct = 100;
+        aw_ready_pct = 100;
+        w_ready_pct = 100;
+        b_valid_pct = 100;
+        latency_min = 2;
+        latency_max = 2;
+        response_max = 1;
         interleave_pct = 0;
       end
       "slow": begin
@@ -124,6 +143,7 @@ class bxb_tb_memory;
         b_valid_pct = 40;
         latency_min = 40;
         latency_max = 250;
+        response_max = 126;
         interleave_pct = 30;
       end
       default: begin
@@ -134,6 +154,7 @@ class bxb_tb_memory;
         b_valid_pct = 75;
         latency_min = 2;
         latency_max = 40;
+        response_max = 21;
         interleave_pct = 20;
       end
     endcase

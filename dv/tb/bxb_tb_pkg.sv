@@ -50,6 +50,7 @@ package bxb_tb_pkg;
   `include "bxb_tb_job.svh"
   `include "bxb_tb_host.svh"
   `include "bxb_tb_scoreboard.svh"
+  `include "bxb_tb_enc_watch.svh"
   `include "bxb_tb_env.svh"
   `include "bxb_tb_irq_model.svh"
 

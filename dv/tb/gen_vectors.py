@@ -182,6 +182,23 @@ def plan_abort_late():
     return [code], frames
 
 
+def plan_abort_enc():
+    code = "gf16_z16_n64"
+    return [code], [Frame(code, 0, 0, 0, 0.0, 2200 + k, encode=True) for k in range(6)]
+
+
+def plan_abort_bus_error():
+    """Decodes of gf16_z16_n64 for the decision write, HARQ decodes of
+    gf16_z32_n384 for the reads of several bursts, encodes of gf16_z16_n64
+    and of gf256_dense_z64_n512, whose information takes two bursts."""
+    small, large, dense = "gf16_z16_n64", "gf16_z32_n384", "gf256_dense_z64_n512"
+    frames = [Frame(small, 8, 6, 0, 4.0, 2300 + k) for k in range(2)]
+    frames += [Frame(large, 8, 6, FLAG_HARQ_IN | FLAG_HARQ_OUT, 3.0, 2302 + k) for k in range(2)]
+    frames += [Frame(small, 0, 0, 0, 0.0, 2304 + k, encode=True) for k in range(2)]
+    frames += [Frame(dense, 0, 0, 0, 0.0, 2306, encode=True)]
+    return [small, large, dense], frames
+
+
 def plan_short_column():
     frames = [Frame(REFERENCE, 16, 10, FLAG_EARLY_STOP | FLAG_CRC_EN, 2.5, 1300,
                     short=(0, 64)),
@@ -400,6 +417,8 @@ PLANS = {
     "abort_wrap": plan_abort_wrap,
     "abort_late": plan_abort_late,
     "abort_queued": plan_abort_late,
+    "abort_enc": plan_abort_enc,
+    "abort_bus_error": plan_abort_bus_error,
     "short_column": plan_short_column,
     "random": plan_random,
     "irq": plan_irq,

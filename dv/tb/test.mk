@@ -4,7 +4,8 @@
 
 TOP_TESTS := ref_ebn0 fields throughput bus_errors reset dr1_early_stop dr3_short \
              abort code_swap harq_chain abort_wrap abort_late abort_queued short_column \
-             random irq priority encode enc_rate regs minmax mode_switch
+             random irq priority encode enc_rate regs minmax mode_switch abort_enc \
+             abort_bus_error
 
 # Stimulus seeds per test; protocol-heavy tests run two
 TOP_SEEDS_DEFAULT    := 1
@@ -47,11 +48,13 @@ $(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(test))))
 
 # Every codeword that an encode test wrote is checked with galois
 codeword_check      = $(PYTHON) dv/tb/check_codewords.py --expect-log $(1).log $(1).dump
-top_encode_POST     = $(codeword_check)
-top_enc_rate_POST   = $(codeword_check)
-top_random_POST     = $(codeword_check)
-top_abort_late_POST = $(codeword_check)
-top_minmax_POST     = $(codeword_check)
+top_encode_POST          = $(codeword_check)
+top_enc_rate_POST        = $(codeword_check)
+top_random_POST          = $(codeword_check)
+top_abort_late_POST      = $(codeword_check)
+top_minmax_POST          = $(codeword_check)
+top_abort_enc_POST       = $(codeword_check)
+top_abort_bus_error_POST = $(codeword_check)
 
 # Cycles per codeword of the reference code, back to back
 .PHONY: enc-rate

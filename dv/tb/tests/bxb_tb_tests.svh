@@ -25,6 +25,8 @@
 `include "test_regs.svh"
 `include "test_minmax.svh"
 `include "test_mode_switch.svh"
+`include "test_abort_enc.svh"
+`include "test_abort_bus_error.svh"
 
 function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
   case (name)
@@ -118,6 +120,14 @@ function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
     end
     "mode_switch": begin
       test_mode_switch t = new(env);
+      return t;
+    end
+    "abort_enc": begin
+      test_abort_enc t = new(env);
+      return t;
+    end
+    "abort_bus_error": begin
+      test_abort_bus_error t = new(env);
       return t;
     end
     default: return null;

@@ -615,31 +615,42 @@ module tb_ecn;
   // both modes and gives every symbol the value 0, Lq(63) = 8 and
   // Lq(255) = 11
   task automatic check_reference();
-    msg_t absent;
-    msg_t single;
-    msg_t other;
+    msg_t        absent;
+    msg_t        single;
+    msg_t        other;
+    int unsigned empty_16;
+    int unsigned empty_256;
+    int unsigned empty_mm;
+    int unsigned one_64;
+    int unsigned one_256;
+    sym_t        decision;
     single.push_back('{sym: 8'd0, ldr: 5'd0});
     other.push_back('{sym: 8'd5, ldr: 5'd0});
     other.push_back('{sym: 8'd3, ldr: 5'd0});
     other.push_back('{sym: 8'd9, ldr: 5'd4});
-    if (gamma(absent, 16, 0) != 0 || gamma(absent, 256, 15) != 0) begin
-      fail($sformatf("reference gamma of an absent message is %0d and %0d, expected 0",
-                     gamma(absent, 16, 0), gamma(absent, 256, 15)));
+    empty_16  = gamma(absent, 16, 0);
+    empty_256 = gamma(absent, 256, 15);
+    empty_mm  = gamma_mm(absent, 64, 7);
+    one_64    = gamma(single, 64, 3);
+    one_256   = gamma(single, 256, 0);
+    decision  = decide(absent, other, 16, 0);
+    if (empty_16 != 0 || empty_256 != 0 || empty_mm != 0) begin
+      fail($sformatf(
+           "reference gamma of an absent message %0d, %0d and %0d (min-max), expected 0",
+           empty_16,
+           empty_256,
+           empty_mm
+           ));
     end
-    if (gamma_mm(absent, 64, 7) != 0) begin
-      fail($sformatf("reference gamma_mm of an absent message is %0d, expected 0",
-                     gamma_mm(absent, 64, 7)));
+    if (one_64 != 5 || one_256 != 11) begin
+      fail($sformatf("reference gamma of one entry %0d and %0d, expected 5 and 11", one_64, one_256
+           ));
     end
-    if (gamma(single, 64, 3) != 5 || gamma(single, 256, 0) != 11) begin
-      fail($sformatf("reference gamma of one entry is %0d at GF(64) offset 3 and %0d at GF(256), expected 5 and 11",
-                     gamma(single, 64, 3), gamma(single, 256, 0)));
+    if (decision != 8'd3) begin
+      fail($sformatf("reference decision against an absent message %0d, expected 3", decision));
     end
-    if (decide(absent, other, 16, 0) != 8'd3) begin
-      fail($sformatf("reference decision against an absent message is %0d, expected 3",
-                     decide(absent, other, 16, 0)));
-    end
-    $display("ecn: reference gamma %0d of an absent message, %0d and %0d of one entry",
-             gamma(absent, 16, 0), gamma(single, 64, 3), gamma(single, 256, 0));
+    $display("ecn: reference gamma %0d of an absent message, %0d and %0d of one entry", empty_16,
+             one_64, one_256);
   endtask
 
   // ==========================================================================

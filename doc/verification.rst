@@ -30,9 +30,9 @@ The components of the testbench are listed below. All files are in
      - ``bxb_tb_axi_mem.sv``, ``bxb_tb_memory.svh``
      - Sparse byte memory with named buffers, random latency, backpressure
        on every channel, read data interleaved between IDs, SLVERR injected
-       per buffer, read data and write responses held back on request, AXI4
-       rule checks, times
-       of descriptor reads and completion record responses
+       per buffer, read data and write responses held back on request (read
+       data from a given burst of a buffer on), AXI4 rule checks, the cycle
+       of every request and write response of a buffer
    * - Host
      - ``bxb_tb_host.svh``, ``bxb_tb_axil_if.sv``
      - AXI4-Lite master with random gaps on every channel, code windows with
@@ -41,6 +41,11 @@ The components of the testbench are listed below. All files are in
      - ``gen_vectors.py``, ``bxb_tb_env.svh``
      - LLR frames, soft input buffers and descriptors in memory, canary
        fill of every output buffer
+   * - Encoder monitor
+     - ``bxb_tb_enc_mon.sv``, ``bxb_tb_enc_watch.svh``
+     - Bound into ``bxb_enc``: cycles of each job's offer, take, read and
+       write commands, last information beat and result, seen at the
+       unit's ports only
    * - Interrupt model
      - ``bxb_tb_irq_model.svh``
      - Coalescing count and timer, ``IRQ_STATUS.CPL`` and ``irq`` predicted
@@ -64,11 +69,12 @@ seed gives the same traffic in both simulators. Inputs of the design change
 one time unit after the rising clock edge and its outputs are sampled at the
 falling edge, which keeps the testbench free of races in either simulator.
 The hierarchical paths of the monitors are kept in ``bxb_tb_paths.svh`` and
-nowhere else. A frame starts with the job handshake of the frame control,
-which carries the job's sequence number. ``vnu_out`` is the output of the VNU
-array. ``wr_msg`` is taken at the divide output of the permutation unit,
-which is already rotated into bank order, so the scoreboard turns each port
-back by its shift modulo 16 before comparing.
+nowhere else. The encoder monitor is bound into ``bxb_enc`` by module name
+and reads only its ports. A frame starts with the job handshake of the frame
+control, which carries the job's sequence number. ``vnu_out`` is the output
+of the VNU array. ``wr_msg`` is taken at the divide output of the
+permutation unit, which is already rotated into bank order, so the
+scoreboard turns each port back by its shift modulo 16 before comparing.
 
 The memory model runs in one of the profiles below, chosen by the test.
 
@@ -92,6 +98,16 @@ The memory model runs in one of the profiles below, chosen by the test.
      - 30 to 40 %
      - 40 to 250
      - 30 % of beats
+   * - fixed
+     - 100 %
+     - 2
+     - none
+
+A write response is sent 1 to 3, 1 to 21 and 1 to 126 cycles after the last
+data beat in the fast, random and slow profiles, and one cycle after it in
+the fixed profile. With the fixed profile and a host that inserts no gaps, a
+job repeats its cycles from its doorbell, which lets ``abort_enc`` aim its
+aborts.
 
 2 Checks
 ========
@@ -237,6 +253,26 @@ the handshake takes effect at the rising edge that ends cycle c.
   holds its slot. A code is committed only when every job submitted on it
   has done so, and no job is submitted on it until its active bit has
   turned, so each job's code is known.
+* An ``ABORT`` write performed at edge W shows ``BVALID`` from the cycle
+  after W, and the job table compares it in the cycle that ends at edge
+  W + 2. An encode job taken by the encoder (``job_valid`` and
+  ``job_ready`` of ``bxb_enc``) in that cycle or later had not been handed
+  to the encoder when it was judged, so it must complete ``ABORTED`` and
+  never read its information buffer. A job taken earlier is judged by the
+  encoder, which receives the abort in the cycle that ends at edge W + 4.
+* An encode job whose write command (``wr_cmd_valid`` of ``bxb_enc``) is
+  raised in or before that cycle is writing its codeword and must complete
+  with its own status. The test takes the output stage to raise the command
+  at most two cycles after it takes the job, so a job that completes ``OK``
+  with its command raised more than two cycles after that cycle fails.
+  Between the two either outcome is accepted.
+* A decode job whose LLR or soft input read error has returned while later
+  bursts of the same buffer are outstanding is still loading, and an encode
+  job in that state is still reading its information, so an abort then
+  must give ``ABORTED``. A decode job whose decision write has met its error
+  has finished its decode, and an encode job whose codeword write has met
+  its error is writing its codeword, so an abort then is ignored and the job
+  reports ``DATA_BUS_ERR``, as it does once its record write has started.
 * The register port handles one write and one read at a time. The next
   write address is taken only once the previous write response is shown
   (``BVALID``), in that cycle or earlier. The next read address may be
@@ -582,6 +618,36 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
        each mode, on the same code and on another code, with the LLR read of
        the later job issued before the decision write of the job ahead, so
        that it loaded while that job decoded
+   * - ``abort_enc``
+     - Encode jobs of ``gf16_z16_n64`` on ring 0, fixed memory profile,
+       host without gaps. Each group is one doorbell for the jobs ahead, the
+       aborted job and one job behind it, with one abort per group at an
+       offset from the doorbell. A group without an abort gives the cycles
+       of each event first. With four jobs ahead, three of which hold the
+       encoder's sets by held information reads, the offsets cover the
+       ring, the descriptor fetch, validation, the offer and the take.
+       Alone, they cover the take, the information read, pass 1, the solve,
+       the codeword write, the result and the completed job
+     - A job taken in or after the cycle of the compare completes
+       ``ABORTED`` with no information read; a job whose write command came
+       by the encoder's abort cycle keeps its status (section 2.1); every
+       codeword of a job that was not aborted equals the model and passes
+       galois; every job completes once, in order. An abort in each stage
+       and a take in the cycle of a compare must occur
+   * - ``abort_bus_error``
+     - Fifteen cases: SLVERR on an LLR read, a soft input read, a decision
+       write, an information read and a codeword write, each with an abort
+       performed before the error reaches the job, after it while the job
+       still reads or writes, and after the job has reported its result
+       (its record write response held). A read error is met on the first
+       burst of a buffer of several bursts, with the later bursts held,
+       where the abort comes after it. Each case is followed by an encode
+       job
+     - ``ABORTED`` before the error and after a read error; ``DATA_BUS_ERR``
+       after a write error and after the result (section 2.1); every armed
+       error met a transfer, or no write was issued after the abort;
+       ``SOFT_OUT_FULL`` 0 and no decision write for an aborted decode;
+       every job completes once, in order, and every case is reached
 
 4.1 Encoder unit test
 ---------------------
@@ -791,23 +857,36 @@ cases were reached.
      - Ignored, the model's result
      - ``abort_late`` (record write response held), a decode and an encode
        job
+   * - Encode job validated and offered to the encoder, not taken
+     - ``ABORTED``, information buffer not read
+     - ``abort_enc`` (encoder sets held), fails today
+   * - Encode job taken in the cycle in which its abort is compared
+     - ``ABORTED``, information buffer not read
+     - ``abort_enc``, fails today
    * - Encode job reading its information
      - ``ABORTED``, codeword buffer unwritten
-     - ``encode`` (information data held)
+     - ``encode`` (information data held), ``abort_enc``
+   * - Encode job in pass 1 or the solve
+     - ``ABORTED``, codeword buffer unwritten
+     - ``abort_enc``
    * - Encode job writing its codeword
      - Ignored, the model's codeword
-     - ``abort_late`` (codeword write responses held)
+     - ``abort_late`` (codeword write responses held), ``abort_enc``
+   * - Job with a bus error, aborted before the error, after it while the
+       job still reads or writes, or after its result
+     - Section 2.1
+     - ``abort_bus_error``
    * - Completion ring halted, job decoding
      - No decision write and no record, the job behind it still writes the
        model's decisions
      - ``abort_late``
 
-Two states are not reached on purpose. An encode job whose information has
-arrived and whose codeword write has not started is met only by chance in
-``random``, because the ports show no sign of it before the write. An abort
-performed in the cycle in which the job's result arrives cannot be aimed from
-the ports, and ``random`` accepts either outcome near the end of a job.
-Every test checks that an aborted job completes in its dispatch order.
+An encode job whose information has arrived and whose codeword write has
+not started shows no sign of it at the ports, and ``abort_enc`` reaches it
+by aiming its aborts from the doorbell. One state is not reached on purpose.
+An abort performed in the cycle in which the job's result arrives cannot be
+aimed from the ports, and ``random`` accepts either outcome near the end of a
+job. Every test checks that an aborted job completes in its dispatch order.
 
 4.5 Elementary step unit test
 -----------------------------
@@ -944,6 +1023,18 @@ last column fails when its count stays at zero.
        the decode ahead
      - test counter
      - ``mode_switch``
+   * - Encode job taken in the cycle in which the job table compares an
+       abort
+     - ``c_enc_job_take`` of the encoder monitor, ``takes_at_compare``
+     - ``abort_enc``
+   * - Encode abort in the ring, at the descriptor fetch, offered, at the
+       take, in the information read, in pass 1, in the codeword write and
+       after completion
+     - test counter per stage
+     - ``abort_enc``
+   * - Each of the fifteen cases of ``abort_bus_error``
+     - test counter, one log line per case
+     - ``abort_bus_error``
 
 The run summary also prints the status counts, the message counts, the short
 and extra messages and the number of frames, which are not required.
@@ -1129,17 +1220,54 @@ their Verilator runs were not run on it.
        switches to EMS and to min-max across codes and 1 and 2 on the same
        code. Passes in Verilator (``make vtest-top_mode_switch``) with the
        same switch counts
+   * - ``abort_enc``
+     - 1
+     - Fails in the simulator (``make test-top_abort_enc``) and is listed in
+       ``dv/known_failures.txt``. Of 33 aborted jobs, the 5 compared while
+       the job was offered and the 2 taken in the cycle of the compare
+       complete ``ABORTED`` but read their information buffer, 4 to 71
+       cycles after the write edge, which section 9.5 of the interface
+       specification forbids. The aborts in the ring (3), at the descriptor
+       fetch (1), in validation (3), in the information read (5), pass 1
+       (3), the solve (4), the codeword write (3), before the record (3) and
+       after completion (1) give the outcome of section 2.1, and every
+       other job and its codeword match the model. Fails in Verilator
+       (``make vtest-top_abort_enc``) on the same jobs and cycles, and is
+       listed there too
+   * - ``abort_bus_error``
+     - 1
+     - Passes in the simulator (``make test-top_abort_bus_error``) with all
+       fifteen cases reached: ``ABORTED`` for the five aborts before an error
+       and the three after a read error, ``DATA_BUS_ERR`` for the two after
+       a write error and the five after the result, with every armed error
+       met or, for the decision and codeword cases aborted before it, no
+       write issued. Passes in Verilator (``make vtest-top_abort_bus_error``)
+       with the same outcomes
    * - ``ecn`` (unit)
      - 1, 3 and 2
      - Pass in the simulator, seeds 1 and 3 (``make test-ecn``), with 1,562
        checks sent and 1,390 and 1,388 compared, 717 and 707 in EMS and 673
        and 681 in min-max, and 289 and 286 back-to-back starts that change
        the mode. Pass in Verilator, seed 2 (``make vtest-ecn``), with 1,416
-       compared (716 EMS, 700 min-max) and 310 such starts
+       compared (716 EMS, 700 min-max) and 310 such starts. The self-check
+       of the reference at time 0 (gamma 0 of an absent message in both
+       modes, 5 and 11 for one entry at GF(64), offset 3 and GF(256), offset
+       0, and the decision against an absent message) passes in both. The
+       reference before its fix gave gamma 6 for an absent message of
+       GF(16) at offset 0 in Verilator and 0 in the simulator, so only the
+       Verilator run of the check would have failed on it
    * - ``enc`` (unit)
      - 1, 2
      - Pass in both simulators, 68 cycles per codeword for the reference
        code and 20 for ``gf16_z16_n64``; ``make enc-long`` passes
+
+``make prun-top_abort_enc-1`` runs 7,337 cycles and ``make
+prun-top_abort_bus_error-1`` 6,054. In the simulator they took 103 s and
+113 s of wall time, of which about 41 s was the compile, under a load
+average of 19 to 25 on the eight cores, so both exceed 90 s on the loaded
+machine. An earlier run of ``abort_enc`` under a load of 42 took 134 s. In
+Verilator, on the shared build, they took 25 s of wall time each, the galois
+check included, and ``abort_enc`` met the same cycles in both.
 
 ``make prun-top_abort_late-1`` took 108 s of processor time on the loaded
 machine, of which about 18 s were the compile of the simulator, and its

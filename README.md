@@ -104,7 +104,7 @@ runs are known failures.
 |---|---|---|
 | `top_random` | 3 | 1, 2 |
 | `top_bus_errors`, `top_reset`, `top_abort`, `top_irq` | 2 | 1 |
-| the other seventeen top-level tests | 1 | 1 |
+| the other nineteen top-level tests | 1 | 1 |
 | `cnp` | 1, 2 | 3 |
 | `ecn` | 1, 3 | 2 |
 | `enc` | 2 | 1 |
@@ -741,9 +741,12 @@ reports them apart from new failures.
 - The job-table proof leaves both offset tables free, so no proof covers the
   offset bank choice or the min-max bit of a job; the register unit test and
   assertions do.
-- The EMS gamma of the testbench reference package reads an entry that does
-  not exist for an absent message instead of returning 0. No test passes it
-  an absent message.
+- `abort_enc` fails on this RTL. An encode job aborted while it is offered
+  to the encoder, or taken by the encoder in the cycle in which the job
+  table compares the abort, completes `ABORTED` but still reads its
+  information buffer, 4 to 71 cycles after the abort's write edge. The
+  interface specification (section 9.5) allows no data traffic for a job
+  not yet handed to the encoder. The runs are listed as known failures.
 - The min-max offset table comes from a sweep of 500 paired frames per
   offset, which resolves a FER difference of about 1.3e-2 only, as for the
   EMS table.

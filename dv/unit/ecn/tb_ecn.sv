@@ -609,6 +609,51 @@ module tb_ecn;
   /* verilator lint_on BLKSEQ */
 
   // ==========================================================================
+  // Reference self-check
+  // ==========================================================================
+  // Values of algorithm sections 3 and 4: an absent message has gamma 0 in
+  // both modes and gives every symbol the value 0, Lq(63) = 8 and
+  // Lq(255) = 11
+  task automatic check_reference();
+    msg_t        absent;
+    msg_t        single;
+    msg_t        other;
+    int unsigned empty_16;
+    int unsigned empty_256;
+    int unsigned empty_mm;
+    int unsigned one_64;
+    int unsigned one_256;
+    sym_t        decision;
+    single.push_back('{sym: 8'd0, ldr: 5'd0});
+    other.push_back('{sym: 8'd5, ldr: 5'd0});
+    other.push_back('{sym: 8'd3, ldr: 5'd0});
+    other.push_back('{sym: 8'd9, ldr: 5'd4});
+    empty_16  = gamma(absent, 16, 0);
+    empty_256 = gamma(absent, 256, 15);
+    empty_mm  = gamma_mm(absent, 64, 7);
+    one_64    = gamma(single, 64, 3);
+    one_256   = gamma(single, 256, 0);
+    decision  = decide(absent, other, 16, 0);
+    if (empty_16 != 0 || empty_256 != 0 || empty_mm != 0) begin
+      fail($sformatf(
+           "reference gamma of an absent message %0d, %0d and %0d (min-max), expected 0",
+           empty_16,
+           empty_256,
+           empty_mm
+           ));
+    end
+    if (one_64 != 5 || one_256 != 11) begin
+      fail($sformatf("reference gamma of one entry %0d and %0d, expected 5 and 11", one_64, one_256
+           ));
+    end
+    if (decision != 8'd3) begin
+      fail($sformatf("reference decision against an absent message %0d, expected 3", decision));
+    end
+    $display("ecn: reference gamma %0d of an absent message, %0d and %0d of one entry", empty_16,
+             one_64, one_256);
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -633,6 +678,7 @@ module tb_ecn;
       slot_busy[s]   = 0;
       free_timer[s]  = 0;
     end
+    check_reference();
     // A falling edge after time 0, so the asynchronous reset acts at once
     #1;
     rst_n = 1'b0;

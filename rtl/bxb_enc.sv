@@ -23,6 +23,7 @@ module bxb_enc
     input  logic             job_valid,
     output logic             job_ready,
     input  job_t             job,
+    input  logic             job_aborted,
     input  logic             abort_valid,
     input  logic [SEQ_W-1:0] abort_seq,
 
@@ -103,6 +104,7 @@ module bxb_enc
   logic       [       SETS-1:0] in_done;
   logic       [       SETS-1:0] read_err;
   logic       [       SETS-1:0] aborted;
+  logic       [       SETS-1:0] no_read;
   logic       [       SETS-1:0] skip;
   logic       [       SETS-1:0] rows_taken;
   logic       [       SETS-1:0] pass1_done;
@@ -145,9 +147,17 @@ module bxb_enc
   lanes_t                   info_wr_data;
   logic   [DMA_BEATS_W-1:0] data_beat;
   logic                     data_last;
+  logic                     cmd_skip;
+  set_t                     cmd_set;
 
-  assign rd_cmd_valid  = busy[in_range(cmd_ptr)] && !cmd_sent[in_range(cmd_ptr)];
+  assign cmd_set = in_range(cmd_ptr);
+  assign rd_cmd_valid = busy[cmd_set] && !cmd_sent[cmd_set] && !no_read[cmd_set];
   assign rd_data_ready = live;
+
+  // A job aborted before its take passes both read pointers without a
+  // command. It waits until every earlier beat has arrived, so that no beat
+  // can be counted against it.
+  assign cmd_skip = busy[cmd_set] && !cmd_sent[cmd_set] && no_read[cmd_set] && (data_ptr == cmd_ptr);
 
   always_comb begin
     rd_cmd       = '0;
@@ -465,6 +475,7 @@ module bxb_enc
       in_done      <= '0;
       read_err     <= '0;
       aborted      <= '0;
+      no_read      <= '0;
       skip         <= '0;
       rows_taken   <= '0;
       pass1_done   <= '0;
@@ -496,12 +507,13 @@ module bxb_enc
 
       // Job intake
       if (job_valid && job_ready) begin
-        busy[in_range(alloc_ptr)]           <= 1'b1;
-        aborted[in_range(alloc_ptr)]        <= abort_valid && (abort_seq == job.seq);
-        set_job[in_range(alloc_ptr)]        <= job;
+        busy[in_range(alloc_ptr)] <= 1'b1;
+        aborted[in_range(alloc_ptr)] <= job_aborted || (abort_valid && (abort_seq == job.seq));
+        no_read[in_range(alloc_ptr)] <= job_aborted;
+        set_job[in_range(alloc_ptr)] <= job;
         set_info_beats[in_range(alloc_ptr)] <= job_info_beats;
-        set_beats[in_range(alloc_ptr)]      <= job_beats;
-        alloc_ptr                           <= next_set(alloc_ptr);
+        set_beats[in_range(alloc_ptr)] <= job_beats;
+        alloc_ptr <= next_set(alloc_ptr);
       end
 
       // Information read
@@ -520,6 +532,12 @@ module bxb_enc
         end else begin
           data_beat <= data_beat + 1'b1;
         end
+      end
+      if (cmd_skip) begin
+        cmd_sent[in_range(cmd_ptr)] <= 1'b1;
+        in_done[in_range(cmd_ptr)]  <= 1'b1;
+        cmd_ptr                     <= next_set(cmd_ptr);
+        data_ptr                    <= next_set(data_ptr);
       end
 
       // Rows
@@ -579,6 +597,7 @@ module bxb_enc
         in_done[in_range(emit_ptr)]     <= 1'b0;
         read_err[in_range(emit_ptr)]    <= 1'b0;
         aborted[in_range(emit_ptr)]     <= 1'b0;
+        no_read[in_range(emit_ptr)]     <= 1'b0;
         skip[in_range(emit_ptr)]        <= 1'b0;
         rows_taken[in_range(emit_ptr)]  <= 1'b0;
         pass1_done[in_range(emit_ptr)]  <= 1'b0;
@@ -650,6 +669,7 @@ module bxb_enc
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
         job_valid,
+        job_aborted,
         abort_valid,
         ct_req_ready,
         ct_rsp_valid,
@@ -682,6 +702,26 @@ module bxb_enc
   assert property (@(posedge clk) disable iff (!rst_n)
                    rd_data_valid |-> (rd_data.last == data_last))
   else $error("bxb_enc: read command length and last beat disagree");
+
+  logic [SETS-1:0] alloc_set;
+
+  assign alloc_set = SETS'(1) << in_range(alloc_ptr);
+
+  a_abort_before_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (job_valid && job_ready && job_aborted)
+                   |=> ((aborted & no_read & $past(
+      alloc_set
+  )) != '0))
+  else $error("bxb_enc: job aborted before its take did not start aborted");
+
+  a_no_read_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) (no_read & ~aborted) == '0)
+  else $error("bxb_enc: set without a read is not marked aborted");
+
+  a_skip_no_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_skip |-> !rd_data_valid)
+  else $error("bxb_enc: information beat while an aborted job passes the read stage");
 
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n)

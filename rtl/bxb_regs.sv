@@ -86,6 +86,7 @@ module bxb_regs
     output logic        enc_job_valid,
     input  logic        enc_job_ready,
     output enc_job_t    enc_job,
+    output logic        enc_job_aborted,
     input  logic        enc_result_valid,
     output logic        enc_result_ready,
     input  enc_result_t enc_result,
@@ -649,6 +650,7 @@ module bxb_regs
       .enc_job_valid   (enc_job_valid),
       .enc_job_ready   (enc_job_ready),
       .enc_job         (enc_job),
+      .enc_job_aborted (enc_job_aborted),
       .enc_result_valid(enc_result_valid),
       .enc_result_ready(enc_result_ready),
       .enc_result      (enc_result)

@@ -89,6 +89,7 @@ module bxb_regs_jobs
     output logic        enc_job_valid,
     input  logic        enc_job_ready,
     output enc_job_t    enc_job,
+    output logic        enc_job_aborted,
     input  logic        enc_result_valid,
     output logic        enc_result_ready,
     input  enc_result_t enc_result
@@ -297,6 +298,11 @@ module bxb_regs_jobs
   assign job = head_job;
   assign enc_job_valid = head_valid && head_encode && (presenting || !rob_aborted[head_idx]);
   assign head_pop = head_drop || (job_valid && job_ready) || (enc_job_valid && enc_job_ready);
+
+  // An offered encode job cannot be withdrawn, and the encoder issues its
+  // read in the cycle after the take, before a sent abort would arrive. The
+  // abort therefore goes with the offer.
+  assign enc_job_aborted = rob_aborted[head_idx];
 
   always_comb begin
     enc_job           = '0;
@@ -699,6 +705,17 @@ module bxb_regs_jobs
                    (job_valid && job_ready && rob_aborted[head_idx])
                    |-> (rob_abort_sent[head_idx] || (abort_pick_found && (abort_pick == head_idx))))
   else $error("bxb_regs_jobs: aborted decode job taken before its abort was sent");
+
+  a_enc_abort_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (enc_job_valid && enc_job_aborted) |-> presenting)
+  else $error("bxb_regs_jobs: aborted encode job offered that was not waiting");
+
+  a_enc_abort_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (enc_job_valid && !enc_job_ready && abort_match[head_idx])
+                   |=> (enc_job_valid && enc_job_aborted))
+  else $error("bxb_regs_jobs: encode job aborted while offered was handed over without its abort");
 
   a_one_engine :
   assert property (@(posedge clk) disable iff (!rst_n) !(job_valid && enc_job_valid))

@@ -139,6 +139,7 @@ module bxb_top
   logic                           enc_job_valid;
   logic                           enc_job_ready;
   enc_job_t                       enc_job;
+  logic                           enc_job_aborted;
   logic                           enc_result_valid;
   logic                           enc_result_ready;
   enc_result_t                    enc_result;
@@ -215,6 +216,7 @@ module bxb_top
       .enc_job_valid   (enc_job_valid),
       .enc_job_ready   (enc_job_ready),
       .enc_job         (enc_job),
+      .enc_job_aborted (enc_job_aborted),
       .enc_result_valid(enc_result_valid),
       .enc_result_ready(enc_result_ready),
       .enc_result      (enc_result),
@@ -488,6 +490,7 @@ module bxb_top
       .job_valid    (enc_job_valid),
       .job_ready    (enc_job_ready),
       .job          (enc_job),
+      .job_aborted  (enc_job_aborted),
       .abort_valid  (abort_valid),
       .abort_seq    (abort_seq),
       .ct_req_valid (enc_ct_req_valid),

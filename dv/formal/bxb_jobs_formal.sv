@@ -312,6 +312,7 @@ module bxb_jobs_formal
       .enc_job_valid   (enc_job_valid),
       .enc_job_ready   (enc_job_ready),
       .enc_job         (enc_job),
+      .enc_job_aborted (),
       .enc_result_valid(enc_result_valid),
       .enc_result_ready(enc_result_ready),
       .enc_result      (enc_result)

@@ -25,6 +25,7 @@ module bxb_enc
     input  logic             job_valid,
     output logic             job_ready,
     input  job_t             job,
+    input  logic             job_aborted,
     input  logic             abort_valid,
     input  logic [SEQ_W-1:0] abort_seq,
 
@@ -66,6 +67,7 @@ module bxb_enc
       .job_valid    (job_valid),
       .job_ready    (job_ready),
       .job          (job),
+      .job_aborted  (job_aborted),
       .abort_valid  (abort_valid),
       .abort_seq    (abort_seq),
       .ct_req_valid (ct_req_valid),

@@ -21,6 +21,7 @@ module tb_enc;
   logic                    job_valid;
   logic                    job_ready;
   enc_job_t                job;
+  logic                    job_aborted;
   logic                    abort_valid;
   logic        [SEQ_W-1:0] abort_seq;
   logic                    ct_req_valid;
@@ -55,6 +56,7 @@ module tb_enc;
       .job_valid    (job_valid),
       .job_ready    (job_ready),
       .job          (job),
+      .job_aborted  (job_aborted),
       .abort_valid  (abort_valid),
       .abort_seq    (abort_seq),
       .ct_req_valid (ct_req_valid),
@@ -511,8 +513,9 @@ module tb_enc;
     return 0;
   endfunction
 
-  // A table slot is rewritten only when no job in flight reads it
-  task automatic submit(enc_frame frame, int unsigned seq);
+  // A table slot is rewritten only when no job in flight reads it. A job
+  // offered with its abort reads nothing.
+  task automatic submit(enc_frame frame, int unsigned seq, bit aborted = 0);
     while (slot_taken(
         frame
     )) begin
@@ -521,6 +524,7 @@ module tb_enc;
     end
     frame.seq = seq;
     job_valid = 1'b1;
+    job_aborted = aborted;
     job.seq = SEQ_W'(seq);
     job.code = frame.entry();
     job.slot = frame.table_slot();
@@ -529,15 +533,16 @@ module tb_enc;
     job.cw_addr = WORD_BASE + 64'(frame.id * 'h1000);
     table_of[{frame.table_slot(), frame.entry()}] = frame;
     in_flight.push_back(frame);
-    read_order.push_back(frame);
+    if (!aborted) read_order.push_back(frame);
     result_order.push_back(frame);
     results_due++;
     if (frame.writes()) write_order.push_back(frame);
     do @(posedge clk); while (!job_ready);
     jobs_accepted++;
     #1;
-    job_valid = 1'b0;
-    job       = '0;
+    job_valid   = 1'b0;
+    job_aborted = 1'b0;
+    job         = '0;
   endtask
 
   // Interval between the last beats of one group of rate frames, after the
@@ -604,6 +609,31 @@ module tb_enc;
     #1;
   endtask
 
+  // With every write held back the sets fill, and the next job waits at the
+  // port with its abort. It must start aborted without a read, and the job
+  // behind it must read and encode as usual.
+  task automatic abort_offered(ref int unsigned seq);
+    int unsigned first = jobs_accepted;
+    int unsigned base = seq;
+    enc_frame    held = frames[0].copy(1030 + ENC_SETS);
+    held.kind    = KIND_ABORT_ENCODING;
+    stall_writes = 1'b1;
+    fork
+      begin
+        for (int unsigned i = 0; i < ENC_SETS; i++)
+        submit(frames[4*i].copy(1030 + i), (base + i) % 256);
+        submit(held, (base + ENC_SETS) % 256, 1);
+        submit(frames[4].copy(1031 + ENC_SETS), (base + ENC_SETS + 1) % 256);
+      end
+    join_none
+    seq += ENC_SETS + 2;
+    repeat (2000) @(posedge clk);
+    #1;
+    stall_writes = 1'b0;
+    while (result_order.size() > 0 || jobs_accepted - first < ENC_SETS + 2) @(posedge clk);
+    #1;
+  endtask
+
   // Reset while three jobs run, then three more jobs. The jobs in flight are
   // dropped, and the port rules hold in reset and in the cycle after it.
   task automatic reset_in_traffic(ref int unsigned seq);
@@ -663,11 +693,12 @@ module tb_enc;
 
     // Reset falls after time 0, so that the design sees an edge from any
     // initial state
-    cycle     = 0;
-    rst_n     = 1'b1;
-    in_reset  = 1'b1;
-    job_valid = 1'b0;
-    job       = '0;
+    cycle       = 0;
+    rst_n       = 1'b1;
+    in_reset    = 1'b1;
+    job_valid   = 1'b0;
+    job_aborted = 1'b0;
+    job         = '0;
     #2;
     rst_n   = 1'b0;
     started = 1'b1;
@@ -729,6 +760,7 @@ module tb_enc;
     while (result_order.size() > 0) @(posedge clk);
     #1;
     fill_sets(seq);
+    abort_offered(seq);
     reset_in_traffic(seq);
 
     // back to back without back-pressure, one group of frames per code

@@ -43,6 +43,7 @@ module tb_enc_smoke;
   logic                    job_valid;
   logic                    job_ready;
   enc_job_t                job;
+  logic                    job_aborted;
   logic                    abort_valid;
   logic        [SEQ_W-1:0] abort_seq;
   logic                    ct_req_valid;
@@ -77,6 +78,7 @@ module tb_enc_smoke;
       .job_valid    (job_valid),
       .job_ready    (job_ready),
       .job          (job),
+      .job_aborted  (job_aborted),
       .abort_valid  (abort_valid),
       .abort_seq    (abort_seq),
       .ct_req_valid (ct_req_valid),
@@ -103,6 +105,9 @@ module tb_enc_smoke;
       .result_ready (result_ready),
       .result       (result)
   );
+
+  // Aborts reach these jobs only after the take
+  assign job_aborted = 1'b0;
 
   // ==========================================================================
   // Memory, code table and DMA models

@@ -69,6 +69,7 @@ module tb_regs;
   logic                          enc_job_valid;
   logic                          enc_job_ready;
   enc_job_t                      enc_job;
+  logic                          enc_job_aborted;
   logic                          enc_result_valid;
   logic                          enc_result_ready;
   enc_result_t                   enc_result;
@@ -130,6 +131,7 @@ module tb_regs;
       .enc_job_valid   (enc_job_valid),
       .enc_job_ready   (enc_job_ready),
       .enc_job         (enc_job),
+      .enc_job_aborted (enc_job_aborted),
       .enc_result_valid(enc_result_valid),
       .enc_result_ready(enc_result_ready),
       .enc_result      (enc_result),
@@ -601,6 +603,7 @@ module tb_regs;
   // ==========================================================================
   pending_t             enc_engine  [$];
   enc_job_t             enc_seen    [$];
+  logic     [SEQ_W-1:0] enc_aborted [$];
   logic     [SEQ_W-1:0] aborts_seen [$];
   bit                   enc_hold;
   int                   enc_due_min;
@@ -624,6 +627,10 @@ module tb_regs;
         p.crc_ok    = 0;
         p.soft_full = 0;
         p.status    = ($urandom_range(0, 4) == 0) ? ST_BUS_ERR : ST_OK;
+        if (enc_job_aborted) begin
+          p.status = ST_ABORTED;
+          enc_aborted.push_back(enc_job.seq);
+        end
         enc_engine.push_back(p);
         enc_seen.push_back(enc_job);
       end
@@ -937,6 +944,11 @@ module tb_regs;
 
   function automatic bit enc_got(input int seq);
     foreach (enc_seen[i]) if (int'(enc_seen[i].seq) == seq) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit enc_got_aborted(input int seq);
+    foreach (enc_aborted[i]) if (int'(enc_aborted[i]) == seq) return 1;
     return 0;
   endfunction
 
@@ -1411,6 +1423,7 @@ module tb_regs;
       drain_and_check(1, "abort while offered to the encoder");
       record_seq(0, seq);
       check(enc_got(seq), "offered encode job not handed over after its abort");
+      check(enc_got_aborted(seq), "offered encode job handed over without its abort");
       check(abort_sent(seq), "no abort sent to the encoder");
 
       // In the encoder, which holds the job long enough for the abort to meet it
@@ -1426,6 +1439,7 @@ module tb_regs;
       drain_and_check(1, "abort in the encoder");
       record_seq(0, seq);
       check(abort_sent(seq), "no abort sent to the encoder");
+      check(!enc_got_aborted(seq), "encode job aborted after its take was handed over aborted");
 
       // After its record, ignored
       rewind();

@@ -1259,7 +1259,9 @@ result reports ``ST_BUS_ERR`` with ``soft_written`` 0.
 ``bxb_regs`` sends an abort once, as ``abort_valid`` with the sequence
 number, for a job that it has dispatched or a decode job that it offers to
 ``bxb_load``. ``bxb_load``, ``bxb_dec`` and ``bxb_enc`` all see it, and each
-acts only on a job that it holds or, in ``bxb_load``, is offered. A job
+acts only on a job that it holds or, in ``bxb_load``, is offered. An encode
+job aborted while it is offered to ``bxb_enc`` is handed over with
+``enc_job_aborted`` high and reads nothing (section 8.9). A job
 aborted while it waits in the queue, and not yet offered, is dropped there
 and completes with ``ST_ABORTED`` without reaching an engine. The write is
 registered as ``abort_req_valid`` and again as ``abort_q``, so the job table
@@ -1775,7 +1777,14 @@ is in one of the places below.
 An abort (``abort_valid`` with the job's sequence number) marks a job that is
 reading or encoding. The information read still runs to its end, pass 1 and
 the solve skip the job if the mark is set when pass 1 would start, and the
-output stage writes nothing for a marked job and reports ``ST_ABORTED``. An
+output stage writes nothing for a marked job and reports ``ST_ABORTED``.
+
+A job aborted while it waits at the port arrives with ``job_aborted`` high.
+It is marked at the take and issues no information read. Its set passes the
+read stage once every beat of the jobs before it has arrived, so that no beat
+can be counted against it, and it then follows the marked jobs above. The
+abort cannot come through ``abort_valid`` instead, because the read command
+of a job can leave in the cycle after its take. An
 abort that arrives in or after the cycle in which the output stage takes the
 job is ignored. A read error on any information beat is handled in the same
 way and reports ``ST_BUS_ERR``, and the abort takes precedence. A write
@@ -1813,6 +1822,10 @@ that valid, once high, stays high with its payload unchanged until ready.
      - in
      - enc_job_t
      - with ``job_valid``
+   * - ``job_aborted``
+     - in
+     - logic
+     - with ``job_valid``, high for a job aborted while it was offered
    * - ``abort_valid``, ``abort_seq``
      - in
      - logic, 8 bits

@@ -607,6 +607,11 @@ constants of the model) and the DMA clients. The frames are listed below.
      - Every codeword write held back: exactly ``ENC_SETS`` = 3 jobs are
        taken and the fourth waits until a set is freed
    * - Three codes
+     - Every codeword write held back while three jobs fill the sets, then a
+       job offered with ``job_aborted`` and a normal job behind it. The
+       aborted job must complete ``ABORTED`` with no read command and no
+       write, and the job behind it must read and encode as usual
+   * - Three codes
      - Reset while three jobs run (at least one must be in flight), then
        three jobs after it; the jobs in flight are dropped
    * - Reference code, and ``gf16_z16_n64`` (Z = 16, mb = 2)

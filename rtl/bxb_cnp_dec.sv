@@ -91,21 +91,23 @@ module bxb_cnp_dec
   // ==========================================================================
   // Check sequencing
   // ==========================================================================
-  logic   [     IDX_W:0] ptr;
-  logic                  u_ready;
-  logic   [  WINDOW-1:0] cand;
-  logic   [WINDOW_W-1:0] window;
-  logic                  best_valid;
-  total_t                best_total;
-  sym_t                  best_sym;
-  logic                  rd_valid;
-  sym_t                  rd_sym;
-  ldr_t                  rd_ldr;
-  ldr_t                  gamma_u;
-  logic                  read;
-  logic                  handoff;
-  logic                  start;
-  logic                  skip;
+  logic   [       IDX_W:0] ptr;
+  logic                    u_ready;
+  logic   [    WINDOW-1:0] cand;
+  logic   [  WINDOW_W-1:0] window;
+  logic                    best_valid;
+  total_t                  best_total;
+  sym_t                    best_sym;
+  logic                    rd_valid;
+  sym_t                    rd_sym;
+  ldr_t                    rd_ldr;
+  ldr_t                    gamma_u;
+  logic                    read;
+  logic                    handoff;
+  logic                    start;
+  logic                    skip;
+  logic   [  WINDOW_W-1:0] u_window;
+  logic   [CNP_ADDR_W-1:0] u_last;
 
   // The U candidates are registered once U is complete, so reads of V start
   // a cycle later
@@ -150,12 +152,19 @@ module bxb_cnp_dec
     end
   end
 
+  // Last entry of U. A complete block holds 1 to 32 entries inside one
+  // window, so only the low bits of the count are ORed in. The window is
+  // clamped to the ring for the cycles in which no block is complete and the
+  // value is unused.
+  assign u_window = (32'(u_base >> LOW_W) < WINDOWS) ? WINDOW_W'(u_base >> LOW_W) : '0;
+  assign u_last   = CNP_ADDR_W'({u_window, u_base[LOW_W-1:0] | LOW_W'(u_count - 1'b1)});
+
   always_ff @(posedge clk) begin
     if (read) begin
       rd_sym <= v_entry.sym;
       rd_ldr <= v_entry.ldr;
     end
-    gamma_u <= gamma(u_count, u_ldr[u_base|CNP_ADDR_W'(u_count-1'b1)], field, offset, minmax);
+    gamma_u <= gamma(u_count, u_ldr[u_last], field, offset, minmax);
   end
 
   // ==========================================================================
@@ -347,13 +356,18 @@ module bxb_cnp_dec
   end
 
   // ==========================================================================
+  // Parameter checks
+  // ==========================================================================
+  if (U_DEPTH % WINDOW != 0 || U_DEPTH > (1 << CNP_ADDR_W)) begin : g_bad_depth
+    $error(
+        "bxb_cnp_dec: U depth %0d not a multiple of %0d up to %0d", U_DEPTH, WINDOW, 1 << CNP_ADDR_W
+    );
+  end
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  if (U_DEPTH % WINDOW != 0) begin : g_bad_depth
-    $error("bxb_cnp_dec: U depth %0d not a multiple of %0d", U_DEPTH, WINDOW);
-  end
-
   /* verilator lint_off SYNCASYNCNET */
   a_v_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) handoff |-> best_valid)
@@ -368,6 +382,17 @@ module bxb_cnp_dec
       busy && u_done && !u_ready |-> (32'(u_base) + 32'(u_count) <= U_DEPTH) && (u_count != '0)
                                   && (32'(u_base) % WINDOW + 32'(u_count) <= WINDOW))
   else $error("bxb_cnp_dec: U block past the ring, across a window or empty");
+
+  a_last_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   read |-> (32'(u_last) == 32'(u_base) + 32'(u_count) - 1))
+  else $error("bxb_cnp_dec: last U entry outside its block");
+
+  // Windows past the ring take the default of w_ldr and w_sym
+  a_window_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (rd_valid || handoff) |-> (32'(window) < WINDOWS))
+  else $error("bxb_cnp_dec: U window past the ring");
 
   // Gamma of U by the formula of each mode, with the select on the result
   function automatic ldr_t mode_gamma(input count_t count, input ldr_t last_ldr, input field_e gf,
@@ -389,7 +414,7 @@ module bxb_cnp_dec
 
   a_gamma_u_mode :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> gamma_u == mode_gamma(
-      u_count, u_ldr[u_base|CNP_ADDR_W'(u_count-1'b1)], field, offset, minmax
+      u_count, u_ldr[u_last], field, offset, minmax
   ))
   else $error("bxb_cnp_dec: gamma of U differs from the gamma of the check's mode");
 

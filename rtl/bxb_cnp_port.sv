@@ -74,7 +74,9 @@ module bxb_cnp_port
   assign v_base      = addr_t'(slot_base[cur_slot] & base_t'(V_DEPTH - 1));
   assign v_entry.ldr = v_ldr[v_base|addr_t'(v_index)];
   assign v_entry.sym = v_sym[v_base|addr_t'(v_index)];
-  assign v_last_ldr  = v_ldr[v_base|(addr_t'(v_count[cur_slot])-1'b1)];
+  // A complete message holds 1 to NM_MAX entries, so only the low bits of the
+  // count are ORed in, and the index stays below V_DEPTH with no count
+  assign v_last_ldr  = v_ldr[v_base|addr_t'(IDX_W'(v_count[cur_slot]-1'b1))];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,17 +158,22 @@ module bxb_cnp_port
   localparam int unsigned BLOCK_SHIFT_W = $clog2(BEAT_ENTRIES / BLOCK_MIN);
   localparam int unsigned LOW_W = $clog2(BLOCK_MIN);
   localparam int unsigned LINE_ROW_W = $clog2(V_DEPTH / BEAT_ENTRIES);
+  localparam logic [SLOT_W-1:0] SLOT_TOP = SLOT_W'(1) << (SLOT_W - 1);
 
+  logic   [       SLOT_W-1:0] out_index;
   addr_t                      base;
   logic   [   LINE_ROW_W-1:0] row;
   logic   [BLOCK_SHIFT_W-1:0] shift;
-  entry_t                     line  [BEAT_ENTRIES];
+  entry_t                     line      [BEAT_ENTRIES];
 
-  assign base         = addr_t'(slot_base[out_slot] & base_t'(V_DEPTH - 1));
+  // The output slot counter wraps at SLOTS - 1. Past it only the top bit is
+  // cleared, so the clamp sits on the last select level of the multiplexers.
+  assign out_index    = (32'(out_slot) < SLOTS) ? out_slot : (out_slot & ~SLOT_TOP);
+  assign base         = addr_t'(slot_base[out_index] & base_t'(V_DEPTH - 1));
   assign row          = LINE_ROW_W'(base >> ROW_LOW_W) | LINE_ROW_W'(out_beat);
   assign shift        = BLOCK_SHIFT_W'(base >> $clog2(BLOCK_MIN));
-  assign out_count    = v_count[out_slot];
-  assign out_decision = dec_sym[out_slot];
+  assign out_count    = v_count[out_index];
+  assign out_decision = dec_sym[out_index];
 
   for (genvar e = 0; e < BEAT_ENTRIES; e++) begin : g_line
     assign line[e].ldr = v_ldr[addr_t'({row, ROW_LOW_W'(e)})];
@@ -183,6 +190,19 @@ module bxb_cnp_port
     assign group = BLOCK_SHIFT_W'(GROUP) + shift;
     assign keep = (32'(out_beat) * BEAT_ENTRIES + e) < 32'(out_count);
     assign out_entries[e] = keep ? line[{group, LOW_W'(LOW)}] : '0;
+  end
+
+  // ==========================================================================
+  // Parameter checks
+  // ==========================================================================
+  // The V reads rely on a block inside V_DEPTH and V_DEPTH inside the U size
+  if (V_DEPTH > U_DEPTH || (1 << IDX_W) > V_DEPTH) begin : g_bad_depth
+    $error(
+        "bxb_cnp_port: V depth %0d must lie between %0d and the U depth %0d",
+        V_DEPTH,
+        1 << IDX_W,
+        U_DEPTH
+    );
   end
 
   // ==========================================================================

@@ -538,9 +538,8 @@ module bxb_ecn
   assign fin_count = base + COUNT_W'(emit);
 
   // ==========================================================================
-  // Assertions
+  // Parameter checks
   // ==========================================================================
-`ifndef SYNTHESIS
   // A staircase of n cells has at most d+1 corners, with d(d+1)/2 <= n
   function automatic int unsigned corners_max(input int unsigned cells);
     int unsigned depth;
@@ -557,6 +556,10 @@ module bxb_ecn
     );
   end
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
   logic [5:0] extracted;
   int         occupancy;
   int         occupancy_next;

@@ -151,13 +151,16 @@ module bxb_intrinsic
   assign idle = !symbol_valid && (&lane_idle);
 
   // ==========================================================================
-  // Assertions
+  // Parameter checks
   // ==========================================================================
-`ifndef SYNTHESIS
   if ((LANES & (LANES - 1)) != 0) begin : g_bad_lanes
     $error("bxb_intrinsic: lanes must be a power of two");
   end
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
   function automatic logic [BITS_MAX-1:0] rank_mask();
     logic [BITS_MAX-1:0] seen;
     seen = '0;

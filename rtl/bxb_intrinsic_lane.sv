@@ -449,13 +449,16 @@ module bxb_intrinsic_lane
   assign idle = (fifo_count == '0) && !prep_valid && !busy && !load_valid;
 
   // ==========================================================================
-  // Assertions
+  // Parameter checks
   // ==========================================================================
-`ifndef SYNTHESIS
   if (FRONTIER < 2 || CFG.nm_max > 2 * BEAT_ENTRIES) begin : g_bad_size
     $error("bxb_intrinsic_lane: nm_max must lie in 4..32");
   end
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
   // Sampling the reset in disable iff is not a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   a_frontier_sorted :

@@ -265,16 +265,20 @@ module bxb_load
   end
 
   // ==========================================================================
+  // Parameter checks
+  // ==========================================================================
+  if (RESULT_PORTS != 2) begin : g_bad_ports
+    $fatal(1, "bxb_load: the decoder and the load stage need one result port each");
+  end
+
+  if (JOBS != (1 << IDX_W)) begin : g_bad_jobs
+    $fatal(1, "bxb_load: jobs in flight must be a power of two");
+  end
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  initial begin
-    assert (RESULT_PORTS == 2)
-    else $fatal(1, "bxb_load: the decoder and the load stage need one result port each");
-    assert (JOBS == (1 << IDX_W))
-    else $fatal(1, "bxb_load: jobs in flight must be a power of two");
-  end
-
   // Sampling the reset in disable iff is not a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   a_done_seq :

@@ -36,15 +36,16 @@ module bxb_perm_shift #(
   end
 
   // ==========================================================================
+  // Parameter checks
+  // ==========================================================================
+  if ((LANES & (LANES - 1)) != 0) begin : g_bad_lanes
+    $error("bxb_perm_shift: lane count must be a power of two");
+  end
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  initial begin
-    a_lanes_power_of_two :
-    assert ((LANES & (LANES - 1)) == 0)
-    else $error("bxb_perm_shift: lane count must be a power of two");
-  end
-
   function automatic int unsigned source_lane(input int unsigned lane,
                                               input logic [LANE_W-1:0] rotation);
     if (TO_BANKS) begin

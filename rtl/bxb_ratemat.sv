@@ -658,14 +658,16 @@ module bxb_ratemat #(
   assign done_aborted  = done_out.aborted;
 
   // ==========================================================================
+  // Parameter checks
+  // ==========================================================================
+  if (CFG.n_max > 2 ** SYMIDX_W - 1) begin : g_bad_symidx
+    $fatal(1, "bxb_ratemat: symbol index too narrow for the configuration");
+  end
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  initial begin
-    assert (CFG.n_max <= 2 ** SYMIDX_W - 1)
-    else $fatal(1, "bxb_ratemat: symbol index too narrow for the configuration");
-  end
-
   // Sampling the reset in disable iff is not a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   a_streams_complete :

@@ -26,14 +26,16 @@ module bxb_rst_sync #(
   assign rst_sync_n = chain[STAGES-1];
 
   // ==========================================================================
+  // Parameter checks
+  // ==========================================================================
+  if (STAGES < 2) begin : g_bad_stages
+    $fatal(1, "bxb_rst_sync: STAGES must be at least 2");
+  end
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  initial begin
-    assert (STAGES >= 2)
-    else $fatal(1, "bxb_rst_sync: STAGES must be at least 2");
-  end
-
   // Sampling the reset at the clock is not a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   property p_assert_follows;

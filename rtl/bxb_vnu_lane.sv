@@ -545,9 +545,8 @@ module bxb_vnu_lane
   assign out_msg   = pad_beat[PAD];
 
   // ==========================================================================
-  // Assertions
+  // Parameter checks
   // ==========================================================================
-`ifndef SYNTHESIS
   if (LATENCY < PIPE_LATENCY) begin : g_bad_latency
     $error("bxb_vnu_lane: LATENCY %0d, pipeline needs %0d", LATENCY, PIPE_LATENCY);
   end
@@ -556,6 +555,10 @@ module bxb_vnu_lane
     $error("bxb_vnu_lane: nm_max must lie in 4..32");
   end
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
   // Sampling the reset in disable iff is not a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   a_beats_contiguous :

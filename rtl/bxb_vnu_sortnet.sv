@@ -185,9 +185,8 @@ module bxb_vnu_sortnet #(
   assign out_side  = g_level[LEVELS-1].side_q;
 
   // ==========================================================================
-  // Assertions
+  // Parameter checks
   // ==========================================================================
-`ifndef SYNTHESIS
   if ((N & (N - 1)) != 0 || N < 2 || (HALVES && N < 4) ||
       !(KIND inside {KIND_SORT, KIND_SPLIT, KIND_SELECT})) begin : g_bad_size
     $error("bxb_vnu_sortnet: N must be a power of two and KIND 0 to 2");
@@ -197,6 +196,10 @@ module bxb_vnu_sortnet #(
     $error("bxb_vnu_sortnet: LEVELS_PER_STAGE must be at least 1");
   end
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
   // Sampling the reset in disable iff is not a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   for (genvar x = 1; x < OUT_N; x++) begin : g_sorted

@@ -65,13 +65,16 @@ module bxb_vnu_tags
   assign out_tag     = g_tag[LATENCY-1].tag_q;
 
   // ==========================================================================
-  // Assertions
+  // Parameter checks
   // ==========================================================================
-`ifndef SYNTHESIS
   if (LATENCY < 2) begin : g_bad_latency
     $error("bxb_vnu_tags: LATENCY %0d, the valid line needs 2 or more", LATENCY);
   end
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
   // Cycles since reset, so that $past never reaches into the reset
   localparam int unsigned SINCE_W = $clog2(LATENCY + 1);
 

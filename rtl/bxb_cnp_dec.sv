@@ -225,9 +225,18 @@ module bxb_cnp_dec
   assign block_first = BLOCK_W'(u_base[LOW_W-1:0]);
   assign block_end   = block_first + BLOCK_W'(u_count);
 
+  // The window is reset and loaded from the clamped window, so it never
+  // selects past the ring
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window <= '0;
+    end else if (busy && u_done && !u_ready) begin
+      window <= u_window;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (busy && u_done && !u_ready) begin
-      window <= WINDOW_W'(u_base >> LOW_W);
       for (int e = 0; e < WINDOW; e++) begin
         cand[e] <= (block_first <= BLOCK_W'(e)) && (BLOCK_W'(e) < block_end);
       end
@@ -390,8 +399,7 @@ module bxb_cnp_dec
 
   // Windows past the ring take the default of w_ldr and w_sym
   a_window_in_ring :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (rd_valid || handoff) |-> (32'(window) < WINDOWS))
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(window) < WINDOWS)
   else $error("bxb_cnp_dec: U window past the ring");
 
   // Gamma of U by the formula of each mode, with the select on the result

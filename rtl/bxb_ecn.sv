@@ -541,6 +541,7 @@ module bxb_ecn
   // Parameter checks
   // ==========================================================================
   // A staircase of n cells has at most d+1 corners, with d(d+1)/2 <= n
+  /* verilator coverage_off */
   function automatic int unsigned corners_max(input int unsigned cells);
     int unsigned depth;
     depth = 0;
@@ -549,6 +550,7 @@ module bxb_ecn
     end
     return depth + 1;
   endfunction
+  /* verilator coverage_on */
 
   if (corners_max(EXTRACT_MAX) > BUBBLES) begin : g_bubbles_short
     $error(

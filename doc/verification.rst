@@ -1584,17 +1584,26 @@ that the RTL shared, so both were read as survived until the second run.
 M41 was then moved to ``removed.tsv`` by ``draw.py refresh``, because it
 does not build, and its replacement M48 (``bxb_cnp_lane.sv``, the entry of
 step writer 0) failed to build in the same way. The next replacement drawn,
-``bxb_cnp_dec.sv`` ``w_sym[e] = '0`` made ``'1``, survived all three
+M49 (``bxb_cnp_dec.sv``, ``w_sym[e] = '0`` made ``'1``), survived all three
 seeds of the ``cnp`` test. That default is overwritten for every window of
-the 160-entry U ring, and only the unused window values 5 to 7 read it. The
-equivalence proof (``eqy``, with the U base held inside the ring by a
-wrapper) failed on those values, because the window register is free in its
-partitions, and both waivers are taken. The row was therefore not added to
-the table, and it is listed among the known issues until a proof under the
-ring bound closes it.
+the U ring, and only window values past the ring (5 to 7 for 160 entries)
+read it. An equivalence proof with the U base held inside the ring by a
+wrapper failed on those values, because the window register is free in its
+partitions.
 
-The table now holds 38 rows: 34 killed, 2 proved equivalent (M19 and M28)
-and 2 waived (M05 and M06).
+The window register is now reset and loaded from a window clamped to the
+ring, so it lies inside the ring in every cycle, which the assertion
+``a_window_in_ring`` checks in the ``cnp`` test. ``make mutant-proof-M49``
+proves the row equivalent under that bound. In both designs it passes the
+register output through ``M49_bound.sv``, which replaces a window past the
+ring, and compares from the register output on. The proof closed with all
+174 partitions proved. With the bound loosened by one window the same setup
+fails on the window multiplexer. A first form of the bound that held only
+in the cycles that use the window left the compare cones too large, and its
+proof was stopped after 20 min without an answer.
+
+The table now holds 39 rows: 34 killed, 3 proved equivalent (M19, M28 and
+M49) and 2 waived (M05 and M06).
 
 ``make mutants`` covers all 13 units, because each unit's own tests pass in
 the simulator. It took 3 min 54 s of wall time at ``-j3`` on a shared

@@ -165,7 +165,7 @@ beside each.
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +517.2 ps with the min-max mode (+512.0 ps before it) | `make synth-ecn` |
 | Flops behind a clock gate, whole block | | 1,059,244 of 1,207,228 (87.7%) | `make synth` |
 | One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 59,078 | `make synth-part-bxb_cnp_lane` |
-| Mutants, 38 rows | every row killed or proved equivalent, at most two waived | 34 killed, 2 proved equivalent, 2 waived; M42 to M47 over the min-max lines on a03f6c5; M41 and M48 removed because they do not build, and their next replacement not added (known issues) | `make mutants`, `make mutant-M42` to `make mutant-M47` |
+| Mutants, 39 rows | every row killed or proved equivalent, at most two waived | 34 killed, 3 proved equivalent, 2 waived; M42 to M47 over the min-max lines on a03f6c5; M41 and M48 removed because they do not build, and their replacement M49 proved equivalent under the bound of the U window | `make mutants`, `make mutant-M42` to `make mutant-M47`, `make mutant-proof-M49` |
 | Ring proofs (fetch and completion rings, and the job table between them) | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
 | Elementary step at GF(16), nm = 4, EMS and min-max checks in any order: sorted, distinct, within nm+4 cycles, each entry the value of one pair | proved | proved, unbounded (induction), with the step's clock gates | `make formal-ecn-prove` |
 | RTL line and branch coverage, with every cover point of the test plan | 90% of lines and of branches in every RTL file, every point hit | 99.0% of lines (3,711 of 3,749) and 98.9% of branches (1,163 of 1,176) on commit b347b37; every file at 90% or more (lowest: `bxb_ratemat.sv` 91.0% of lines, `bxb_codetab_enc.sv` 91.7% of branches), `bxb_cnp_ctl.sv`, `bxb_vnu_tags.sv`, `bxb_regs.sv` and `bxb_regs_jobs.sv` at 100%; all 22 cover points hit; 408 lines and branches excluded with their reasons, most of them assertion code under `ifndef SYNTHESIS`, which grew with the checks of this release | `make coverage` in `.ci/run` |
@@ -800,27 +800,23 @@ reports them apart from new failures.
   answer after 600 s when the attempt was stopped for time. The other
   modules of bxb_codetab and those of bxb_sched were not run. Every routed
   netlist of the layout runs but that of cnp_lane is proved.
-- Several RTL reads can pass the end of an array in cycles whose value is
-  not used (`bxb_cnp_dec.sv` `u_ldr`, the 12-slot arrays behind
-  `out_count` and `out_decision` of `bxb_cnp_port.sv`, the 160-entry array
-  read at index 255 when `v_count` is 0 in `bxb_cnp_port.sv`, the `row_table` reads
-  of `bxb_sched_write.sv` and `bxb_sched_issue.sv`, the `rd_edge` reads of
-  `bxb_msgmem.sv`). Synthesis warns on them, and the equivalence proofs take
-  the RTL's value there as open, so they hold only while the tests and
-  assertions keep those indices in range. The proofs also start from two
-  cycles of reset and compare cells coarsely.
+- Some RTL reads can pass the end of an array in cycles whose value is not
+  used (the `row_table` reads of `bxb_sched_write.sv` and
+  `bxb_sched_issue.sv`, the `rd_edge` reads of `bxb_msgmem.sv`). Synthesis
+  warns on them, and the equivalence proofs take the RTL's value there as
+  open, so they hold only while the tests and assertions keep those indices
+  in range. The proofs also start from two cycles of reset and compare cells
+  coarsely. The reads of this kind in `bxb_cnp_dec.sv` and
+  `bxb_cnp_port.sv` now stay inside their arrays in every cycle.
 - CI on eight cores took 36 min 30 s with the min-max tests (commit
   8b87beb), above its 30-minute aim, and its two-CPU time was not measured
   again. The new top-level tests `minmax` and `mode_switch`, the CNP seeds,
   which take up to 1.4 times their former time, and `dec_rate_mm` account
   for the growth, with a Verilator build of another checkout beside the run.
-- One drawn mutant row is not in the table. Replacing M41 and M48, which
-  do not build, `draw.py refresh` drew `bxb_cnp_dec.sv` `w_sym[e] = '0`
-  made `'1`. It survived the `cnp` test on all three seeds, because the
-  default is read only for window values 5 to 7, which a U base inside the
-  160-entry ring never gives. The equivalence proof failed on those
-  values, and both waivers are taken, so the row needs a proof under the
-  ring bound, or the table's owner's decision.
+- M49 is proved equivalent only under the bound that the window register of
+  `bxb_cnp_dec` lies inside the U ring. The register is reset and loaded
+  clamped, and the assertion `a_window_in_ring` checks the bound in
+  simulation, but no formal proof covers it.
 - The gate-level test of the whole block runs at 4 lanes on three frames of
   one seed, with zero delay and without message-trace comparison. The
   16-lane netlist (about 8.7 million cells) was not simulated, because
@@ -830,10 +826,13 @@ reports them apart from new failures.
   excluded from coverage with that reason, which drops their other arm as
   well. `bxb_codetab_enc.sv` (33 of 36 branches) and `bxb_sched_out.sv` (24
   of 26) are one branch above the 90% limit.
-- `make elab` passes a `$error` inside a generate block, so `make
-  elab-layout` runs slang on the layout wrappers as well. A slang run on the
-  top-level testbench list stops on `dv/formal/bxb_regs_bind.sv`, which only
-  the simulator reads.
+- Synthesis defines `SYNTHESIS`, so `make elab` passes a parameter check
+  that stands inside `ifndef SYNTHESIS`, and it only warns on an initial
+  assertion. The checks of `bxb_cnp_ring.sv`, `bxb_sched_write.sv`,
+  `bxb_dma.sv`, `bxb_dma_rd.sv` and `bxb_msgmem.sv` still stand there, so
+  `make elab-layout` runs slang on the layout wrappers as well. A slang run
+  on the top-level testbench list stops on `dv/formal/bxb_regs_bind.sv`,
+  which only the simulator reads.
 - A CNP lane holds 59,078 flops, above 40,000. The input rings (160 entries
   each, set by the credit loop) and the state of the 18 elementary steps are
   most of it (microarchitecture, section 2.3.8).

@@ -461,6 +461,9 @@ module bxb_enc
   // Set bookkeeping
   // ==========================================================================
   logic [SETS-1:0] abort_hit;
+  logic            intake_aborted;
+
+  assign intake_aborted = job_aborted || (abort_valid && (abort_seq == job.seq));
 
   always_comb begin
     for (int unsigned set = 0; set < SETS; set++) begin
@@ -507,13 +510,13 @@ module bxb_enc
 
       // Job intake
       if (job_valid && job_ready) begin
-        busy[in_range(alloc_ptr)] <= 1'b1;
-        aborted[in_range(alloc_ptr)] <= job_aborted || (abort_valid && (abort_seq == job.seq));
-        no_read[in_range(alloc_ptr)] <= job_aborted;
-        set_job[in_range(alloc_ptr)] <= job;
+        busy[in_range(alloc_ptr)]           <= 1'b1;
+        aborted[in_range(alloc_ptr)]        <= intake_aborted;
+        no_read[in_range(alloc_ptr)]        <= job_aborted;
+        set_job[in_range(alloc_ptr)]        <= job;
         set_info_beats[in_range(alloc_ptr)] <= job_info_beats;
-        set_beats[in_range(alloc_ptr)] <= job_beats;
-        alloc_ptr <= next_set(alloc_ptr);
+        set_beats[in_range(alloc_ptr)]      <= job_beats;
+        alloc_ptr                           <= next_set(alloc_ptr);
       end
 
       // Information read

@@ -897,9 +897,9 @@ reports them apart from new failures.
   rule that `ABORTED` wins over `DATA_BUS_ERR` is not checked, and an abort
   in the cycle in which its job changes place cannot be aimed from the
   ports (interface specification, section 9.5, gives that window).
-- An encode job aborted while it is offered to the encoder gets its abort
-  only after the take, as a decode job did before DR-41, so it may start its
-  information read. This was found by reading and was not run.
+- An encode job aborted while it is offered to the encoder is handed over
+  aborted and reads nothing (DR-E). The encoder and register unit tests
+  check it, but no top-level test aborts an encode job in that place yet.
 - The CNP unit test fails a rate case whose credit loop exceeds its budget.
   GF(64) at nm 17 and dc 8 keeps 3 cycles in the simulator's seeds, but
   seed 2 in Verilator measured a latency of 85, a loop of 106 against 105

@@ -538,10 +538,10 @@ module bxb_ecn
   assign fin_count = base + COUNT_W'(emit);
 
   // ==========================================================================
-  // Assertions
+  // Parameter checks
   // ==========================================================================
-`ifndef SYNTHESIS
   // A staircase of n cells has at most d+1 corners, with d(d+1)/2 <= n
+  /* verilator coverage_off */
   function automatic int unsigned corners_max(input int unsigned cells);
     int unsigned depth;
     depth = 0;
@@ -550,6 +550,7 @@ module bxb_ecn
     end
     return depth + 1;
   endfunction
+  /* verilator coverage_on */
 
   if (corners_max(EXTRACT_MAX) > BUBBLES) begin : g_bubbles_short
     $error(
@@ -557,6 +558,10 @@ module bxb_ecn
     );
   end
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
   logic [5:0] extracted;
   int         occupancy;
   int         occupancy_next;

@@ -82,7 +82,7 @@ module bxb_dma #(
     output logic              m_axi_rready
 );
 
-  localparam logic [2:0] AXI_SIZE = 3'($clog2(STRB_W));
+  localparam logic [2:0] AXI_SIZE = 3'($clog2(bxb_pkg::DMA_BEAT_BYTES));
   localparam logic [1:0] AXI_INCR = 2'b01;
   localparam logic [3:0] AXI_CACHE = 4'b0011;
   localparam logic [2:0] AXI_PROT = 3'b000;
@@ -232,9 +232,8 @@ module bxb_dma #(
   assign m_axi_awprot  = AXI_PROT;
 
   // ==========================================================================
-  // Assertions
+  // Elaboration checks
   // ==========================================================================
-`ifndef SYNTHESIS
   initial begin
     assert (RD_CLIENTS >= 1 && RD_CLIENTS <= 2 ** ID_W && WR_CLIENTS >= 1 &&
             WR_CLIENTS <= 2 ** ID_W)
@@ -247,28 +246,17 @@ module bxb_dma #(
     else $fatal(1, "bxb_dma: configuration without jobs");
   end
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  // The AR and AW channels are held stable by bxb_dma_issue, which checks them
+`ifndef SYNTHESIS
   // Reset is sampled here to check the outputs it must keep quiet
   /* verilator lint_off SYNCASYNCNET */
   a_quiet_after_reset :
   assert property (@(posedge clk) !live |->
       !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready)
   else $error("bxb_dma: AXI request or ready in reset or in the cycle after it");
-
-  a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
-      $stable(
-      {m_axi_arid, m_axi_araddr, m_axi_arlen}
-  ))
-  else $error("bxb_dma: AR changed while stalled");
-
-  a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
-      $stable(
-      {m_axi_awid, m_axi_awaddr, m_axi_awlen}
-  ))
-  else $error("bxb_dma: AW changed while stalled");
 
   a_w_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

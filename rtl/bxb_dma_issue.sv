@@ -7,7 +7,7 @@ module bxb_dma_issue #(
     parameter  type         CMD_T    = bxb_pkg::dma_cmd_t,
     localparam int unsigned ID_W     = bxb_pkg::AXI_ID_W,
     localparam int unsigned ADDR_W   = bxb_pkg::AXI_ADDR_W,
-    localparam int unsigned BEAT_W   = 4,
+    localparam int unsigned BEAT_W   = bxb_pkg::DMA_LEN_W,
     localparam int unsigned CLIENT_W = (CLIENTS > 1) ? $clog2(CLIENTS) : 1
 ) (
     input  logic                clk,

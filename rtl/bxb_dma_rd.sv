@@ -43,8 +43,8 @@ module bxb_dma_rd #(
     output logic                m_axi_rready
 );
 
-  localparam int unsigned BURST_BEATS = 16;
-  localparam int unsigned BEAT_W = $clog2(BURST_BEATS);
+  localparam int unsigned BURST_BEATS = bxb_pkg::DMA_BURST_BEATS;
+  localparam int unsigned BEAT_W = bxb_pkg::DMA_LEN_W;
   localparam int unsigned FILL_W = BEAT_W + 1;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned CLIENT_W = (CLIENTS > 1) ? $clog2(CLIENTS) : 1;
@@ -350,14 +350,17 @@ module bxb_dma_rd #(
   end
 
   // ==========================================================================
-  // Assertions
+  // Elaboration checks
   // ==========================================================================
-`ifndef SYNTHESIS
   initial begin
     assert (CLIENT_BURSTS >= 2 && 2 ** $clog2(CLIENT_BURSTS) == CLIENT_BURSTS)
     else $fatal(1, "bxb_dma_rd: bursts per client must be a power of two, at least 2");
   end
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
   int unsigned issued_total;
 
   always_comb begin

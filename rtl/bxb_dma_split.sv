@@ -17,16 +17,17 @@ module bxb_dma_split #(
     output logic                           burst_valid,
     input  logic                           burst_take,
     output logic [bxb_pkg::AXI_ADDR_W-1:0] burst_addr,
-    output logic [                    3:0] burst_len,
+    output logic [ bxb_pkg::DMA_LEN_W-1:0] burst_len,
     output logic                           burst_last
 );
 
   localparam int unsigned AXI_ADDR_W = bxb_pkg::AXI_ADDR_W;
   localparam int unsigned DMA_BEATS_W = bxb_pkg::DMA_BEATS_W;
-  localparam int unsigned BURST_BEATS = 16;
-  localparam int unsigned BEAT_BYTES = bxb_pkg::AXI_DATA_W / 8;
-  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned BURST_BEATS = bxb_pkg::DMA_BURST_BEATS;
+  localparam int unsigned BEAT_BYTES = bxb_pkg::DMA_BEAT_BYTES;
+  localparam int unsigned PAGE_BYTES = bxb_pkg::DMA_PAGE_BYTES;
   localparam int unsigned BEAT_LSB = $clog2(BEAT_BYTES);
+  localparam int unsigned BURST_LSB = BEAT_LSB + bxb_pkg::DMA_LEN_W;
   localparam int unsigned PAGE_MSB = $clog2(PAGE_BYTES) - 1;
   localparam int unsigned RUN_W = $clog2(BURST_BEATS) + 1;
 
@@ -48,8 +49,8 @@ module bxb_dma_split #(
   // taken from the beat index within that last stretch.
   always_comb begin
     page_room = RUN_W'(BURST_BEATS);
-    if (addr[PAGE_MSB:BEAT_LSB+4] == '1) begin
-      page_room = RUN_W'(BURST_BEATS) - RUN_W'(addr[BEAT_LSB+3:BEAT_LSB]);
+    if (addr[PAGE_MSB:BURST_LSB] == '1) begin
+      page_room = RUN_W'(BURST_BEATS) - RUN_W'(addr[BURST_LSB-1:BEAT_LSB]);
     end
     run = page_room;
     if (beats_left < DMA_BEATS_W'(page_room)) begin

@@ -50,7 +50,7 @@ module bxb_dma_wr #(
     output logic                m_axi_bready
 );
 
-  localparam int unsigned BEAT_W = 4;
+  localparam int unsigned BEAT_W = bxb_pkg::DMA_LEN_W;
   localparam int unsigned CLIENT_W = (CLIENTS > 1) ? $clog2(CLIENTS) : 1;
   localparam int unsigned TRACK_COUNT_W = $clog2(CLIENT_BURSTS + 1);
   localparam int unsigned ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);

@@ -310,6 +310,14 @@ package bxb_pkg;
   // DMA client interface (16-byte aligned, whole beats)
   // ==========================================================================
 
+  // Burst geometry
+  // verilog_format: off
+  localparam int unsigned DMA_BURST_BEATS = 16;                       // beats per burst, at most
+  localparam int unsigned DMA_LEN_W       = $clog2(DMA_BURST_BEATS);  // AxLEN bits in use
+  localparam int unsigned DMA_BEAT_BYTES  = AXI_DATA_W / 8;
+  localparam int unsigned DMA_PAGE_BYTES  = 4096;                     // no burst crosses it
+  // verilog_format: on
+
   typedef struct packed {
     logic [AXI_ADDR_W-1:0]  addr;
     logic [DMA_BEATS_W-1:0] beats;  // 1..4095

@@ -49,7 +49,11 @@ module bxb_sched_frame
     input  logic       [       1:0] out_half_busy
 );
 
-  localparam int unsigned FLIGHT_W = $clog2(CNP_CHECKS + 4);
+  // Groups in flight, one per CNP credit and up to two more whose credit is
+  // back before their write slot has passed
+  localparam int unsigned WRITE_GROUPS = 2;
+  localparam int unsigned FLIGHT_MAX = CNP_CHECKS + WRITE_GROUPS;
+  localparam int unsigned FLIGHT_W = $clog2(FLIGHT_MAX + 1);
 
   typedef enum logic [2:0] {
     FR_IDLE,
@@ -230,7 +234,7 @@ module bxb_sched_frame
 
   a_flight_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(group_done && !issue && in_flight == '0) && (32'(in_flight) <= CNP_CHECKS + 2))
+      !(group_done && !issue && in_flight == '0) && (32'(in_flight) <= FLIGHT_MAX))
   else $error("bxb_sched_frame: group count out of range");
 
   a_issue_in_frame :

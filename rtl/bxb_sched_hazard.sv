@@ -26,10 +26,11 @@ module bxb_sched_hazard
   localparam int unsigned NODES = CFG.n_max / LANES;
   localparam int unsigned NODE_W = $clog2(NODES);
 
-  logic [NODES-1:0] pending[LANES];
-  logic [NODES-1:0] need   [LANES];
-  logic [LANES-1:0] bank_conflict;
-  logic [LANES-1:0] bank_busy;
+  logic [ NODES-1:0] pending       [LANES];
+  logic [ NODES-1:0] need          [LANES];
+  logic [NODE_W-1:0] clear_node    [LANES];
+  logic [ LANES-1:0] bank_conflict;
+  logic [ LANES-1:0] bank_busy;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the node fields of the placement matter here
@@ -40,9 +41,8 @@ module bxb_sched_hazard
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar b = 0; b < LANES; b++) begin : g_bank
-    logic [ NODES-1:0] need_next;
-    logic [ NODES-1:0] clear_mask;
-    logic [NODE_W-1:0] clear_node;
+    logic [NODES-1:0] need_next;
+    logic [NODES-1:0] clear_mask;
 
     // Nodes of the candidate in this bank
     always_comb begin
@@ -63,12 +63,12 @@ module bxb_sched_hazard
     end
 
     // Pending bits
-    assign clear_node = NODE_W'(bank_node(clear_addr, b));
+    assign clear_node[b] = NODE_W'(bank_node(clear_addr, b));
 
     always_comb begin
       clear_mask = '0;
       if (clear_valid) begin
-        clear_mask[clear_node] = 1'b1;
+        clear_mask[clear_node[b]] = 1'b1;
       end
     end
 
@@ -82,20 +82,6 @@ module bxb_sched_hazard
 
     assign bank_conflict[b] = |(need[b] & pending[b]);
     assign bank_busy[b]     = |pending[b];
-
-`ifndef SYNTHESIS
-    // Sampling the reset in disable iff is not a synchronous use of it
-    /* verilator lint_off SYNCASYNCNET */
-    a_clear_pending :
-    assert property (@(posedge clk) disable iff (!rst_n) clear_valid |-> pending[b][clear_node])
-    else $error("bxb_sched_hazard: bank %0d clears node %0d that is not pending", b, clear_node);
-
-    a_set_clear_apart :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (set && clear_valid) |-> !need[b][clear_node])
-    else $error("bxb_sched_hazard: bank %0d sets and clears node %0d at once", b, clear_node);
-    /* verilator lint_on SYNCASYNCNET */
-`endif
   end
 
   assign conflict = |bank_conflict;
@@ -105,8 +91,27 @@ module bxb_sched_hazard
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // Node of the write slot in every bank
+  logic [LANES-1:0] clear_pending;
+  logic [LANES-1:0] clear_needed;
+
+  always_comb begin
+    for (int unsigned b = 0; b < LANES; b++) begin
+      clear_pending[b] = pending[b][clear_node[b]];
+      clear_needed[b]  = need[b][clear_node[b]];
+    end
+  end
+
   // Sampling the reset in disable iff is not a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
+  a_clear_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_valid |-> (&clear_pending))
+  else $error("bxb_sched_hazard: banks %b clear a node that is not pending", ~clear_pending);
+
+  a_set_clear_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (set && clear_valid) |-> !(|clear_needed))
+  else $error("bxb_sched_hazard: banks %b set and clear one node at once", clear_needed);
+
   a_set_without_conflict :
   assert property (@(posedge clk) disable iff (!rst_n) set |-> !conflict)
   else $error("bxb_sched_hazard: group issued onto a pending node");

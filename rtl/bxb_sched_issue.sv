@@ -44,18 +44,46 @@ module bxb_sched_issue
   localparam int unsigned CNP_ENTRY_W = $clog2(CNP_ENTRIES + 1);
   localparam int unsigned GAP_W = NM_W + 1;
 
+  // A check takes nm + 4 cycles in the CNP, and the next may start no sooner
+  localparam int unsigned CHECK_EXTRA = 4;
+
+  // Candidate preparation after an issue, one stage a cycle
+  typedef enum logic [1:0] {
+    CAND_ROW,
+    CAND_PLACE,
+    CAND_MASK,
+    CAND_READY
+  } cand_stage_e;
+
+  // ==========================================================================
+  // Row table
+  // ==========================================================================
+  // Layer indices past the table read its last row, which clamps them
+  // without logic on the index
+  localparam int unsigned ROW_SLOTS = 2 ** ROW_W;
+
+  row_info_t rows[ROW_SLOTS];
+
+  for (genvar r = 0; r < ROW_SLOTS; r++) begin : g_row
+    if (r < CFG.mb_max) begin : g_used
+      assign rows[r] = row_table[r];
+    end else begin : g_clamp
+      assign rows[r] = row_table[CFG.mb_max-1];
+    end
+  end
+
   // ==========================================================================
   // Candidate group
   // ==========================================================================
-  logic      [ ITER_W-1:0] cand_iter;
-  logic      [  ROW_W-1:0] cand_layer;
-  logic      [GROUP_W-1:0] cand_group;
-  logic      [        1:0] cand_stage;
-  logic      [  GROUP_W:0] blocks;
-  logic                    cand_iter_last;
-  logic                    cand_layer_last;
-  logic                    cand_group_last;
-  row_info_t               cand_row;
+  logic        [ ITER_W-1:0] cand_iter;
+  logic        [  ROW_W-1:0] cand_layer;
+  logic        [GROUP_W-1:0] cand_group;
+  cand_stage_e               cand_stage;
+  logic        [  GROUP_W:0] blocks;
+  logic                      cand_iter_last;
+  logic                      cand_layer_last;
+  logic                      cand_group_last;
+  row_info_t                 cand_row;
 
   assign blocks          = circulant_blocks(cfg.zsel, LANE_W);
   assign cand_group_last = ({1'b0, cand_group} == blocks - 1'b1);
@@ -67,16 +95,16 @@ module bxb_sched_issue
       cand_iter  <= '0;
       cand_layer <= '0;
       cand_group <= '0;
-      cand_stage <= '0;
+      cand_stage <= CAND_ROW;
       all_issued <= 1'b0;
     end else if (frame_start) begin
       cand_iter  <= '0;
       cand_layer <= '0;
       cand_group <= '0;
-      cand_stage <= '0;
+      cand_stage <= CAND_ROW;
       all_issued <= 1'b0;
     end else if (issue) begin
-      cand_stage <= '0;
+      cand_stage <= CAND_ROW;
       cand_group <= cand_group + 1'b1;
       if (cand_group_last) begin
         cand_group <= '0;
@@ -89,8 +117,8 @@ module bxb_sched_issue
           end
         end
       end
-    end else if (run && cand_stage != 2'd3) begin
-      cand_stage <= cand_stage + 1'b1;
+    end else if (run && cand_stage != CAND_READY) begin
+      cand_stage <= cand_stage_e'(cand_stage + 1'b1);
     end
   end
 
@@ -100,8 +128,8 @@ module bxb_sched_issue
   logic addr_load;
   logic addr_clk;
 
-  assign row_load  = (cand_stage == 2'd0);
-  assign addr_load = (cand_stage == 2'd1);
+  assign row_load  = (cand_stage == CAND_ROW);
+  assign addr_load = (cand_stage == CAND_PLACE);
 
   bxb_clk_gate u_row_gate (
       .clk        (clk),
@@ -111,7 +139,7 @@ module bxb_sched_issue
   );
 
   always_ff @(posedge row_clk) begin
-    cand_row <= row_table[cand_layer];
+    cand_row <= rows[cand_layer];
   end
 
   bxb_clk_gate u_addr_gate (
@@ -128,7 +156,7 @@ module bxb_sched_issue
     need_dc <= cand_row.dc;
   end
 
-  assign need_load = run && (cand_stage == 2'd2) && !issue;
+  assign need_load = run && (cand_stage == CAND_MASK) && !issue;
 
   // ==========================================================================
   // Issue decision
@@ -143,7 +171,7 @@ module bxb_sched_issue
   logic                   seq_free;
 
   assign block = CNP_ENTRY_W'(cnp_block(cfg.nm));
-  assign issue = run && !stop && !all_issued && (cand_stage == 2'd3) && (credits != '0) &&
+  assign issue = run && !stop && !all_issued && (cand_stage == CAND_READY) && (credits != '0) &&
                  (entries >= block) && (gap == '0) && !conflict && seq_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -154,8 +182,9 @@ module bxb_sched_issue
     end else begin
       credits <= credits - CREDIT_W'(issue) + CREDIT_W'(cnp_credit);
       entries <= entries - (issue ? block : '0) + (cnp_credit ? block : '0);
+      // The issue cycle is the first of the interval
       if (issue) begin
-        gap <= GAP_W'(cfg.nm) + GAP_W'(3);
+        gap <= GAP_W'(cfg.nm) + GAP_W'(CHECK_EXTRA - 1);
       end else if (gap != '0) begin
         gap <= gap - 1'b1;
       end
@@ -264,7 +293,7 @@ module bxb_sched_issue
   );
 
   always_ff @(posedge r1_clk) begin
-    r1_info          <= row_table[seq_layer].port[seq_port];
+    r1_info          <= rows[seq_layer].port[seq_port];
     r1_beat          <= seq_beat;
     r1_first_iter    <= seq_first_iter;
     r1_tag           <= '0;
@@ -272,7 +301,7 @@ module bxb_sched_issue
     r1_tag.group     <= seq_group;
     r1_tag.port      <= seq_port;
     r1_tag.dc        <= seq_dc;
-    r1_tag.h         <= row_table[seq_layer].port[seq_port].h;
+    r1_tag.h         <= rows[seq_layer].port[seq_port].h;
     r1_tag.iter_last <= seq_iter_last;
   end
 
@@ -372,8 +401,6 @@ module bxb_sched_issue
   // ==========================================================================
 `ifndef SYNTHESIS
   // Cycles since the last issue
-  // A check takes nm + 4 cycles in the CNP, and the next may start no sooner.
-  localparam int unsigned CHECK_EXTRA = 4;
   localparam int unsigned SINCE_W = NM_W + 2;
 
   logic [SINCE_W-1:0] since_issue;
@@ -394,7 +421,7 @@ module bxb_sched_issue
   logic [READ_COUNT_W-1:0] reads_owed;
   logic [READ_COUNT_W-1:0] group_reads;
 
-  assign group_reads = READ_COUNT_W'(row_table[cand_layer].dc) << (32'(cfg.nm) > BEAT_ENTRIES);
+  assign group_reads = READ_COUNT_W'(rows[cand_layer].dc) << (32'(cfg.nm) > BEAT_ENTRIES);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -220,25 +220,6 @@ module bxb_sched_synd
         bank_nonzero[c] <= |nonzero;
       end
     end
-
-`ifndef SYNTHESIS
-    // Sampling the reset in disable iff is not a synchronous use of it
-    /* verilator lint_off SYNCASYNCNET */
-    a_distinct_entries :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (!(s2_upd[0][c].valid && s2_upd[1][c].valid) || s2_upd[0][c].entry != s2_upd[1][c].entry) &&
-        (!(s2_upd[0][c].valid && s2_upd[2][c].valid) || s2_upd[0][c].entry != s2_upd[2][c].entry) &&
-        (!(s2_upd[1][c].valid && s2_upd[2][c].valid) || s2_upd[1][c].entry != s2_upd[2][c].entry))
-    else $error("bxb_sched_synd: bank %0d updates one check twice", c);
-
-    a_entry_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (s2_upd[0][c].valid |-> 32'(s2_upd[0][c].entry) < DEPTH) and
-        (s2_upd[1][c].valid |-> 32'(s2_upd[1][c].entry) < DEPTH) and
-        (s2_upd[2][c].valid |-> 32'(s2_upd[2][c].entry) < DEPTH))
-    else $error("bxb_sched_synd: bank %0d check outside the table", c);
-    /* verilator lint_on SYNCASYNCNET */
-`endif
   end
 
   // ==========================================================================
@@ -263,8 +244,38 @@ module bxb_sched_synd
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // Check banks with two updates of one entry, or one past the table
+  logic [LANES-1:0] upd_twice;
+  logic [LANES-1:0] upd_outside;
+
+  always_comb begin
+    for (int unsigned c = 0; c < LANES; c++) begin
+      upd_twice[c]   = 1'b0;
+      upd_outside[c] = 1'b0;
+      for (int unsigned x = 0; x < 3; x++) begin
+        for (int unsigned y = x + 1; y < 3; y++) begin
+          if (s2_upd[x][c].valid && s2_upd[y][c].valid &&
+              s2_upd[x][c].entry == s2_upd[y][c].entry) begin
+            upd_twice[c] = 1'b1;
+          end
+        end
+        if (s2_upd[x][c].valid && 32'(s2_upd[x][c].entry) >= DEPTH) begin
+          upd_outside[c] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Sampling the reset in disable iff is not a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
+  a_distinct_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_twice == '0)
+  else $error("bxb_sched_synd: banks %b update one check twice", upd_twice);
+
+  a_entry_range :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_outside == '0)
+  else $error("bxb_sched_synd: banks %b update a check outside the table", upd_outside);
+
   a_delta_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) delta_valid |-> s1_valid)
   else $error("bxb_sched_synd: decision change without its write slot");

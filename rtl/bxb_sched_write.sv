@@ -49,6 +49,37 @@ module bxb_sched_write
 );
 
   // ==========================================================================
+  // Elaboration checks
+  // ==========================================================================
+  // W1 to W3, which meet the divide output
+  localparam int unsigned WRITE_STAGES = 3;
+
+  if (WRITE_STAGES != PERM_DIV_LATENCY) begin : g_bad_stages
+    $error(
+        "bxb_sched_write: %0d write stages, the divide takes %0d cycles",
+        WRITE_STAGES,
+        PERM_DIV_LATENCY
+    );
+  end
+
+  // ==========================================================================
+  // Row table
+  // ==========================================================================
+  // The CNP tag is read without its valid, so layer indices past the table
+  // read its last row, which clamps them without logic on the index
+  localparam int unsigned ROW_SLOTS = 2 ** ROW_W;
+
+  row_info_t rows[ROW_SLOTS];
+
+  for (genvar r = 0; r < ROW_SLOTS; r++) begin : g_row
+    if (r < CFG.mb_max) begin : g_used
+      assign rows[r] = row_table[r];
+    end else begin : g_clamp
+      assign rows[r] = row_table[CFG.mb_max-1];
+    end
+  end
+
+  // ==========================================================================
   // Acceptance
   // ==========================================================================
   // The first write of an iteration waits for the zero test of the one
@@ -63,7 +94,7 @@ module bxb_sched_write
 
   assign cnp_ready = !(zero_wait && cfg.early_stop);
   assign accept    = cnp_valid && cnp_ready;
-  assign info0     = row_table[cnp_tag.layer].port[cnp_port];
+  assign info0     = rows[cnp_tag.layer].port[cnp_port];
   assign group_end = cnp_last && (ports_done + 1'b1 == cnp_tag.dc);
   assign iter_end  = accept && group_end && cnp_tag.iter_last && !squash;
 
@@ -217,17 +248,6 @@ module bxb_sched_write
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  // W1 to W3
-  localparam int unsigned WRITE_STAGES = 3;
-
-  if (WRITE_STAGES != PERM_DIV_LATENCY) begin : g_bad_stages
-    $error(
-        "bxb_sched_write: %0d write stages, the divide takes %0d cycles",
-        WRITE_STAGES,
-        PERM_DIV_LATENCY
-    );
-  end
-
   // Iteration marks that reached the syndrome and wait for their zero test.
   // This counts at the write slot, apart from the acceptance count that
   // drives the hold.

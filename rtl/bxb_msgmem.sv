@@ -85,12 +85,16 @@ module bxb_msgmem
   // ==========================================================================
   // Banks
   // ==========================================================================
-  logic [1:0] rd_v1_bank_q[LANES];
-  logic [1:0] rd_v2_bank_q[LANES];
-  sym_t       out_sym     [LANES] [OUT_PER_LANE];
+  // Every value of the RAM select, of which the last is a spare
+  localparam int unsigned EDGE_SEL_W = $clog2(EDGE_BANKS);
+  localparam int unsigned EDGE_SELS = 2 ** EDGE_SEL_W;
+
+  logic [EDGE_SEL_W-1:0] rd_v1_bank_q[LANES];
+  logic [EDGE_SEL_W-1:0] rd_v2_bank_q[LANES];
+  sym_t                  out_sym     [LANES] [OUT_PER_LANE];
 
   for (genvar b = 0; b < LANES; b++) begin : g_bank
-    beat_t  rd_edge  [EDGE_BANKS];
+    beat_t  rd_edge  [ EDGE_SELS];
     count_t count_mem[EDGE_BANKS] [EDGE_ROWS];
 
     // Edge messages
@@ -125,18 +129,6 @@ module bxb_msgmem
           .rd_addr(rd_addr),
           .rd_data(rd_edge[m])
       );
-
-`ifndef SYNTHESIS
-      // Sampling the reset in disable iff is not a synchronous use of it
-      /* verilator lint_off SYNCASYNCNET */
-      a_no_read_during_write :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          (rd_en && wr_en) |-> (rd_addr != edge_addr(
-          wr_req[b].slot, wr_req[b].beat
-      )))
-      else $error("bxb_msgmem: bank %0d edge %0d read and written at one address", b, m);
-      /* verilator lint_on SYNCASYNCNET */
-`endif
     end
 
     always_ff @(posedge clk) begin
@@ -144,6 +136,13 @@ module bxb_msgmem
         rd_v1_bank_q[b] <= rd_req[b].v1.bank;
         rd_v2_bank_q[b] <= rd_req[b].v2.bank;
       end
+    end
+
+    // The bank of the second slot is registered even without a second read
+    // and can name a RAM past the last one. That select reads the last RAM,
+    // which clamps it without logic on the path.
+    for (genvar m = EDGE_BANKS; m < EDGE_SELS; m++) begin : g_edge_clamp
+      assign rd_edge[m] = rd_edge[EDGE_BANKS-1];
     end
 
     assign rd_v1[b] = rd_edge[rd_v1_bank_q[b]];
@@ -301,87 +300,6 @@ module bxb_msgmem
           (dec_word[1][k] & {SYM_W{out_sel_q[1][k]}});
     end
 
-`ifndef SYNTHESIS
-    // Sampling the reset in disable iff is not a synchronous use of it
-    /* verilator lint_off SYNCASYNCNET */
-    a_two_reads_one_bank :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (rd_valid && rd_req[b].v2_en) |-> (rd_req[b].v1.bank != rd_req[b].v2.bank))
-    else $error("bxb_msgmem: bank %0d gets two reads in one edge RAM", b);
-
-    a_read_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        rd_valid |-> (32'(rd_req[b].node) < NODES && 32'(rd_req[b].v1.row) < EDGE_ROWS &&
-                      rd_req[b].v1.bank < 2'd3 &&
-                      (!rd_req[b].v2_en || (32'(rd_req[b].v2.row) < EDGE_ROWS && rd_req[b].v2.bank < 2'd3))))
-    else $error("bxb_msgmem: bank %0d read outside the memory", b);
-
-    a_write_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        wr_valid |-> (32'(wr_req[b].node) < NODES && 32'(wr_req[b].slot.row) < EDGE_ROWS &&
-                      wr_req[b].slot.bank < 2'd3))
-    else $error("bxb_msgmem: bank %0d write outside the memory", b);
-
-    a_load_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        load_valid[b] |-> (32'(load_beat[b].node) < NODES && (BEATS > 1 || !load_beat[b].beat)))
-    else $error("bxb_msgmem: bank %0d load outside the half", b);
-
-    a_beat_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ((rd_valid && rd_req[b].beat) || (wr_valid && wr_req[b].beat)) |-> (BEATS > 1))
-    else $error("bxb_msgmem: bank %0d second beat in a one-beat build", b);
-
-    // The record is stored with each beat, so every beat of a node must
-    // carry the record that its first beat brought
-    chan_t chan_first[2][NODES];
-
-    always_ff @(posedge clk) begin
-      if (load_wr && !load_beat[b].beat) begin
-        chan_first[!half][NODE_W'(load_beat[b].node)] <= load_beat[b].chan;
-      end
-    end
-
-    a_chan_every_beat :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (load_wr && load_beat[b].beat) |->
-        (load_beat[b].chan == chan_first[!half][NODE_W'(load_beat[b].node)]))
-    else $error("bxb_msgmem: bank %0d second beat with another channel record", b);
-
-    // A read of the first beat of a node followed by its second beat returns
-    // one record twice
-    logic                 read_q;
-    logic  [SYMIDX_W-1:0] read_node_q;
-    logic                 read_beat_q;
-    logic                 read_half_q;
-    logic                 pair_q;
-    chan_t                pair_chan_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        read_q <= 1'b0;
-        pair_q <= 1'b0;
-      end else begin
-        read_q <= rd_valid;
-        pair_q <= rd_valid && rd_req[b].beat && read_q && !read_beat_q &&
-                  (rd_req[b].node == read_node_q) && (half == read_half_q);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (rd_valid) begin
-        read_node_q <= rd_req[b].node;
-        read_beat_q <= rd_req[b].beat;
-        read_half_q <= half;
-      end
-      pair_chan_q <= rd_chan[b];
-    end
-
-    a_chan_pair :
-    assert property (@(posedge clk) disable iff (!rst_n) pair_q |-> (rd_chan[b] == pair_chan_q))
-    else $error("bxb_msgmem: bank %0d beats of one node read with two records", b);
-    /* verilator lint_on SYNCASYNCNET */
-`endif
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -403,8 +321,140 @@ module bxb_msgmem
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // Requests of every bank against the memory sizes
+  logic [LANES-1:0] two_reads;
+  logic [LANES-1:0] read_outside;
+  logic [LANES-1:0] write_outside;
+  logic [LANES-1:0] load_outside;
+  logic [LANES-1:0] beat_extra;
+  logic [LANES-1:0] edge_clash;
+
+  always_comb begin
+    for (int unsigned b = 0; b < LANES; b++) begin
+      slot_loc_t rd_slot;
+      logic      rd_hit;
+
+      two_reads[b] = rd_valid && rd_req[b].v2_en && (rd_req[b].v1.bank == rd_req[b].v2.bank);
+      read_outside[b] = rd_valid &&
+          (32'(rd_req[b].node) >= NODES || 32'(rd_req[b].v1.row) >= EDGE_ROWS ||
+           32'(rd_req[b].v1.bank) >= EDGE_BANKS || (rd_req[b].v2_en &&
+           (32'(rd_req[b].v2.row) >= EDGE_ROWS || 32'(rd_req[b].v2.bank) >= EDGE_BANKS)));
+      write_outside[b] = wr_valid &&
+          (32'(wr_req[b].node) >= NODES || 32'(wr_req[b].slot.row) >= EDGE_ROWS ||
+           32'(wr_req[b].slot.bank) >= EDGE_BANKS);
+      load_outside[b] = load_valid[b] &&
+          (32'(load_beat[b].node) >= NODES || (BEATS == 1 && load_beat[b].beat));
+      beat_extra[b] = (BEATS == 1) &&
+          ((rd_valid && rd_req[b].beat) || (wr_valid && wr_req[b].beat));
+
+      // The edge RAM that the write slot names, read at the write address
+      rd_slot = rd_req[b].v1;
+      rd_hit = (rd_req[b].v1.bank == wr_req[b].slot.bank);
+      if (!rd_hit && rd_req[b].v2_en && (rd_req[b].v2.bank == wr_req[b].slot.bank)) begin
+        rd_slot = rd_req[b].v2;
+        rd_hit  = 1'b1;
+      end
+      edge_clash[b] = rd_valid && wr_valid && rd_hit && (32'(wr_req[b].slot.bank) < EDGE_BANKS) &&
+          (edge_addr(rd_slot, rd_req[b].beat) == edge_addr(wr_req[b].slot, wr_req[b].beat));
+    end
+  end
+
+  // The record is stored with each beat, so every beat of a node must carry
+  // the record that its first beat brought
+  chan_t             chan_first   [LANES][2][NODES];
+  logic  [LANES-1:0] chan_changed;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned b = 0; b < LANES; b++) begin
+      if (load_valid[b] && !load_beat[b].beat) begin
+        chan_first[b][!half][NODE_W'(load_beat[b].node)] <= load_beat[b].chan;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < LANES; b++) begin
+      chan_changed[b] = load_valid[b] && load_beat[b].beat &&
+          (load_beat[b].chan != chan_first[b][!half][NODE_W'(load_beat[b].node)]);
+    end
+  end
+
+  // A read of the first beat of a node followed by its second beat returns
+  // one record twice
+  logic                 read_q;
+  logic                 read_half_q;
+  logic  [SYMIDX_W-1:0] read_node_q [LANES];
+  logic  [   LANES-1:0] read_beat_q;
+  logic  [   LANES-1:0] pair_q;
+  chan_t                pair_chan_q [LANES];
+  logic  [   LANES-1:0] pair_split;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q <= 1'b0;
+      pair_q <= '0;
+    end else begin
+      read_q <= rd_valid;
+      for (int unsigned b = 0; b < LANES; b++) begin
+        pair_q[b] <= rd_valid && rd_req[b].beat && read_q && !read_beat_q[b] &&
+                     (rd_req[b].node == read_node_q[b]) && (half == read_half_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_valid) begin
+      read_half_q <= half;
+    end
+    for (int unsigned b = 0; b < LANES; b++) begin
+      if (rd_valid) begin
+        read_node_q[b] <= rd_req[b].node;
+        read_beat_q[b] <= rd_req[b].beat;
+      end
+      pair_chan_q[b] <= rd_chan[b];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < LANES; b++) begin
+      pair_split[b] = pair_q[b] && (rd_chan[b] != pair_chan_q[b]);
+    end
+  end
+
   // Sampling the reset in disable iff is not a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
+  a_no_read_during_write :
+  assert property (@(posedge clk) disable iff (!rst_n) edge_clash == '0)
+  else $error("bxb_msgmem: banks %b read and write one edge RAM at one address", edge_clash);
+
+  a_two_reads_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) two_reads == '0)
+  else $error("bxb_msgmem: banks %b get two reads in one edge RAM", two_reads);
+
+  a_read_range :
+  assert property (@(posedge clk) disable iff (!rst_n) read_outside == '0)
+  else $error("bxb_msgmem: banks %b read outside the memory", read_outside);
+
+  a_write_range :
+  assert property (@(posedge clk) disable iff (!rst_n) write_outside == '0)
+  else $error("bxb_msgmem: banks %b write outside the memory", write_outside);
+
+  a_load_range :
+  assert property (@(posedge clk) disable iff (!rst_n) load_outside == '0)
+  else $error("bxb_msgmem: banks %b load outside the half", load_outside);
+
+  a_beat_range :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_extra == '0)
+  else $error("bxb_msgmem: banks %b second beat in a one-beat build", beat_extra);
+
+  a_chan_every_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_changed == '0)
+  else $error("bxb_msgmem: banks %b second beat with another channel record", chan_changed);
+
+  a_chan_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_split == '0)
+  else $error("bxb_msgmem: banks %b beats of one node read with two records", pair_split);
+
   a_ctrl_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {rd_valid, wr_valid, dec_clear, out_rd_valid, half, out_half}
@@ -428,7 +478,11 @@ module bxb_msgmem
       wr_valid |-> (wr_req[0].dec_en == wr_req[LANES-1].dec_en))
   else $error("bxb_msgmem: banks disagree on the decision write");
   /* verilator lint_on SYNCASYNCNET */
+`endif
 
+  // ==========================================================================
+  // Elaboration checks
+  // ==========================================================================
   initial begin
     a_lanes_divide :
     assert ((LANES & (LANES - 1)) == 0 && LANES <= OUT_SYMS && CFG.n_max % OUT_SYMS == 0)
@@ -442,6 +496,5 @@ module bxb_msgmem
     assert (longint'(SYM_W) * DEC_DEPTH <= bxb_ram_pkg::FLOP_BITS_MAX)
     else $error("bxb_msgmem: decision RAMs must stay flop arrays");
   end
-`endif
 
 endmodule

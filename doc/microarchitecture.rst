@@ -992,9 +992,11 @@ same cycle.
 
 * The frame runs, the iteration limit has not been issued and no stop is set.
 * The candidate group has its placement and node mask ready (4 cycles after
-  the previous issue).
+  the previous issue, in which ``bxb_sched_issue`` loads the row, the
+  placement and the node mask in turn).
 * A CNP credit is in hand (12 after reset, ``bxb_pkg::CNP_CHECKS``).
-* At least nm + 4 cycles have passed since the previous issue.
+* At least nm + 4 cycles have passed since the previous issue
+  (``CHECK_EXTRA`` of ``bxb_sched_issue``).
 * No node of the candidate group has its pending bit set.
 
 5.1 Read and write pipelines
@@ -1179,6 +1181,22 @@ bursts.
 outstanding, for the client pair named by ``SOFT_RD_CLIENT`` and
 ``SOFT_WR_CLIENT``. Only the three clients of the rate matcher are ever
 aborted.
+
+Each client command is split into INCR bursts of whole beats, and no burst
+crosses a page. The burst geometry is defined once in ``bxb_pkg``, and the
+splitter, the two engines and their read buffer take it from there. The
+constants are listed below.
+
+.. table:: DMA burst geometry
+
+   ===================  ==========  ============================================
+   Constant             Value       Use
+   ===================  ==========  ============================================
+   ``DMA_BURST_BEATS``  16          beats per burst at most, read buffer slot
+   ``DMA_LEN_W``        4           AxLEN bits in use, burst length registers
+   ``DMA_BEAT_BYTES``   16          AxSIZE, beat alignment of addresses
+   ``DMA_PAGE_BYTES``   4096        boundary that no burst crosses
+   ===================  ==========  ============================================
 
 7.2 Stages
 ----------

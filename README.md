@@ -803,12 +803,15 @@ reports them apart from new failures.
 - Several RTL reads can pass the end of an array in cycles whose value is
   not used (`bxb_cnp_dec.sv` `u_ldr`, the 12-slot arrays behind
   `out_count` and `out_decision` of `bxb_cnp_port.sv`, the 160-entry array
-  read at index 255 when `v_count` is 0 in `bxb_cnp_port.sv`, the `row_table` reads
-  of `bxb_sched_write.sv` and `bxb_sched_issue.sv`, the `rd_edge` reads of
-  `bxb_msgmem.sv`). Synthesis warns on them, and the equivalence proofs take
-  the RTL's value there as open, so they hold only while the tests and
-  assertions keep those indices in range. The proofs also start from two
-  cycles of reset and compare cells coarsely.
+  read at index 255 when `v_count` is 0 in `bxb_cnp_port.sv`). Synthesis
+  warns on them, and the equivalence proofs take the RTL's value there as
+  open, so they hold only while the tests and assertions keep those indices
+  in range. The proofs also start from two cycles of reset and compare cells
+  coarsely. In the scheduler and the message memory, `make elab` also
+  reports the `col_table` read of `bxb_sched_synd.sv`, the `crc_after` read
+  of `bxb_sched_out.sv` and the `count_mem` and `written` reads of
+  `bxb_msgmem.sv`, which were not examined. Its log leaves out part of these
+  warnings (25 for `bxb_top`), so the list may be longer.
 - CI on eight cores took 36 min 30 s with the min-max tests (commit
   8b87beb), above its 30-minute aim, and its two-CPU time was not measured
   again. The new top-level tests `minmax` and `mode_switch`, the CNP seeds,
@@ -924,12 +927,9 @@ reports them apart from new failures.
   - `in_base` is read only by assertions, and the elaboration checks sit
     inside the `ifndef SYNTHESIS` block, so synthesis of a misconfigured
     build would not stop.
-- Left for a later change of the files the layout runs hold: unnamed states
-  and widths in the scheduler (the candidate stages of `bxb_sched_issue`,
-  the `+ 4` and `+ 2` of `bxb_sched_frame`), the burst geometry written out
-  in four DMA files, assertion blocks inside the generate loops of
-  `bxb_sched_hazard`, `bxb_sched_synd` and `bxb_msgmem`, and the stability
-  assertions of `bxb_dma` that repeat those of `bxb_dma_issue`.
+- The burst length of `bxb_dma_split.sv` is still cast with a literal width
+  (`4'(run - 1'b1)`), because mutant M09 is written on that text. The width
+  equals `DMA_LEN_W` of `bxb_pkg`.
 - The memory model never returns EXOKAY, so the DMA's handling of it was
   read, not simulated.
 - The `regs` test compares the offset table with the same generated

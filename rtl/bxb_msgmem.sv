@@ -140,7 +140,7 @@ module bxb_msgmem
 
     // The bank of the second slot is registered even without a second read
     // and can name a RAM past the last one. That select reads the last RAM,
-    // which clamps it without logic on the path.
+    // which clamps it without logic on the select.
     for (genvar m = EDGE_BANKS; m < EDGE_SELS; m++) begin : g_edge_clamp
       assign rd_edge[m] = rd_edge[EDGE_BANKS-1];
     end

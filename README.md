@@ -353,12 +353,22 @@ figures, measured with `make synth-units`, are given below.
 | bxb_intrinsic | 102,354 | 23,889 | 21,008 (87.9%) | +368.1 |
 | bxb_dma | 16,218 | 3,890 | 741 (19.0%) | +346.9 |
 | bxb_dec (lanes boxed) | 352,722 | 64,439 | 53,456 (83.0%) | +197.5 |
-| bxb_sched | 116,340 | 17,548 | 8,737 (49.8%) | +379.2 |
-| bxb_msgmem | 65,265 | 18,049 | 16,128 (89.4%) | +275.5 |
+| bxb_sched | 116,675 | 17,549 | 8,737 (49.8%) | +321.6 |
+| bxb_msgmem | 66,353 | 18,049 | 16,128 (89.4%) | +431.0 |
 | bxb_perm | 166,690 | 28,868 | 28,862 (100.0%) | +236.1 |
 | bxb_vnu (lanes boxed) | 68 | 20 | 10 | +1,607.7 |
 | bxb_cnp (lanes boxed) | 2,781 | 507 | 0 | +784.8 |
 | bxb_enc | 51,693 | 9,439 | 0 | +266.4 |
+
+The bxb_sched and bxb_msgmem rows were measured again after their row table
+and edge select reads were kept inside the arrays (`make
+synth-unit-bxb_sched`, `make synth-unit-bxb_msgmem`). Synthesized the same
+way, the RTL before that change gave 116,356 cells and a slack of +282.6 ps
+for bxb_sched, and 65,265 cells and a slack of +275.5 ps for bxb_msgmem.
+bxb_dma gave the figures above unchanged. The new netlists of bxb_dma,
+bxb_sched_issue, bxb_sched_write, bxb_sched_frame and bxb_sched_hazard were
+proved equal to the RTL before the change by hand with the equivalence
+checker (`tools/equiv.sh`), with undefined values of that RTL left free.
 
 Every unit meets its port budgets alone, so no register was added between
 units where a path is combinational on both sides (the handshakes between the

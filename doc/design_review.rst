@@ -16,7 +16,7 @@ CNP, each before its RTL was written. DR-39 and DR-40 come from a review of
 the bus side after the RTL was written, and DR-41 from the top-level abort
 tests. DR-MM-1 and DR-MM-2 come from the review of the min-max check-node
 mode in the architecture, and DR-42 to DR-49 from a review of its
-microarchitecture (section 2.4) before its RTL was written. DR-E carries the
+microarchitecture (section 2.4) before its RTL was written. DR-58 carries the
 fix of DR-41 over to encode jobs. Each row below
 gives the failing case, its
 severity, the fix now in the design, and the test or run that covers it. A
@@ -418,8 +418,8 @@ The findings and their coverage are listed below.
      - low
      - The requirement is the EMS one, a check every nm + 4 cycles within the same credit budgets. The stall case is defined (four symbols of a two-dimensional subspace at LDRs 0 to 3 on every input, later entries at LDR 20, GF(64), nm 32), and where it stalls, its interval and cause are reported.
      - ``make test-cnp`` and ``make test-dec_rate`` in min-max mode
-   * - DR-E
+   * - DR-58
      - An encode job aborted while offered to the encoder, which holds it off while all its sets are busy, still read its information. The abort was sent only after the take, and the encoder issues the read command in the cycle after the take, before an abort sent then could reach it.
      - medium
-     - The job table offers the job's aborted bit with the encode job (``enc_job_aborted``). The encoder starts the job aborted and passes it through the read stage without a command once every earlier beat has arrived. The job writes no codeword and completes ``ABORTED`` in its order.
-     - ``make test-enc`` (an aborted job offered to full sets, then a normal job), ``make test-regs`` (the offered encode job is handed over aborted), assertions ``a_abort_before_take``, ``a_no_read_aborted`` and ``a_skip_no_beat`` in the encoder, ``a_enc_abort_offered`` and ``a_enc_abort_kept`` in the job table. A top-level test that aborts encode jobs in every place does not exist yet.
+     - The job table offers the job's aborted bit with the encode job (``enc_job_aborted``), together with the abort compare of the current cycle, so that a job taken in the cycle of the compare is also handed over aborted. The encoder starts the job aborted and passes it through the read stage without a command once every earlier beat has arrived. The job writes no codeword and completes ``ABORTED`` in its order.
+     - ``make test-enc`` (an aborted job offered to full sets, then a normal job), ``make test-regs`` (the offered encode job is handed over aborted), assertions ``a_abort_before_take``, ``a_no_read_aborted`` and ``a_skip_no_beat`` in the encoder, ``a_enc_abort_offered`` and ``a_enc_abort_kept`` in the job table, top-level test ``abort_enc`` (``make test-top_abort_enc``, ``make vtest-top_abort_enc``), which aborts encode jobs in every stage, the cycle of the take included.

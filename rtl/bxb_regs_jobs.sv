@@ -299,11 +299,6 @@ module bxb_regs_jobs
   assign enc_job_valid = head_valid && head_encode && (presenting || !rob_aborted[head_idx]);
   assign head_pop = head_drop || (job_valid && job_ready) || (enc_job_valid && enc_job_ready);
 
-  // An offered encode job cannot be withdrawn, and the encoder issues its
-  // read in the cycle after the take, before a sent abort would arrive. The
-  // abort therefore goes with the offer.
-  assign enc_job_aborted = rob_aborted[head_idx];
-
   always_comb begin
     enc_job           = '0;
     enc_job.seq       = head_job.seq;
@@ -357,6 +352,7 @@ module bxb_regs_jobs
   logic      [JOBS-1:0] abort_offered;
   logic                 abort_pick_found;
   idx_t                 abort_pick;
+  logic                 head_abort_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -387,6 +383,14 @@ module bxb_regs_jobs
                              && (rob_ring[entry] == abort_ring_q)
                              && (rob_slot[entry] == abort_slot_q);
   end
+
+  // An offered encode job cannot be withdrawn, and the encoder issues its
+  // read in the cycle after the take, before a sent abort would arrive. The
+  // abort therefore goes with the offer, including the compare of the take
+  // cycle, which marks the job aborted only at the take edge.
+  assign head_abort_now  = abort_q && (rob_ring[head_idx] == abort_ring_q)
+                        && (rob_slot[head_idx] == abort_slot_q);
+  assign enc_job_aborted = rob_aborted[head_idx] || head_abort_now;
 
   assign abort_ring_mask = ring_mask(ring_log2[abort_ring_q]);
   assign abort_offset = (abort_slot_q - fetch_idx[abort_ring_q]) & abort_ring_mask;
@@ -708,7 +712,7 @@ module bxb_regs_jobs
 
   a_enc_abort_offered :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (enc_job_valid && enc_job_aborted) |-> presenting)
+                   (enc_job_valid && enc_job_aborted) |-> (presenting || head_abort_now))
   else $error("bxb_regs_jobs: aborted encode job offered that was not waiting");
 
   a_enc_abort_kept :

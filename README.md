@@ -763,12 +763,6 @@ reports them apart from new failures.
 - The job-table proof leaves both offset tables free, so no proof covers the
   offset bank choice or the min-max bit of a job; the register unit test and
   assertions do.
-- `abort_enc` fails on this RTL. An encode job aborted while it is offered
-  to the encoder, or taken by the encoder in the cycle in which the job
-  table compares the abort, completes `ABORTED` but still reads its
-  information buffer, 4 to 71 cycles after the abort's write edge. The
-  interface specification (section 9.5) allows no data traffic for a job
-  not yet handed to the encoder. The runs are listed as known failures.
 - The min-max offset table comes from a sweep of 500 paired frames per
   offset, which resolves a FER difference of about 1.3e-2 only, as for the
   EMS table.
@@ -922,14 +916,11 @@ reports them apart from new failures.
   heavily loaded machine (one run took 22 minutes after an internal restart
   of the simulator).
 - The register block writes one completion record at a time.
-- The `abort_late` test reaches an abort after the decode has finished in
-  every run, but no test aborts a job that also has a data bus error, so the
-  rule that `ABORTED` wins over `DATA_BUS_ERR` is not checked, and an abort
-  in the cycle in which its job changes place cannot be aimed from the
-  ports (interface specification, section 9.5, gives that window).
-- An encode job aborted while it is offered to the encoder is handed over
-  aborted and reads nothing (DR-E). The encoder and register unit tests
-  check it, but no top-level test aborts an encode job in that place yet.
+- An abort in the cycle in which its job changes place cannot be aimed
+  from the ports for decode jobs (interface specification, section 9.5,
+  gives that window). For encode jobs `abort_enc` places aborts on every
+  cycle from the offer to the read, the take included, at a fixed memory
+  latency.
 - The CNP unit test fails a rate case whose credit loop exceeds its budget.
   GF(64) at nm 17 and dc 8 keeps 3 cycles in the simulator's seeds, but
   seed 2 in Verilator measured a latency of 85, a loop of 106 against 105

@@ -104,6 +104,7 @@ module tb_cnp;
   int unsigned sent;
   int unsigned received;
   int unsigned nm17_repeats;
+  int unsigned hunt_checks;
 
   initial begin
     clk = 1'b0;
@@ -242,8 +243,105 @@ module tb_cnp;
     MSG_DUP,
     MSG_STALL,
     MSG_STALL_MM,
-    MSG_APART
+    MSG_APART,
+    MSG_SHARED,
+    MSG_SHARED_TIES,
+    MSG_HEAD,
+    MSG_BACK,
+    MSG_MIX
   } msg_kind_e;
+
+  function automatic string kind_name(input msg_kind_e kind);
+    case (kind)
+      MSG_PLAIN:       return "plain";
+      MSG_DUP:         return "dup";
+      MSG_STALL:       return "stall";
+      MSG_STALL_MM:    return "stall-mm";
+      MSG_APART:       return "apart";
+      MSG_SHARED:      return "shared";
+      MSG_SHARED_TIES: return "ties";
+      MSG_HEAD:        return "head";
+      MSG_BACK:        return "back";
+      default:         return "mix";
+    endcase
+  endfunction
+
+  // Span of the first dim vectors of a basis, in the order of their
+  // combinations, so the span of a smaller prefix comes first
+  function automatic void span_of(input sym_t basis[$], input int unsigned dim,
+                                  output sym_t span[$]);
+    span.delete();
+    for (int unsigned c = 0; c < (1 << dim); c++) begin
+      sym_t combo = '0;
+      for (int unsigned k = 0; k < dim; k++) begin
+        if (c[k]) combo ^= basis[k];
+      end
+      span.push_back(combo);
+    end
+  endfunction
+
+  // Hunt parameters, drawn once per check
+  typedef struct {
+    int unsigned tie_pct;
+    int unsigned step;
+    int unsigned head_dim;
+    int unsigned head_slope;
+    int unsigned tail_ldr;
+  } hunt_draw_t;
+
+  // Every port of a lane draws from one subspace of the smallest dimension
+  // that holds nm symbols, so every pair sum of every step falls inside it
+  function automatic msg_t make_shared_msg(input int unsigned nm, input sym_t basis[$],
+                                           input hunt_draw_t draw);
+    msg_t        msg;
+    sym_t        span[$];
+    int unsigned ldr;
+    span_of(basis, basis.size(), span);
+    span.shuffle();
+    ldr = 0;
+    for (int unsigned k = 0; k < nm; k++) begin
+      if (k > 0 && ($urandom_range(99) >= draw.tie_pct)) begin
+        ldr += $urandom_range(draw.step, 1);
+      end
+      msg.push_back('{sym: span[k], ldr: ldr_t'((ldr > 31) ? 31 : ldr)});
+    end
+    return msg;
+  endfunction
+
+  // Stall input widened: the head is a subspace of 2, 4 or 8 symbols at
+  // LDRs 0, flat 1 or rising, and the tail is drawn from the rest of the
+  // lane's subspace at a nearly flat LDR
+  function automatic msg_t make_head_msg(input int unsigned nm, input sym_t basis[$],
+                                         input hunt_draw_t draw);
+    msg_t        msg;
+    sym_t        span[$];
+    sym_t        head[$];
+    sym_t        tail[$];
+    int unsigned size;
+    int unsigned ldr;
+    span_of(basis, basis.size(), span);
+    size = 1 << draw.head_dim;
+    foreach (span[k]) begin
+      if (k < size) head.push_back(span[k]);
+      else tail.push_back(span[k]);
+    end
+    head.shuffle();
+    tail.shuffle();
+    foreach (head[k]) begin
+      case (draw.head_slope)
+        0:       ldr = 0;
+        1:       ldr = (k == 0) ? 0 : 1;
+        default: ldr = k;
+      endcase
+      msg.push_back('{sym: head[k], ldr: ldr_t'(ldr)});
+    end
+    ldr = draw.tail_ldr;
+    for (int unsigned k = size; k < nm; k++) begin
+      if ($urandom_range(99) < 20) ldr++;
+      msg.push_back('{sym: tail[k-size], ldr: ldr_t'((ldr > 31) ? 31 : ldr)});
+    end
+    return msg;
+  endfunction
 
   // Stall input: four head entries, then symbols outside the head at 20
   function automatic msg_t make_stall_msg(input int unsigned nm, input int unsigned q,
@@ -339,14 +437,24 @@ module tb_cnp;
   function automatic check_t make_check(input int unsigned dc, input int unsigned nm,
                                         input field_e field, input tag_t tag,
                                         input msg_kind_e kind = MSG_PLAIN, input bit minmax = 1'b0);
-    check_t chk;
-    sym_t   basis[$];
+    check_t     chk;
+    sym_t       basis[$];
+    hunt_draw_t draw;
     chk.tag    = tag;
     chk.dc     = dc;
     chk.nm     = nm;
     chk.field  = field;
     chk.offset = offset_t'($urandom_range(15));
     chk.minmax = minmax;
+    // Hunt kinds draw only for themselves, so the other kinds keep their
+    // sequence of draws for a given seed
+    if (kind inside {MSG_SHARED, MSG_SHARED_TIES, MSG_HEAD, MSG_BACK, MSG_MIX}) begin
+      draw.tie_pct    = (kind == MSG_SHARED_TIES) ? 85 : 50;
+      draw.step       = (kind == MSG_SHARED_TIES) ? 1 : $urandom_range(3, 1);
+      draw.head_dim   = $urandom_range(3, 1);
+      draw.head_slope = $urandom_range(2);
+      draw.tail_ldr   = (draw.head_slope == 2) ? 8 + $urandom_range(12) : 2 + $urandom_range(18);
+    end
     for (int unsigned l = 0; l < LANES; l++) begin
       if (kind == MSG_APART) begin
         make_apart_msgs(chk, l);
@@ -355,11 +463,29 @@ module tb_cnp;
       if (kind == MSG_STALL_MM) begin
         make_basis(field_q(field), 2, basis);
       end
+      if (kind inside {MSG_SHARED, MSG_SHARED_TIES, MSG_HEAD, MSG_BACK, MSG_MIX}) begin
+        make_basis(field_q(field), $clog2(nm), basis);
+      end
       for (int unsigned p = 0; p < dc; p++) begin
-        case (kind)
+        msg_kind_e port_kind;
+        port_kind = kind;
+        if (kind == MSG_BACK) begin
+          port_kind = (p == 0) ? MSG_PLAIN : MSG_HEAD;
+        end
+        if (kind == MSG_MIX) begin
+          case ($urandom_range(3))
+            0:       port_kind = MSG_PLAIN;
+            1:       port_kind = MSG_DUP;
+            2:       port_kind = MSG_SHARED;
+            default: port_kind = MSG_HEAD;
+          endcase
+        end
+        case (port_kind)
           MSG_DUP:      chk.u[l][p] = make_dup_msg(nm, field_q(field));
           MSG_STALL:    chk.u[l][p] = make_stall_ems_msg(nm, field_q(field), p == dc - 1);
           MSG_STALL_MM: chk.u[l][p] = make_stall_mm_msg(nm, field_q(field), basis);
+          MSG_SHARED, MSG_SHARED_TIES: chk.u[l][p] = make_shared_msg(nm, basis, draw);
+          MSG_HEAD:     chk.u[l][p] = make_head_msg(nm, basis, draw);
           default: begin
             chk.u[l][p] = make_msg(nm, field_q(field), $urandom_range(6, 1), $urandom_range(40));
             // An occasional forced symbol: 0 at LDR 0, the rest at 31
@@ -423,6 +549,8 @@ module tb_cnp;
   check_t      expected    [$];
   int unsigned issue_cycle [$];
   int unsigned credit_cycle[$];
+  int unsigned released;
+  int unsigned credit_delay;
   int          ready_pct;
 
   localparam field_e RATE_FIELDS[3] = '{GF16, GF64, GF256};
@@ -457,11 +585,30 @@ module tb_cnp;
 
   // Credit loop budget: the checks in flight that both credits allow, each
   // held for nm + 4 cycles
-  function automatic int unsigned loop_budget(input int unsigned nm);
+  function automatic int unsigned flight_limit(input int unsigned nm);
     longint unsigned in_flight = ENTRIES / alloc_of(nm);
     if (in_flight > CHECKS) in_flight = CHECKS;
-    return int'(in_flight) * (nm + 4);
+    return int'(in_flight);
   endfunction
+
+  function automatic int unsigned loop_budget(input int unsigned nm);
+    return flight_limit(nm) * (nm + 4);
+  endfunction
+
+  // A credit is handed back to the issue side credit_delay cycles after its
+  // pulse. Both the credit process and send() call this at the clock edge,
+  // and the count of released credits keeps it idempotent.
+  task automatic release_credits();
+    while (released < credit_cycle.size() && credit_cycle[released] + credit_delay <= cycles) begin
+      released++;
+      credits++;
+      if (flight_base.size() == 0) begin
+        fail("credit with no check in flight");
+      end else begin
+        void'(flight_base.pop_front());
+      end
+    end
+  endtask
 
   task automatic take(input int unsigned nm);
     longint unsigned base = aligned(nm);
@@ -504,10 +651,12 @@ module tb_cnp;
   task automatic send(input check_t chk);
     int unsigned beat_count;
     beat_count = (chk.nm + BEAT_ENTRIES - 1) / BEAT_ENTRIES;
+    release_credits();
     while (!room(
         chk.nm
     )) begin
       @(posedge clk);
+      release_credits();
     end
     take(chk.nm);
     issue_cycle.push_back(cycles);
@@ -547,14 +696,9 @@ module tb_cnp;
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     if (rst_n && credit) begin
-      credits++;
       credit_cycle.push_back(cycles);
-      if (flight_base.size() == 0) begin
-        fail("credit with no check in flight");
-      end else begin
-        void'(flight_base.pop_front());
-      end
     end
+    release_credits();
     out_ready <= ($urandom_range(99) < ready_pct);
   end
 
@@ -726,7 +870,7 @@ module tb_cnp;
     if (errors == 0) begin
       $display("PASS cnp");
     end else begin
-      $display("FAIL cnp: %0d mismatches", errors);
+      $display("FAIL cnp: %0d errors", errors);
       $fatal(1, "cnp failed");
     end
     $finish;
@@ -816,12 +960,145 @@ module tb_cnp;
   endtask
 
   // ==========================================================================
+  // Credit loop hunt
+  // ==========================================================================
+  // Checks are issued every nm+4 cycles with each credit held LOOP_OUTSIDE
+  // cycles before reuse, as the scheduler sees it. The credits are then full
+  // in steady state, and a loop above the budget delays the next issue.
+  localparam int unsigned HUNT_NM[6] = '{17, 18, 19, 20, 24, 32};
+  localparam field_e HUNT_FIELDS[2] = '{GF64, GF256};
+  localparam msg_kind_e HUNT_KINDS[8] = '{
+      MSG_DUP, MSG_SHARED, MSG_SHARED_TIES, MSG_HEAD, MSG_BACK, MSG_MIX, MSG_STALL, MSG_STALL_MM
+  };
+
+  typedef struct {
+    int unsigned latency;
+    int unsigned check;
+    msg_kind_e   kind;
+    int unsigned slips;
+    int unsigned interval;
+  } hunt_result_t;
+
+  task automatic hunt_run(input int unsigned dc, input int unsigned nm, input field_e field,
+                          input msg_kind_e kind, input bit minmax, input int unsigned checks,
+                          output hunt_result_t result);
+    int unsigned first;
+    ready_pct = 100;
+    drain();
+    first = issue_cycle.size();
+    for (int unsigned n = 0; n < checks; n++) begin
+      check_t chk;
+      chk = make_check(dc, nm, field, tag_t'(32'hc000 + n), kind, minmax);
+      reference(chk);
+      if (n != 0) begin
+        while (cycles < issue_cycle[$] + nm + 4) begin
+          @(posedge clk);
+        end
+      end
+      send(chk);
+    end
+    drain();
+
+    result = '{latency: 0, check: 0, kind: kind, slips: 0, interval: 0};
+    for (int unsigned n = first; n < first + checks; n++) begin
+      automatic int unsigned latency = credit_cycle[n] - issue_cycle[n];
+      if (latency > result.latency) begin
+        result.latency = latency;
+        result.check   = n - first;
+      end
+      if (n > first) begin
+        automatic int unsigned gap = issue_cycle[n] - issue_cycle[n-1];
+        if (gap > nm + 4) result.slips++;
+        if (gap > result.interval) result.interval = gap;
+      end
+    end
+  endtask
+
+  task automatic hunt(input int unsigned measured);
+    int unsigned  total;
+    int unsigned  over;
+    int unsigned  longest_loop;
+    int unsigned  longest_budget;
+    int           margin_worst;
+    string        longest_case;
+    string        margin_case;
+    hunt_result_t result;
+    hunt_result_t worst;
+    total          = 0;
+    over           = 0;
+    longest_loop   = 0;
+    longest_budget = 0;
+    margin_worst   = -1000;
+    credit_delay   = LOOP_OUTSIDE;
+
+    for (int minmax = 0; minmax <= 1; minmax++) begin
+      foreach (HUNT_FIELDS[f]) begin
+        foreach (HUNT_NM[k]) begin
+          for (int unsigned dc = PORTS; dc >= ((HUNT_NM[k] == 17) ? 6 : PORTS); dc--) begin
+            automatic int unsigned nm = HUNT_NM[k];
+            automatic int unsigned budget = loop_budget(nm);
+            automatic string name = $sformatf(
+                "%s q %0d nm %0d dc %0d", minmax ? "min-max" : "EMS", field_q(HUNT_FIELDS[f]), nm, dc
+            );
+            worst = '{latency: 0, check: 0, kind: MSG_DUP, slips: 0, interval: 0};
+
+            foreach (HUNT_KINDS[i]) begin
+              hunt_run(dc, nm, HUNT_FIELDS[f], HUNT_KINDS[i], minmax[0], RATE_WARMUP + measured,
+                       result);
+              total += RATE_WARMUP + measured;
+              $display(
+                  "cnp: hunt %-22s %-8s checks %0d latency %3d loop %3d (budget %0d) interval max %0d slips %0d",
+                  name, kind_name(HUNT_KINDS[i]), RATE_WARMUP + measured, result.latency,
+                  result.latency + LOOP_OUTSIDE, budget, result.interval, result.slips);
+              if (result.latency > worst.latency) begin
+                worst.latency = result.latency;
+                worst.check   = result.check;
+                worst.kind    = result.kind;
+              end
+              worst.slips += result.slips;
+            end
+
+            $display(
+                "cnp: hunt case %-22s worst latency %3d loop %3d budget %3d (%0d checks of %0d cycles) margin %0d, %s check %0d, slips %0d",
+                name, worst.latency, worst.latency + LOOP_OUTSIDE, budget, flight_limit(nm),
+                nm + 4, int'(budget) - int'(worst.latency + LOOP_OUTSIDE), kind_name(worst.kind),
+                worst.check, worst.slips);
+            if (worst.latency + LOOP_OUTSIDE > budget) begin
+              over++;
+              fail($sformatf("hunt %s: %s check %0d latency %0d + %0d outside the CNP above the loop budget %0d",
+                             name, kind_name(worst.kind), worst.check, worst.latency, LOOP_OUTSIDE,
+                             budget));
+            end
+            if (worst.latency + LOOP_OUTSIDE > longest_loop) begin
+              longest_loop   = worst.latency + LOOP_OUTSIDE;
+              longest_budget = budget;
+              longest_case   = name;
+            end
+            if (int'(worst.latency + LOOP_OUTSIDE) - int'(budget) > margin_worst) begin
+              margin_worst = int'(worst.latency + LOOP_OUTSIDE) - int'(budget);
+              margin_case  = $sformatf("%s, loop %0d against %0d", name,
+                                       worst.latency + LOOP_OUTSIDE, budget);
+            end
+          end
+        end
+      end
+    end
+
+    credit_delay = 0;
+    $display(
+        "cnp: hunt summary: %0d checks, longest loop %0d against %0d (%s), closest to budget %s (margin %0d), %0d cases over budget",
+        total, longest_loop, longest_budget, longest_case, margin_case, -margin_worst, over);
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
     errors    = 0;
     cycles    = 0;
     credits   = CHECKS;
+    released  = 0;
+    credit_delay = 0;
     next_base = 0;
     sent      = 0;
     received  = 0;
@@ -844,6 +1121,11 @@ module tb_cnp;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+
+    if ($value$plusargs("hunt_checks=%d", hunt_checks)) begin
+      hunt(hunt_checks);
+      finish_test();
+    end
 
     // Tightest loop budget only, repeated in both modes
     if ($value$plusargs("nm17_repeats=%d", nm17_repeats)) begin

@@ -17,6 +17,17 @@ cnp_VMAKE := OPT_FAST=-O1
 EXTRA_TESTS       += cnp_nm17
 cnp_nm17_TOP      := tb_cnp
 cnp_nm17_F        := dv/unit/cnp/cnp.f
+cnp_nm17_VSHARE   := cnp
 cnp_nm17_SEEDS    := 1
 cnp_nm17_PLUSARGS := +nm17_repeats=24
-cnp_nm17_VMAKE    := OPT_FAST=-O1
+
+# Hunt for the longest credit loop at nm 17 to 32, GF(64) and GF(256), in
+# both modes, with each credit held LOOP_OUTSIDE cycles so that the credits
+# fill. It takes tens of minutes and stays out of the test target. The
+# Verilator error limit is raised so that every case runs after a failure.
+EXTRA_TESTS       += cnp_hunt
+cnp_hunt_TOP      := tb_cnp
+cnp_hunt_F        := dv/unit/cnp/cnp.f
+cnp_hunt_VSHARE   := cnp
+cnp_hunt_SEEDS    := 1
+cnp_hunt_PLUSARGS := +hunt_checks=16 +verilator+error+limit+100

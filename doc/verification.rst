@@ -858,6 +858,173 @@ input is 0, the start values of a check are the same in both modes, so the
 test cannot tell whether they select on ``next_minmax``. The proof of
 section 9.2 covers that select.
 
+4.6 CNP unit test
+-----------------
+
+``tb_cnp`` in ``dv/unit/cnp`` drives ``bxb_cnp`` at four lanes (make test
+``cnp``) and compares every output beat, count and decision with a
+forward-backward reference built from ``ecn()`` and ``decide()`` of
+``dv/common/bxb_tb_ecn_ref_pkg.sv``. It issues checks as the scheduler does,
+with the check-table and input-ring credits of microarchitecture section
+2.3.4, and never stalls the output in its rate cases. The latency of a check
+runs from its first input beat to its credit. Its credit loop is that latency
+plus the 21 cycles that the scheduler, the VNU and the multiply add
+(``LOOP_OUTSIDE``), and its budget is the checks in flight times nm + 4,
+where the checks in flight are min(``CNP_CHECKS``, ``CNP_ENTRIES`` / A(nm))
+from ``bxb_pkg``. A rate case fails when a loop exceeds its budget. Two more
+runs of the same build are selected by plusargs and kept out of ``make
+test``. The three runs are listed below.
+
+.. list-table:: Runs of the CNP testbench
+   :header-rows: 1
+   :widths: 16 22 62
+
+   * - Test
+     - Plusarg
+     - Checks
+   * - ``cnp``
+     - none
+     - Directed, padded, apart and random checks, then the rate cases of
+       microarchitecture section 2.3.6 in both modes
+   * - ``cnp_nm17``
+     - ``+nm17_repeats=24``
+     - Duplicate-heavy GF(64) checks at dc = 8 and nm 17, 24 rate cases
+       in each mode
+   * - ``cnp_hunt``
+     - ``+hunt_checks=16``, ``+verilator+error+limit+100``
+     - The credit loop hunt below, 28 checks per input kind and case
+
+The hunt (``make prun-cnp_hunt-1``, ``make vrun-cnp_hunt-1``) looks for the
+longest credit loop where the budgets are smallest. It runs dc = 8 at nm 17,
+18, 19, 20, 24 and 32, and dc 7 and 6 at nm 17, in GF(64) and GF(256) and in
+both modes, which makes 32 cases. Every case runs the eight input kinds
+below, each as 28 checks issued every nm + 4 cycles, so a run compares 7,168
+checks with the reference. A credit is handed back to the issue side 21
+cycles after its pulse, as the scheduler receives it. The credits are
+therefore full in steady state, and a loop above its budget delays the next
+issue, which the log counts as a slip. Each kind prints its worst latency,
+loop, budget, longest interval and slips, and each case its worst over the
+kinds. The run ends with one summary line that gives the longest loop and
+the case closest to its budget. A case whose worst loop exceeds its budget
+fails the run, which goes on to the last case. The input kinds are listed
+below.
+
+.. list-table:: Input kinds of the hunt
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Kind
+     - Messages of a check
+   * - ``dup``
+     - Each message from its own random subspace of 2^⌈log2 nm⌉ symbols or
+       twice that, as in the rate cases
+   * - ``shared``
+     - Every port of a lane from one subspace of 2^⌈log2 nm⌉ symbols, so
+       that every pair sum of every step falls inside it and the steps run
+       short of distinct entries. The LDR rises by 1 to 3 at half of the
+       entries
+   * - ``ties``
+     - As ``shared``, with the LDR rising by 1 at 15 % of the entries
+   * - ``head``
+     - A head of the 2, 4 or 8 symbols of a subspace inside the lane's
+       subspace, at LDR 0, at 0 then 1, or rising by 1, followed by the
+       rest of the lane's subspace at an almost flat LDR of 2 to 20
+   * - ``back``
+     - U_1 as in the plain rate cases and U_2 to U_dc as ``head``, so that
+       the duplicates fall on the backward chain
+   * - ``mix``
+     - Each port drawn from the plain, ``dup``, ``shared`` and ``head``
+       messages
+   * - ``stall``
+     - The stall case of microarchitecture section 2.3.7 at the case's nm
+       and field
+   * - ``stall-mm``
+     - The min-max stall case of microarchitecture section 2.4 at the
+       case's nm and field
+
+The hunt was run on the RTL, with ``CNP_ENTRIES`` at 160 (five checks at
+nm 17 to 32), and on a copy whose package sets ``CNP_ENTRIES`` to 192 (six
+checks), built for this measurement only. The copy is not the RTL, so its
+figures give the margin at six checks before any other change of the CNP.
+Both runs are seed 1 in the simulator. The worst loop of every case over the
+eight kinds is listed below in cycles, first at five checks.
+
+.. table:: Worst credit loop at five checks
+
+   ====  ====  ======  =========  =========  =========  =========
+   nm    dc    Budget  EMS        EMS        Min-max    Min-max
+                       GF(64)     GF(256)    GF(64)     GF(256)
+   ====  ====  ======  =========  =========  =========  =========
+   17    8     105     156        156        156        156
+   17    7     105     145        145        138        138
+   17    6     105     120        120        120        120
+   18    8     110     155        155        155        155
+   19    8     115     154        154        154        154
+   20    8     120     154        154        154        154
+   24    8     140     165        170        158        162
+   32    8     180     215        216        209        209
+   ====  ====  ======  =========  =========  =========  =========
+
+Every case exceeds its budget at five checks. The ``stall`` kind gives the
+worst loop at nm 17 to 20, and ``head`` and ``back`` at nm 24 and 32. A
+stall check is slow without any queue ahead of it: the first check of the
+stall run at nm 20, issued into an empty CNP, took 133 cycles, a loop of
+154 against 120. The kinds of the rate cases stay near the budget at nm 17
+and dc = 8 (106 for ``dup``, 108 for ``shared``, 106 for ``ties``), while
+``head``, ``back``, ``stall`` and ``stall-mm`` reach 146 to 156. With the
+credits full, 973 of the 7,168 issues were delayed, the longest interval
+being 67 cycles. Seed 1 in Verilator gave the same worst loop in 26 cases.
+At nm 24 and 32, where the drawn inputs differ, its loops were 168, 166,
+164 and 163 at nm 24 and 212, 215, 209 and 209 at nm 32, in the column order
+of the table, and every case exceeded its budget.
+
+The same cases at six checks gave the loops below.
+
+.. table:: Worst credit loop at six checks
+
+   ====  ====  ======  =========  =========  =========  =========
+   nm    dc    Budget  EMS        EMS        Min-max    Min-max
+                       GF(64)     GF(256)    GF(64)     GF(256)
+   ====  ====  ======  =========  =========  =========  =========
+   17    8     126     156        156        156        156
+   17    7     126     145        145        139        139
+   17    6     126     136        136        136        136
+   18    8     132     155        155        155        155
+   19    8     138     154        154        154        154
+   20    8     144     154        154        154        154
+   24    8     168     169        170        164        164
+   32    8     216     228        230        209        209
+   ====  ====  ======  =========  =========  =========  =========
+
+At six checks 28 of the 32 cases still exceed their budget. Only the
+min-max cases at nm 24 and 32 meet it, with 4 and 7 cycles to spare. The
+sixth check in flight lengthens the latency where the steps queue: dc 6 at
+nm 17 rose from 120 to 136 and EMS at nm 32 from 215 and 216 to 228 and
+230. The stall loops at nm 17 to 20 do not change, as a stall check takes
+about as long alone (133 cycles at nm 20). The kinds of the rate cases keep
+18 cycles or more in every case, and 387 issues were delayed.
+
+``cnp_nm17`` on the RTL at five checks was run in Verilator, seed 1, with
+the error limit raised so that all 48 repeats ran (2,976 checks). Its worst
+loops were 109 cycles in EMS mode (three repeats above 105) and 108 in
+min-max mode (one repeat), against the budget of 105, and every interval
+was 21 cycles. It issues without holding the credits, so a long loop does
+not move the next issue there.
+
+The hunt took 268 s of wall time and 210 s of processor time in the
+simulator, compile included, at a load average of about 25 on the shared
+8-core machine, and 181 s and 187 s on the copy at six checks. An earlier
+simulator run at a load average of 35 to 50 reached the 20-minute limit of
+the make target after 18 of the 32 cases. In Verilator it took 2,169 s of
+wall time and 1,110 s of processor time at a load average of 20 to 30, on
+the ``cnp`` build, which took 29 minutes of wall time and 1,091 s of
+processor time to verilate and compile at two jobs. The Verilator run
+therefore needs a longer limit than the make target's 20 minutes
+(``make vrun-cnp_hunt-1 RUN_TIMEOUT=3600``). ``cnp_nm17`` took 822 s of
+wall time and 353 s of processor time in Verilator. Both tests fail on the
+RTL and stay out of CI. Both runs of the hunt and the simulator run of
+``cnp_nm17`` are listed in ``dv/known_failures.txt``.
+
 5 Cover points
 ==============
 
@@ -1140,6 +1307,16 @@ their Verilator runs were not run on it.
      - 1, 2
      - Pass in both simulators, 68 cycles per codeword for the reference
        code and 20 for ``gf16_z16_n64``; ``make enc-long`` passes
+   * - ``cnp_hunt`` (unit)
+     - 1
+     - Fails in both simulators (``make prun-cnp_hunt-1``, ``make
+       vrun-cnp_hunt-1``), outside ``make test``. Every one of its 32 cases
+       exceeds its loop budget, at most by 51 cycles (section 4.6)
+   * - ``cnp_nm17`` (unit)
+     - 1
+     - Fails in Verilator (``make vrun-cnp_nm17-1``), outside ``make test``,
+       with loops of up to 109 cycles against 105. Its simulator run was
+       not repeated on this testbench
 
 ``make prun-top_abort_late-1`` took 108 s of processor time on the loaded
 machine, of which about 18 s were the compile of the simulator, and its

@@ -23,8 +23,9 @@ cnp_nm17_PLUSARGS := +nm17_repeats=24
 
 # Hunt for the longest credit loop at nm 17 to 32, GF(64) and GF(256), in
 # both modes, with each credit held LOOP_OUTSIDE cycles so that the credits
-# fill. It takes tens of minutes and stays out of the test target. The
-# Verilator error limit is raised so that every case runs after a failure.
+# fill. It stays out of the test target. The Verilator error limit is
+# raised so that every case runs after a failure, and the Verilator run
+# needs a RUN_TIMEOUT above the default, about 1,100 s of processor time.
 EXTRA_TESTS       += cnp_hunt
 cnp_hunt_TOP      := tb_cnp
 cnp_hunt_F        := dv/unit/cnp/cnp.f

@@ -908,6 +908,15 @@ reports them apart from new failures.
   seed 3 of this test in Verilator). The latency grows with the lane count,
   and the 16-lane figures were not measured. At full occupancy such a check
   would lose an issue slot.
+- The credit loop hunt of the CNP unit test (`cnp_hunt`, verification
+  section 4.6) exceeds the loop budget in all 32 of its cases (nm 17 to 32,
+  GF(64) and GF(256), both modes). Checks whose lowest entries form a small
+  subspace shared by the ports, as in the stall case, take 120 to 216 cycles
+  of loop against budgets of 105 to 180, and a lone stall check at nm 20
+  takes 133 cycles from its first beat to its credit. On a copy of the
+  package with `CNP_ENTRIES` at 192 (six checks), 28 of the 32 cases still
+  exceed their budget, and the sixth check lengthens the loop by up to 16
+  cycles. Both runs of the hunt are known failures and stay out of CI.
 - Found by reading the CNP RTL and left as it is, because the cnp_lane and
   cnp_ring runs were signed off on it:
   - the room test of f_k into V_{k+1} takes a depth of 64, where V_4 to V_7

@@ -314,9 +314,9 @@ module tb_cnp;
   function automatic msg_t make_head_msg(input int unsigned nm, input sym_t basis[$],
                                          input hunt_draw_t draw);
     msg_t        msg;
-    sym_t        span[$];
-    sym_t        head[$];
-    sym_t        tail[$];
+    sym_t        span [$];
+    sym_t        head [$];
+    sym_t        tail [$];
     int unsigned size;
     int unsigned ldr;
     span_of(basis, basis.size(), span);
@@ -473,7 +473,9 @@ module tb_cnp;
           port_kind = (p == 0) ? MSG_PLAIN : MSG_HEAD;
         end
         if (kind == MSG_MIX) begin
-          case ($urandom_range(3))
+          case ($urandom_range(
+              3
+          ))
             0:       port_kind = MSG_PLAIN;
             1:       port_kind = MSG_DUP;
             2:       port_kind = MSG_SHARED;
@@ -481,11 +483,11 @@ module tb_cnp;
           endcase
         end
         case (port_kind)
-          MSG_DUP:      chk.u[l][p] = make_dup_msg(nm, field_q(field));
-          MSG_STALL:    chk.u[l][p] = make_stall_ems_msg(nm, field_q(field), p == dc - 1);
+          MSG_DUP: chk.u[l][p] = make_dup_msg(nm, field_q(field));
+          MSG_STALL: chk.u[l][p] = make_stall_ems_msg(nm, field_q(field), p == dc - 1);
           MSG_STALL_MM: chk.u[l][p] = make_stall_mm_msg(nm, field_q(field), basis);
           MSG_SHARED, MSG_SHARED_TIES: chk.u[l][p] = make_shared_msg(nm, basis, draw);
-          MSG_HEAD:     chk.u[l][p] = make_head_msg(nm, basis, draw);
+          MSG_HEAD: chk.u[l][p] = make_head_msg(nm, basis, draw);
           default: begin
             chk.u[l][p] = make_msg(nm, field_q(field), $urandom_range(6, 1), $urandom_range(40));
             // An occasional forced symbol: 0 at LDR 0, the rest at 31
@@ -546,9 +548,9 @@ module tb_cnp;
     return make_check(dc, nm, field, tag, MSG_APART, minmax);
   endfunction
 
-  check_t      expected    [$];
-  int unsigned issue_cycle [$];
-  int unsigned credit_cycle[$];
+  check_t      expected     [$];
+  int unsigned issue_cycle  [$];
+  int unsigned credit_cycle [$];
   int unsigned released;
   int unsigned credit_delay;
   int          ready_pct;
@@ -968,7 +970,14 @@ module tb_cnp;
   localparam int unsigned HUNT_NM[6] = '{17, 18, 19, 20, 24, 32};
   localparam field_e HUNT_FIELDS[2] = '{GF64, GF256};
   localparam msg_kind_e HUNT_KINDS[8] = '{
-      MSG_DUP, MSG_SHARED, MSG_SHARED_TIES, MSG_HEAD, MSG_BACK, MSG_MIX, MSG_STALL, MSG_STALL_MM
+      MSG_DUP,
+      MSG_SHARED,
+      MSG_SHARED_TIES,
+      MSG_HEAD,
+      MSG_BACK,
+      MSG_MIX,
+      MSG_STALL,
+      MSG_STALL_MM
   };
 
   typedef struct {
@@ -1015,6 +1024,10 @@ module tb_cnp;
   endtask
 
   task automatic hunt(input int unsigned measured);
+    int unsigned  nm;
+    int unsigned  budget;
+    string        mode;
+    string        name;
     int unsigned  total;
     int unsigned  over;
     int unsigned  longest_loop;
@@ -1035,12 +1048,11 @@ module tb_cnp;
       foreach (HUNT_FIELDS[f]) begin
         foreach (HUNT_NM[k]) begin
           for (int unsigned dc = PORTS; dc >= ((HUNT_NM[k] == 17) ? 6 : PORTS); dc--) begin
-            automatic int unsigned nm = HUNT_NM[k];
-            automatic int unsigned budget = loop_budget(nm);
-            automatic string name = $sformatf(
-                "%s q %0d nm %0d dc %0d", minmax ? "min-max" : "EMS", field_q(HUNT_FIELDS[f]), nm, dc
-            );
-            worst = '{latency: 0, check: 0, kind: MSG_DUP, slips: 0, interval: 0};
+            nm     = HUNT_NM[k];
+            budget = loop_budget(nm);
+            mode   = minmax ? "min-max" : "EMS";
+            name   = $sformatf("%s q %0d nm %0d dc %0d", mode, field_q(HUNT_FIELDS[f]), nm, dc);
+            worst  = '{latency: 0, check: 0, kind: MSG_DUP, slips: 0, interval: 0};
 
             foreach (HUNT_KINDS[i]) begin
               hunt_run(dc, nm, HUNT_FIELDS[f], HUNT_KINDS[i], minmax[0], RATE_WARMUP + measured,
@@ -1065,9 +1077,17 @@ module tb_cnp;
                 worst.check, worst.slips);
             if (worst.latency + LOOP_OUTSIDE > budget) begin
               over++;
-              fail($sformatf("hunt %s: %s check %0d latency %0d + %0d outside the CNP above the loop budget %0d",
-                             name, kind_name(worst.kind), worst.check, worst.latency, LOOP_OUTSIDE,
-                             budget));
+              fail($sformatf(
+                   "hunt %s: %s check %0d latency %0d + %0d outside the CNP above the loop budget %0d",
+                   name,
+                   kind_name(
+                       worst.kind
+                   ),
+                   worst.check,
+                   worst.latency,
+                   LOOP_OUTSIDE,
+                   budget
+                   ));
             end
             if (worst.latency + LOOP_OUTSIDE > longest_loop) begin
               longest_loop   = worst.latency + LOOP_OUTSIDE;
@@ -1076,8 +1096,8 @@ module tb_cnp;
             end
             if (int'(worst.latency + LOOP_OUTSIDE) - int'(budget) > margin_worst) begin
               margin_worst = int'(worst.latency + LOOP_OUTSIDE) - int'(budget);
-              margin_case  = $sformatf("%s, loop %0d against %0d", name,
-                                       worst.latency + LOOP_OUTSIDE, budget);
+              margin_case =
+                  $sformatf("%s, loop %0d against %0d", name, worst.latency + LOOP_OUTSIDE, budget);
             end
           end
         end
@@ -1094,16 +1114,16 @@ module tb_cnp;
   // Sequence
   // ==========================================================================
   initial begin
-    errors    = 0;
-    cycles    = 0;
-    credits   = CHECKS;
-    released  = 0;
+    errors       = 0;
+    cycles       = 0;
+    credits      = CHECKS;
+    released     = 0;
     credit_delay = 0;
-    next_base = 0;
-    sent      = 0;
-    received  = 0;
-    cur_port  = -1;
-    ready_pct = 70;
+    next_base    = 0;
+    sent         = 0;
+    received     = 0;
+    cur_port     = -1;
+    ready_pct    = 70;
     foreach (occupancy_worst[r]) occupancy_worst[r] = 0;
     in_valid = 1'b0;
     in_ctl   = '0;

@@ -1002,7 +1002,10 @@ sixth check in flight lengthens the latency where the steps queue: dc 6 at
 nm 17 rose from 120 to 136 and EMS at nm 32 from 215 and 216 to 228 and
 230. The stall loops at nm 17 to 20 do not change, as a stall check takes
 about as long alone (133 cycles at nm 20). The kinds of the rate cases keep
-18 cycles or more in every case, and 387 issues were delayed.
+18 cycles or more in every case, and 387 issues were delayed. Seed 1 of the
+copy in Verilator exceeded the budget in the same 28 cases, with the same
+loops except 170 at EMS, GF(64) and nm 24, and 223 and 231 at EMS and
+nm 32 in GF(64) and GF(256).
 
 ``cnp_nm17`` on the RTL at five checks was run in Verilator, seed 1, with
 the error limit raised so that all 48 repeats ran (2,976 checks). Its worst
@@ -1020,10 +1023,11 @@ wall time and 1,110 s of processor time at a load average of 20 to 30, on
 the ``cnp`` build, which took 29 minutes of wall time and 1,091 s of
 processor time to verilate and compile at two jobs. The Verilator run
 therefore needs a longer limit than the make target's 20 minutes
-(``make vrun-cnp_hunt-1 RUN_TIMEOUT=3600``). ``cnp_nm17`` took 822 s of
-wall time and 353 s of processor time in Verilator. Both tests fail on the
-RTL and stay out of CI. Both runs of the hunt and the simulator run of
-``cnp_nm17`` are listed in ``dv/known_failures.txt``.
+(``make vrun-cnp_hunt-1 RUN_TIMEOUT=3600``). On the copy at six checks it
+took 1,798 s of wall time and 1,139 s of processor time. ``cnp_nm17`` took
+822 s of wall time and 353 s of processor time in Verilator. Both tests fail
+on the RTL and stay out of CI. Both runs of the hunt and the simulator run
+of ``cnp_nm17`` are listed in ``dv/known_failures.txt``.
 
 5 Cover points
 ==============

@@ -3,6 +3,7 @@
 // ============================================================================
 
 module bxb_cnp_lane
+  import bxb_cnp_pkg::*;
   import bxb_pkg::*;
 #(
     parameter  cfg_t        CFG        = CFG_DEFAULT,
@@ -54,8 +55,8 @@ module bxb_cnp_lane
   localparam int unsigned LONG_DEPTH = 128;
   localparam int unsigned SHORT_DEPTH = 64;
 
-  typedef logic [CNP_BASE_W-1:0] base_t;
-  typedef logic [CNP_ADDR_W-1:0] addr_t;
+  typedef cnp_base_t base_t;
+  typedef cnp_addr_t addr_t;
 
   // ==========================================================================
   // Ring and step numbering
@@ -181,46 +182,53 @@ module bxb_cnp_lane
     end
     return mask;
   endfunction
+
+  function automatic int unsigned reader_count(input logic [READERS-1:0] mask);
+    return $countones(mask);
+  endfunction
+
+  // Reader number of set bit j of a reader mask
+  function automatic int unsigned reader_at(input logic [READERS-1:0] mask, input int unsigned j);
+    int unsigned found;
+    int unsigned seen;
+    found = 0;
+    seen  = 0;
+    for (int unsigned i = 0; i < READERS; i++) begin
+      if (mask[i]) begin
+        if (seen == j) begin
+          found = i;
+        end
+        seen++;
+      end
+    end
+    return found;
+  endfunction
   /* verilator coverage_on */
-
-  // Entry 0 of a block: the U rings keep their own base, the others take
-  // the low bits of the common one
-  function automatic addr_t block_addr(input logic from_input, input int unsigned depth,
-                                       input base_t base, input addr_t ubase);
-    return from_input ? ubase : addr_t'(base & base_t'(depth - 1));
-  endfunction
-
-  function automatic base_t block_end(input base_t base, input logic [NM_W-1:0] nm);
-    return base + base_t'(cnp_block(nm));
-  endfunction
-
-  // A block fits when it ends at most DEPTH entries above the reader; a
-  // reader already past it counts as free
-  function automatic logic block_fits(input base_t block_last, input base_t progress,
-                                      input int unsigned depth);
-    base_t distance;
-    distance = block_last - progress;
-    return distance[CNP_BASE_W-1] || (32'(distance) <= depth);
-  endfunction
 
   // ==========================================================================
   // Rings
   // ==========================================================================
-  ldr_t                ring_ldr       [  RINGS] [U_DEPTH];
-  sym_t                ring_sym       [  RINGS] [U_DEPTH];
-  count_t              ring_count     [  RINGS] [  SLOTS];
-  logic                ring_done      [  RINGS] [  SLOTS];
-  count_t              ring_count_next[  RINGS] [  SLOTS];
-  logic                ring_done_next [  RINGS] [  SLOTS];
-  base_t               progress       [READERS];
+  ldr_t                ring_ldr        [  RINGS] [U_DEPTH];
+  sym_t                ring_sym        [  RINGS] [U_DEPTH];
+  count_t              ring_count      [  RINGS] [  SLOTS];
+  logic                ring_done       [  RINGS] [  SLOTS];
+  count_t              ring_count_next [  RINGS] [  SLOTS];
+  logic                ring_done_next  [  RINGS] [  SLOTS];
+  base_t               progress        [READERS];
+  logic   [ PORTS-1:0] ring_beat_valid;
+  addr_t               ring_beat_addr;
 
-  logic                step_wr_valid  [  STEPS];
-  logic   [SLOT_W-1:0] step_wr_slot   [  STEPS];
-  logic   [ IDX_W-1:0] step_wr_index  [  STEPS];
-  entry_t              step_wr_entry  [  STEPS];
-  logic                step_fin_valid [  STEPS];
-  logic   [SLOT_W-1:0] step_fin_slot  [  STEPS];
-  count_t              step_fin_count [  STEPS];
+  logic                step_wr_valid   [  STEPS];
+  logic   [SLOT_W-1:0] step_wr_slot    [  STEPS];
+  logic   [ IDX_W-1:0] step_wr_index   [  STEPS];
+  addr_t               step_wr_addr    [  STEPS];
+  entry_t              step_wr_entry   [  STEPS];
+  logic                step_fin_valid  [  STEPS];
+  logic   [SLOT_W-1:0] step_fin_slot   [  STEPS];
+  count_t              step_fin_count  [  STEPS];
+  logic                step_v_wr_valid [  STEPS];
+  addr_t               step_v_wr_addr  [  STEPS];
+  logic                step_v_fin_valid[  STEPS];
 
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
     localparam int unsigned DEPTH = ring_depth(r);
@@ -238,8 +246,8 @@ module bxb_cnp_lane
 
     // Inputs land in the U rings, the steps write the others
     if (r < PORTS) begin : g_input
-      assign beat_valid   = in_valid && (32'(in_port) == r);
-      assign beat_addr    = in_ubase | addr_t'(32'(in_beat) * BEAT_ENTRIES);
+      assign beat_valid   = ring_beat_valid[r];
+      assign beat_addr    = ring_beat_addr;
       assign wr_valid[0]  = 1'b0;
       assign wr_slot[0]   = '0;
       assign wr_addr[0]   = '0;
@@ -250,15 +258,15 @@ module bxb_cnp_lane
       assign fin_count[0] = '0;
     end else begin : g_step_out
       localparam int unsigned OWN = r - PORTS;
-      assign beat_valid = 1'b0;
-      assign beat_addr = '0;
-      assign wr_valid[0] = step_wr_valid[OWN];
-      assign wr_slot[0] = step_wr_slot[OWN];
-      assign wr_index[0] = step_wr_index[OWN];
-      assign wr_addr[0] = block_addr(1'b0, DEPTH, slot_base[wr_slot[0]], '0) | addr_t'(wr_index[0]);
-      assign wr_entry[0] = step_wr_entry[OWN];
+      assign beat_valid   = 1'b0;
+      assign beat_addr    = '0;
+      assign wr_valid[0]  = step_wr_valid[OWN];
+      assign wr_slot[0]   = step_wr_slot[OWN];
+      assign wr_index[0]  = step_wr_index[OWN];
+      assign wr_addr[0]   = step_wr_addr[OWN];
+      assign wr_entry[0]  = step_wr_entry[OWN];
       assign fin_valid[0] = step_fin_valid[OWN];
-      assign fin_slot[0] = step_fin_slot[OWN];
+      assign fin_slot[0]  = step_fin_slot[OWN];
       assign fin_count[0] = step_fin_count[OWN];
     end
 
@@ -266,13 +274,13 @@ module bxb_cnp_lane
     if (r > ring_v(2) && r < ring_v(2) + MIDS) begin : g_forward_writer
       localparam int unsigned K = r - ring_v(2) + 2;
       localparam int unsigned FORWARD = K - 3;
-      assign wr_valid[1] = step_wr_valid[FORWARD] && (32'(slot_dc[step_wr_slot[FORWARD]]) == K);
-      assign wr_slot[1] = step_wr_slot[FORWARD];
-      assign wr_index[1] = step_wr_index[FORWARD];
-      assign wr_addr[1] = block_addr(1'b0, DEPTH, slot_base[wr_slot[1]], '0) | addr_t'(wr_index[1]);
-      assign wr_entry[1] = step_wr_entry[FORWARD];
-      assign fin_valid[1] = step_fin_valid[FORWARD] && (32'(slot_dc[step_fin_slot[FORWARD]]) == K);
-      assign fin_slot[1] = step_fin_slot[FORWARD];
+      assign wr_valid[1]  = step_v_wr_valid[FORWARD];
+      assign wr_slot[1]   = step_wr_slot[FORWARD];
+      assign wr_index[1]  = step_wr_index[FORWARD];
+      assign wr_addr[1]   = step_v_wr_addr[FORWARD];
+      assign wr_entry[1]  = step_wr_entry[FORWARD];
+      assign fin_valid[1] = step_v_fin_valid[FORWARD];
+      assign fin_slot[1]  = step_fin_slot[FORWARD];
       assign fin_count[1] = step_fin_count[FORWARD];
     end else begin : g_no_forward_writer
       assign wr_valid[1]  = 1'b0;
@@ -320,6 +328,7 @@ module bxb_cnp_lane
 
   assign progress[OUTPUT] = out_progress;
 
+
   // ==========================================================================
   // Elementary steps
   // ==========================================================================
@@ -327,173 +336,157 @@ module bxb_cnp_lane
     localparam int unsigned K = step_k(s);
     localparam int unsigned A = step_a(s);
     localparam int unsigned B = step_b(s);
-    localparam int unsigned A_ALT = (step_alias_a(s) != NONE) ? step_alias_a(s) : A;
-    localparam int unsigned B_ALT = (step_alias_b(s) != NONE) ? step_alias_b(s) : B;
+    localparam int unsigned ALT = ring_u(K + 1);
     localparam int unsigned OUT = step_out(s);
     localparam int unsigned OUT_V = (step_kind(s) == 0) ? ring_v(K + 1) : NONE;
     localparam logic [READERS-1:0] OUT_READERS = ring_readers(OUT);
     localparam logic [READERS-1:0] V_READERS = (OUT_V != NONE) ? ring_readers(OUT_V) : '0;
+    localparam int unsigned OUT_READS = reader_count(OUT_READERS);
+    localparam int unsigned V_READS = (OUT_V != NONE) ? reader_count(V_READERS) : 1;
+    localparam int unsigned A_DEPTH = ring_depth(A);
+    localparam int unsigned B_DEPTH = ring_depth(B);
 
-    logic   [ SLOT_W-1:0]          next_slot;
-    logic                          next_lap;
-    logic                          next_alias;
-    addr_t                         next_a_base;
-    addr_t                         next_b_base;
-    logic                          next_room;
-    logic                          ahead_valid;
-    logic                          ahead_active;
-    logic   [   NM_W-1:0]          ahead_nm;
-    logic                          ahead_minmax;
-    logic                          ahead_alias;
-    addr_t                         ahead_a_base;
-    addr_t                         ahead_b_base;
-    base_t                         ahead_end;
-    logic                          ahead_room;
-    logic   [ SLOT_W-1:0]          cur_slot;
-    logic                          cur_load;
-    logic                          cur_alias;
-    addr_t                         cur_a_base;
-    addr_t                         cur_b_base;
-    logic                          take;
-    logic                          busy;
-    base_t                         done_end;
-    logic   [        2:0][IDX_W:0] a_rows;
-    logic   [        2:0][IDX_W:0] b_cols;
-    ldr_t   [        2:0]          a_ldr;
-    ldr_t   [        2:0]          b_ldr;
-    sym_t                          a_sym;
-    sym_t                          b_sym;
-    ldr_t   [        1:0]          next_a_ldr;
-    ldr_t   [        1:0]          next_b_ldr;
-    count_t                        a_count;
-    logic                          a_done;
-    count_t                        b_count;
-    logic                          b_done;
-    logic   [READERS-1:0]          fits;
-    logic   [READERS-1:0]          v_fits;
+    logic   [SLOT_W-1:0]          next_slot;
+    logic                         next_lap;
+    logic                         ahead_valid;
+    logic                         ahead_active;
+    logic   [  NM_W-1:0]          ahead_nm;
+    logic                         ahead_minmax;
+    logic                         ahead_room;
+    logic   [SLOT_W-1:0]          cur_slot;
+    logic                         cur_load;
+    logic                         take;
+    logic                         busy;
+    logic   [       2:0][IDX_W:0] a_rows;
+    logic   [       2:0][IDX_W:0] b_cols;
+    ldr_t   [       2:0]          a_ldr;
+    ldr_t   [       2:0]          b_ldr;
+    sym_t                         a_sym;
+    sym_t                         b_sym;
+    ldr_t   [       1:0]          next_a_ldr;
+    ldr_t   [       1:0]          next_b_ldr;
+    count_t                       next_a_count;
+    logic                         next_a_done;
+    count_t                       next_b_count;
+    logic                         next_b_done;
+    count_t                       a_count;
+    logic                         a_done;
+    count_t                       b_count;
+    logic                         b_done;
+    base_t                        reader_progress[OUT_READS];
+    base_t                        v_progress     [  V_READS];
+    ldr_t                         a_ring_ldr     [  A_DEPTH];
+    sym_t                         a_ring_sym     [  A_DEPTH];
+    ldr_t                         b_ring_ldr     [  B_DEPTH];
+    sym_t                         b_ring_sym     [  B_DEPTH];
 
-    // Ring choice, block bases and room of the next check
-    assign next_alias = (32'(slot_dc[next_slot]) == K + 1);
-    assign next_a_base = next_alias ? block_addr(
-        A_ALT < PORTS, ring_depth(A_ALT), slot_base[next_slot], slot_ubase[next_slot]
-    ) : block_addr(
-        A < PORTS, ring_depth(A), slot_base[next_slot], slot_ubase[next_slot]
+    // Progress of the readers of the output rings
+    for (genvar i = 0; i < OUT_READS; i++) begin : g_out_reader
+      assign reader_progress[i] = progress[reader_at(OUT_READERS, i)];
+    end
+
+    if (OUT_V != NONE) begin : g_v
+      for (genvar i = 0; i < V_READS; i++) begin : g_reader
+        assign v_progress[i] = progress[reader_at(V_READERS, i)];
+      end
+    end else begin : g_no_v
+      assign v_progress[0] = '0;
+    end
+
+    // Operand rings, cut to their depth
+    for (genvar e = 0; e < A_DEPTH; e++) begin : g_a_entry
+      assign a_ring_ldr[e] = ring_ldr[A][e];
+      assign a_ring_sym[e] = ring_sym[A][e];
+    end
+
+    for (genvar e = 0; e < B_DEPTH; e++) begin : g_b_entry
+      assign b_ring_ldr[e] = ring_ldr[B][e];
+      assign b_ring_sym[e] = ring_sym[B][e];
+    end
+
+    bxb_cnp_front #(
+        .CFG      (CFG),
+        .SLOTS    (SLOTS),
+        .K        (K),
+        .A_DEPTH  (A_DEPTH),
+        .A_INPUT  (A < PORTS),
+        .B_DEPTH  (B_DEPTH),
+        .B_INPUT  (B < PORTS),
+        .U_DEPTH  (U_DEPTH),
+        .ALT_A    (step_alias_a(s) != NONE),
+        .ALT_B    (step_alias_b(s) != NONE),
+        .OUT_DEPTH(ring_depth(OUT)),
+        .OUT_READS(OUT_READS),
+        .V_WRITE  (OUT_V != NONE),
+        .V_DEPTH  ((OUT_V != NONE) ? ring_depth(OUT_V) : SHORT_DEPTH),
+        .V_ROOM   (SHORT_DEPTH),
+        .V_READS  (V_READS)
+    ) u_front (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .slot_lap         (slot_lap),
+        .slot_dc          (slot_dc),
+        .slot_mode        (slot_mode),
+        .slot_base        (slot_base),
+        .slot_ubase       (slot_ubase),
+        .out_progress     (reader_progress),
+        .v_progress       (v_progress),
+        .a_ring_ldr       (a_ring_ldr),
+        .a_ring_sym       (a_ring_sym),
+        .a_ring_count     (ring_count[A]),
+        .a_ring_done      (ring_done[A]),
+        .a_ring_count_next(ring_count_next[A]),
+        .a_ring_done_next (ring_done_next[A]),
+        .b_ring_ldr       (b_ring_ldr),
+        .b_ring_sym       (b_ring_sym),
+        .b_ring_count     (ring_count[B]),
+        .b_ring_done      (ring_done[B]),
+        .b_ring_count_next(ring_count_next[B]),
+        .b_ring_done_next (ring_done_next[B]),
+        .alt_ldr          (ring_ldr[ALT]),
+        .alt_sym          (ring_sym[ALT]),
+        .alt_count        (ring_count[ALT]),
+        .alt_done         (ring_done[ALT]),
+        .alt_count_next   (ring_count_next[ALT]),
+        .alt_done_next    (ring_done_next[ALT]),
+        .next_slot        (next_slot),
+        .next_lap         (next_lap),
+        .take             (take),
+        .busy             (busy),
+        .cur_slot         (cur_slot),
+        .cur_load         (cur_load),
+        .ahead_valid      (ahead_valid),
+        .ahead_active     (ahead_active),
+        .ahead_nm         (ahead_nm),
+        .ahead_minmax     (ahead_minmax),
+        .ahead_room       (ahead_room),
+        .next_a_ldr       (next_a_ldr),
+        .next_a_count     (next_a_count),
+        .next_a_done      (next_a_done),
+        .next_b_ldr       (next_b_ldr),
+        .next_b_count     (next_b_count),
+        .next_b_done      (next_b_done),
+        .a_rows           (a_rows),
+        .a_ldr            (a_ldr),
+        .a_sym            (a_sym),
+        .a_count          (a_count),
+        .a_done           (a_done),
+        .b_cols           (b_cols),
+        .b_ldr            (b_ldr),
+        .b_sym            (b_sym),
+        .b_count          (b_count),
+        .b_done           (b_done),
+        .wr_valid         (step_wr_valid[s]),
+        .wr_slot          (step_wr_slot[s]),
+        .wr_index         (step_wr_index[s]),
+        .fin_valid        (step_fin_valid[s]),
+        .fin_slot         (step_fin_slot[s]),
+        .wr_addr          (step_wr_addr[s]),
+        .v_wr_valid       (step_v_wr_valid[s]),
+        .v_wr_addr        (step_v_wr_addr[s]),
+        .v_fin_valid      (step_v_fin_valid[s]),
+        .progress         (progress[s])
     );
-    assign next_b_base = next_alias ? block_addr(
-        B_ALT < PORTS, ring_depth(B_ALT), slot_base[next_slot], slot_ubase[next_slot]
-    ) : block_addr(
-        B < PORTS, ring_depth(B), slot_base[next_slot], slot_ubase[next_slot]
-    );
-
-    // Space in the output ring for the whole block of the next check
-    for (genvar i = 0; i < READERS; i++) begin : g_fits
-      if (OUT_READERS[i]) begin : g_reader
-        assign fits[i] = block_fits(
-            block_end(slot_base[next_slot], slot_mode[next_slot].nm), progress[i], ring_depth(OUT)
-        );
-      end else begin : g_other
-        assign fits[i] = 1'b1;
-      end
-    end
-    // A forward step of a check with dc = K + 1 also fills ring V_{K+1}
-    for (genvar i = 0; i < READERS; i++) begin : g_v_fits
-      if (V_READERS[i]) begin : g_reader
-        assign v_fits[i] = (32'(slot_dc[next_slot]) != K + 1) || block_fits(
-            block_end(slot_base[next_slot], slot_mode[next_slot].nm), progress[i], SHORT_DEPTH
-        );
-      end else begin : g_other
-        assign v_fits[i] = 1'b1;
-      end
-    end
-    assign next_room = &fits && &v_fits;
-
-    // The next check is looked up a cycle ahead, so the table reads and the
-    // room test do not reach the start decision. The copy holds only when
-    // the step took nothing, which leaves next_slot as it was. Progress
-    // pointers only grow, so a room test a cycle old can only be late.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ahead_valid  <= 1'b0;
-        ahead_active <= 1'b0;
-        ahead_nm     <= '0;
-        ahead_minmax <= 1'b0;
-        ahead_alias  <= 1'b0;
-        ahead_a_base <= '0;
-        ahead_b_base <= '0;
-        ahead_end    <= '0;
-        ahead_room   <= 1'b0;
-      end else begin
-        ahead_valid  <= (slot_lap[next_slot] == next_lap) && !take;
-        ahead_active <= (32'(slot_dc[next_slot]) > K);
-        ahead_nm     <= slot_mode[next_slot].nm;
-        ahead_minmax <= slot_mode[next_slot].minmax;
-        ahead_alias  <= next_alias;
-        ahead_a_base <= next_a_base;
-        ahead_b_base <= next_b_base;
-        ahead_end    <= block_end(slot_base[next_slot], slot_mode[next_slot].nm);
-        ahead_room   <= next_room;
-      end
-    end
-
-    for (genvar j = 0; j < 2; j++) begin : g_next
-      assign next_a_ldr[j] = ahead_alias ? ring_ldr[A_ALT][ahead_a_base|addr_t'(j)]
-                                         : ring_ldr[A][ahead_a_base|addr_t'(j)];
-      assign next_b_ldr[j] = ahead_alias ? ring_ldr[B_ALT][ahead_b_base|addr_t'(j)]
-                                         : ring_ldr[B][ahead_b_base|addr_t'(j)];
-    end
-
-    // Operand selection of the current check, registered at its start
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cur_alias  <= 1'b0;
-        cur_a_base <= '0;
-        cur_b_base <= '0;
-        done_end   <= '0;
-      end else begin
-        if (cur_load) begin
-          cur_alias  <= ahead_alias;
-          cur_a_base <= ahead_a_base;
-          cur_b_base <= ahead_b_base;
-        end
-        if (take) begin
-          done_end <= ahead_end;
-        end
-      end
-    end
-
-    assign progress[s] = busy ? slot_base[cur_slot] : done_end;
-
-    for (genvar j = 0; j < 3; j++) begin : g_read
-      assign a_ldr[j] = cur_alias ? ring_ldr[A_ALT][cur_a_base|addr_t'(a_rows[j][IDX_W-1:0])]
-                                  : ring_ldr[A][cur_a_base|addr_t'(a_rows[j][IDX_W-1:0])];
-      assign b_ldr[j] = cur_alias ? ring_ldr[B_ALT][cur_b_base|addr_t'(b_cols[j][IDX_W-1:0])]
-                                  : ring_ldr[B][cur_b_base|addr_t'(b_cols[j][IDX_W-1:0])];
-    end
-    assign a_sym = cur_alias ? ring_sym[A_ALT][cur_a_base|addr_t'(a_rows[0][IDX_W-1:0])]
-                             : ring_sym[A][cur_a_base|addr_t'(a_rows[0][IDX_W-1:0])];
-    assign b_sym = cur_alias ? ring_sym[B_ALT][cur_b_base|addr_t'(b_cols[0][IDX_W-1:0])]
-                             : ring_sym[B][cur_b_base|addr_t'(b_cols[0][IDX_W-1:0])];
-
-    // Fill state of the current check, registered from the next state of
-    // the rings, so the wait decision of the step does not pass the slot mux
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        a_count <= '0;
-        a_done  <= 1'b0;
-        b_count <= '0;
-        b_done  <= 1'b0;
-      end else if (cur_load ? ahead_alias : cur_alias) begin
-        a_count <= ring_count_next[A_ALT][cur_load?next_slot : cur_slot];
-        a_done  <= ring_done_next[A_ALT][cur_load?next_slot : cur_slot];
-        b_count <= ring_count_next[B_ALT][cur_load?next_slot : cur_slot];
-        b_done  <= ring_done_next[B_ALT][cur_load?next_slot : cur_slot];
-      end else begin
-        a_count <= ring_count_next[A][cur_load?next_slot : cur_slot];
-        a_done  <= ring_done_next[A][cur_load?next_slot : cur_slot];
-        b_count <= ring_count_next[B][cur_load?next_slot : cur_slot];
-        b_done  <= ring_done_next[B][cur_load?next_slot : cur_slot];
-      end
-    end
 
     bxb_ecn #(
         .CFG  (CFG),
@@ -508,11 +501,11 @@ module bxb_cnp_lane
         .next_nm     (ahead_nm),
         .next_minmax (ahead_minmax),
         .next_a_ldr  (next_a_ldr),
-        .next_a_count(ahead_alias ? ring_count[A_ALT][next_slot] : ring_count[A][next_slot]),
-        .next_a_done (ahead_alias ? ring_done[A_ALT][next_slot] : ring_done[A][next_slot]),
+        .next_a_count(next_a_count),
+        .next_a_done (next_a_done),
         .next_b_ldr  (next_b_ldr),
-        .next_b_count(ahead_alias ? ring_count[B_ALT][next_slot] : ring_count[B][next_slot]),
-        .next_b_done (ahead_alias ? ring_done[B_ALT][next_slot] : ring_done[B][next_slot]),
+        .next_b_count(next_b_count),
+        .next_b_done (next_b_done),
         .next_room   (ahead_room),
         .take        (take),
         .busy        (busy),
@@ -589,24 +582,27 @@ module bxb_cnp_lane
   end
 
   // ==========================================================================
-  // Output register
+  // Input beat and output register
   // ==========================================================================
-  // The beat read of the lane is the output register of the CNP, loaded when
-  // the CNP loads its own part of the output beat.
-  logic clk_out;
-
-  bxb_clk_gate u_out_gate (
-      .clk        (clk),
-      .enable     (out_load),
-      .test_enable(1'b0),
-      .clk_gated  (clk_out)
+  bxb_cnp_beat #(
+      .CFG(CFG)
+  ) u_beat (
+      .clk         (clk),
+      .in_valid    (in_valid),
+      .in_port     (in_port),
+      .in_ubase    (in_ubase),
+      .in_beat     (in_beat),
+      .beat_valid  (ring_beat_valid),
+      .beat_addr   (ring_beat_addr),
+      .port_count  (port_count),
+      .port_entries(port_entries),
+      .port_sym    (port_sym),
+      .out_load    (out_load),
+      .out_port    (out_port),
+      .out_count   (out_count),
+      .out_entries (out_entries),
+      .out_decision(out_decision)
   );
-
-  always_ff @(posedge clk_out) begin
-    out_count    <= port_count[out_port];
-    out_entries  <= port_entries[out_port];
-    out_decision <= port_sym[out_port];
-  end
 
   // ==========================================================================
   // Assertions
@@ -630,7 +626,7 @@ module bxb_cnp_lane
 
   for (genvar s = 0; s < STEPS; s++) begin : g_step_start
     assign step_start[s]     = g_step[s].cur_load;
-    assign step_start_end[s] = g_step[s].ahead_end;
+    assign step_start_end[s] = g_step[s].u_front.ahead_end;
     assign step_start_dc[s]  = slot_dc[g_step[s].next_slot];
   end
 
@@ -741,47 +737,6 @@ module bxb_cnp_lane
           $error("bxb_cnp_lane: ring %0d written over an entry that reader %0d still needs", r, i);
       end
     end
-  end
-
-  for (genvar s = 0; s < STEPS; s++) begin : g_step_checks
-    localparam int unsigned A = step_a(s);
-    localparam int unsigned B = step_b(s);
-    localparam int unsigned A_ALT = (step_alias_a(s) != NONE) ? step_alias_a(s) : A;
-    localparam int unsigned B_ALT = (step_alias_b(s) != NONE) ? step_alias_b(s) : B;
-
-    a_fill_copy :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        g_step[s].cur_alias
-        ? ((g_step[s].a_count == ring_count[A_ALT][g_step[s].cur_slot])
-        && (g_step[s].a_done == ring_done[A_ALT][g_step[s].cur_slot])
-        && (g_step[s].b_count == ring_count[B_ALT][g_step[s].cur_slot])
-        && (g_step[s].b_done == ring_done[B_ALT][g_step[s].cur_slot]))
-        : ((g_step[s].a_count == ring_count[A][g_step[s].cur_slot])
-        && (g_step[s].a_done == ring_done[A][g_step[s].cur_slot])
-        && (g_step[s].b_count == ring_count[B][g_step[s].cur_slot])
-        && (g_step[s].b_done == ring_done[B][g_step[s].cur_slot])))
-    else $error("bxb_cnp_lane: registered fill state disagrees with the rings");
-
-    // The copy of the next check matches a fresh lookup while it holds
-    a_ahead_copy :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        g_step[s].ahead_valid |-> (slot_lap[g_step[s].next_slot] == g_step[s].next_lap)
-                                && (g_step[s].ahead_alias == g_step[s].next_alias)
-                                && (g_step[s].ahead_a_base == g_step[s].next_a_base)
-                                && (g_step[s].ahead_b_base == g_step[s].next_b_base)
-                                && (g_step[s].ahead_nm == slot_mode[g_step[s].next_slot].nm)
-                                && (g_step[s].ahead_minmax == slot_mode[g_step[s].next_slot].minmax)
-                                && (!g_step[s].ahead_room || g_step[s].next_room))
-    else $error("bxb_cnp_lane: look-ahead of the next check disagrees with the table");
-
-    a_start_live :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        g_step[s].cur_load |-> (slot_lap[g_step[s].next_slot] == g_step[s].next_lap))
-    else $error("bxb_cnp_lane: step started a check that has not arrived");
-
-    a_start_room :
-    assert property (@(posedge clk) disable iff (!rst_n) g_step[s].cur_load |-> g_step[s].next_room)
-    else $error("bxb_cnp_lane: step started without room in its output ring");
   end
 
   for (genvar r = PORTS; r < RINGS; r++) begin : g_message_checks

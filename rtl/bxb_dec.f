@@ -1,5 +1,6 @@
 rtl/bxb_pkg.sv
 rtl/bxb_gf_tables_pkg.sv
+rtl/bxb_cnp_pkg.sv
 rtl/bxb_sched_pkg.sv
 rtl/bxb_ram_pkg.sv
 rtl/bxb_clk_gate.sv
@@ -25,6 +26,8 @@ rtl/bxb_ecn.sv
 rtl/bxb_cnp_ring.sv
 rtl/bxb_cnp_dec.sv
 rtl/bxb_cnp_port.sv
+rtl/bxb_cnp_front.sv
+rtl/bxb_cnp_beat.sv
 rtl/bxb_cnp_lane.sv
 rtl/bxb_cnp_ctl.sv
 rtl/bxb_cnp.sv

@@ -1,5 +1,6 @@
 rtl/bxb_pkg.sv
 rtl/bxb_gf_tables_pkg.sv
+rtl/bxb_cnp_pkg.sv
 rtl/bxb_offset_table_pkg.sv
 rtl/bxb_host_pkg.sv
 rtl/bxb_sched_pkg.sv
@@ -36,6 +37,8 @@ rtl/bxb_ecn.sv
 rtl/bxb_cnp_ring.sv
 rtl/bxb_cnp_dec.sv
 rtl/bxb_cnp_port.sv
+rtl/bxb_cnp_front.sv
+rtl/bxb_cnp_beat.sv
 rtl/bxb_cnp_lane.sv
 rtl/bxb_cnp_ctl.sv
 rtl/bxb_cnp.sv

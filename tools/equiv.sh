@@ -116,6 +116,14 @@ if [[ $gate_boxes -gt 0 ]]; then
 control_rule: off"
 fi
 
+# A top without rst_n holds no state to reset (a data register behind a
+# clock gate, say), so its job names no reset
+reset_job="reset: {rst_n: 0}
+reset_cycles: 2"
+if ! grep -qE '^ *input +rst_n;' "$work/in/ref.v"; then
+  reset_job=
+fi
+
 joined=$(IFS=,; echo "${lib_items[*]}")
 cat > "$work/job.yaml" << JOB
 input_paths:
@@ -128,8 +136,7 @@ mode: replace
 golden_x: ${golden_x}
 coarse_cells: true
 clock: ['clk']
-reset: {rst_n: 0}
-reset_cycles: 2
+${reset_job}
 threads: ${threads}
 hints: ['in/stages']
 budget_wall_s: ${wall_s}

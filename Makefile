@@ -476,8 +476,8 @@ pnr_settings  = $(foreach field,$(filter-out $(1).top $(1).files $(1).wrap,$(fil
 # Every run, then the table, which fails on any run that left no reports or
 # missed a bound. The runs are independent, so make -j lays out several at
 # once, each with PNR_CORES threads. The longest runs start first, so that
-# the whole lane does not begin when the short runs are done.
-PNR_LONG  := cnp_lane msgmem codetab regs perm vnu_lane enc
+# the message memory does not begin when the short runs are done.
+PNR_LONG  := msgmem codetab regs perm vnu_lane enc
 PNR_ORDER  = $(foreach run,$(PNR_LONG),$(filter $(run),$(PNR_RUNS))) $(filter-out $(PNR_LONG),$(PNR_RUNS))
 
 .PHONY: pnr pnr-table equiv

@@ -99,13 +99,21 @@ cnp_ctl.wrap               = syn/layout/bxb_lay_cnp_ctl.sv
 cnp_ctl.CORE_UTILIZATION   = 7
 
 # ----------------------------------------------------------------------------
-# CNP lane whole
+# CNP lane leaves
 # ----------------------------------------------------------------------------
-# The 993 ports need only about 41 um of die edge, and the cells of the
-# lane fill a die of 367 um at 40%, so the default utilization stands
-PNR_RUNS                  += cnp_lane
-cnp_lane.top               = bxb_cnp_lane
-cnp_lane.files             = rtl/bxb_cnp.f
+# bxb_cnp_lane holds instances and wiring only and is not laid out whole.
+# The operand front end of a step is laid out at its default parameters,
+# those of step b_2, and the input beat decode with the output register of
+# the lane beside it.
+PNR_RUNS                  += cnp_front
+cnp_front.top              = bxb_cnp_front
+cnp_front.files            = rtl/bxb_cnp.f
+cnp_front.CORE_UTILIZATION = 1
+
+PNR_RUNS                  += cnp_beat
+cnp_beat.top               = bxb_cnp_beat
+cnp_beat.files             = rtl/bxb_cnp.f
+cnp_beat.CORE_UTILIZATION  = 2
 
 # ----------------------------------------------------------------------------
 # Scheduler submodules

@@ -250,7 +250,8 @@ A step starts check c only when, for every reader r of its output ring,
 B(c) + A(nm(c)) - P(r) <= D, with the difference taken as a signed 9-bit
 value and a negative difference counted as zero (a reader may have passed
 checks that the writer has not reached). A forward step f_k of a check with
-dc = k + 1 applies the same test to the readers of V_{k+1}. The progress
+dc = k + 1 applies the same test to the readers of V_{k+1}, with the depth
+of V_{k+1}. The progress
 pointers are registers and only grow, so the test can only be late, never
 early. For that reason the test is also made one cycle ahead (section
 2.3.3) without loss of safety. Every entry that the step writes for c then lies less than D entries

@@ -20,7 +20,6 @@ module bxb_cnp_front
     parameter  int unsigned OUT_READS = 2,
     parameter  logic        V_WRITE   = 1'b0,
     parameter  int unsigned V_DEPTH   = 64,
-    parameter  int unsigned V_ROOM    = 64,
     parameter  int unsigned V_READS   = 1,
     localparam int unsigned NM_MAX    = CFG.nm_max,
     localparam int unsigned SLOT_W    = (SLOTS > 1) ? $clog2(SLOTS) : 1,
@@ -159,7 +158,7 @@ module bxb_cnp_front
   for (genvar i = 0; i < V_READS; i++) begin : g_v_fits
     if (V_WRITE) begin : g_reader
       assign v_fits[i] = (32'(slot_dc[next_slot]) != K + 1) || block_fits(
-          next_end, v_progress[i], V_ROOM
+          next_end, v_progress[i], V_DEPTH
       );
     end else begin : g_other
       assign v_fits[i] = 1'b1;

@@ -419,7 +419,6 @@ module bxb_cnp_lane
         .OUT_READS(OUT_READS),
         .V_WRITE  (OUT_V != NONE),
         .V_DEPTH  ((OUT_V != NONE) ? ring_depth(OUT_V) : SHORT_DEPTH),
-        .V_ROOM   (SHORT_DEPTH),
         .V_READS  (V_READS)
     ) u_front (
         .clk              (clk),

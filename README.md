@@ -908,10 +908,7 @@ reports them apart from new failures.
   seed 3 of this test in Verilator). The latency grows with the lane count,
   and the 16-lane figures were not measured. At full occupancy such a check
   would lose an issue slot.
-- Found by reading the CNP RTL and left as it is, because the cnp_lane and
-  cnp_ring runs were signed off on it:
-  - the room test of f_k into V_{k+1} takes a depth of 64, where V_4 to V_7
-    hold 128 entries, which only adds stalls;
+- Found by reading the CNP RTL and left as it is:
   - the check table of `bxb_cnp_ctl` has no reset, and the look-ahead
     registers of every step load X from it two cycles after reset, masked
     by their valid bits. The unit and top-level tests start the design from

@@ -110,6 +110,13 @@ cnp_front.top              = bxb_cnp_front
 cnp_front.files            = rtl/bxb_cnp.f
 cnp_front.CORE_UTILIZATION = 1
 
+# Forward step f_3, the kind that also writes a V ring and tests its room
+PNR_RUNS                  += cnp_front_fwd
+cnp_front_fwd.top          = bxb_lay_cnp_front_fwd
+cnp_front_fwd.files        = rtl/bxb_cnp.f
+cnp_front_fwd.wrap         = syn/layout/bxb_lay_cnp_front_fwd.sv
+cnp_front_fwd.CORE_UTILIZATION = 2
+
 PNR_RUNS                  += cnp_beat
 cnp_beat.top               = bxb_cnp_beat
 cnp_beat.files             = rtl/bxb_cnp.f

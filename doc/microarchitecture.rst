@@ -165,21 +165,35 @@ pulse) when the last output beat of a check has left. Outputs leave with
 valid/ready, all lanes aligned, checks in input order, the ports of one check
 in any order and the beats of one port consecutive.
 
-``bxb_cnp`` contains only instances and wiring. Its modules are listed below.
+``bxb_cnp`` and ``bxb_cnp_lane`` contain only instances and wiring. The
+modules of the CNP are listed below.
 
 .. table:: CNP modules
 
-   ============  ============  ======================================================
-   Module        Instances     Contents
-   ============  ============  ======================================================
-   bxb_cnp_ctl   1             check table, block allocation, output order, output
-                               register (port, tag, first, last) and credit
-   bxb_cnp_lane  16            rings, steps and decision units of one lane
-   bxb_cnp_ring  26 per lane   ring of one message (section 2.3)
-   bxb_ecn       18 per lane   elementary step
-   bxb_cnp_port  8 per lane    output stage of one port
-   bxb_cnp_dec   1 per port    decision unit of the port
-   ============  ============  ======================================================
+   =============  ============  ======================================================
+   Module         Instances     Contents
+   =============  ============  ======================================================
+   bxb_cnp_ctl    1             check table, block allocation, output order, output
+                                register (port, tag, first, last) and credit
+   bxb_cnp_lane   16            rings, steps and decision units of one lane
+   bxb_cnp_ring   26 per lane   ring of one message (section 2.3)
+   bxb_ecn        18 per lane   elementary step
+   bxb_cnp_front  18 per lane   front end of one step: look-ahead of the next check
+                                and its room test, operand block addresses and ring
+                                choice, ring reads, fill state, progress pointer
+                                and the write addresses of the step's output
+   bxb_cnp_port   8 per lane    output stage of one port
+   bxb_cnp_dec    1 per port    decision unit of the port
+   bxb_cnp_beat   1 per lane    decode of the input beat into the U rings and the
+                                lane's output register
+   =============  ============  ======================================================
+
+Each front end receives only the entries of its operand rings up to their
+depth, and the input ring U_{k+1} that replaces A or B at dc = k + 1 in
+full, so the read multiplexers of a front end built alone have the size
+that they have in the lane. The block arithmetic that the front ends and
+the lane's assertions share (block address, block end and the space test
+of section 2.3.2) lies in ``bxb_cnp_pkg``.
 
 2.3 CNP rings
 -------------
@@ -738,12 +752,12 @@ does not depend on the check-node mode. ``bxb_cnp_ctl`` stores the whole
 ``mode_t`` of a check in its check slot (``slot_mode``), so each check keeps
 its own mode while the previous frame's checks drain.
 
-Elementary step. ``bxb_cnp_lane`` registers ``minmax`` of the next check
-slot in the step's look-ahead stage as ``ahead_minmax``, beside
-``ahead_nm`` and under the same validity, and hands it to ``bxb_ecn`` as
-``next_minmax``. The look-ahead copy assertion (``a_ahead_copy``) covers
-it. The step registers it as ``cur_minmax`` when the check starts, with
-``cur_nm``, so the mode is a flop for the whole check.
+Elementary step. The front end of the step (``bxb_cnp_front``) registers
+``minmax`` of the next check slot in its look-ahead stage as
+``ahead_minmax``, beside ``ahead_nm`` and under the same validity, and hands
+it to ``bxb_ecn`` as ``next_minmax``. The look-ahead copy assertion
+(``a_ahead_copy``) covers it. The step registers it as ``cur_minmax`` when
+the check starts, with ``cur_nm``, so the mode is a flop for the whole check.
 The mode signals of the step are listed below.
 
 .. table:: Mode signals of the elementary step

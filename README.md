@@ -619,10 +619,14 @@ takes RTL only as its reference, so the lane of bf15c58 was synthesized
 with those boxes (108,071 cells, 1,454 registers) to be proved against each
 RTL in turn. The proof against the RTL of bf15c58 was stopped without an
 answer after 1,260 s of its 1,800 s budget, with 149 of 1,880 bits matched,
-and the proof against 5959d5a was not started. Yosys's
-equivalence passes on the two RTL texts, with the black boxes turned into
-ports, proved 35,986 of 65,036 compared bits by structure and were stopped
-in their induction step after 12 minutes.
+and the proof against 5959d5a was not started. Yosys's equivalence passes
+on the two RTL texts, with the black boxes turned into ports, proved 35,986
+of 65,036 compared bits by structure. Their induction step over the other
+29,050 failed as a whole, because the registers inside the front ends that
+neither names nor structure paired are free in it, and the run was stopped
+while it tried the bits one by one (246 proved, 60 not). A failed induction
+step of this kind shows no difference between the two lanes, and it proves
+nothing either.
 
 `make equiv-synth` proves the synthesized netlists of the three parts equal
 to their RTL, one after the other, and `make equiv` runs the routed proofs

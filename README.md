@@ -610,7 +610,8 @@ checker). The run therefore left the list.
 The split keeps the lane cycle-identical. The CNP unit test printed the same
 latencies, intervals and ring occupancies, line for line, before the split
 (5959d5a), after it (bf15c58) and with the room test of the V rings at their
-depth (0a33ff8), on seeds 1 and 2 in the simulator.
+depth (0a33ff8), on seeds 1 and 2 in the simulator. Seed 3 in Verilator
+(`make vrun-cnp-3`) passes on 0a33ff8.
 
 No proof of the lane before the split against the lane after it has
 closed. Both were tried by hand with the rings, steps and ports as black

@@ -117,6 +117,13 @@ cnp_front_fwd.files        = rtl/bxb_cnp.f
 cnp_front_fwd.wrap         = syn/layout/bxb_lay_cnp_front_fwd.sv
 cnp_front_fwd.CORE_UTILIZATION = 2
 
+# Merge step v_3, which reads U_4 in place of B at dc = 4
+PNR_RUNS                  += cnp_front_merge
+cnp_front_merge.top        = bxb_lay_cnp_front_merge
+cnp_front_merge.files      = rtl/bxb_cnp.f
+cnp_front_merge.wrap       = syn/layout/bxb_lay_cnp_front_merge.sv
+cnp_front_merge.CORE_UTILIZATION = 1
+
 PNR_RUNS                  += cnp_beat
 cnp_beat.top               = bxb_cnp_beat
 cnp_beat.files             = rtl/bxb_cnp.f

@@ -171,8 +171,8 @@ beside each.
 | RTL line and branch coverage, with every cover point of the test plan | 90% of lines and of branches in every RTL file, every point hit | 99.0% of lines (3,711 of 3,749) and 98.9% of branches (1,163 of 1,176) on commit b347b37; every file at 90% or more (lowest: `bxb_ratemat.sv` 91.0% of lines, `bxb_codetab_enc.sv` 91.7% of branches), `bxb_cnp_ctl.sv`, `bxb_vnu_tags.sv`, `bxb_regs.sv` and `bxb_regs_jobs.sv` at 100%; all 22 cover points hit; 408 lines and branches excluded with their reasons, most of them assertion code under `ifndef SYNTHESIS`, which grew with the checks of this release | `make coverage` in `.ci/run` |
 | CI time, 8 cores | at most 30 minutes | 36 min 30 s (not met) on commit 8b87beb with the min-max tests, one Verilator build of another checkout running beside it; every test, proof, lint and mutant passed there, and coverage failed only on an exclusion whose line had moved down by one (fixed in 209a642, the report on the same counts then passes); before the min-max mode 22 min 14 s (met), passed, on commit b347b37 with nothing else running; 39 min 25 s before the cuts | `.ci/run` |
 | CI time, two CPUs | at most 100 minutes | 78 min 40 s (met), passed, on commit 89de4ab, with cores 2 to 7 loaded by layout runs and other simulations throughout (load average 5 to 33); 104 min 57 s on commit 54017c8 before the unit seed split, and part of the gain is the machine (table below) | `.ci/run` under `taskset -c 0,1` |
-| Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack at WC and BC | 28 runs: 25 on dfd3655, of which the 13 that the min-max mode reaches were made again on 4919bdd, 2fed4f0 and a03f6c5, and the three CNP lane leaves cnp_front, cnp_front_fwd and cnp_beat on bf15c58 and 1be2f11 (tables below): every net routed and no router DRC violation in any run; every run meets setup and hold at both corners, perm with its 15 ps hold margin (BC hold +10.9 ps). The whole CNP lane (run cnp_lane, 432,472 cells on 2fed4f0, +526.1 / +33.4 ps WC and +1,160.9 / +3.2 ps BC) left the list when its logic moved into leaves | `make pnr`, `make pnr-NAME` |
-| Equivalence of every routed netlist and of the synthesized netlist of every part | proved | Every routed netlist of the 28 runs proved: 25 on dfd3655 and again on the commits that made them again, and cnp_front, cnp_front_fwd and cnp_beat in 32, 37 and 12 s. The routed whole lane (run cnp_lane, no longer in the list) gave no answer in 1,182 s, twice. Of the parts on dfd3655, the VNU lane proved and the CNP lane no answer (not run again after the split); the top part, proved unit by unit, 8 of 13 jobs proved and 5 no answer (listed in the known issues) | `make equiv`, `make equiv-NAME`, `make equiv-synth`, `make equiv-part-bxb_top` |
+| Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack at WC and BC | 29 runs: 25 on dfd3655, of which the 13 that the min-max mode reaches were made again on 4919bdd, 2fed4f0 and a03f6c5, and the four CNP lane leaf runs cnp_front, cnp_front_fwd, cnp_front_merge and cnp_beat on bf15c58, 1be2f11 and 4b09a1a (tables below): every net routed and no router DRC violation in any run; every run meets setup and hold at both corners, perm with its 15 ps hold margin (BC hold +10.9 ps). The whole CNP lane (run cnp_lane, 432,472 cells on 2fed4f0, +526.1 / +33.4 ps WC and +1,160.9 / +3.2 ps BC) left the list when its logic moved into leaves | `make pnr`, `make pnr-NAME` |
+| Equivalence of every routed netlist and of the synthesized netlist of every part | proved | Every routed netlist of the 29 runs proved: 25 on dfd3655 and again on the commits that made them again, and cnp_front, cnp_front_fwd, cnp_front_merge and cnp_beat in 32, 37, 14 and 12 s. The routed whole lane (run cnp_lane, no longer in the list) gave no answer in 1,182 s, twice. Of the parts on dfd3655, the VNU lane proved and the CNP lane no answer (not run again after the split); the top part, proved unit by unit, 8 of 13 jobs proved and 5 no answer (listed in the known issues) | `make equiv`, `make equiv-NAME`, `make equiv-synth`, `make equiv-part-bxb_top` |
 | Gate-level test of the synthesized netlist, from X | passes, control outputs known after reset | On dfd3655 and again on 95f499b, `top_ref_ebn0` passes on the netlist of the whole block at CFG_REDUCED (4 lanes, 2,354,662 cells on dfd3655) on 3 frames, with every control output known on all 9,465 cycles after reset; the encoder unit test passes on the synthesized and on the routed encoder netlist (82 codewords, outputs known on 11,713 cycles); the 16-lane block was not simulated | `make gls-top`, `make gls-enc` |
 
 The encoder, CNP and VNU figures of the unit tests were measured again after
@@ -512,6 +512,7 @@ records it.
 | cnp_ctl | bxb_lay_cnp_ctl | 2fed4f0 | full, decoder tag, 7% | 6,876 | 0 | 88.86 × 88.86 | +443.7 / +66.3 | +706.5 / +20.0 | 0 | proved | 1 / 67 / 4 |
 | cnp_front | bxb_cnp_front | bf15c58 | full, step b_2, 1% | 21,257 | 0 | 294.11 × 294.11 | +149.8 / +49.7 | +561.9 / +10.5 | 0 | proved | 29 / 722 / 33 |
 | cnp_front_fwd | bxb_lay_cnp_front_fwd | 1be2f11 | full, step f_3, 2% | 13,556 | 0 | 181.56 × 181.56 | +338.0 / +70.2 | +646.8 / +21.5 | 0 | proved | 6 / 333 / 39 |
+| cnp_front_merge | bxb_lay_cnp_front_merge | 4b09a1a | full, step v_3, 1% | 19,926 | 0 | 282.72 × 282.72 | +271.9 / +55.4 | +612.9 / +15.4 | 0 | proved | 4 / 162 / 14 |
 | cnp_beat | bxb_cnp_beat | bf15c58 | full, 2% | 4,746 | 0 | 102.62 × 102.62 | +829.9 / +222.5 | +890.9 / +102.7 | 0 | proved | 2 / 547 / 14 |
 | sched_frame | bxb_sched_frame | 4919bdd | full, 15% | 914 | 0 | 26.47 × 26.47 | +791.2 / +72.7 | +871.6 / +23.9 | 0 | proved | 0 / 54 / 2 |
 | sched_out | bxb_sched_out | dfd3655 | full, 40% | 6,626 | 0 | 49.83 × 49.83 | +982.7 / +71.1 | +1,355.8 / +21.9 | 0 | proved | 2 / 78 / 7 |
@@ -530,8 +531,8 @@ records it.
 Utilization is set from the port count where it is low, at about 6 pins per
 µm of die edge. The flows took between 0.9 min (vnu_sortnet) and 26.8 min
 (msgmem) on two cores, and global and detailed routing took 7.5 and 11.3 min
-of the msgmem flow. The three CNP lane leaves ran on four cores each, two at
-a time, at a load average of 30 to 50. The machine was shared with other
+of the msgmem flow. The four CNP lane leaf runs took 2.7 to 12.0 min on four
+cores each, at most two at a time, at a load average of 20 to 50. The machine was shared with other
 jobs throughout (a load average of about 20 on its eight cores for the
 other runs), so the times are only a guide.
 The cnp_ctl and vnu_tags runs lay out the check table and output order of
@@ -559,7 +560,7 @@ comes first.
 | bxb_cnp_ring | cnp_ring |
 | bxb_cnp_dec | cnp_dec, cnp_port |
 | bxb_cnp_port | cnp_port |
-| bxb_cnp_front | cnp_front (step b_2), cnp_front_fwd (step f_3) |
+| bxb_cnp_front | cnp_front (step b_2), cnp_front_fwd (step f_3), cnp_front_merge (step v_3) |
 | bxb_cnp_beat | cnp_beat |
 | bxb_cnp_ctl | cnp_ctl |
 | bxb_vnu_lane | vnu_lane |
@@ -585,14 +586,15 @@ The levels without a run hold the gates listed below and nothing else.
 
 The CNP lane is signed off module by module. `bxb_cnp_lane` holds instances
 and wiring only: 26 rings (run cnp_ring), 18 elementary steps (ecn), 8 ports
-with their decision units (cnp_port, cnp_dec), 18 step front ends (cnp_front
-and cnp_front_fwd) and the beat leaf (cnp_beat). The ring and port runs take
-one parameter set each (depth 64, port 0) and the front end two (steps b_2
-and f_3). The other sets of the lane are covered by the CNP unit test, whose
-output is the same before and after the split (below). The front end of b_2
-synthesized alone (`make synth SYN_TOP=bxb_cnp_front SYN_F=rtl/bxb_cnp.f`)
-has 6,523 cells and 76 registers at +461.4 ps, and that of f_3 in its run
-4,889 cells and 70 registers. The 18 front ends and the beat leaf
+with their decision units (cnp_port, cnp_dec), 18 step front ends
+(cnp_front, cnp_front_fwd and cnp_front_merge) and the beat leaf (cnp_beat).
+The ring and port runs take one parameter set each (depth 64, port 0) and
+the front end three, one step of each kind (b_2, f_3 and v_3). The other
+sets of the lane are covered by the CNP unit test, whose output is the same
+before and after the split (below). The front end of b_2 synthesized alone
+(`make synth SYN_TOP=bxb_cnp_front SYN_F=rtl/bxb_cnp.f`) has 6,523 cells and
+76 registers at +461.4 ps, and those of f_3 and v_3 in their runs 4,889 and
+5,918 cells with 70 and 72 registers. The 18 front ends and the beat leaf
 synthesized inside the lane, with its rings, steps and ports as black boxes,
 gave 108,071 cells and 1,454 registers, about 5,900 cells a step beside the
 1,373 of the beat leaf, so a front end built alone keeps the size it has in
@@ -772,9 +774,8 @@ reports them apart from new failures.
 - The CNP lane is signed off module by module, and no netlist of the whole
   lane is proved. Its own logic lies in the step front ends and the beat
   leaf, whose routed netlists are proved, but the front end is laid out at
-  two of its 18 parameter sets only (steps b_2 and f_3). The other 16,
-  among them every merge step, which reads U_{k+1} in place of B, are
-  covered by simulation only. The split is shown to be cycle-identical by
+  three of its 18 parameter sets only (steps b_2, f_3 and v_3, one of each
+  kind). The other 15 are covered by simulation only. The split is shown to be cycle-identical by
   the unchanged output of the CNP unit test, and no proof of the lane before
   the split against the lane after it closed (Layout, equivalence and gate
   level). The synthesized lane part (`make equiv-part-bxb_cnp_lane`) still

@@ -110,7 +110,7 @@ package bxb_pkg;
 
   localparam int unsigned VNU_LATENCY  = 10;  // vnu_in to vnu_out, cycles
   localparam int unsigned CNP_CHECKS   = 12;  // check table entries per CNP
-  localparam int unsigned CNP_ENTRIES  = 160; // input ring entries, a multiple of 32
+  localparam int unsigned CNP_ENTRIES  = 192; // input ring entries, a multiple of 32
   localparam int unsigned CNP_BASE_W   = 9;   // block base counter
   localparam int unsigned CNP_ADDR_W   = 8;   // ring entry address
 

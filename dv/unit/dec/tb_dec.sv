@@ -601,8 +601,8 @@ module tb_dec;
   localparam int unsigned RATE_WARMUP = 12;  // checks skipped at each frame start
   localparam int unsigned RATE_COUNTED_MIN = 50;
   localparam int unsigned RATE_HAZARD_MARGIN = 4;  // cycles from a write slot to a free issue
-  localparam int unsigned RATE_TABLE_ENTRIES = 12;
-  localparam int unsigned RATE_RING_ENTRIES = 160;
+  localparam int unsigned RATE_TABLE_ENTRIES = CNP_CHECKS;
+  localparam int unsigned RATE_RING_ENTRIES = CNP_ENTRIES;
 
   bit          rate_check;
   longint      rate_issue       [    $];

@@ -49,6 +49,13 @@ module bxb_cnp_ring
 );
 
   // ==========================================================================
+  // Build limits
+  // ==========================================================================
+  if (DEPTH % 32 != 0 || DEPTH > DEPTH_MAX || DEPTH > 2 ** CNP_ADDR_W) begin : g_bad_depth
+    $error("bxb_cnp_ring: depth %0d not a multiple of 32 up to %0d", DEPTH, DEPTH_MAX);
+  end
+
+  // ==========================================================================
   // Entries
   // ==========================================================================
   // LDRs and symbols sit in separate arrays, so the extraction loop of a
@@ -170,10 +177,6 @@ module bxb_cnp_ring
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  if (DEPTH % 32 != 0 || DEPTH > DEPTH_MAX || DEPTH > 2 ** CNP_ADDR_W) begin : g_bad_depth
-    $error("bxb_cnp_ring: depth %0d not a multiple of 32 up to %0d", DEPTH, DEPTH_MAX);
-  end
-
   /* verilator lint_off SYNCASYNCNET */
   for (genvar w = 0; w < WRITERS; w++) begin : g_writer_checks
     a_addr_range :

@@ -34,30 +34,43 @@ module bxb_cnp
   localparam int unsigned BEAT_IDX_W = (BEATS > 1) ? $clog2(BEATS) : 1;
 
   // ==========================================================================
+  // Build limits
+  // ==========================================================================
+  // The chains need two middle ports, and a block of at most 32 entries
+  // fits one decision window
+  if (PORTS < 4 || PORTS > 2 ** PORT_W || NM_MAX < 4 || NM_MAX > 32) begin : g_bad_cfg
+    $error("bxb_cnp: %0d ports or nm_max %0d outside the CNP limits", PORTS, NM_MAX);
+  end
+
+  // ==========================================================================
   // Check table and output order
   // ==========================================================================
-  logic                    in_first     [LANES];
-  logic                    arrive;
-  logic   [    SLOT_W-1:0] in_slot;
-  logic   [CNP_BASE_W-1:0] in_base;
-  logic   [CNP_ADDR_W-1:0] in_ubase;
-  logic   [BEAT_IDX_W-1:0] lane_beat    [LANES];
-  logic                    slot_lap     [SLOTS];
-  logic   [      DC_W-1:0] slot_dc      [SLOTS];
-  mode_t                   slot_mode    [SLOTS];
-  logic   [CNP_BASE_W-1:0] slot_base    [SLOTS];
-  logic   [CNP_ADDR_W-1:0] slot_ubase   [SLOTS];
-  logic   [CNP_BASE_W-1:0] out_progress;
-  logic   [     PORTS-1:0] lane_ready   [LANES] [SLOTS];
-  logic                    out_load;
-  logic   [    SLOT_W-1:0] sel_slot;
-  logic   [    PORT_W-1:0] sel_port;
-  logic   [BEAT_IDX_W-1:0] sel_beat;
-  logic                    out_first;
-  logic                    out_last;
-  count_t                  lane_count   [LANES];
-  beat_t                   lane_entries [LANES];
-  sym_t                    lane_sym     [LANES];
+  logic                       in_first     [LANES];
+  logic                       arrive;
+  logic      [    SLOT_W-1:0] in_slot;
+  logic                       beat_valid;
+  logic      [    SLOT_W-1:0] beat_slot;
+  logic      [    PORT_W-1:0] beat_port;
+  logic      [CNP_BASE_W-1:0] beat_base;
+  logic      [CNP_ADDR_W-1:0] beat_ubase;
+  logic      [BEAT_IDX_W-1:0] lane_beat    [LANES];
+  msg_beat_t                  lane_msg     [LANES];
+  logic                       slot_lap     [SLOTS];
+  logic      [      DC_W-1:0] slot_dc      [SLOTS];
+  mode_t                      slot_mode    [SLOTS];
+  logic      [CNP_BASE_W-1:0] slot_base    [SLOTS];
+  logic      [CNP_ADDR_W-1:0] slot_ubase   [SLOTS];
+  logic      [CNP_BASE_W-1:0] out_progress;
+  logic      [     PORTS-1:0] lane_ready   [LANES] [SLOTS];
+  logic                       out_load;
+  logic      [    SLOT_W-1:0] sel_slot;
+  logic      [    PORT_W-1:0] sel_port;
+  logic      [BEAT_IDX_W-1:0] sel_beat;
+  logic                       out_first;
+  logic                       out_last;
+  count_t                     lane_count   [LANES];
+  beat_t                      lane_entries [LANES];
+  sym_t                       lane_sym     [LANES];
 
   for (genvar l = 0; l < LANES; l++) begin : g_in_first
     assign in_first[l] = in_msg[l].first;
@@ -77,8 +90,11 @@ module bxb_cnp
       .in_last     (in_msg[0].last),
       .arrive      (arrive),
       .in_slot     (in_slot),
-      .in_base     (in_base),
-      .in_ubase    (in_ubase),
+      .beat_valid  (beat_valid),
+      .beat_slot   (beat_slot),
+      .beat_port   (beat_port),
+      .beat_base   (beat_base),
+      .beat_ubase  (beat_ubase),
       .lane_beat   (lane_beat),
       .slot_lap    (slot_lap),
       .slot_dc     (slot_dc),
@@ -101,6 +117,19 @@ module bxb_cnp
   );
 
   // ==========================================================================
+  // Input beat registers
+  // ==========================================================================
+  // The lanes write a beat one cycle after it arrives, beside the beat
+  // record of the control
+  for (genvar l = 0; l < LANES; l++) begin : g_beat
+    always_ff @(posedge clk) begin
+      if (in_valid) begin
+        lane_msg[l] <= in_msg[l];
+      end
+    end
+  end
+
+  // ==========================================================================
   // Lanes
   // ==========================================================================
   for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -118,13 +147,13 @@ module bxb_cnp
         .out_progress(out_progress),
         .arrive_valid(arrive),
         .arrive_slot (in_slot),
-        .in_valid    (in_valid),
-        .in_slot     (in_slot),
-        .in_base     (in_base),
-        .in_ubase    (in_ubase),
-        .in_port     (in_ctl.port),
+        .in_valid    (beat_valid),
+        .in_slot     (beat_slot),
+        .in_base     (beat_base),
+        .in_ubase    (beat_ubase),
+        .in_port     (beat_port),
         .in_beat     (lane_beat[l]),
-        .in_msg      (in_msg[l]),
+        .in_msg      (lane_msg[l]),
         .out_ready   (lane_ready[l]),
         .out_load    (out_load),
         .out_slot    (sel_slot),
@@ -173,6 +202,16 @@ module bxb_cnp
       out_tag
   ))
   else $error("bxb_cnp: output changed while stalled");
+
+  // Every lane holds the decision of the port it is told to load
+  logic [LANES-1:0] load_ready;
+  for (genvar l = 0; l < LANES; l++) begin : g_load_ready
+    assign load_ready[l] = lane_ready[l][sel_slot][sel_port];
+  end
+
+  a_load_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) out_load |-> &load_ready)
+  else $error("bxb_cnp: port loaded before its decision in every lane");
 
   a_credit_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) credit |=> !credit)

@@ -22,13 +22,16 @@ module bxb_cnp_ctl
     input  logic                        in_valid,
     input  check_ctl_t                  in_ctl,
     input  tag_t                        in_tag,
-    input  logic                        in_first [LANES],
+    input  logic                        in_first  [LANES],
     input  logic                        in_last,
     output logic                        arrive,
     output logic       [    SLOT_W-1:0] in_slot,
-    output logic       [CNP_BASE_W-1:0] in_base,
-    output logic       [CNP_ADDR_W-1:0] in_ubase,
-    output logic       [BEAT_IDX_W-1:0] lane_beat[LANES],
+    output logic                        beat_valid,
+    output logic       [    SLOT_W-1:0] beat_slot,
+    output logic       [    PORT_W-1:0] beat_port,
+    output logic       [CNP_BASE_W-1:0] beat_base,
+    output logic       [CNP_ADDR_W-1:0] beat_ubase,
+    output logic       [BEAT_IDX_W-1:0] lane_beat [LANES],
 
     // Check table
     output logic                   slot_lap    [SLOTS],
@@ -67,32 +70,39 @@ module bxb_cnp_ctl
   endfunction
 
   // ==========================================================================
-  // Check table
+  // Build limits
   // ==========================================================================
-  tag_t                  slot_tag[SLOTS];
-  logic                  in_lap;
-  logic [BEAT_IDX_W-1:0] in_beat;
-
-  assign arrive = in_valid && (in_ctl.port == '0) && in_first[0];
+  // The input rings hold whole 32-entry windows, the rounded U base must
+  // fit the ring address, and the input window must stay below the sign bit
+  // of the base distance
+  if (CNP_ENTRIES % 32 != 0 || CNP_ENTRIES + 31 >= 2 ** CNP_ADDR_W
+      || CNP_ENTRIES >= 2 ** (CNP_BASE_W - 1)) begin : g_bad_entries
+    $error(
+        "bxb_cnp_ctl: CNP_ENTRIES %0d not a multiple of 32 below %0d",
+        CNP_ENTRIES,
+        2 ** (CNP_BASE_W - 1)
+    );
+  end
 
   // ==========================================================================
   // Block allocation
   // ==========================================================================
   // Every check takes a block of cnp_block(nm) entries in every ring, aligned
   // to its size. The common base counts modulo 2^CNP_BASE_W and the input
-  // rings keep their own base modulo CNP_ENTRIES; both advance alike, so
+  // rings keep their own base modulo CNP_ENTRIES. Both advance alike, so
   // they agree modulo 32 and round up by the same padding.
   base_t  next_base;
   addr_t  next_ubase;
   count_t block;
   base_t  new_base;
   addr_t  new_ubase;
+  addr_t  ubase_rounded;
 
-  assign block = cnp_block(in_ctl.mode.nm);
-  assign new_base = (next_base + (base_t'(block) - 1'b1)) & ~(base_t'(block) - 1'b1);
-  assign new_ubase = (((next_ubase + (addr_t'(block) - 1'b1)) & ~(addr_t'(block) - 1'b1))
-                      == addr_t'(CNP_ENTRIES)) ? '0
-                   : ((next_ubase + (addr_t'(block) - 1'b1)) & ~(addr_t'(block) - 1'b1));
+  assign arrive        = in_valid && (in_ctl.port == '0) && in_first[0];
+  assign block         = cnp_block(in_ctl.mode.nm);
+  assign new_base      = (next_base + (base_t'(block) - 1'b1)) & ~(base_t'(block) - 1'b1);
+  assign ubase_rounded = (next_ubase + (addr_t'(block) - 1'b1)) & ~(addr_t'(block) - 1'b1);
+  assign new_ubase     = (ubase_rounded == addr_t'(CNP_ENTRIES)) ? '0 : ubase_rounded;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,14 +114,14 @@ module bxb_cnp_ctl
     end
   end
 
-  // The table entry is written on arrival, so the first beat takes the new
-  // bases directly
-  assign in_base  = arrive ? new_base : slot_base[in_slot];
-  assign in_ubase = arrive ? new_ubase : slot_ubase[in_slot];
-
-  for (genvar l = 0; l < LANES; l++) begin : g_lane_beat
-    assign lane_beat[l] = in_first[l] ? '0 : in_beat;
-  end
+  // ==========================================================================
+  // Check table
+  // ==========================================================================
+  // The table is written in the cycle of arrival, so the rings clear the
+  // slot and the steps see it before the first beat lands
+  tag_t                  slot_tag[SLOTS];
+  logic                  in_lap;
+  logic [BEAT_IDX_W-1:0] in_beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,11 +129,21 @@ module bxb_cnp_ctl
       in_lap  <= 1'b0;
       in_beat <= '0;
       for (int s = 0; s < SLOTS; s++) begin
-        slot_lap[s] <= 1'b1;
+        slot_lap[s]   <= 1'b1;
+        slot_dc[s]    <= '0;
+        slot_mode[s]  <= '0;
+        slot_tag[s]   <= '0;
+        slot_base[s]  <= '0;
+        slot_ubase[s] <= '0;
       end
     end else begin
       if (arrive) begin
-        slot_lap[in_slot] <= in_lap;
+        slot_lap[in_slot]   <= in_lap;
+        slot_dc[in_slot]    <= in_ctl.dc;
+        slot_mode[in_slot]  <= in_ctl.mode;
+        slot_tag[in_slot]   <= in_tag;
+        slot_base[in_slot]  <= new_base;
+        slot_ubase[in_slot] <= new_ubase;
       end
       if (in_valid) begin
         in_beat <= in_last ? '0 : in_beat + 1'b1;
@@ -137,13 +157,67 @@ module bxb_cnp_ctl
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (arrive) begin
-      slot_dc[in_slot]    <= in_ctl.dc;
-      slot_mode[in_slot]  <= in_ctl.mode;
-      slot_tag[in_slot]   <= in_tag;
-      slot_base[in_slot]  <= new_base;
-      slot_ubase[in_slot] <= new_ubase;
+  // ==========================================================================
+  // Beat record
+  // ==========================================================================
+  // The lanes write each beat one cycle after it arrives, so the U row
+  // enables come from registers here and not through the base adder. The
+  // bases hold from one arrival to the next, which covers every beat of a
+  // check.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid <= 1'b0;
+      beat_slot  <= '0;
+      beat_port  <= '0;
+      beat_base  <= '0;
+      beat_ubase <= '0;
+      for (int l = 0; l < LANES; l++) begin
+        lane_beat[l] <= '0;
+      end
+    end else begin
+      beat_valid <= in_valid;
+      if (in_valid) begin
+        beat_slot <= in_slot;
+        beat_port <= in_ctl.port;
+        for (int l = 0; l < LANES; l++) begin
+          lane_beat[l] <= in_first[l] ? '0 : in_beat;
+        end
+      end
+      if (arrive) begin
+        beat_base  <= new_base;
+        beat_ubase <= new_ubase;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Readiness
+  // ==========================================================================
+  // The AND over the lanes is registered for every slot, so no path runs
+  // from one lane to another through the port choice. A lane clears the
+  // word of a slot one cycle after its arrival, and the registered word is
+  // cleared in the arrival cycle itself to hide the old check's ports.
+  logic [PORTS-1:0] ready_now[SLOTS];
+  logic [PORTS-1:0] ready_all[SLOTS];
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      ready_now[s] = '1;
+      for (int l = 0; l < LANES; l++) begin
+        ready_now[s] &= lane_ready[l][s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        ready_all[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        ready_all[s] <= (arrive && (in_slot == SLOT_W'(s))) ? '0 : ready_now[s];
+      end
     end
   end
 
@@ -152,48 +226,43 @@ module bxb_cnp_ctl
   // ==========================================================================
   // Checks leave in arrival order. Inside a check the lowest port that is
   // complete in every lane goes next, so late ports do not hold early ones.
-  logic              out_lap;
-  logic [ PORTS-1:0] pending;
-  logic              pending_loaded;
-  logic              in_port_busy;
-  logic [ PORTS-1:0] ready_all;
-  logic [ PORTS-1:0] eligible;
-  logic              present;
-  logic              load;
-  logic              pick_valid;
-  logic [PORT_W-1:0] pick_port;
-  logic              sel_valid;
-  logic              sel_port_last;
-  logic              sel_check_last;
-  logic [ PORTS-1:0] pending_now;
-  logic              out_check_last;
+  // The choice is made one cycle ahead into the select registers, which
+  // drive the beat read of the lanes.
+  logic [    SLOT_W-1:0] order_slot;
+  logic                  order_lap;
+  logic [     PORTS-1:0] pending;
+  logic                  pending_loaded;
+  logic                  port_busy;
+  logic [    PORT_W-1:0] cur_port;
+  logic [BEAT_IDX_W-1:0] cur_beat;
+  logic                  present;
+  logic [     PORTS-1:0] pending_now;
+  logic [     PORTS-1:0] eligible;
+  logic                  pick_valid;
+  logic [    PORT_W-1:0] pick_port;
+  logic                  next_valid;
+  logic [    PORT_W-1:0] next_port;
+  logic [BEAT_IDX_W-1:0] next_beat;
+  logic                  next_port_last;
+  logic                  next_check_last;
+  logic                  sel_valid;
+  logic                  sel_port_last;
+  logic                  sel_check_last;
+  logic                  load;
+  logic                  advance;
 
-  // Every lane reports the decisions of every slot, so the slot choice of
-  // the output order stays outside the lanes
-  always_comb begin
-    ready_all = '1;
-    for (int l = 0; l < LANES; l++) begin
-      ready_all &= lane_ready[l][sel_slot];
-    end
-  end
+  assign present = (slot_lap[order_slot] == order_lap);
 
   always_comb begin
     pending_now = pending;
     if (!pending_loaded) begin
       for (int p = 0; p < PORTS; p++) begin
-        pending_now[p] = (32'(p) < 32'(slot_dc[sel_slot]));
+        pending_now[p] = (32'(p) < 32'(slot_dc[order_slot]));
       end
     end
   end
 
-  assign present      = (slot_lap[sel_slot] == out_lap);
-
-  // Readers all pass a check before it leaves, so the oldest check in the
-  // table is at or below every progress pointer
-  assign out_progress = present ? slot_base[sel_slot] : next_base;
-  assign eligible     = pending_now & ready_all;
-  assign load         = !out_valid || out_ready;
-  assign out_load     = load && sel_valid;
+  assign eligible = pending_now & ready_all[order_slot];
 
   always_comb begin
     pick_valid = 1'b0;
@@ -206,47 +275,76 @@ module bxb_cnp_ctl
     end
   end
 
-  logic [PORT_W-1:0] cur_port;
-  logic [BEAT_IDX_W-1:0] cur_beat;
+  assign next_valid      = present && (port_busy || pick_valid);
+  assign next_port       = port_busy ? cur_port : pick_port;
+  assign next_beat       = port_busy ? cur_beat : '0;
+  assign next_port_last  = (next_beat == last_beat(slot_mode[order_slot].nm));
+  assign next_check_last = next_port_last && ((pending_now & ~(PORTS'(1) << next_port)) == '0);
 
-  assign sel_valid      = present && (in_port_busy || pick_valid);
-  assign sel_port       = in_port_busy ? cur_port : pick_port;
-  assign sel_beat       = in_port_busy ? cur_beat : '0;
-  assign sel_port_last  = (sel_beat == last_beat(slot_mode[sel_slot].nm));
-  assign sel_check_last = sel_port_last && ((pending_now & ~(PORTS'(1) << sel_port)) == '0);
+  // The select registers take a new beat when theirs leaves for the output
+  // register or they hold none
+  assign load            = !out_valid || out_ready;
+  assign out_load        = sel_valid && load;
+  assign advance         = !sel_valid || load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sel_slot       <= '0;
-      out_lap        <= 1'b0;
+      order_slot     <= '0;
+      order_lap      <= 1'b0;
       pending        <= '0;
       pending_loaded <= 1'b0;
-      in_port_busy   <= 1'b0;
+      port_busy      <= 1'b0;
       cur_port       <= '0;
       cur_beat       <= '0;
-    end else if (load && sel_valid) begin
-      if (sel_check_last) begin
-        sel_slot       <= slot_after(sel_slot);
+    end else if (advance && next_valid) begin
+      if (next_check_last) begin
+        order_slot     <= slot_after(order_slot);
         pending_loaded <= 1'b0;
-        in_port_busy   <= 1'b0;
-        if (sel_slot == SLOT_W'(SLOTS - 1)) begin
-          out_lap <= !out_lap;
+        port_busy      <= 1'b0;
+        if (order_slot == SLOT_W'(SLOTS - 1)) begin
+          order_lap <= !order_lap;
         end
       end else begin
         pending_loaded <= 1'b1;
-        pending        <= sel_port_last ? (pending_now & ~(PORTS'(1) << sel_port)) : pending_now;
-        in_port_busy   <= !sel_port_last;
-        cur_port       <= sel_port;
-        cur_beat       <= sel_beat + 1'b1;
+        pending        <= next_port_last ? (pending_now & ~(PORTS'(1) << next_port)) : pending_now;
+        port_busy      <= !next_port_last;
+        cur_port       <= next_port;
+        cur_beat       <= next_beat + 1'b1;
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_valid      <= 1'b0;
+      sel_slot       <= '0;
+      sel_port       <= '0;
+      sel_beat       <= '0;
+      sel_port_last  <= 1'b0;
+      sel_check_last <= 1'b0;
+    end else if (advance) begin
+      sel_valid <= next_valid;
+      if (next_valid) begin
+        sel_slot       <= order_slot;
+        sel_port       <= next_port;
+        sel_beat       <= next_beat;
+        sel_port_last  <= next_port_last;
+        sel_check_last <= next_check_last;
+      end
+    end
+  end
+
+  // A V block is free only once its last beat has been read, so the output
+  // pointer follows the beat in the select registers before the order slot
+  assign out_progress = sel_valid ? slot_base[sel_slot] : (present ? slot_base[order_slot] : next_base);
 
   // ==========================================================================
   // Output register
   // ==========================================================================
   // Count, entries and decision are registered in the lanes, on the same
   // load as the fields below
+  logic out_check_last;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid      <= 1'b0;
@@ -262,7 +360,7 @@ module bxb_cnp_ctl
   end
 
   always_ff @(posedge clk) begin
-    if (load && sel_valid) begin
+    if (out_load) begin
       out_port  <= sel_port;
       out_tag   <= slot_tag[sel_slot];
       out_first <= (sel_beat == '0);
@@ -283,9 +381,43 @@ module bxb_cnp_ctl
       if (arrive) begin
         occupied[in_slot] <= 1'b1;
       end
-      if (load && sel_valid && sel_check_last) begin
+      if (out_load && sel_check_last) begin
         occupied[sel_slot] <= 1'b0;
       end
+    end
+  end
+
+  // Ports of the check now leaving, and the port whose beats are under way
+  logic [ PORTS-1:0] sent_ports;
+  logic              port_open;
+  logic [PORT_W-1:0] open_port;
+  logic [SLOT_W-1:0] out_slot;
+  logic              handshake;
+  logic [ PORTS-1:0] out_dc_mask;
+
+  assign handshake = out_valid && out_ready;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      out_dc_mask[p] = (32'(p) < 32'(slot_dc[out_slot]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_ports <= '0;
+      port_open  <= 1'b0;
+      open_port  <= '0;
+      out_slot   <= '0;
+    end else if (handshake) begin
+      if (out_check_last) begin
+        sent_ports <= '0;
+        out_slot   <= slot_after(out_slot);
+      end else if (out_first) begin
+        sent_ports <= sent_ports | (PORTS'(1) << out_port);
+      end
+      port_open <= !out_last;
+      open_port <= out_port;
     end
   end
 
@@ -304,6 +436,43 @@ module bxb_cnp_ctl
       arrive |-> (in_ctl.dc >= DC_W'(4)) && (32'(in_ctl.dc) <= PORTS)
               && (in_ctl.mode.nm >= NM_W'(4)) && (32'(in_ctl.mode.nm) <= NM_MAX))
   else $error("bxb_cnp: dc or nm out of range");
+
+  a_select_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_valid && !out_load |=> sel_valid && $stable(
+      {sel_slot, sel_port, sel_beat, sel_port_last, sel_check_last}
+  ))
+  else $error("bxb_cnp: select registers changed before their beat was loaded");
+
+  a_select_live :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_valid |-> occupied[sel_slot])
+  else $error("bxb_cnp: beat selected from a slot that holds no check");
+
+  a_port_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      handshake && out_first |-> !sent_ports[out_port] && out_dc_mask[out_port])
+  else $error("bxb_cnp: port %0d sent twice or beyond dc", out_port);
+
+  a_port_beats_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      handshake |-> (port_open ? (!out_first && (out_port == open_port)) : out_first))
+  else $error("bxb_cnp: beats of one port not consecutive");
+
+  a_check_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      handshake && out_check_last |-> out_last
+                 && ((sent_ports | (out_first ? (PORTS'(1) << out_port) : '0)) == out_dc_mask))
+  else $error("bxb_cnp: check ended with a port not sent");
+
+  a_credit_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) credit |-> $past(
+      handshake && out_check_last
+  ))
+  else $error("bxb_cnp: credit without the last beat of a check");
+
+  a_last_gives_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) handshake && out_check_last |=> credit)
+  else $error("bxb_cnp: last beat of a check without its credit");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

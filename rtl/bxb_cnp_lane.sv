@@ -399,7 +399,7 @@ module bxb_cnp_lane
     for (genvar i = 0; i < READERS; i++) begin : g_v_fits
       if (V_READERS[i]) begin : g_reader
         assign v_fits[i] = (32'(slot_dc[next_slot]) != K + 1) || block_fits(
-            block_end(slot_base[next_slot], slot_mode[next_slot].nm), progress[i], SHORT_DEPTH
+            block_end(slot_base[next_slot], slot_mode[next_slot].nm), progress[i], ring_depth(OUT_V)
         );
       end else begin : g_other
         assign v_fits[i] = 1'b1;

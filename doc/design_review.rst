@@ -16,7 +16,10 @@ CNP, each before its RTL was written. DR-39 and DR-40 come from a review of
 the bus side after the RTL was written, and DR-41 from the top-level abort
 tests. DR-MM-1 and DR-MM-2 come from the review of the min-max check-node
 mode in the architecture, and DR-42 to DR-49 from a review of its
-microarchitecture (section 2.4) before its RTL was written. Each row below
+microarchitecture (section 2.4) before its RTL was written. DR-50 to DR-55
+come from a review of the credit loop and of the registered paths across the
+CNP control (microarchitecture, sections 2.3.3 to 2.3.6) before their RTL was
+written. Each row below
 gives the failing case, its
 severity, the fix now in the design, and the test or run that covers it. A
 row whose test does not exist yet says so.
@@ -417,3 +420,33 @@ The findings and their coverage are listed below.
      - low
      - The requirement is the EMS one, a check every nm + 4 cycles within the same credit budgets. The stall case is defined (four symbols of a two-dimensional subspace at LDRs 0 to 3 on every input, later entries at LDR 20, GF(64), nm 32), and where it stalls, its interval and cause are reported.
      - ``make test-cnp`` and ``make test-dec_rate`` in min-max mode
+   * - DR-50
+     - Registered readiness kept the ports of a slot's previous check. A lane clears its ready word only one cycle after arrival, and a slot is present from that cycle, so in a drained CNP a reused slot (check 12 at a frame start) was chosen from the old word, and all its ports left with old V entries before its input had arrived. Registering only the word of the selected slot also let port 0 of the next check leave before its decision.
+     - high
+     - The AND over the lanes is registered for all 12 slots (``ready_all``), and the word of a slot is cleared in its arrival cycle. Assertion ``a_load_ready`` in ``bxb_cnp`` requires every lane's ready bit of the loaded port and slot.
+     - ``make test-cnp`` with ``a_load_ready``, ``a_port_once`` and ``a_check_complete``; the directed checks after reset and the random checks with gaps reuse every slot. A case with a gap longer than the CNP latency before check 12 and check 24 is not in the testbench yet.
+   * - DR-51
+     - A registered ``out_load`` cannot see ``out_ready`` fall (the decoder stalls the CNP output on an early stop), so the lane output registers would overwrite a held beat. Loading only into an empty output register halves the output rate, which at nm 17 and dc 8 needs 32 cycles per check against 21.
+     - medium
+     - Slot, port and beat sit in select registers, and ``out_load`` is the select valid AND (NOT ``out_valid`` OR ``out_ready``). The path from ``out_ready`` through that gate to the 16 output clock gates is timed in the synthesis of the control.
+     - ``make test-cnp`` (random ``out_ready``, ``a_out_stable``, ``a_select_held``), ``make test-dec_rate``, the synthesis of the control in its layout run (``make pnr-cnp_ctl``). No decoder test aims an early stop at a held beat.
+   * - DR-52
+     - At nm 4 and dc 8 the next check arrives in the cycle after the last beat of the previous one, so a lane that delayed only the entries, count and valid would write the last U_8 beat of check c into U_1 at the block of check c + 1, and step b_7 would wait for it forever.
+     - low
+     - The whole beat record (valid, slot, port, beat index and both bases) is registered once in ``bxb_cnp_ctl``, and the flags, count and entries of each lane beside it in ``bxb_cnp``. The table write, ring clear and ready clear stay in the arrival cycle.
+     - ``make test-cnp``, rate cases at nm 4 and dc 4 to 8 with back-to-back checks, ring assertions ``a_beat_fresh``, ``a_write_after_clear`` and ``a_beat_count_in_last``
+   * - DR-53
+     - The margin argument took an entry i to be emitted by extraction i + 4, but a duplicate uses an extraction without emitting, and a step makes up to nm + 3 of them. In the stall input f_2 makes 12 duplicates before its entry 4. The lag of a step therefore depends on the duplicates, and the argument had no term for space waits.
+     - medium
+     - The lag of a step is stated as 4 + d cycles, with d the duplicates of its upstream before the entry it needs (d at most 4 in a message of nm entries), and the bound gains one cycle per duplicate beyond four and per space-wait cycle. The bound is shown for messages of nm entries, and the margin for other inputs is given as measured.
+     - ``make test-cnp`` rate cases at nm 4, 12, 16, 17, 20, 24 and 32 in both modes, including the stall inputs, and ``make prun-cnp_nm17-1``. The bounded ECN property relating emission index, extraction count and duplicates is not written yet.
+   * - DR-54
+     - The plan quoted a worst loop of 106 to 109 cycles at nm 17, but the repeated runs had reached latencies of 87 (EMS) and 90 (min-max), and the registered paths add 3 cycles, so the measured margin is smaller than the plan's figures suggest.
+     - low
+     - The three cycles are counted in the bound and in every measured latency, which are now taken with the 192-entry rings and the registered paths built together.
+     - ``make test-cnp`` and ``make prun-cnp_nm17-1`` (both modes, 50 checks per repeat at nm 17)
+   * - DR-55
+     - The decoder-core testbench kept 160 ring entries and 12 table entries as its own constants, so after the change it would compute five credits at nm 17 and report a correct sixth check in flight as a failure.
+     - low
+     - The testbench takes ``CNP_ENTRIES`` and ``CNP_CHECKS`` from ``bxb_pkg``.
+     - ``make test-dec_rate`` and ``make test-dec_rate_mm``

@@ -165,15 +165,24 @@ pulse) when the last output beat of a check has left. Outputs leave with
 valid/ready, all lanes aligned, checks in input order, the ports of one check
 in any order and the beats of one port consecutive.
 
-``bxb_cnp`` contains only instances and wiring. Its modules are listed below.
+Every input beat is registered once before the lanes write it. The control
+registers the beat record (valid, slot, port, beat index and both bases),
+and ``bxb_cnp`` registers the flags, count and entries of each lane, so the
+row enables of the U rings come from registers and not from the base adder.
+The check table, the clear of the ring counts and the clear of the ready
+words stay in the arrival cycle, one cycle ahead of the first write.
+
+``bxb_cnp`` contains the instances, the wiring and the input beat register of
+each lane. Its modules are listed below.
 
 .. table:: CNP modules
 
    ============  ============  ======================================================
    Module        Instances     Contents
    ============  ============  ======================================================
-   bxb_cnp_ctl   1             check table, block allocation, output order, output
-                               register (port, tag, first, last) and credit
+   bxb_cnp_ctl   1             check table, block allocation, beat record, output
+                               order, select and output registers (port, tag,
+                               first, last) and credit
    bxb_cnp_lane  16            rings, steps and decision units of one lane
    bxb_cnp_ring  26 per lane   ring of one message (section 2.3)
    bxb_ecn       18 per lane   elementary step
@@ -198,18 +207,18 @@ their readers, their depth and the worst occupancy measured on them
    ============  ================  =====================================  =====  ==========
    Ring          Writer            Readers                                Depth  Worst seen
    ============  ================  =====================================  =====  ==========
-   U_1           input             f_2, v_2, decision 0                   160    128
-   U_2 .. U_7    input             f_k, b_k, decision k-1, (1)            160    128
-   U_8           input             b_7, v_7, decision 7                   160    96
+   U_1           input             f_2, v_2, decision 0                   192    128
+   U_2 .. U_7    input             f_k, b_k, decision k-1, (1)            192    128
+   U_8           input             b_7, v_7, decision 7                   192    96
    F_2           f_2               f_3, v_3                               128    128
    F_3           f_3               f_4, v_4                               128    96
    F_4 .. F_6    f_k               f_{k+1}, v_{k+1}                       64     64
-   F_7           f_7               decision 7, output                     128    96
+   F_7           f_7               decision 7, output                     128    128
    B_2           b_2               decision 0, output                     64     64
    B_3 .. B_6    b_k               b_{k-1}, v_{k-1}                       64     64
    B_7           b_7               b_6, v_6                               128    96
    V_2, V_3      v_k (2)           decision k-1, output                   64     64
-   V_4 .. V_7    v_k (2)           decision k-1, output                   128    96
+   V_4 .. V_7    v_k (2)           decision k-1, output                   128    128
    ============  ================  =====================================  =====  ==========
 
 (1) When dc = k + 1 the ring U_{k+1} is also read by b_k (as its A) and v_k
@@ -227,8 +236,8 @@ B = the counter rounded up to a multiple of A(nm), the counter becomes
 B + A(nm), and B is stored in the check table beside dc, mode and tag. A ring
 of depth D = 64 or 128 holds entry i of the block at physical entry
 (B mod D) OR i. The input rings have a depth of ``bxb_pkg::CNP_ENTRIES``
-(160), which is not a power of two, so they keep their own base U, counted
-modulo 160 and rounded up the same way, and stored beside B. Both counters
+(192), which is not a power of two, so they keep their own base U, counted
+modulo 192 and rounded up the same way, and stored beside B. Both counters
 advance by the same amounts and agree modulo 32, so they add the same
 padding. Because every depth is a multiple of 32 and every base is a
 multiple of A(nm) > i, the OR never carries, and no adder sits between a read
@@ -258,7 +267,7 @@ above the progress pointer of every reader, so it cannot be an entry that a
 reader still needs. The input rings have no such test, because the input
 cannot wait. Their space is guaranteed by the credits of section 2.3.4. The
 output pointer, which is at or below the progress pointer of every reader,
-is asserted on arrival to lie at most 160 entries below the end of the new
+is asserted on arrival to lie at most 192 entries below the end of the new
 block. Each ring asserts that every write lies less than D entries above the
 pointer of each of its readers.
 
@@ -304,7 +313,7 @@ most 32 entries starts at a multiple of its size, so it lies inside one
 aligned window of 32 entries of the U ring. The window number and a mask of
 the block inside it are registered once U is complete, so reads of V start
 one cycle after U is complete, and every compare works on the 32 entries of
-the window behind a 5:1 multiplexer. The minimum over the unmatched U
+the window behind a 6:1 multiplexer. The minimum over the unmatched U
 entries is reduced in three registered steps (four groups of 8 entries, the
 4 group results with gamma of V, the final compare), which adds one cycle to
 the decision. Symbols inside a block are distinct, so no two candidates tie.
@@ -316,23 +325,62 @@ smallest block. Entries past the count of the message are set to zero in
 every port before the port is chosen. The lane registers the chosen beat
 (count, entries and decision) when ``out_load`` is high. That register is
 part of the output register of ``bxb_cnp``, whose port, tag, ``first`` and
-``last`` are held in ``bxb_cnp_ctl``, so no cycle is added. The lane reports
-the decision state of every port and slot (``out_ready``, one word of ports
-per slot), and ``bxb_cnp_ctl`` selects the slot. No lane output depends on
+``last`` are held in ``bxb_cnp_ctl``. No lane output depends on
 ``out_slot``, ``out_port`` or ``out_beat`` without a register between.
+
+Each lane reports the decision state of every port and slot (``out_ready``,
+one word of ports per slot). The control registers the AND of these words
+over the lanes for every slot, and chooses the next beat from the registered
+words one cycle ahead into its select registers, which drive the beat read
+of every lane. ``out_load`` is the valid of the select registers while the
+output register is empty or leaving. No path therefore runs from one lane
+through the control into another lane in one cycle. The one path from the
+CNP ports to the lanes' output clock gates is ``out_ready`` through one AND
+gate, which the decoder drives from a flop (``zero_wait``). A port is
+eligible two cycles after its ready flops rise, and a beat is loaded in
+every cycle in which the output is not stalled, across ports and checks.
+
+A lane clears its ready word of a slot one cycle after the check arrives,
+and the slot counts as present from that cycle. For that reason the control
+clears its registered word of the slot in the arrival cycle, so the ports of
+the previous check in the slot are never chosen again. The output pointer
+(``out_progress``) is the base of the check in the select registers while
+they hold a beat, and the base of the oldest check not yet chosen
+otherwise, so a writer never enters a V block whose beat is still to be
+read. The registers of the input and output paths are listed below.
+
+.. table:: Registers of the CNP control
+
+   ====================  =========================================================
+   Register              Contents
+   ====================  =========================================================
+   ``beat_valid``        input beat of the last cycle, written by the lanes now
+   ``beat_slot``         its check slot
+   ``beat_port``         its port
+   ``lane_beat``         its beat index in each lane
+   ``beat_base``         common base B of the check at input, loaded on arrival
+   ``beat_ubase``        U base of the check at input, loaded on arrival
+   ``ready_all``         AND over the lanes of the ready word, one per slot
+   ``order_slot``        oldest check with ports not yet chosen, and its lap
+   ``pending``           ports of that check not yet chosen
+   ``cur_port``          port whose beats are being chosen, and its next beat
+   ``sel_valid``         select registers hold a beat for the output register
+   ``sel_slot``          slot, port and beat of that beat, read by every lane
+   ``sel_check_last``    that beat ends its check
+   ====================  =========================================================
 
 2.3.4 Credits
 ~~~~~~~~~~~~~
 
 The scheduler holds two credits for the CNP: ``bxb_pkg::CNP_CHECKS`` (12)
-check-table entries and ``bxb_pkg::CNP_ENTRIES`` (160) input-ring entries. It
+check-table entries and ``bxb_pkg::CNP_ENTRIES`` (192) input-ring entries. It
 issues a check only with one table entry and A(nm) ring entries in hand, and
 takes both. The ``credit`` pulse of a check returns one table entry and A(nm)
 ring entries. The nm of a frame is fixed and a frame starts only when the
 decoder has drained, so every check in flight has the same A(nm), and the
-blocks of the checks in flight never span more than 160 entries. The checks
-in flight are therefore limited by the table at small nm and by the rings at
-large nm, as listed below.
+blocks of the checks in flight never span more than 192 entries. The checks
+in flight are therefore limited by the table up to nm 16 and by the rings
+above, as listed below.
 
 .. table:: Checks in flight
 
@@ -340,9 +388,20 @@ large nm, as listed below.
    nm         A     Checks in flight at most
    =========  ====  ==========================
    4 .. 8     4, 8  12
-   9 .. 16    16    10
-   17 .. 32   32    5
+   9 .. 16    16    12
+   17 .. 32   32    6
    =========  ====  ==========================
+
+The depth of the input rings is set by the credit loop of section 2.3.6 and
+not by their occupancy. A sixth block of 32 entries costs 3,328 flops per
+lane (8 rings of 32 entries of 13 bits) and 16 row clock gates. The other way
+to cover the loop, a ring credit returned when the last reader of a U block
+has passed it, would keep 160 entries, but the last readers are the decision
+units, which pass the block only about 8 cycles before the check credit
+returns at nm 17 and dc 8. Under the bound of section 2.3.6 that loop
+comes to about 105 cycles, the whole budget of five checks at 160 entries,
+and it needs a second credit port on ``bxb_cnp`` and a second counter in the
+scheduler. The rings therefore hold 192 entries.
 
 2.3.5 Change of nm between checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -355,7 +414,7 @@ little longer after a change, and the rate of that check may slip, but no
 entry is lost or overwritten. The scheduler never changes nm with a check in
 flight. A source that does (the CNP testbench) must count the padding as
 well: it issues a check only when the span from the base of the oldest check
-in flight to the end of the new block is at most 160 entries.
+in flight to the end of the new block is at most 192 entries.
 
 2.3.6 Rate at dc = 8
 ~~~~~~~~~~~~~~~~~~~~
@@ -372,29 +431,142 @@ The depths were chosen by measurement: every ring whose worst occupancy on
 the previous storage was above 64 has 128 entries, and the others 64. With
 these depths the issue-to-credit latency of every rate case is within three
 cycles of a build with every ring at 128 (measured with V_dc still read from
-F_{dc-1}), so no space wait moves the exit of a check.
+F_{dc-1}), so space waits moved the exit of a check by at most three cycles
+in those cases.
 
-The credit loop must cover the time from issue to the exit of a check. The
-CNP unit test (``make test-cnp``) measures this latency from the first input
-beat to the credit, and the scheduler adds its read pipeline, the VNU and the multiply, about
-21 cycles. The worst cases are listed below against the credits.
+The credit loop runs from the issue of a check to the return of its credit.
+The scheduler's read pipeline, the VNU and the multiply take 21 cycles of it
+ahead of the CNP, and the CNP latency, from the first input beat to the
+credit, takes the rest. The loop budget is the checks in flight of section
+2.3.4 times nm + 4, and the credits cover the loop when the loop is within
+it.
 
-.. table:: Credit loop at dc = 8
+The CNP latency follows from the constants of the RTL listed below. Cycle 0
+carries the first input beat of the check, and B = ceil(nm/16) is the number
+of beats of a message.
 
-   ==================  ===========  ==============  ==========  ===========
-   Case                CNP latency  Loop (+21)      Checks      Loop budget
-   ==================  ===========  ==============  ==========  ===========
-   stall, nm 32        145          166             5           180
-   GF(64), nm 32       122          143             5           180
-   GF(64), nm 24       96           117             5           140
-   GF(64), nm 17       81           102             5           105
-   GF(16), nm 12       76           97              10          160
-   nm 4                47           68              12          96
-   ==================  ===========  ==============  ==========  ===========
+.. table:: Constants of the CNP latency
 
-The budget is the checks in flight times nm + 4. nm = 17 is the tightest
-case, with 3 cycles to spare. The loop column is computed from the CNP
-measurement and the pipeline depth.
+   ===================================  ======  ===============================================
+   Constant                             Cycles  Source
+   ===================================  ======  ===============================================
+   input beat to ring count             2       beat record, then ring write (``bxb_cnp_ctl``)
+   start to first extraction            1       registered look-ahead, one start in two cycles
+   rows and columns read ahead          2       extraction j reads row and column j + 2
+   extraction to reader                 2       pair register and filter, ring write
+   duplicates before an entry           d       at most 4 in a message of nm entries
+   extractions per check                nm + 4  one per cycle while no operand waits
+   last extraction to ready word        8       V counted (2), last read and handoff (2),
+                                                three minimum stages and ready flop (4)
+   ready word to first select           2       ``ready_all``, select registers
+   last select to credit                2       output register and handshake, ``credit``
+   ===================================  ======  ===============================================
+
+A step fed by the input message of port m (0 to dc - 1) starts when the first
+beat of its later operand is counted, and makes its extraction j by cycle
+m·B + 3 + j. A step fed by another step waits only for entries that its
+upstream has not yet made. If the upstream makes its extraction j by cycle
+G + j, it makes entry j + 2 by its extraction j + 2 + d, and the step counts
+that entry two cycles later. The step therefore makes its extraction j by
+cycle G + 4 + d + j. Its lag behind the upstream is 4 + d cycles, 8 for a
+message that holds nm entries, whatever nm is. The entries past the end of a
+shorter message are settled only when it completes, which the same d covers,
+because a message of c < nm entries has at most nm + 4 - c duplicates. A
+step never waits for its previous check, because every check ends within
+nm + 4 extractions of its own bound and the checks arrive nm + 4 cycles
+apart.
+
+The longest chain starts at the last input, U_dc, and runs from b_{dc-1}
+through dc - 3 lags to b_2, and v_2 ends at the same time. Ports 0 and 1
+(V_1 = B_2 and V_2) are therefore ready last, and the other ports early
+enough that the output ends with the 2·B beats of ports 0 and 1. With d = 4
+on every link and no wait for ring space, the CNP latency is at most
+
+   L = (dc + 1)·B + 8·(dc - 3) + nm + 17
+
+in both modes, because the mode changes values and not the timing of a
+step. Every duplicate beyond four that a step of the chain makes before an
+entry its reader needs, and every cycle that a step of the chain waits for
+ring space, adds at most one cycle. The bound and the budget at dc = 8 are
+listed below. Within one block size the margin grows with nm, and each port
+fewer lowers L by B + 8, so the rows cover every nm from 4 to 32 and every
+dc from 4 to 8.
+
+.. table:: Bound of the credit loop at dc = 8
+
+   ====  ==  ======  ======  =========  =============  ======
+   nm    B   Checks  Budget  Bound (L)  Loop (L + 21)  Margin
+   ====  ==  ======  ======  =========  =============  ======
+   4     1   12      96      70         91             5
+   5     1   12      108     71         92             16
+   8     1   12      144     74         95             49
+   9     1   12      156     75         96             60
+   12    1   12      192     78         99             93
+   16    1   12      240     82         103            137
+   17    2   6       126     92         113            13
+   20    2   6       144     95         116            28
+   24    2   6       168     99         120            48
+   32    2   6       216     107        128            88
+   ====  ==  ======  ======  =========  =============  ======
+
+The margin is the number of duplicates beyond four per link, summed over the
+five links of the chain, and of space-wait cycles that the credits absorb.
+It is smallest at nm 4 (5 cycles) and at nm 17 (13 cycles). The bound does
+not hold for every input. A step can make up to nm + 3 duplicates, so one
+link can lag by nm + 7 cycles, and six links of 21 cycles at nm 17 already
+take the whole budget (design review DR-53). Inputs with more than four
+duplicates per message, such as symbols from a small subspace or nm close to
+q, are therefore covered by measurement.
+
+The CNP unit test (``make test-cnp``) measures the latency of every check in
+its rate cases, which issue one check every nm + 4 cycles with
+duplicate-heavy inputs, and fails a case whose worst loop exceeds its
+budget. The worst latencies over seeds 1 and 2 in the simulator and seeds 2
+and 3 in Verilator are listed below against the bound, with the loop and margin of
+the worse mode. Each stall row takes the stall input of its own mode.
+
+.. table:: Credit loop measured by the CNP unit test
+
+   ======================  =======  =======  =======  ======  ======  ======
+   Case                    Bound    EMS      Min-max  Loop    Budget  Margin
+   ======================  =======  =======  =======  ======  ======  ======
+   stall, nm 32            107      148      138      169     216     47
+   GF(64), nm 32           107      124      135      156     216     60
+   GF(64), nm 24           99       103      106      127     168     41
+   GF(64), nm 20           95       87       86       108     144     36
+   GF(64), nm 17           92       85       85       106     126     20
+   GF(256), nm 32          107      109      103      130     216     86
+   GF(256), nm 24          99       89       86       110     168     58
+   GF(256), nm 20          95       85       83       106     144     38
+   GF(256), nm 17          92       79       79       100     126     26
+   GF(16), nm 16, plain    82       102      101      123     240     117
+   GF(16), nm 12           78       82       85       106     192     86
+   GF(64), nm 12           78       70       65       91      192     101
+   GF(256), nm 12          78       62       63       84      192     108
+   nm 4, every field       70       51       51       72      96      24
+   dc 4, nm 32             67       66       66       87      216     129
+   dc 4, nm 4              34       29       29       50      96      46
+   dc 5, nm 32             77       78       77       99      216     117
+   dc 5, nm 4              43       34       34       55      96      41
+   dc 6, nm 32             87       85       83       106     216     110
+   dc 6, nm 4              52       40       39       61      96      35
+   dc 7, nm 32             97       93       92       114     216     102
+   dc 7, nm 4              61       44       44       65      96      31
+   ======================  =======  =======  =======  ======  ======  ======
+
+A min-max case measures 20 checks after the warm-up instead of 50, except
+at nm 17, which measures 50 as in EMS mode. Every case keeps a margin, the
+smallest 20 cycles at GF(64) and nm 17. A case above the bound had more than
+four duplicates before a needed entry on some link of its chain, or a wait
+for ring space. These are the stall inputs, GF(64) at nm 24 and 32, GF(16)
+at nm 12 and 16, and GF(256) at nm 32 (dc 8 and dc 5).
+
+``make prun-cnp_nm17-1`` repeats the GF(64), dc 8, nm 17 case 24 times in
+each mode, 50 checks each, 2,976 checks in all. Its worst latencies are 91
+cycles in EMS mode and 87 in min-max mode, a loop of 112 against 126, so 14
+cycles of margin remain. The same run on 160 entries and the unregistered
+control reached 88 and 84 (loops of 109 and 105 against 105), and the three
+cycles of the registered paths account for the difference.
 
 At the scheduler the rate is measured by ``make test-dec_rate``, which runs
 the decoder core on the three rate codes of the test cases (dc = 8 in every
@@ -410,12 +582,12 @@ in cycles.
    nm    nm + 4  Interval  Issue to credit  Issue to credit  Issue to credit  Budget
                            GF(16)           GF(64)           GF(256)
    ====  ======  ========  ===============  ===============  ===============  ======
-   4     8       8         66               63               62               96
-   12    16      16        92               81               75               160
-   17    21      21                         91               87               105
-   20    24      24                         98               99               120
-   24    28      28                         111              98               140
-   32    36      36                         119              108              180
+   4     8       8         69               66               65               96
+   12    16      16        95               84               78               192
+   17    21      21                         94               90               126
+   20    24      24                         101              102              144
+   24    28      28                         114              101              168
+   32    36      36                         122              111              216
    ====  ======  ========  ===============  ===============  ===============  ======
 
 The issue is taken from the scheduler's issue pulse. Each case of dc = 8
@@ -429,14 +601,14 @@ interval other than nm + 4 where no hazard held the group, with more checks in
 flight than credits, or with an issue-to-credit time above its budget.
 
 At dc = 8 the credits cannot fill. A check of row weight dc reads 16·dc
-distinct nodes, so five consecutive checks of dc = 8 make 640 node reads,
+distinct nodes, so six consecutive checks of dc = 8 make 768 node reads,
 more than the 576 nodes of the largest code, and a layer hazard holds the
-later of two checks that share a node until the node is written. Ten checks
-in flight at nm 12 and twelve at nm 4 would need 640 and 768 distinct node
-reads even at the smallest row weight of 4.
+later of two checks that share a node until the node is written. Twelve
+checks in flight at nm 4 to 16 would need 768 distinct node reads even at
+the smallest row weight of 4.
 
-At nm 17 to 32 and a smaller row weight five checks can read distinct
-nodes, because the checks of one layer never share a node and neither do
+At nm 17 to 32 and a smaller row weight five or six checks can read
+distinct nodes, because the checks of one layer never share a node and neither do
 consecutive layers on disjoint block columns. The full-credit codes have
 Z = 16, so a layer is one check, with runs of five layers of dc = 7 or six
 layers of dc = 6 on disjoint block columns. They run at nm 17 and 32 with
@@ -450,73 +622,25 @@ cycles.
                       distinct     flight
                       nodes
    ====  =======  ==  ===========  =========  ========  ===============  ======
-   17    GF(64)   7   5            5          21        89               105
-   17    GF(256)  7   5            4          21        80               105
-   17    GF(64)   6   6            4          21        80               105
-   17    GF(256)  6   6            4          21        78               105
-   32    GF(64)   7   5            4          36        113              180
-   32    GF(256)  7   5            3          36        102              180
-   32    GF(64)   6   6            3          36        107              180
-   32    GF(256)  6   6            3          36        98               180
+   17    GF(64)   7   5            5          21        92               126
+   17    GF(256)  7   5            4          21        83               126
+   17    GF(64)   6   6            4          21        83               126
+   17    GF(256)  6   6            4          21        81               126
+   32    GF(64)   7   5            4          36        116              216
+   32    GF(256)  7   5            3          36        105              216
+   32    GF(64)   6   6            3          36        110              216
+   32    GF(256)  6   6            3          36        101              216
    ====  =======  ==  ===========  =========  ========  ===============  ======
 
-Every counted interval was exactly nm + 4. The credits fill only when the
-check that leads a run of five on distinct nodes takes more than four
-intervals from issue to credit, which depends on the data. That happened
-once, in the GF(64) frame at nm 17 and dc = 7, where the fifth check was
-issued on time with four in flight and the leading check returned its
-credit 88 cycles after its issue, against a budget of 105. The sixth check
-of that run shares a node and was held by a layer hazard, so the interval
-after an issue at full credits was not measured. Everywhere else the
-issue-to-credit time stays within four intervals (84 cycles at nm 17 and
-144 at nm 32), so the credits never hold an issue. The testbench requires
-an issue at full credits over the run whenever such a leading check takes
-longer than four intervals. At nm 20 to 32 the credit loop at full
-occupancy is not reached in the decoder, and the computed loop of the table
-"Credit loop at dc = 8" remains its bound.
-
-In min-max mode the CNP unit test runs every rate case again with the same
-credits and budgets, and adds the min-max stall case of section 2.4. A
-min-max case measures 20 checks after the warm-up instead of 50, except at
-nm 17, the tightest budget, which measures 50 as in EMS mode. The worst
-latencies over seeds 1 and 2 in the simulator and seed 3 in Verilator are
-listed below in cycles, beside the EMS figures of the same runs. Each stall
-row takes the stall input of its own mode.
-
-.. table:: Credit loop in min-max mode
-
-   ==================  ===========  ===========  ==============  ===========
-   Case                EMS          Min-max      Min-max loop    Loop budget
-                       latency      latency      (+21)
-   ==================  ===========  ===========  ==============  ===========
-   stall, nm 32        145          135          156             180
-   GF(64), nm 32       121          132          153             180
-   GF(64), nm 24       100          103          124             140
-   GF(64), nm 20       84           83           104             120
-   GF(64), nm 17       82           82           103             105
-   GF(256), nm 32      99           99           120             180
-   GF(256), nm 17      75           74           95              105
-   GF(16), nm 12       79           82           103             160
-   nm 4                48           48           69              96
-   dc 4 to 7, nm 32    87           93           114             180
-   dc 4 to 7, nm 4     41           41           62              96
-   ==================  ===========  ===========  ==============  ===========
-
-Every min-max check was accepted every nm + 4 cycles within its budget. The
-min-max stall case does not stall the CNP. Every message of its chains
-holds 24 of its 32 entries, as in the EMS stall case, and its latency stays
-below that of the EMS stall case, so it is counted as a pass.
-
-At nm 17 the margin is small in both modes. An earlier version of the test,
-which measured 50 checks in every min-max case, failed at seed 2 on GF(64)
-at nm 17 with a latency of 86 cycles, a loop of 107 against 105. A copy of
-the testbench outside the suite then ran that case 24 times in each mode at
-seeds 1 and 2, 1,488 checks per mode. The mean latency was 73.5 cycles in
-EMS mode and 73.6 in min-max mode, and 5 EMS checks and 7 min-max checks
-took more than 84 cycles, the most 87 and 90. The budget at nm 17 is
-therefore not held on every duplicate-heavy input in either mode, and the
-mode adds no measurable latency there. Which seeds of the suite show it
-depends on the draw.
+Every counted interval was exactly nm + 4. With six credits, the credits
+fill only when the check that leads a run of six checks on distinct nodes
+takes more than five intervals from issue to credit (105 cycles at nm 17).
+Only the dc = 6 codes hold such runs, and none of their leading checks took
+that long, so the credits never filled and no issue waited for one. At most
+five checks were in flight, in the GF(64) frame at nm 17 and dc = 7, with 92
+cycles from issue to credit against 126. The loop at full credits is
+therefore not reached in the decoder at any nm, and the bound and the CNP
+unit test above remain its measure.
 
 ``make test-dec_rate_mm`` decodes the same frames as min-max jobs, with the
 reset offsets of the min-max bank (``OFFSET_MM_RESET``), and compares every
@@ -529,18 +653,21 @@ Its figures at dc = 8 are listed below in cycles.
    nm    nm + 4  Interval  Issue to credit  Issue to credit  Issue to credit  Budget
                            GF(16)           GF(64)           GF(256)
    ====  ======  ========  ===============  ===============  ===============  ======
-   4     8       8         66               63               62               96
-   12    16      16        97               86               76               160
-   17    21      21                         97               89               105
-   20    24      24                         109              96               120
-   24    28      28                         114              103              140
-   32    36      36                         140              124              180
+   4     8       8         69               66               65               96
+   12    16      16        100              89               79               192
+   17    21      21                         100              92               126
+   20    24      24                         112              99               144
+   24    28      28                         117              106              168
+   32    36      36                         143              127              216
    ====  ======  ========  ===============  ===============  ===============  ======
 
 Every counted interval is exactly nm + 4 at the scheduler and at the CNP
 input, with the same 63 intervals, issue offset and hazards as in EMS mode.
 The issue-to-credit time is longer than in EMS mode in most cases, by up to
-21 cycles at GF(64) and nm 32, and stays within every budget. The
+21 cycles at GF(64) and nm 32, and stays within every budget. Every
+issue-to-credit time of both modes is 3 cycles above that of the 160-entry
+build without the registered control paths, the cycles that those paths
+add. The
 full-credit codes gave the figures below.
 
 .. table:: Rate at the scheduler, full-credit codes, min-max mode
@@ -549,27 +676,21 @@ full-credit codes gave the figures below.
    nm    Field    dc  Checks in  Interval  Issue to credit  Budget
                       flight
    ====  =======  ==  =========  ========  ===============  ======
-   17    GF(64)   7   5          21        94               105
-   17    GF(256)  7   4          21        85               105
-   17    GF(64)   6   4          21        81               105
-   17    GF(256)  6   5          21        89               105
-   32    GF(64)   7   4          36        129              180
-   32    GF(256)  7   3          36        109              180
-   32    GF(64)   6   4          36        119              180
-   32    GF(256)  6   3          36        106              180
+   17    GF(64)   7   5          21        97               126
+   17    GF(256)  7   4          21        88               126
+   17    GF(64)   6   4          21        84               126
+   17    GF(256)  6   5          21        92               126
+   32    GF(64)   7   4          36        132              216
+   32    GF(256)  7   3          36        112              216
+   32    GF(64)   6   4          36        122              216
+   32    GF(256)  6   3          36        109              216
    ====  =======  ==  =========  ========  ===============  ======
 
-Every counted interval was exactly nm + 4. The credits filled four times in
-the GF(64) frame at dc = 7 and once in the GF(256) frame at dc = 6, both at
-nm 17, and each time the next check shared a node and was held by a layer
-hazard. No interval after an issue at full credits was therefore measured.
-The GF(256) frame at dc = 6 holds runs of six checks on distinct nodes, and
-the testbench fails such a frame when the credits fill and no interval after
-them is measured, so ``make test-dec_rate_mm`` fails on that frame alone. Its
-credits filled at issue 23, and check 24, which reads a node of a check in
-flight, was issued 70 cycles later and one cycle after that node was
-written, so the hazard and not a credit set its issue. The run is listed in
-``dv/known_failures.txt``.
+Every counted interval was exactly nm + 4, and the credits never filled.
+The GF(256) frame at dc = 6 and nm 17, whose five credits filled once in the
+160-entry build while its next check waited on a layer hazard, now holds at
+most five checks in flight against six credits, and every frame of ``make
+test-dec_rate_mm`` passes.
 
 2.3.7 Lifetimes
 ~~~~~~~~~~~~~~~
@@ -577,14 +698,16 @@ written, so the hazard and not a credit set its issue. The run is listed in
 The occupancy of a ring is the span from the progress pointer of its slowest
 reader to the end of the newest block its writer has taken. It was measured
 on this storage by the CNP unit test at dc = 8 with duplicate-heavy GF(256)
-inputs at nm 4, 8, 12, 16, 17, 20, 24 and 32, duplicate-heavy GF(16) and
-GF(64) inputs at the nm they allow, and the stall case, each over 62 checks
-issued every nm + 4 cycles. The worst cases are listed below in entries, and
-the lifetime in cycles (last column, for U_1) is the occupancy divided by
-A(nm) times nm + 4. Each lane keeps the occupancy of every ring beside its
-assertions, where ``a_ring_occupancy`` holds it within the depth, and the
-testbench prints the worst of every ring for each rate case. A block that a
-step skips is never written and does not count.
+and GF(64) inputs at nm 4, 12, 17, 20, 24 and 32, duplicate-heavy GF(16)
+inputs at nm 4 and 12, plain GF(16) inputs at nm 16 and the stall case, each
+over 62 checks issued every nm + 4 cycles (32 in min-max mode, except at
+nm 17). The worst cases over the four seeds of ``make test-cnp`` above and
+over ``make prun-cnp_nm17-1`` are listed below in entries, and the lifetime in
+cycles (last column, for U_1) is the occupancy divided by A(nm) times
+nm + 4. Each lane keeps the occupancy of every ring beside its assertions,
+where ``a_ring_occupancy`` holds it within the depth, and the testbench
+prints the worst of every ring for each rate case. A block that a step skips
+is never written and does not count.
 
 .. table:: Worst occupancy in entries
 
@@ -592,19 +715,21 @@ step skips is never written and does not count.
    Case              U_1    U_8    F_2    F_3    F_7    B_7    V_7    U_1 cycles
    ================  =====  =====  =====  =====  =====  =====  =====  ==========
    stall, nm 32      128    96     128    96     96     96     96     144
-   GF(64), nm 32     128    96     96     64     96     64     96     144
+   GF(64), nm 32     128    96     96     96     96     96     96     144
    GF(64), nm 24     128    96     96     96     96     64     96     112
-   GF(64), nm 17     128    96     96     96     96     64     96     84
-   GF(16), nm 16     80     80     64     48     48     48     48     100
-   GF(16), nm 12     80     64     64     48     48     48     48     80
-   GF(16), nm 8      32     32     32     24     24     24     24     48
-   GF(16), nm 4      20     20     16     16     12     12     12     40
+   GF(64), nm 17     128    96     128    96     128    64     128    84
+   GF(256), nm 32    96     64     96     64     96     64     96     108
+   GF(256), nm 17    128    64     96     96     96     64     96     84
+   GF(16), nm 16     80     80     64     48     48     64     48     100
+   GF(16), nm 12     80     64     64     48     64     48     64     80
+   GF(16), nm 4      20     16     16     12     16     12     16     40
    ================  =====  =====  =====  =====  =====  =====  =====  ==========
 
-The input rings reach 128 entries, below their depth of 160, because their
+The input rings reach 128 entries, below their depth of 192, because their
 depth is set by the credit loop of section 2.3.6 and not by occupancy. Every
 ring of depth 128 reaches 96 or 128, and every ring of depth 64 stays at or
-below 64.
+below 64. V_4 to V_7 reach 128 since their room test takes their own depth
+of 128 instead of 64.
 
 In the stall case (GF(64), dc = 8, nm = 32, every input starting with
 symbols 0 to 3 at LDRs 0, 0, 0, 0 on U_8 and 0, 1, 1, 1 on the others, later
@@ -614,8 +739,7 @@ backward chain finishes late. At nm = 4 and dc = 8 a check arrives every 8
 cycles and the input rings hold a few checks of 4 entries, well inside the
 table limit of 12.
 
-In min-max mode the same runs gave the worst occupancies below, in entries,
-over seeds 1 to 3.
+In min-max mode the same runs gave the worst occupancies below, in entries.
 
 .. table:: Worst occupancy in min-max mode
 
@@ -625,15 +749,16 @@ over seeds 1 to 3.
    stall, nm 32      128    96     96     96     64     96     64     144
    GF(64), nm 32     128    96     96     96     96     64     96     144
    GF(64), nm 24     128    96     96     96     96     64     96     112
-   GF(64), nm 17     128    96     96     96     96     64     96     84
-   GF(256), nm 32    96     64     64     64     64     64     64     108
+   GF(64), nm 17     128    96     128    96     96     64     96     84
+   GF(256), nm 32    96     64     96     64     96     64     96     108
+   GF(256), nm 17    128    64     96     96     96     64     96     84
    GF(16), nm 16     80     64     64     48     48     48     48     100
    GF(16), nm 12     80     64     64     48     64     48     64     80
-   GF(16), nm 4      20     16     16     12     12     12     12     40
+   GF(16), nm 4      20     16     16     12     16     12     16     40
    ================  =====  =====  =====  =====  =====  =====  =====  ==========
 
 No ring comes closer to its depth than in EMS mode. The input rings reach
-128 entries, the rings of depth 128 at most 96 and the rings of depth 64 at
+128 entries, the rings of depth 128 at most 128 and the rings of depth 64 at
 most 64. The GF(16) row at nm 16 comes from plain inputs, as GF(16) has no
 duplicate-heavy case at nm 16.
 
@@ -649,20 +774,23 @@ lane (``make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f``).
    ============================================  ============
    Part                                          Flops
    ============================================  ============
-   Ring entries (8 x 160, 8 x 128, 10 x 64)      38,272
+   Ring entries (8 x 192, 8 x 128, 10 x 64)      41,600
    Ring counts and done flags                    2,184
    Elementary steps (18)                         about 14,300
    Step operands, look-ahead and progress        about 1,400
    Decision units and results                    about 2,300
    Output register                               222
-   Total by count                                about 58,700
-   Total from synthesis                          59,122
+   Total by count                                about 62,000
+   Total from synthesis                          62,450
    ============================================  ============
 
 The count is above 40,000 for two reasons. The input rings must hold every
-check that the credits let in, which at nm = 32 is five checks (20,800
+check that the credits let in, which at nm 17 to 32 is six checks (24,960
 flops), and each elementary step keeps its frontier, row counts and 256-bit
 emitted set (about 800 flops), which the ring rework does not touch.
+Outside the lanes, ``bxb_cnp`` holds the input beat register of each lane
+(216 flops, on a load enable) and the control holds 818 flops (synthesis of
+its layout run, ``make pnr-cnp_ctl``).
 
 Most of these flops load rarely, so they take their clock from a clock gate
 (``bxb_clk_gate``). A ring has one gate for each row of 16 entries, which
@@ -678,7 +806,7 @@ each gate.
    ==================================  ======  =====  ==================================
    Bank                                Gates   Each   Enable
    ==================================  ======  =====  ==================================
-   Ring row (16 LDRs and symbols)      184     208    a write to an entry of the row
+   Ring row (16 LDRs and symbols)      200     208    a write to an entry of the row
    Step frontier data                  18      288    start or extraction, not finish
    Step row counts                     18      192    start or extraction
    Step extracted pair                 18      14     extraction
@@ -686,7 +814,7 @@ each gate.
    Output register                     1       222    ``out_load``
    ==================================  ======  =====  ==================================
 
-Of the 59,122 flops of the synthesized lane, 51,994 (87.9 %) are behind a
+Of the 62,450 flops of the synthesized lane, 55,322 (88.6 %) are behind a
 gate.
 
 The synthesis results of one lane at the ASAP7 slow corner against the
@@ -698,18 +826,21 @@ listed below.
    ===================================  ==============
    Figure                               Value
    ===================================  ==============
-   Cells                                387,985
-   Flops                                59,122
-   Clock gates                          257
-   Area                                 52,922.0 µm²
-   Worst setup slack, netlist           +124.8 ps
-   Worst setup slack, layout estimate   +22.9 ps
+   Cells                                415,737
+   Flops                                62,450
+   Clock gates                          273
+   Area                                 56,700.7 µm²
+   Worst setup slack, netlist           +124.2 ps
+   Worst setup slack, layout estimate   +6.2 ps
    ===================================  ==============
 
-The latest path of the layout estimate runs from the window register of a
-decision unit through the 5:1 window multiplexer and three levels of 13-bit
-compares to the group minima (``part_u``). The worst netlist paths run from
-``out_slot`` through the beat read of a port to the output register.
+The worst netlist paths run from the window register of a decision unit
+through the 6:1 window multiplexer and three levels of 13-bit compares to
+the group minima (``part_u``). The latest path of the layout estimate runs
+inside the elementary step v_7, from its frontier data to the duplicate test
+of the extracted pair (``pair_seen``). With 160-entry input rings and a 5:1
+window multiplexer the same run gave 387,985 cells, 59,122 flops and
++124.8 ps and +22.9 ps.
 
 2.4 Min-max mode
 ----------------
@@ -788,17 +919,17 @@ Rate. A min-max check can emit fewer distinct entries than EMS within its
 nm + 4 extractions (design review DR-MM-2), so downstream steps can wait more
 often for entries. No ring or credit can overflow or deadlock because of it,
 since every ring is guarded by credits or by the progress test and none of
-those reads a value, so the effect is on rate only. The ring depths and
-credits are not changed. The requirement is the EMS one, a check accepted
+those reads a value, so the effect is on rate only. The mode needs no ring
+depth or credit of its own. The requirement is the EMS one, a check accepted
 every nm + 4 cycles within the same credit budgets, in every rate case of
 ``make test-cnp`` in min-max mode and in every frame of ``make
 test-dec_rate_mm``. The min-max stall case feeds every input of a check the
 four symbols of one two-dimensional subspace at LDRs 0 to 3 and its later
 entries at LDR 20, at GF(64) and nm 32. The figures are given in sections
 2.3.6 and 2.3.7. Every measured interval was nm + 4, and the stall case did
-not stall the CNP. The credit budget at nm 17 is not held on every input in
-either mode, and the full-credit rule of the decoder-core test fails on one
-min-max frame (section 2.3.6).
+not stall the CNP. The credit budget is held in every measured case of both
+modes, at nm 17 with 14 cycles to spare over 24 repeats per mode (section
+2.3.6).
 
 Timing. The mode select adds a compare and one select level to the
 successor values inside the extraction loop (design review DR-MM-1). The

@@ -148,8 +148,9 @@ beside each.
 | RTL against the fixed-point model in min-max mode on every message entry, decision and iteration count, all three fields | no mismatching frame | no mismatch: `top_minmax` (six min-max jobs over GF(16) at nm = q and with offset_mm 15 and saturated LDRs, GF(64) with a written offset_mm, GF(256) at nm 32), `top_mode_switch` (nine jobs alternating EMS and min-max back to back, the next frame loading), `top_random` with the mode drawn per decode job, and `dec_rate_mm` (562,176 lane messages) | `make test-top_minmax`, `make test-top_mode_switch`, `make test-top_random`, `make test-dec_rate_mm` |
 | Fixed-point min-max FER where the floating-point min-max has FER 1e-2, reference code, nm 16, 3,000 frames | at most 2e-2 | 1.40e-2 at 2.018 dB (float min-max 9.3e-3), offset_mm 3 from the full sweep | `make -f dv/model/model.mk model-fer-mm` |
 | Gap between the floating-point EMS and min-max curves at FER 1e-2, reference code | reported | min-max needs 0.215 dB more (2.018 dB against 1.802 dB) | `make -f dv/model/model.mk model-fer-mm` |
-| CNP interval in min-max mode, every rate case of the CNP test and the min-max stall case (four symbols of a two-dimensional subspace at LDRs 0 to 3, GF(64), nm 32) | nm+4 | nm+4 in every case on seeds 1 to 3; the stall case does not stall the CNP (36 cycles, credit loop 156 against 180); worst credit loop 103 against 105 at GF(64), nm 17 | `make test-cnp`, `make vtest-cnp` |
-| Issue interval at the scheduler in min-max mode, dc = 8 and the full-credit codes | nm+4 | nm+4 in every counted interval; issue to credit up to 140 cycles against 180 (GF(64), nm 32). One frame (GF(256), dc 6, nm 17) gives no interval after full credits, which the test requires, so the run is a known failure | `make test-dec_rate_mm` |
+| CNP interval in min-max mode, every rate case of the CNP test and the min-max stall case (four symbols of a two-dimensional subspace at LDRs 0 to 3, GF(64), nm 32) | nm+4 | nm+4 in every case on seeds 1 to 3; the stall case does not stall the CNP (36 cycles, credit loop 159 against 216); worst credit loop 106 against 126 at GF(64), nm 17 (seed 2 in Verilator run as well, on 9ad9760) | `make test-cnp`, `make vtest-cnp`, `make vrun-cnp-2` |
+| CNP credit loop at GF(64), dc 8, nm 17, 24 repeats of 50 checks per mode | at most 6 × 21 = 126 cycles | 112 cycles (EMS) and 108 (min-max) on 9ad9760 | `make prun-cnp_nm17-1` |
+| Issue interval at the scheduler in min-max mode, dc = 8 and the full-credit codes | nm+4 | nm+4 in every counted interval; issue to credit up to 143 cycles against 216 (GF(64), nm 32) on 9ad9760; the credits never fill | `make test-dec_rate_mm` |
 | Reference frame interval, 10 iterations, next frame loading | at most 4,500 cycles | 2,458.3 cycles | `make test-top_throughput` |
 | Fixed-point FER where the floating-point EMS has FER 1e-2, 3,000 frames | at most 2e-2 | 1.33e-2 at 1.802 dB (float EMS 1.07e-2), offset table of this release | `make model-fer` |
 | Encoder codeword interval, reference code back to back, at the top's ports, no decode traffic | at most mb·Z = 192 cycles | 68.0 cycles | `make enc-rate` |
@@ -158,13 +159,13 @@ beside each.
 | CNP interval, dc 4 to 7, duplicate-heavy inputs at nm 4 and 32, worst over 50 checks | nm+4 | 8 and 36 | `make test-cnp` |
 | Issue interval at the scheduler, dc = 8, nm 4, 12, 17, 20, 24, 32 in every field that allows them, 63 hazard-free intervals per case | nm+4 | nm+4 in every interval of every case | `make test-dec_rate` |
 | Issue interval at the scheduler, full-credit codes (dc 6 and 7, Z = 16), nm 17 and 32, GF(64) and GF(256) | nm+4 | nm+4 in every hazard-free interval (21, 36) | `make test-dec_rate` |
-| Issue to credit at the scheduler | at most the credits times nm+4 | 62 to 119 cycles against 96 to 180 at dc = 8; five checks in flight once (GF(64), nm 17, dc 7) with 88 cycles against 105 | `make test-dec_rate` |
+| Issue to credit at the scheduler | at most the credits times nm+4 | 65 to 122 cycles against 96 to 216 at dc = 8; at most five checks in flight (GF(64), nm 17, dc 7) with 92 cycles against 126; the six credits never fill (on 9ad9760) | `make test-dec_rate` |
 | Random regression with decode and encode jobs, aborts, bus errors and code swaps | every job and codeword checked | seed 3 passes in the simulator and seeds 1 and 2 in Verilator, as CI splits them (seeds 1 and 2 passed in the simulator and seed 3 in Verilator in earlier runs of this release), 18 to 21 codewords per seed, each checked by galois | `make test-top_random`, `make vtest-top_random`, `make vrun-top_random-2` |
-| Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every part | slack ≥ 0 | With the min-max mode: −19.0 ps (top, on f38bd56, not met, on a path inside the unchanged code-table solve, see the known issues), +45.3 ps (VNU lane), +124.8 ps (CNP lane, +22.9 ps layout estimate); before it +68.5 ps (top, on 95f499b), +77.8 ps (VNU lane) and +54.7 ps (CNP lane) | `make synth-part-bxb_top`, `make synth-part-bxb_vnu_lane`, `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
+| Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every part | slack ≥ 0 | With the min-max mode: −19.0 ps (top, on f38bd56, not met, on a path inside the unchanged code-table solve, see the known issues), +45.3 ps (VNU lane), +124.2 ps (CNP lane with the 192-entry input rings on 9ad9760, +6.2 ps layout estimate; +124.8 ps and +22.9 ps with 160 entries); before it +68.5 ps (top, on 95f499b), +77.8 ps (VNU lane) and +54.7 ps (CNP lane) | `make synth-part-bxb_top`, `make synth-part-bxb_vnu_lane`, `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
 | Every unit alone, ASAP7 slow corner, 2.5 ns, netlist slack with the SDC's port budgets | slack ≥ 0 | +197.5 ps or more in every unit (table below) | `make synth-units` |
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +517.2 ps with the min-max mode (+512.0 ps before it) | `make synth-ecn` |
 | Flops behind a clock gate, whole block | | 1,059,244 of 1,207,228 (87.7%) | `make synth` |
-| One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 59,078 | `make synth-part-bxb_cnp_lane` |
+| One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 62,450 with the 192-entry input rings (`make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` on 9ad9760); 59,078 before (`make synth-part-bxb_cnp_lane`) | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
 | Mutants, 38 rows | every row killed or proved equivalent, at most two waived | 34 killed, 2 proved equivalent, 2 waived; M42 to M47 over the min-max lines on a03f6c5; M41 and M48 removed because they do not build, and their next replacement not added (known issues) | `make mutants`, `make mutant-M42` to `make mutant-M47` |
 | Ring proofs (fetch and completion rings, and the job table between them) | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
 | Elementary step at GF(16), nm = 4, EMS and min-max checks in any order: sorted, distinct, within nm+4 cycles, each entry the value of one pair | proved | proved, unbounded (induction), with the step's clock gates | `make formal-ecn-prove` |
@@ -342,7 +343,9 @@ the gate.
 
 Each unit synthesized alone from `rtl/bxb_top.f`, with its lanes as black
 boxes where it has them, times its ports against the SDC's budgets. The
-figures, measured with `make synth-units`, are given below.
+figures, measured with `make synth-units`, are given below. The bxb_cnp row
+was measured again with `make synth-unit-bxb_cnp` after the input beat
+registers and the registered output choice (commit 9ad9760).
 
 | Unit | Cells | Flops | Gated flops | Netlist slack (ps) |
 |---|---:|---:|---:|---:|
@@ -357,7 +360,7 @@ figures, measured with `make synth-units`, are given below.
 | bxb_msgmem | 65,265 | 18,049 | 16,128 (89.4%) | +275.5 |
 | bxb_perm | 166,690 | 28,868 | 28,862 (100.0%) | +236.1 |
 | bxb_vnu (lanes boxed) | 68 | 20 | 10 | +1,607.7 |
-| bxb_cnp (lanes boxed) | 2,781 | 507 | 0 | +784.8 |
+| bxb_cnp (lanes boxed) | 12,998 | 4,066 | 0 | +623.6 |
 | bxb_enc | 51,693 | 9,439 | 0 | +266.4 |
 
 Every unit meets its port budgets alone, so no register was added between
@@ -375,6 +378,8 @@ The timing changes of this release are listed below.
 | CNP decision group minima, −223 ps | the U minimum is taken over the 32-entry window that holds the block |
 | CNP `slot_mode` into a step's frontier, −203 ps | each step looks up its next check a cycle early |
 | CNP outputs combinational on `out_slot`, `out_port`, `out_beat` | the output beat is registered in the lane |
+| CNP lanes' ready flops through the port choice to `sel_port` and `out_load` of all 16 lanes, one cycle | readiness registered in the control for every slot, and the port chosen one cycle ahead into select registers (+2 cycles of CNP latency) |
+| CNP inputs through the `new_ubase` adder to the U-ring row enables of all 16 lanes, one cycle | the beat record and each lane's beat registered once, the bases loaded on arrival (+1 cycle) |
 | Scheduler output CRC from `out_rd_sym`, −452 ps | the data share of the CRC is formed ahead of a stage register through parity masks, and the loop only shifts the old value |
 | Intrinsic frontier loop, −71 ps | the child sums of the next head are registered and the bit order is sorted by ranks |
 | Message memory, 73,937 flops | channel records in the intrinsic RAM word, decisions in gated RAM wrappers (18,049 flops) |
@@ -400,7 +405,7 @@ whole list was not run again under `-j`.
 
 The whole block is not laid out in one run. It does not fit one synthesis
 run, and a unit that holds a CNP lane is far past 40,000 cells at any
-configuration, because the lane's 160-entry input rings are set by the
+configuration, because the lane's 192-entry input rings are set by the
 credit loop and do not shrink with the lanes or nm. The CNP lane is laid
 out whole at the full configuration (run cnp_lane) and as its submodules
 (decision unit, ring, port, elementary step), the scheduler as its seven
@@ -508,7 +513,7 @@ records it.
 | cnp_dec | bxb_cnp_dec | 2fed4f0 | full, 7% | 7,919 | 0 | 91.58 × 91.58 | +351.7 / +59.8 | +705.8 / +16.1 | 0 | proved | 2 / 65 / 7 |
 | cnp_ring | bxb_cnp_ring | dfd3655 | full, depth 64, 7% | 10,161 | 0 | 113.12 × 113.12 | +491.9 / +73.7 | +729.5 / +23.0 | 0 | proved | 2 / 82 / 6 |
 | cnp_port | bxb_cnp_port | 2fed4f0 | full, port 0, 2% | 15,800 | 0 | 215.19 × 215.19 | +250.1 / +53.8 | +605.3 / +13.4 | 0 | proved | 3 / 97 / 14 |
-| cnp_ctl | bxb_lay_cnp_ctl | 2fed4f0 | full, decoder tag, 7% | 6,876 | 0 | 88.86 × 88.86 | +443.7 / +66.3 | +706.5 / +20.0 | 0 | proved | 1 / 67 / 4 |
+| cnp_ctl | bxb_lay_cnp_ctl | 9ad9760 | full, decoder tag, 7% | 6,809 | 0 | 91.87 × 91.87 | +801.2 / +60.0 | +880.7 / +16.9 | 0 | proved | 10 / 428 / 232 |
 | cnp_lane | bxb_cnp_lane | 2fed4f0 | full, 40% | 432,472 | 0 | 367.74 × 367.74 | +526.1 / +33.4 | +1,160.9 / +3.2 | 0 | no answer in 1,182 s | 170 / 1,600 / 1,185 |
 | sched_frame | bxb_sched_frame | 4919bdd | full, 15% | 914 | 0 | 26.47 × 26.47 | +791.2 / +72.7 | +871.6 / +23.9 | 0 | proved | 0 / 54 / 2 |
 | sched_out | bxb_sched_out | dfd3655 | full, 40% | 6,626 | 0 | 49.83 × 49.83 | +982.7 / +71.1 | +1,355.8 / +21.9 | 0 | proved | 2 / 78 / 7 |
@@ -566,15 +571,16 @@ comes first.
 | bxb_sched_table, bxb_sched_hazard, bxb_sched_issue, bxb_sched_write, bxb_sched_synd, bxb_sched_frame, bxb_sched_out | the run of the same name |
 | bxb_load | load |
 | bxb_enc, bxb_enc_rows, bxb_enc_pass1, bxb_enc_solve, bxb_enc_emit | enc |
-| bxb_top, bxb_dec, bxb_dec_path, bxb_sched, bxb_vnu, bxb_cnp | none, instances and wiring only (gates below) |
+| bxb_top, bxb_dec, bxb_dec_path, bxb_sched, bxb_vnu, bxb_cnp | none, instances and wiring only, with the gates and registers below |
 
-The levels without a run hold the gates listed below and nothing else.
+The levels without a run hold the gates and registers listed below and
+nothing else.
 
 | Level | Gates |
 |---|---|
 | bxb_top | `intr_idle`, one AND with an inverted input; the abort inputs of the descriptor, encoder, completion and decision clients of the DMA tied to 0 |
 | bxb_dec_path | the absent masks of `bank_req`, one AND per bit of the other messages and their counts (428 bits a lane); `last_port` of the CNP control, a 4-bit decrement and compare |
-| bxb_cnp | buffers where lanes 1 to 15 share the first and last flags of the output beat, one tie cell |
+| bxb_cnp | the input beat register of each lane (216 flops on a load enable), buffers where lanes 1 to 15 share the first and last flags of the output beat, one tie cell |
 | bxb_dec, bxb_sched, bxb_vnu | none |
 
 The cnp_lane run holds the lane's own logic (the look-ahead of the next
@@ -714,20 +720,21 @@ reports them apart from new failures.
   edits (the VNU lane moved 87 ps when one unused bit was added to the
   mode), so this was measured once and not pursued. The solve path would
   need a pipeline stage, which is a change of microarchitecture.
-- The CNP credit budget at GF(64), dc 8, nm 17 (105 cycles) is not held on
-  every duplicate-heavy input in either mode. `cnp_nm17` (`make
-  prun-cnp_nm17-1`, kept out of `make test` and listed as a known failure)
-  repeats that case 24 times per mode and reaches loops of 106, 108 and
-  109 cycles in EMS mode and 105 in min-max mode. A 50-check min-max run of
-  seed 2 reached 107. In the suite, the min-max repeats of the other rate
-  cases measure 20 checks instead of 50 to keep the run time of a CNP seed
-  within about 1.4 times its former time.
-- `dec_rate_mm` fails on one frame (GF(256), dc 6, nm 17) whose credits
-  filled once while the next check was held by a layer hazard, so no
-  interval after full credits could be measured there, which the test
-  requires. Every message of the run matches the model and every counted
-  interval is nm+4. While the run is listed as a known failure, a message
-  mismatch in it would not fail `make test` either.
+- `cnp_nm17` (`make prun-cnp_nm17-1`), which repeats the GF(64), dc 8, nm 17
+  rate case 24 times per mode, passes with the 192-entry input rings (worst
+  loop 112 cycles against 126) but stays out of `make test`. It took 3 min 44
+  s of wall time and 1 min 45 s of processor time in the simulator on the
+  shared machine, and in `make test` its one seed would also run in
+  Verilator, at three to four times that, with CI already above its aim. The
+  nm 17 case of every `cnp` seed measures 50 checks per mode. The comment of
+  `dv/unit/cnp/test.mk` still calls the run a known failure. In the suite,
+  the min-max repeats of the other rate cases measure 20 checks instead of
+  50 to keep the run time of a CNP seed within about 1.4 times its former
+  time.
+- The CNP unit test runs four lanes. Its latency grows with the lane count,
+  because a port leaves only when every lane has its decision, and the
+  16-lane CNP is measured only through the issue-to-credit time of `make
+  test-dec_rate` and `make test-dec_rate_mm`.
 - The three start values of the elementary step are the same in both modes
   for every legal message, because messages start at LDR 0, so only the
   step's proof (`make formal-ecn-prove`) sees their mode select. The proof
@@ -818,7 +825,8 @@ reports them apart from new failures.
   do not build, `draw.py refresh` drew `bxb_cnp_dec.sv` `w_sym[e] = '0`
   made `'1`. It survived the `cnp` test on all three seeds, because the
   default is read only for window values 5 to 7, which a U base inside the
-  160-entry ring never gives. The equivalence proof failed on those
+  160-entry ring never gave. With the 192-entry rings the default is read
+  only for values 6 and 7, and the row was not drawn or run again. The equivalence proof failed on those
   values, and both waivers are taken, so the row needs a proof under the
   ring bound, or the table's owner's decision.
 - The gate-level test of the whole block runs at 4 lanes on three frames of
@@ -834,7 +842,7 @@ reports them apart from new failures.
   elab-layout` runs slang on the layout wrappers as well. A slang run on the
   top-level testbench list stops on `dv/formal/bxb_regs_bind.sv`, which only
   the simulator reads.
-- A CNP lane holds 59,078 flops, above 40,000. The input rings (160 entries
+- A CNP lane holds 62,450 flops, above 40,000. The input rings (192 entries
   each, set by the credit loop) and the state of the 18 elementary steps are
   most of it (microarchitecture, section 2.3.8).
 - The CNP ring clock gates cover a row of 16 entries with a load enable per
@@ -844,13 +852,14 @@ reports them apart from new failures.
   Registering its networks every four or three comparator levels did not meet
   without the aim (−240 and −304 ps), and the deeper pipeline would have
   broken the credit loop at nm 17 (design review DR-30).
-- The credit loop at full occupancy was reached once, at GF(64), nm 17 and
-  dc 7, and whether it is reached depends on the frame's data. The interval
-  after an issue at full credits was not measured, because the sixth check
-  of that code waits on a layer hazard. At nm 20 to 32 the credits never
-  fill in the test codes, and the computed loop (CNP test plus 21 cycles)
-  remains the bound. At dc = 8 no code within the code table's limits can
-  fill the credits (microarchitecture, section 2.3.6).
+- With six credits at nm 17 to 32 the credits never fill in the test codes
+  of `make test-dec_rate` and `make test-dec_rate_mm`, so the interval after
+  an issue at full credits is not measured in the decoder. The CNP bound and
+  the CNP unit test are the measure of the loop (microarchitecture, section
+  2.3.6). `make test-dec_rate` and `make test-dec_rate_mm` ran with
+  `RUN_TIMEOUT=3600` on a machine at a load of about 30, where the first
+  `dec_rate` run stopped at the 1,200 s limit after 18 of 22 frames, and
+  `top_fields` took 23 min.
 - Mutants M05 and M06 are waived. M06 is equivalent by construction (every
   CNP lane reads the one last flag of bxb_cnp), but `make mutant-proof-M06`
   proves 148 of its 149 partitions and the message-memory partition runs out
@@ -901,29 +910,22 @@ reports them apart from new failures.
 - An encode job aborted while it is offered to the encoder gets its abort
   only after the take, as a decode job did before DR-41, so it may start its
   information read. This was found by reading and was not run.
-- The CNP unit test fails a rate case whose credit loop exceeds its budget.
-  GF(64) at nm 17 and dc 8 keeps 3 cycles in the simulator's seeds, but
-  seed 2 in Verilator measured a latency of 85, a loop of 106 against 105
-  (`cnp/verilator-2`, a known failure that CI does not run, because CI runs
-  seed 3 of this test in Verilator). The latency grows with the lane count,
-  and the 16-lane figures were not measured. At full occupancy such a check
-  would lose an issue slot.
-- Found by reading the CNP RTL and left as it is, because the cnp_lane and
-  cnp_ring runs were signed off on it:
-  - the room test of f_k into V_{k+1} takes a depth of 64, where V_4 to V_7
-    hold 128 entries, which only adds stalls;
-  - the check table of `bxb_cnp_ctl` has no reset, and the look-ahead
-    registers of every step load X from it two cycles after reset, masked
-    by their valid bits. The unit and top-level tests start the design from
-    random two-state values, so X inside the design is not simulated in CI;
-  - two single-cycle paths cross the CNP control into all 16 lanes (the
-    lanes' ready flops to `sel_port` and the output load, and the CNP inputs
-    through the `new_ubase` adder to the U-ring row enables). The lane and
-    the control are timed apart against port budgets, and `bxb_cnp` lies in
-    no layout run whole;
-  - `in_base` is read only by assertions, and the elaboration checks sit
-    inside the `ifndef SYNTHESIS` block, so synthesis of a misconfigured
-    build would not stop.
+- The lane's `in_base` (the control's `beat_base`) is read only by the
+  lanes' assertions, so synthesis removes it. The elaboration check of
+  `bxb_cnp_dec.sv` still sits inside the `ifndef SYNTHESIS` block, so
+  synthesis of a build with a U depth that is not a multiple of 32 would not
+  stop there (the control and the ring stop it for the input rings).
+- The input beat registers of the CNP (216 flops a lane, 3,456 in all) sit in
+  `bxb_cnp` beside the lanes and lie in no layout run. They are timed in the
+  synthesis of the unit (`make synth-unit-bxb_cnp`, lanes boxed, +623.6 ps
+  netlist, +62.9 ps layout estimate on the arrival path from `in_valid` to
+  the lanes' ring clear).
+- The CNP unit test has no case with an idle gap longer than the CNP latency
+  ahead of a reused slot (checks 12 and 24), which design review DR-50 asks
+  for. `a_load_ready` in `bxb_cnp` checks every loaded port against the
+  lanes' ready flags in every run. No decoder test aims an early stop at a
+  beat held in the CNP output register (DR-51), and the bounded ECN property
+  of DR-53 is not written.
 - Left for a later change of the files the layout runs hold: unnamed states
   and widths in the scheduler (the candidate stages of `bxb_sched_issue`,
   the `+ 4` and `+ 2` of `bxb_sched_frame`), the burst geometry written out

@@ -148,8 +148,9 @@ beside each.
 | RTL against the fixed-point model in min-max mode on every message entry, decision and iteration count, all three fields | no mismatching frame | no mismatch: `top_minmax` (six min-max jobs over GF(16) at nm = q and with offset_mm 15 and saturated LDRs, GF(64) with a written offset_mm, GF(256) at nm 32), `top_mode_switch` (nine jobs alternating EMS and min-max back to back, the next frame loading), `top_random` with the mode drawn per decode job, and `dec_rate_mm` (562,176 lane messages) | `make test-top_minmax`, `make test-top_mode_switch`, `make test-top_random`, `make test-dec_rate_mm` |
 | Fixed-point min-max FER where the floating-point min-max has FER 1e-2, reference code, nm 16, 3,000 frames | at most 2e-2 | 1.40e-2 at 2.018 dB (float min-max 9.3e-3), offset_mm 3 from the full sweep | `make -f dv/model/model.mk model-fer-mm` |
 | Gap between the floating-point EMS and min-max curves at FER 1e-2, reference code | reported | min-max needs 0.215 dB more (2.018 dB against 1.802 dB) | `make -f dv/model/model.mk model-fer-mm` |
-| CNP interval in min-max mode, every rate case of the CNP test and the min-max stall case (four symbols of a two-dimensional subspace at LDRs 0 to 3, GF(64), nm 32) | nm+4 | nm+4 in every case on seeds 1 to 3; the stall case does not stall the CNP (36 cycles, credit loop 156 against 180); worst credit loop 103 against 105 at GF(64), nm 17 | `make test-cnp`, `make vtest-cnp` |
-| Issue interval at the scheduler in min-max mode, dc = 8 and the full-credit codes | nm+4 | nm+4 in every counted interval; issue to credit up to 140 cycles against 180 (GF(64), nm 32). One frame (GF(256), dc 6, nm 17) gives no interval after full credits, which the test requires, so the run is a known failure | `make test-dec_rate_mm` |
+| CNP interval in min-max mode, every rate case of the CNP test and the min-max stall case (four symbols of a two-dimensional subspace at LDRs 0 to 3, GF(64), nm 32) | nm+4 | nm+4 in every case on seeds 1 to 3; the stall case does not stall the CNP (36 cycles, credit loop 159 against 216); worst credit loop 106 against 126 at GF(64), nm 17 (seed 2 in Verilator run as well, on 9ad9760) | `make test-cnp`, `make vtest-cnp`, `make vrun-cnp-2` |
+| CNP credit loop at GF(64), dc 8, nm 17, 24 repeats of 50 checks per mode | at most 6 × 21 = 126 cycles | 112 cycles (EMS) and 108 (min-max) on 9ad9760 | `make prun-cnp_nm17-1` |
+| Issue interval at the scheduler in min-max mode, dc = 8 and the full-credit codes | nm+4 | nm+4 in every counted interval; issue to credit up to 143 cycles against 216 (GF(64), nm 32) on 9ad9760; the credits never fill | `make test-dec_rate_mm` |
 | Reference frame interval, 10 iterations, next frame loading | at most 4,500 cycles | 2,458.3 cycles | `make test-top_throughput` |
 | Fixed-point FER where the floating-point EMS has FER 1e-2, 3,000 frames | at most 2e-2 | 1.33e-2 at 1.802 dB (float EMS 1.07e-2), offset table of this release | `make model-fer` |
 | Encoder codeword interval, reference code back to back, at the top's ports, no decode traffic | at most mb·Z = 192 cycles | 68.0 cycles | `make enc-rate` |
@@ -158,13 +159,13 @@ beside each.
 | CNP interval, dc 4 to 7, duplicate-heavy inputs at nm 4 and 32, worst over 50 checks | nm+4 | 8 and 36 | `make test-cnp` |
 | Issue interval at the scheduler, dc = 8, nm 4, 12, 17, 20, 24, 32 in every field that allows them, 63 hazard-free intervals per case | nm+4 | nm+4 in every interval of every case | `make test-dec_rate` |
 | Issue interval at the scheduler, full-credit codes (dc 6 and 7, Z = 16), nm 17 and 32, GF(64) and GF(256) | nm+4 | nm+4 in every hazard-free interval (21, 36) | `make test-dec_rate` |
-| Issue to credit at the scheduler | at most the credits times nm+4 | 62 to 119 cycles against 96 to 180 at dc = 8; five checks in flight once (GF(64), nm 17, dc 7) with 88 cycles against 105 | `make test-dec_rate` |
+| Issue to credit at the scheduler | at most the credits times nm+4 | 65 to 122 cycles against 96 to 216 at dc = 8; at most five checks in flight (GF(64), nm 17, dc 7) with 92 cycles against 126; the six credits never fill (on 9ad9760) | `make test-dec_rate` |
 | Random regression with decode and encode jobs, aborts, bus errors and code swaps | every job and codeword checked | seed 3 passes in the simulator and seeds 1 and 2 in Verilator, as CI splits them (seeds 1 and 2 passed in the simulator and seed 3 in Verilator in earlier runs of this release), 18 to 21 codewords per seed, each checked by galois | `make test-top_random`, `make vtest-top_random`, `make vrun-top_random-2` |
-| Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every part | slack ≥ 0 | +60.2 ps (top, on 30ac7af, with every code-table read within its array; +12.2 ps on f823861, with the merged terms of the code-table solve registered ahead of their logs, against −19.0 ps on f38bd56), +45.3 ps (VNU lane) and +124.8 ps (CNP lane, +22.9 ps layout estimate) with the min-max mode; before the min-max mode +68.5 ps (top, on 95f499b), +77.8 ps (VNU lane) and +54.7 ps (CNP lane) | `make synth-part-bxb_top`, `make synth-part-bxb_vnu_lane`, `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
+| Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every part | slack ≥ 0 | +60.2 ps (top, on 30ac7af, with every code-table read within its array; +12.2 ps on f823861, with the merged terms of the code-table solve registered ahead of their logs, against −19.0 ps on f38bd56), +45.3 ps (VNU lane) and +124.2 ps (CNP lane with the 192-entry input rings on 9ad9760, +6.2 ps layout estimate; +124.8 ps and +22.9 ps with 160 entries) with the min-max mode; before the min-max mode +68.5 ps (top, on 95f499b), +77.8 ps (VNU lane) and +54.7 ps (CNP lane) | `make synth-part-bxb_top`, `make synth-part-bxb_vnu_lane`, `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
 | Every unit alone, ASAP7 slow corner, 2.5 ns, netlist slack with the SDC's port budgets | slack ≥ 0 | +162.8 ps or more in every unit (table below), bxb_codetab measured again on f823861 | `make synth-units`, `make synth-unit-bxb_codetab` |
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +517.2 ps with the min-max mode (+512.0 ps before it) | `make synth-ecn` |
 | Flops behind a clock gate, whole block | | 1,059,244 of 1,207,228 (87.7%) | `make synth` |
-| One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 59,078 | `make synth-part-bxb_cnp_lane` |
+| One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 62,450 with the 192-entry input rings (`make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` on 9ad9760); 59,078 before (`make synth-part-bxb_cnp_lane`) | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
 | Mutants, 39 rows | every row killed or proved equivalent, at most two waived | 34 killed, 3 proved equivalent, 2 waived; M42 to M47 over the min-max lines on a03f6c5; M41 and M48 removed because they do not build, and their replacement M49 proved equivalent under the bound of the U window | `make mutants`, `make mutant-M42` to `make mutant-M47`, `make mutant-proof-M49` |
 | Ring proofs (fetch and completion rings, and the job table between them) | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
 | Elementary step at GF(16), nm = 4, EMS and min-max checks in any order: sorted, distinct, within nm+4 cycles, each entry the value of one pair | proved | proved, unbounded (induction), with the step's clock gates | `make formal-ecn-prove` |
@@ -343,7 +344,9 @@ the gate.
 
 Each unit synthesized alone from `rtl/bxb_top.f`, with its lanes as black
 boxes where it has them, times its ports against the SDC's budgets. The
-figures, measured with `make synth-units`, are given below.
+figures, measured with `make synth-units`, are given below. The bxb_cnp row
+was measured again with `make synth-unit-bxb_cnp` after the input beat
+registers and the registered output choice (commit 9ad9760).
 
 | Unit | Cells | Flops | Gated flops | Netlist slack (ps) |
 |---|---:|---:|---:|---:|
@@ -358,7 +361,7 @@ figures, measured with `make synth-units`, are given below.
 | bxb_msgmem | 66,353 | 18,049 | 16,128 (89.4%) | +431.0 |
 | bxb_perm | 166,690 | 28,868 | 28,862 (100.0%) | +236.1 |
 | bxb_vnu (lanes boxed) | 68 | 20 | 10 | +1,607.7 |
-| bxb_cnp (lanes boxed) | 2,781 | 507 | 0 | +784.8 |
+| bxb_cnp (lanes boxed) | 12,998 | 4,066 | 0 | +623.6 |
 | bxb_enc | 51,693 | 9,439 | 0 | +266.4 |
 
 The bxb_codetab row was measured again on f823861 with `make
@@ -394,6 +397,8 @@ The timing changes of this release are listed below.
 | CNP decision group minima, −223 ps | the U minimum is taken over the 32-entry window that holds the block |
 | CNP `slot_mode` into a step's frontier, −203 ps | each step looks up its next check a cycle early |
 | CNP outputs combinational on `out_slot`, `out_port`, `out_beat` | the output beat is registered in the lane |
+| CNP lanes' ready flops through the port choice to `sel_port` and `out_load` of all 16 lanes, one cycle | readiness registered in the control for every slot, and the port chosen one cycle ahead into select registers (+2 cycles of CNP latency) |
+| CNP inputs through the `new_ubase` adder to the U-ring row enables of all 16 lanes, one cycle | the beat record and each lane's beat registered once, the bases loaded on arrival (+1 cycle) |
 | Scheduler output CRC from `out_rd_sym`, −452 ps | the data share of the CRC is formed ahead of a stage register through parity masks, and the loop only shifts the old value |
 | Intrinsic frontier loop, −71 ps | the child sums of the next head are registered and the bit order is sorted by ranks |
 | Message memory, 73,937 flops | channel records in the intrinsic RAM word, decisions in gated RAM wrappers (18,049 flops) |
@@ -419,7 +424,7 @@ whole list was not run again under `-j`.
 
 The whole block is not laid out in one run. It does not fit one synthesis
 run, and a unit that holds a CNP lane is far past 40,000 cells at any
-configuration, because the lane's 160-entry input rings are set by the
+configuration, because the lane's 192-entry input rings are set by the
 credit loop and do not shrink with the lanes or nm. The CNP lane holds
 instances and wiring only and is laid out as its modules (decision unit,
 ring, port, elementary step, step front end and beat leaf), the scheduler as
@@ -531,7 +536,7 @@ records it.
 | cnp_dec | bxb_cnp_dec | 2fed4f0 | full, 7% | 7,919 | 0 | 91.58 × 91.58 | +351.7 / +59.8 | +705.8 / +16.1 | 0 | proved | 2 / 65 / 7 |
 | cnp_ring | bxb_cnp_ring | dfd3655 | full, depth 64, 7% | 10,161 | 0 | 113.12 × 113.12 | +491.9 / +73.7 | +729.5 / +23.0 | 0 | proved | 2 / 82 / 6 |
 | cnp_port | bxb_cnp_port | 2fed4f0 | full, port 0, 2% | 15,800 | 0 | 215.19 × 215.19 | +250.1 / +53.8 | +605.3 / +13.4 | 0 | proved | 3 / 97 / 14 |
-| cnp_ctl | bxb_lay_cnp_ctl | 2fed4f0 | full, decoder tag, 7% | 6,876 | 0 | 88.86 × 88.86 | +443.7 / +66.3 | +706.5 / +20.0 | 0 | proved | 1 / 67 / 4 |
+| cnp_ctl | bxb_lay_cnp_ctl | 9ad9760 | full, decoder tag, 7% | 6,809 | 0 | 91.87 × 91.87 | +801.2 / +60.0 | +880.7 / +16.9 | 0 | proved | 10 / 428 / 232 |
 | cnp_front | bxb_cnp_front | bf15c58 | full, step b_2, 1% | 21,257 | 0 | 294.11 × 294.11 | +149.8 / +49.7 | +561.9 / +10.5 | 0 | proved | 29 / 722 / 33 |
 | cnp_front_fwd | bxb_lay_cnp_front_fwd | 1be2f11 | full, step f_3, 2% | 13,556 | 0 | 181.56 × 181.56 | +338.0 / +70.2 | +646.8 / +21.5 | 0 | proved | 6 / 333 / 39 |
 | cnp_front_merge | bxb_lay_cnp_front_merge | 4b09a1a | full, step v_3, 1% | 19,926 | 0 | 282.72 × 282.72 | +271.9 / +55.4 | +612.9 / +15.4 | 0 | proved | 4 / 162 / 14 |
@@ -596,7 +601,8 @@ comes first.
 | bxb_enc, bxb_enc_rows, bxb_enc_pass1, bxb_enc_solve, bxb_enc_emit | enc |
 | bxb_top, bxb_dec, bxb_dec_path, bxb_sched, bxb_vnu, bxb_cnp, bxb_cnp_lane | none, instances and wiring only (gates below) |
 
-The levels without a run hold the gates listed below and nothing else.
+The levels without a run hold the gates and registers listed below and
+nothing else.
 
 | Level | Gates |
 |---|---|
@@ -757,20 +763,21 @@ reports them apart from new failures.
   paths, which have 60.2 to 151.5 ps. The part's result moves by
   tens of picoseconds with unrelated edits, so a later change elsewhere can
   make it miss again.
-- The CNP credit budget at GF(64), dc 8, nm 17 (105 cycles) is not held on
-  every duplicate-heavy input in either mode. `cnp_nm17` (`make
-  prun-cnp_nm17-1`, kept out of `make test` and listed as a known failure)
-  repeats that case 24 times per mode and reaches loops of 106, 108 and
-  109 cycles in EMS mode and 105 in min-max mode. A 50-check min-max run of
-  seed 2 reached 107. In the suite, the min-max repeats of the other rate
-  cases measure 20 checks instead of 50 to keep the run time of a CNP seed
-  within about 1.4 times its former time.
-- `dec_rate_mm` fails on one frame (GF(256), dc 6, nm 17) whose credits
-  filled once while the next check was held by a layer hazard, so no
-  interval after full credits could be measured there, which the test
-  requires. Every message of the run matches the model and every counted
-  interval is nm+4. While the run is listed as a known failure, a message
-  mismatch in it would not fail `make test` either.
+- `cnp_nm17` (`make prun-cnp_nm17-1`), which repeats the GF(64), dc 8, nm 17
+  rate case 24 times per mode, passes with the 192-entry input rings (worst
+  loop 112 cycles against 126) but stays out of `make test`. It took 3 min 44
+  s of wall time and 1 min 45 s of processor time in the simulator on the
+  shared machine, and in `make test` its one seed would also run in
+  Verilator, at three to four times that, with CI already above its aim. The
+  nm 17 case of every `cnp` seed measures 50 checks per mode. The comment of
+  `dv/unit/cnp/test.mk` still calls the run a known failure. In the suite,
+  the min-max repeats of the other rate cases measure 20 checks instead of
+  50 to keep the run time of a CNP seed within about 1.4 times its former
+  time.
+- The CNP unit test runs four lanes. Its latency grows with the lane count,
+  because a port leaves only when every lane has its decision, and the
+  16-lane CNP is measured only through the issue-to-credit time of `make
+  test-dec_rate` and `make test-dec_rate_mm`.
 - The three start values of the elementary step are the same in both modes
   for every legal message, because messages start at LDR 0, so only the
   step's proof (`make formal-ecn-prove`) sees their mode select. The proof
@@ -875,12 +882,11 @@ reports them apart from new failures.
   of 26) are one branch above the 90% limit.
 - Synthesis defines `SYNTHESIS`, so `make elab` passes a parameter check
   that stands inside `ifndef SYNTHESIS`, and it only warns on an initial
-  assertion. The checks of `bxb_cnp_ring.sv`, `bxb_sched_write.sv`,
-  `bxb_dma.sv`, `bxb_dma_rd.sv` and `bxb_msgmem.sv` still stand there, so
+  assertion. Every parameter check of the RTL now stands outside that block, and
   `make elab-layout` runs slang on the layout wrappers as well. A slang run
   on the top-level testbench list stops on `dv/formal/bxb_regs_bind.sv`,
   which only the simulator reads.
-- A CNP lane holds 59,078 flops, above 40,000. The input rings (160 entries
+- A CNP lane holds 62,450 flops, above 40,000. The input rings (192 entries
   each, set by the credit loop) and the state of the 18 elementary steps are
   most of it (microarchitecture, section 2.3.8).
 - The CNP ring clock gates cover a row of 16 entries with a load enable per
@@ -890,13 +896,14 @@ reports them apart from new failures.
   Registering its networks every four or three comparator levels did not meet
   without the aim (−240 and −304 ps), and the deeper pipeline would have
   broken the credit loop at nm 17 (design review DR-30).
-- The credit loop at full occupancy was reached once, at GF(64), nm 17 and
-  dc 7, and whether it is reached depends on the frame's data. The interval
-  after an issue at full credits was not measured, because the sixth check
-  of that code waits on a layer hazard. At nm 20 to 32 the credits never
-  fill in the test codes, and the computed loop (CNP test plus 21 cycles)
-  remains the bound. At dc = 8 no code within the code table's limits can
-  fill the credits (microarchitecture, section 2.3.6).
+- With six credits at nm 17 to 32 the credits never fill in the test codes
+  of `make test-dec_rate` and `make test-dec_rate_mm`, so the interval after
+  an issue at full credits is not measured in the decoder. The CNP bound and
+  the CNP unit test are the measure of the loop (microarchitecture, section
+  2.3.6). `make test-dec_rate` and `make test-dec_rate_mm` ran with
+  `RUN_TIMEOUT=3600` on a machine at a load of about 30, where the first
+  `dec_rate` run stopped at the 1,200 s limit after 18 of 22 frames, and
+  `top_fields` took 23 min.
 - Mutants M05 and M06 are waived. M06 is equivalent by construction (every
   CNP lane reads the one last flag of bxb_cnp), but `make mutant-proof-M06`
   proves 148 of its 149 partitions and the message-memory partition runs out
@@ -944,13 +951,6 @@ reports them apart from new failures.
   gives that window). For encode jobs `abort_enc` places aborts on every
   cycle from the offer to the read, the take included, at a fixed memory
   latency.
-- The CNP unit test fails a rate case whose credit loop exceeds its budget.
-  GF(64) at nm 17 and dc 8 keeps 3 cycles in the simulator's seeds, but
-  seed 2 in Verilator measured a latency of 85, a loop of 106 against 105
-  (`cnp/verilator-2`, a known failure that CI does not run, because CI runs
-  seed 3 of this test in Verilator). The latency grows with the lane count,
-  and the 16-lane figures were not measured. At full occupancy such a check
-  would lose an issue slot.
 - The credit loop hunt of the CNP unit test (`cnp_hunt`, verification
   section 4.6) exceeds the loop budget in all 32 of its cases (nm 17 to 32,
   GF(64) and GF(256), both modes). Checks whose lowest entries form a small
@@ -960,19 +960,14 @@ reports them apart from new failures.
   package with `CNP_ENTRIES` at 192 (six checks), 28 of the 32 cases still
   exceed their budget, and the sixth check lengthens the loop by up to 16
   cycles. Both runs of the hunt are known failures and stay out of CI.
-- Found by reading the CNP RTL and left as it is:
-  - the check table of `bxb_cnp_ctl` has no reset, and the look-ahead
-    registers of every step load X from it two cycles after reset, masked
-    by their valid bits. The unit and top-level tests start the design from
-    random two-state values, so X inside the design is not simulated in CI;
-  - two single-cycle paths cross the CNP control into all 16 lanes (the
-    lanes' ready flops to `sel_port` and the output load, and the CNP inputs
-    through the `new_ubase` adder to the U-ring row enables). The lane and
-    the control are timed apart against port budgets, and `bxb_cnp` lies in
-    no layout run whole;
-  - `in_base` is read only by assertions, and the elaboration checks sit
-    inside the `ifndef SYNTHESIS` block, so synthesis of a misconfigured
-    build would not stop.
+- The lane's `in_base` (the control's `beat_base`) is read only by the
+  lanes' assertions, so synthesis removes it.
+- The CNP unit test has no case with an idle gap longer than the CNP latency
+  ahead of a reused slot (checks 12 and 24), which design review DR-50 asks
+  for. `a_load_ready` in `bxb_cnp` checks every loaded port against the
+  lanes' ready flags in every run. No decoder test aims an early stop at a
+  beat held in the CNP output register (DR-51), and the bounded ECN property
+  of DR-53 is not written.
 - The burst length of `bxb_dma_split.sv` is still cast with a literal width
   (`4'(run - 1'b1)`), because mutant M09 is written on that text. The width
   equals `DMA_LEN_W` of `bxb_pkg`.

@@ -45,32 +45,31 @@ module bxb_cnp
   // ==========================================================================
   // Check table and output order
   // ==========================================================================
-  logic                       in_first     [LANES];
-  logic                       arrive;
-  logic      [    SLOT_W-1:0] in_slot;
-  logic                       beat_valid;
-  logic      [    SLOT_W-1:0] beat_slot;
-  logic      [    PORT_W-1:0] beat_port;
-  logic      [CNP_BASE_W-1:0] beat_base;
-  logic      [CNP_ADDR_W-1:0] beat_ubase;
-  logic      [BEAT_IDX_W-1:0] lane_beat    [LANES];
-  msg_beat_t                  lane_msg     [LANES];
-  logic                       slot_lap     [SLOTS];
-  logic      [      DC_W-1:0] slot_dc      [SLOTS];
-  mode_t                      slot_mode    [SLOTS];
-  logic      [CNP_BASE_W-1:0] slot_base    [SLOTS];
-  logic      [CNP_ADDR_W-1:0] slot_ubase   [SLOTS];
-  logic      [CNP_BASE_W-1:0] out_progress;
-  logic      [     PORTS-1:0] lane_ready   [LANES] [SLOTS];
-  logic                       out_load;
-  logic      [    SLOT_W-1:0] sel_slot;
-  logic      [    PORT_W-1:0] sel_port;
-  logic      [BEAT_IDX_W-1:0] sel_beat;
-  logic                       out_first;
-  logic                       out_last;
-  count_t                     lane_count   [LANES];
-  beat_t                      lane_entries [LANES];
-  sym_t                       lane_sym     [LANES];
+  logic                    in_first     [LANES];
+  logic                    arrive;
+  logic   [    SLOT_W-1:0] in_slot;
+  logic                    beat_valid;
+  logic   [    SLOT_W-1:0] beat_slot;
+  logic   [    PORT_W-1:0] beat_port;
+  logic   [CNP_BASE_W-1:0] beat_base;
+  logic   [CNP_ADDR_W-1:0] beat_ubase;
+  logic   [BEAT_IDX_W-1:0] lane_beat    [LANES];
+  logic                    slot_lap     [SLOTS];
+  logic   [      DC_W-1:0] slot_dc      [SLOTS];
+  mode_t                   slot_mode    [SLOTS];
+  logic   [CNP_BASE_W-1:0] slot_base    [SLOTS];
+  logic   [CNP_ADDR_W-1:0] slot_ubase   [SLOTS];
+  logic   [CNP_BASE_W-1:0] out_progress;
+  logic   [     PORTS-1:0] lane_ready   [LANES] [SLOTS];
+  logic                    out_load;
+  logic   [    SLOT_W-1:0] sel_slot;
+  logic   [    PORT_W-1:0] sel_port;
+  logic   [BEAT_IDX_W-1:0] sel_beat;
+  logic                    out_first;
+  logic                    out_last;
+  count_t                  lane_count   [LANES];
+  beat_t                   lane_entries [LANES];
+  sym_t                    lane_sym     [LANES];
 
   for (genvar l = 0; l < LANES; l++) begin : g_in_first
     assign in_first[l] = in_msg[l].first;
@@ -117,19 +116,6 @@ module bxb_cnp
   );
 
   // ==========================================================================
-  // Input beat registers
-  // ==========================================================================
-  // The lanes write a beat one cycle after it arrives, beside the beat
-  // record of the control
-  for (genvar l = 0; l < LANES; l++) begin : g_beat
-    always_ff @(posedge clk) begin
-      if (in_valid) begin
-        lane_msg[l] <= in_msg[l];
-      end
-    end
-  end
-
-  // ==========================================================================
   // Lanes
   // ==========================================================================
   for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -147,13 +133,14 @@ module bxb_cnp
         .out_progress(out_progress),
         .arrive_valid(arrive),
         .arrive_slot (in_slot),
+        .in_load     (in_valid),
         .in_valid    (beat_valid),
         .in_slot     (beat_slot),
         .in_base     (beat_base),
         .in_ubase    (beat_ubase),
         .in_port     (beat_port),
         .in_beat     (lane_beat[l]),
-        .in_msg      (lane_msg[l]),
+        .in_msg      (in_msg[l]),
         .out_ready   (lane_ready[l]),
         .out_load    (out_load),
         .out_slot    (sel_slot),

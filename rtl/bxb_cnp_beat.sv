@@ -1,5 +1,5 @@
 // ============================================================================
-// bxb_cnp_beat.sv : input beat decode and output register of a CNP lane
+// bxb_cnp_beat.sv : input beat register, decode and output register
 // ============================================================================
 
 module bxb_cnp_beat
@@ -13,12 +13,15 @@ module bxb_cnp_beat
 ) (
     input logic clk,
 
-    input  logic                  in_valid,
-    input  logic [    PORT_W-1:0] in_port,
-    input  logic [CNP_ADDR_W-1:0] in_ubase,
-    input  logic [BEAT_IDX_W-1:0] in_beat,
-    output logic [     PORTS-1:0] beat_valid,
-    output logic [CNP_ADDR_W-1:0] beat_addr,
+    input  logic                       in_load,
+    input  msg_beat_t                  in_msg,
+    input  logic                       in_valid,
+    input  logic      [    PORT_W-1:0] in_port,
+    input  logic      [CNP_ADDR_W-1:0] in_ubase,
+    input  logic      [BEAT_IDX_W-1:0] in_beat,
+    output logic      [     PORTS-1:0] beat_valid,
+    output logic      [CNP_ADDR_W-1:0] beat_addr,
+    output msg_beat_t                  beat,
 
     input  count_t              port_count  [PORTS],
     input  beat_t               port_entries[PORTS],
@@ -33,6 +36,14 @@ module bxb_cnp_beat
   // ==========================================================================
   // Input beat
   // ==========================================================================
+  // The beat is written one cycle after it arrives, beside the beat record
+  // that the control registers, so the U-ring row enables start at flops
+  always_ff @(posedge clk) begin
+    if (in_load) begin
+      beat <= in_msg;
+    end
+  end
+
   // Message p of a check goes to ring U_{p+1}
   for (genvar p = 0; p < PORTS; p++) begin : g_beat
     assign beat_valid[p] = in_valid && (32'(in_port) == p);

@@ -26,6 +26,7 @@ module bxb_cnp_lane
 
     input logic                       arrive_valid,
     input logic      [    SLOT_W-1:0] arrive_slot,
+    input logic                       in_load,
     input logic                       in_valid,
     input logic      [    SLOT_W-1:0] in_slot,
     input logic      [CNP_BASE_W-1:0] in_base,
@@ -208,27 +209,28 @@ module bxb_cnp_lane
   // ==========================================================================
   // Rings
   // ==========================================================================
-  ldr_t                ring_ldr        [  RINGS] [U_DEPTH];
-  sym_t                ring_sym        [  RINGS] [U_DEPTH];
-  count_t              ring_count      [  RINGS] [  SLOTS];
-  logic                ring_done       [  RINGS] [  SLOTS];
-  count_t              ring_count_next [  RINGS] [  SLOTS];
-  logic                ring_done_next  [  RINGS] [  SLOTS];
-  base_t               progress        [READERS];
-  logic   [ PORTS-1:0] ring_beat_valid;
-  addr_t               ring_beat_addr;
+  ldr_t                   ring_ldr        [  RINGS] [U_DEPTH];
+  sym_t                   ring_sym        [  RINGS] [U_DEPTH];
+  count_t                 ring_count      [  RINGS] [  SLOTS];
+  logic                   ring_done       [  RINGS] [  SLOTS];
+  count_t                 ring_count_next [  RINGS] [  SLOTS];
+  logic                   ring_done_next  [  RINGS] [  SLOTS];
+  base_t                  progress        [READERS];
+  logic      [ PORTS-1:0] ring_beat_valid;
+  msg_beat_t              ring_beat;
+  addr_t                  ring_beat_addr;
 
-  logic                step_wr_valid   [  STEPS];
-  logic   [SLOT_W-1:0] step_wr_slot    [  STEPS];
-  logic   [ IDX_W-1:0] step_wr_index   [  STEPS];
-  addr_t               step_wr_addr    [  STEPS];
-  entry_t              step_wr_entry   [  STEPS];
-  logic                step_fin_valid  [  STEPS];
-  logic   [SLOT_W-1:0] step_fin_slot   [  STEPS];
-  count_t              step_fin_count  [  STEPS];
-  logic                step_v_wr_valid [  STEPS];
-  addr_t               step_v_wr_addr  [  STEPS];
-  logic                step_v_fin_valid[  STEPS];
+  logic                   step_wr_valid   [  STEPS];
+  logic      [SLOT_W-1:0] step_wr_slot    [  STEPS];
+  logic      [ IDX_W-1:0] step_wr_index   [  STEPS];
+  addr_t                  step_wr_addr    [  STEPS];
+  entry_t                 step_wr_entry   [  STEPS];
+  logic                   step_fin_valid  [  STEPS];
+  logic      [SLOT_W-1:0] step_fin_slot   [  STEPS];
+  count_t                 step_fin_count  [  STEPS];
+  logic                   step_v_wr_valid [  STEPS];
+  addr_t                  step_v_wr_addr  [  STEPS];
+  logic                   step_v_fin_valid[  STEPS];
 
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
     localparam int unsigned DEPTH = ring_depth(r);
@@ -308,7 +310,7 @@ module bxb_cnp_lane
         .beat_slot  (in_slot),
         .beat_addr  (beat_addr),
         .beat_index (in_beat),
-        .beat       (in_msg),
+        .beat       (ring_beat),
         .wr_valid   (wr_valid),
         .wr_slot    (wr_slot),
         .wr_addr    (wr_addr),
@@ -587,12 +589,15 @@ module bxb_cnp_lane
       .CFG(CFG)
   ) u_beat (
       .clk         (clk),
+      .in_load     (in_load),
+      .in_msg      (in_msg),
       .in_valid    (in_valid),
       .in_port     (in_port),
       .in_ubase    (in_ubase),
       .in_beat     (in_beat),
       .beat_valid  (ring_beat_valid),
       .beat_addr   (ring_beat_addr),
+      .beat        (ring_beat),
       .port_count  (port_count),
       .port_entries(port_entries),
       .port_sym    (port_sym),
@@ -642,7 +647,7 @@ module bxb_cnp_lane
     if (r < PORTS) begin : g_input
       assign writing = g_ring[r].beat_valid;
       assign write_pos = in_base + base_t'(32'(in_beat) * BEAT_ENTRIES)
-          + base_t'((in_msg.last ? 32'(in_msg.count) - 32'(in_beat) * BEAT_ENTRIES : BEAT_ENTRIES) - 1);
+          + base_t'((ring_beat.last ? 32'(ring_beat.count) - 32'(in_beat) * BEAT_ENTRIES : BEAT_ENTRIES) - 1);
     end else begin : g_step
       assign writing   = g_ring[r].wr_valid[0];
       assign write_pos = slot_base[g_ring[r].wr_slot[0]] + base_t'(g_ring[r].wr_index[0]);
@@ -668,7 +673,7 @@ module bxb_cnp_lane
 
     if (r < PORTS) begin : g_input_taken
       assign taking    = g_ring[r].beat_valid;
-      assign taken_end = block_end(in_base, NM_W'(in_msg.count));
+      assign taken_end = block_end(in_base, NM_W'(ring_beat.count));
     end else begin : g_step_taken
       assign taking    = step_start[r-PORTS];
       assign taken_end = step_start_end[r-PORTS];

@@ -89,13 +89,18 @@ module bxb_msgmem
   localparam int unsigned EDGE_SEL_W = $clog2(EDGE_BANKS);
   localparam int unsigned EDGE_SELS = 2 ** EDGE_SEL_W;
 
+  // Every value of the count row and node indexes
+  localparam int unsigned EDGE_ROW_SPAN = 2 ** EDGE_ROW_AW;
+  localparam int unsigned NODE_SPAN = 2 ** NODE_W;
+
   logic [EDGE_SEL_W-1:0] rd_v1_bank_q[LANES];
   logic [EDGE_SEL_W-1:0] rd_v2_bank_q[LANES];
   sym_t                  out_sym     [LANES] [OUT_PER_LANE];
 
   for (genvar b = 0; b < LANES; b++) begin : g_bank
-    beat_t  rd_edge  [ EDGE_SELS];
-    count_t count_mem[EDGE_BANKS] [EDGE_ROWS];
+    beat_t  rd_edge   [ EDGE_SELS];
+    count_t count_mem [EDGE_BANKS] [    EDGE_ROWS];
+    count_t count_read[ EDGE_SELS] [EDGE_ROW_SPAN];
 
     // Edge messages
     for (genvar m = 0; m < EDGE_BANKS; m++) begin : g_edge
@@ -172,10 +177,21 @@ module bxb_msgmem
     assign rd_chan[b] = chan_t'(intr_word[INTR_W-1:BEAT_W]);
 
     // Counts
+    // The second slot is read even without a second read, so its bank and
+    // row can pass the memory. Such an index reads the last bank or row, as
+    // the edge RAM select does, which keeps logic off the index.
+    for (genvar m = 0; m < EDGE_SELS; m++) begin : g_count_read_bank
+      for (genvar row = 0; row < EDGE_ROW_SPAN; row++) begin : g_count_read_row
+        localparam int unsigned KEPT_BANK = (m < EDGE_BANKS) ? m : EDGE_BANKS - 1;
+        localparam int unsigned KEPT_ROW = (row < EDGE_ROWS) ? row : EDGE_ROWS - 1;
+        assign count_read[m][row] = count_mem[KEPT_BANK][KEPT_ROW];
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (rd_valid) begin
-        rd_count1[b] <= count_mem[rd_req[b].v1.bank][EDGE_ROW_AW'(rd_req[b].v1.row)];
-        rd_count2[b] <= count_mem[rd_req[b].v2.bank][EDGE_ROW_AW'(rd_req[b].v2.row)];
+        rd_count1[b] <= count_read[rd_req[b].v1.bank][EDGE_ROW_AW'(rd_req[b].v1.row)];
+        rd_count2[b] <= count_read[rd_req[b].v2.bank][EDGE_ROW_AW'(rd_req[b].v2.row)];
       end
     end
 
@@ -208,6 +224,7 @@ module bxb_msgmem
     logic [      NODE_W-1:0] dec_node;
     logic [      DEC_AW-1:0] dec_word_addr;
     logic [       NODES-1:0] written       [2];
+    logic [   NODE_SPAN-1:0] written_read  [2];
     sym_t                    dec_word      [2] [OUT_PER_LANE];
     sym_t                    dec_new_q;
     logic [OUT_PER_LANE-1:0] dec_sel_q     [2];
@@ -227,6 +244,14 @@ module bxb_msgmem
       end else if (dec_write) begin
         written[half][dec_node] <= 1'b1;
       end
+    end
+
+    // Flags over every node index
+    // The decision node and the output word are read in every cycle, also
+    // past the last node, where the flag reads low. Only cycles without a
+    // decision write or output read take such an index.
+    for (genvar h = 0; h < 2; h++) begin : g_written_read
+      assign written_read[h] = NODE_SPAN'(written[h]);
     end
 
     // One RAM per half and output offset, so the output stage reads one word
@@ -268,7 +293,7 @@ module bxb_msgmem
       dec_new_q <= dec_write ? wr_msg[b].decision : '0;
       for (int h = 0; h < 2; h++) begin
         for (int k = 0; k < OUT_PER_LANE; k++) begin
-          dec_sel_q[h][k] <= dec_write && (half == 1'(h)) && written[half][dec_node] &&
+          dec_sel_q[h][k] <= dec_write && (half == 1'(h)) && written_read[half][dec_node] &&
               (32'(dec_node & NODE_W'(OUT_PER_LANE - 1)) == k);
         end
       end
@@ -279,7 +304,7 @@ module bxb_msgmem
         for (int h = 0; h < 2; h++) begin
           for (int k = 0; k < OUT_PER_LANE; k++) begin
             out_sel_q[h][k] <= (out_half == 1'(h)) &&
-                written[out_half][NODE_W'(32'(out_rd_word)*OUT_PER_LANE+k)];
+                written_read[out_half][NODE_W'(32'(out_rd_word)*OUT_PER_LANE+k)];
           end
         end
       end

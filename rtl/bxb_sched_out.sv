@@ -46,6 +46,8 @@ module bxb_sched_out
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
   localparam logic [31:0] CRC_POLY = 32'hEDB8_8320;
+  localparam int unsigned CRC_WORDS_W = 3;
+  localparam int unsigned CRC_WORD_SPAN = 2 ** CRC_WORDS_W;
 
   typedef enum logic [2:0] {
     OUT_IDLE,
@@ -198,16 +200,17 @@ module bxb_sched_out
   // The decision symbols reach the port late in the cycle, so each
   // information beat is registered before it is hashed. The CRC then lags
   // the write FIFO by one cycle, and the data state waits for it.
-  logic [127:0] info_bits;
-  logic         info_beat;
-  logic         info_last;
-  logic         crc_load;
-  logic         crc_clk;
-  logic         crc_pending;
-  logic [  2:0] crc_words;
-  logic [ 31:0] crc_after   [1:4];
-  logic [ 31:0] data_after  [1:4];
-  logic [ 31:0] crc_data    [  4];
+  logic [          127:0] info_bits;
+  logic                   info_beat;
+  logic                   info_last;
+  logic                   crc_load;
+  logic                   crc_clk;
+  logic                   crc_pending;
+  logic [CRC_WORDS_W-1:0] crc_words;
+  logic [           31:0] crc_after   [          1:4];
+  logic [           31:0] data_after  [          1:4];
+  logic [           31:0] crc_data    [            4];
+  logic [           31:0] crc_shifted [CRC_WORD_SPAN];
 
   assign info_bits = pack_bits(out_rd_sym, cur.field);
   assign info_beat = (push_word < info_beats);
@@ -248,6 +251,15 @@ module bxb_sched_out
     end
   end
 
+  // Shift over every value of the word count
+  // The count is loaded only with a CRC beat and is left open by reset, so
+  // before the first beat it can lie outside 1 to 4. Every value takes the
+  // shift of the same words as its crc_data share, which needs only the two
+  // low bits of the count.
+  for (genvar words = 0; words < CRC_WORD_SPAN; words++) begin : g_crc_shifted
+    assign crc_shifted[words] = crc_after[(words+3)%4+1];
+  end
+
   // ==========================================================================
   // Control
   // ==========================================================================
@@ -269,7 +281,7 @@ module bxb_sched_out
       rd_pending  <= out_rd_valid;
       crc_pending <= crc_load;
       if (crc_pending) begin
-        crc <= crc_after[crc_words] ^ crc_data[2'(crc_words-3'd1)];
+        crc <= crc_shifted[crc_words] ^ crc_data[2'(crc_words-3'd1)];
       end
       if (out_rd_valid) begin
         rd_word <= rd_word + 1'b1;

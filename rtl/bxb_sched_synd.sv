@@ -39,6 +39,7 @@ module bxb_sched_synd
   localparam int unsigned BLOCK_W = (BLOCKS_MAX > 1) ? $clog2(BLOCKS_MAX) : 1;
   localparam int unsigned DEPTH = CFG.mb_max * BLOCKS_MAX;
   localparam int unsigned ENTRY_IDX_W = $clog2(DEPTH);
+  localparam int unsigned COL_SPAN = 2 ** COL_W;
 
   typedef struct packed {
     logic                   valid;
@@ -69,6 +70,19 @@ module bxb_sched_synd
     end
   end
 
+  // Column records over every column index
+  // The column register is read in every cycle but loaded only with a write
+  // slot, and reset leaves it open, so an index past the table reads its
+  // last column. Those reads are never loaded into S1.
+  col_slot_t col_read[COL_SPAN][3];
+
+  for (genvar col = 0; col < COL_SPAN; col++) begin : g_col_read
+    localparam int unsigned KEPT = (col < CFG.nb_max) ? col : CFG.nb_max - 1;
+    for (genvar x = 0; x < 3; x++) begin : g_slot_read
+      assign col_read[col][x] = col_table[KEPT][x];
+    end
+  end
+
   logic s1_clk;
 
   bxb_clk_gate u_s1_gate (
@@ -82,8 +96,8 @@ module bxb_sched_synd
     s1_addr <= upd_addr;
     s1_dv   <= upd_dv;
     for (int unsigned x = 0; x < 3; x++) begin
-      s1_slot[x]   <= col_table[upd_col][x];
-      s1_matrix[x] <= gf_columns(col_table[upd_col][x].h, cfg.field);
+      s1_slot[x]   <= col_read[upd_col][x];
+      s1_matrix[x] <= gf_columns(col_read[upd_col][x].h, cfg.field);
     end
   end
 
@@ -275,6 +289,10 @@ module bxb_sched_synd
   a_entry_range :
   assert property (@(posedge clk) disable iff (!rst_n) upd_outside == '0)
   else $error("bxb_sched_synd: banks %b update a check outside the table", upd_outside);
+
+  a_col_range :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_valid |-> (32'(upd_col) < CFG.nb_max))
+  else $error("bxb_sched_synd: write slot of column %0d past the column table", upd_col);
 
   a_delta_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) delta_valid |-> s1_valid)

@@ -178,12 +178,12 @@ module bxb_msgmem
 
     // Counts
     // The second slot is read even without a second read, so its bank and
-    // row can pass the memory. Such an index reads the last bank or row, as
-    // the edge RAM select does, which keeps logic off the index.
+    // row can pass the memory. Such an index reads the entry half the span
+    // below it, so the top index bit selects only among the last entries.
     for (genvar m = 0; m < EDGE_SELS; m++) begin : g_count_read_bank
       for (genvar row = 0; row < EDGE_ROW_SPAN; row++) begin : g_count_read_row
-        localparam int unsigned KEPT_BANK = (m < EDGE_BANKS) ? m : EDGE_BANKS - 1;
-        localparam int unsigned KEPT_ROW = (row < EDGE_ROWS) ? row : EDGE_ROWS - 1;
+        localparam int unsigned KEPT_BANK = (m < EDGE_BANKS) ? m : m - EDGE_SELS / 2;
+        localparam int unsigned KEPT_ROW = (row < EDGE_ROWS) ? row : row - EDGE_ROW_SPAN / 2;
         assign count_read[m][row] = count_mem[KEPT_BANK][KEPT_ROW];
       end
     end
@@ -288,12 +288,14 @@ module bxb_msgmem
     end
 
     // The selects of the old decision and of the output words are registered
-    // one-hot, so only an AND-OR follows the RAM outputs
+    // one-hot, so only an AND-OR follows the RAM outputs. Each select reads
+    // the flags of its own half, which its half compare already demands, to
+    // keep the half inputs off the flag muxes.
     always_ff @(posedge clk) begin
       dec_new_q <= dec_write ? wr_msg[b].decision : '0;
       for (int h = 0; h < 2; h++) begin
         for (int k = 0; k < OUT_PER_LANE; k++) begin
-          dec_sel_q[h][k] <= dec_write && (half == 1'(h)) && written_read[half][dec_node] &&
+          dec_sel_q[h][k] <= dec_write && (half == 1'(h)) && written_read[h][dec_node] &&
               (32'(dec_node & NODE_W'(OUT_PER_LANE - 1)) == k);
         end
       end
@@ -304,7 +306,7 @@ module bxb_msgmem
         for (int h = 0; h < 2; h++) begin
           for (int k = 0; k < OUT_PER_LANE; k++) begin
             out_sel_q[h][k] <= (out_half == 1'(h)) &&
-                written_read[out_half][NODE_W'(32'(out_rd_word)*OUT_PER_LANE+k)];
+                written_read[h][NODE_W'(32'(out_rd_word)*OUT_PER_LANE+k)];
           end
         end
       end

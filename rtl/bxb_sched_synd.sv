@@ -72,12 +72,15 @@ module bxb_sched_synd
 
   // Column records over every column index
   // The column register is read in every cycle but loaded only with a write
-  // slot, and reset leaves it open, so an index past the table reads its
-  // last column. Those reads are never loaded into S1.
+  // slot, and reset leaves it open. An index past the table reads the entry
+  // half the span below it, so the top index bit selects only among the
+  // last columns. S1 does not load those reads.
   col_slot_t col_read[COL_SPAN][3];
 
   for (genvar col = 0; col < COL_SPAN; col++) begin : g_col_read
-    localparam int unsigned KEPT = (col < CFG.nb_max) ? col : CFG.nb_max - 1;
+    localparam int unsigned FOLDED = col % (COL_SPAN / 2);
+    localparam int unsigned KEPT = (col < CFG.nb_max) ? col :
+        (FOLDED < CFG.nb_max) ? FOLDED : CFG.nb_max - 1;
     for (genvar x = 0; x < 3; x++) begin : g_slot_read
       assign col_read[col][x] = col_table[KEPT][x];
     end

@@ -353,8 +353,8 @@ figures, measured with `make synth-units`, are given below.
 | bxb_intrinsic | 102,354 | 23,889 | 21,008 (87.9%) | +368.1 |
 | bxb_dma | 16,218 | 3,890 | 741 (19.0%) | +346.9 |
 | bxb_dec (lanes boxed) | 352,722 | 64,439 | 53,456 (83.0%) | +197.5 |
-| bxb_sched | 116,675 | 17,549 | 8,737 (49.8%) | +321.6 |
-| bxb_msgmem | 66,353 | 18,049 | 16,128 (89.4%) | +431.0 |
+| bxb_sched | 116,511 | 17,548 | 8,736 (49.8%) | +319.2 |
+| bxb_msgmem | 66,213 | 18,049 | 16,128 (89.4%) | +382.8 |
 | bxb_perm | 166,690 | 28,868 | 28,862 (100.0%) | +236.1 |
 | bxb_vnu (lanes boxed) | 68 | 20 | 10 | +1,607.7 |
 | bxb_cnp (lanes boxed) | 2,781 | 507 | 0 | +784.8 |
@@ -367,15 +367,22 @@ unit moved to the products step of the solve (`product_index` to `product`),
 whose logic did not change. The other rows, bxb_regs among them, which holds
 the code table, were not measured again.
 
-The bxb_sched and bxb_msgmem rows were measured again after their row table
-and edge select reads were kept inside the arrays (`make
-synth-unit-bxb_sched`, `make synth-unit-bxb_msgmem`). Synthesized the same
-way, the RTL before that change gave 116,356 cells and a slack of +282.6 ps
-for bxb_sched, and 65,265 cells and a slack of +275.5 ps for bxb_msgmem.
-bxb_dma gave the figures above unchanged. The new netlists of bxb_dma,
-bxb_sched_issue, bxb_sched_write, bxb_sched_frame and bxb_sched_hazard were
-proved equal to the RTL before the change by hand with the equivalence
-checker (`tools/equiv.sh`), with undefined values of that RTL left free.
+The bxb_sched and bxb_msgmem rows were measured again after their column
+table, CRC shift, count and written flag reads were kept inside the arrays
+(`make synth-unit-bxb_sched`, `make synth-unit-bxb_msgmem`). Synthesized the
+same way, the RTL before that change gave 116,675 cells and a slack of +321.6
+ps for bxb_sched, and 66,353 cells and a slack of +431.0 ps for bxb_msgmem.
+The worst path of bxb_msgmem runs through the decode select to the read
+address of a decision RAM (from `half` before the change and from `wr_valid`
+after it), logic that the change left alone. The 48 ps it lost lie in the
+buffering and mapping of that select. No equivalence proof was run on this change. The
+change before it kept the row table and edge select reads inside the arrays.
+It raised bxb_sched from 116,356 cells and +282.6 ps and bxb_msgmem from
+65,265 cells and +275.5 ps, and left bxb_dma unchanged. Its netlists of
+bxb_dma, bxb_sched_issue, bxb_sched_write, bxb_sched_frame and
+bxb_sched_hazard were proved equal to the RTL before it by hand with the
+equivalence checker (`tools/equiv.sh`), with undefined values of that RTL left
+free.
 
 Every unit meets its port budgets alone, so no register was added between
 units where a path is combinational on both sides (the handshakes between the
@@ -826,18 +833,19 @@ reports them apart from new failures.
   modules of bxb_codetab and those of bxb_sched were not run. Every routed
   netlist of the layout runs but that of cnp_lane is proved.
 - Reads that the elaboration check flags as able to pass the end of an
-  array remain in `bxb_sched_synd.sv` (`col_table`), `bxb_sched_out.sv`
-  (`crc_after`), `bxb_msgmem.sv` (`count_mem`, `written`), `bxb_cnp_ctl.sv`
-  (the 12-slot check table) and `bxb_cnp_lane.sv` (slot tables, ring counts
-  and the ring read arrays). Synthesis warns on them, and the equivalence
-  proofs take the RTL's value there as open, so they hold only while the
-  tests and assertions keep those indices in range. The proofs also start
-  from two cycles of reset and compare cells coarsely. The reads of this
-  kind in `bxb_cnp_dec.sv`, `bxb_cnp_port.sv`, the code table
-  (`bxb_codetab.sv`, `bxb_codetab_enc.sv`), the offset tables of the
-  register file (`bxb_regs.sv`, `bxb_regs_check.sv`), the `row_table` reads
-  of `bxb_sched_write.sv` and `bxb_sched_issue.sv` and the `rd_edge` reads
-  of `bxb_msgmem.sv` now stay inside their arrays in every cycle.
+  array remain in `bxb_cnp_ctl.sv` (the 12-slot check table) and
+  `bxb_cnp_lane.sv` (slot tables, ring counts and the ring read arrays).
+  Synthesis warns on them, and the equivalence proofs take the RTL's value
+  there as open, so they hold only while the tests and assertions keep those
+  indices in range. The proofs also start from two cycles of reset and
+  compare cells coarsely. The reads of this kind in `bxb_cnp_dec.sv`,
+  `bxb_cnp_port.sv`, the code table (`bxb_codetab.sv`,
+  `bxb_codetab_enc.sv`), the offset tables of the register file
+  (`bxb_regs.sv`, `bxb_regs_check.sv`), the `row_table` reads of
+  `bxb_sched_write.sv` and `bxb_sched_issue.sv`, the `col_table` read of
+  `bxb_sched_synd.sv`, the `crc_after` read of `bxb_sched_out.sv` and the
+  `rd_edge`, `count_mem` and `written` reads of `bxb_msgmem.sv` now stay
+  inside their arrays in every cycle.
 - CI on eight cores took 36 min 30 s with the min-max tests (commit
   8b87beb), above its 30-minute aim, and its two-CPU time was not measured
   again. The new top-level tests `minmax` and `mode_switch`, the CNP seeds,

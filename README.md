@@ -375,8 +375,9 @@ ps for bxb_sched, and 66,353 cells and a slack of +431.0 ps for bxb_msgmem.
 The worst path of bxb_msgmem runs through the decode select to the read
 address of a decision RAM (from `half` before the change and from `wr_valid`
 after it), logic that the change left alone. The 48 ps it lost lie in the
-buffering and mapping of that select. No equivalence proof was run on this change. The
-change before it kept the row table and edge select reads inside the arrays.
+buffering and mapping of that select. No equivalence proof was run on this
+change. The change before it kept the row table and edge select reads inside
+the arrays.
 It raised bxb_sched from 116,356 cells and +282.6 ps and bxb_msgmem from
 65,265 cells and +275.5 ps, and left bxb_dma unchanged. Its netlists of
 bxb_dma, bxb_sched_issue, bxb_sched_write, bxb_sched_frame and

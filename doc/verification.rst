@@ -1091,6 +1091,35 @@ copy in Verilator exceeded the budget in the same 28 cases, with the same
 loops except 170 at EMS, GF(64) and nm 24, and 223 and 231 at EMS and
 nm 32 in GF(64) and GF(256).
 
+The RTL of this release has six checks and registers the paths across the
+CNP control, which adds three cycles to every latency (microarchitecture
+section 2.3.6). The hunt on that RTL (``make prun-cnp_hunt-1``, seed 1)
+gave the loops below.
+
+.. table:: Worst credit loop on the RTL
+
+   ====  ====  ======  =========  =========  =========  =========
+   nm    dc    Budget  EMS        EMS        Min-max    Min-max
+                       GF(64)     GF(256)    GF(64)     GF(256)
+   ====  ====  ======  =========  =========  =========  =========
+   17    8     126     161        161        161        161
+   17    7     126     148        148        143        143
+   17    6     126     140        140        140        140
+   18    8     132     160        160        160        160
+   19    8     138     159        159        159        159
+   20    8     144     158        158        158        158
+   24    8     168     172        173        167        167
+   32    8     216     229        230        214        212
+   ====  ====  ======  =========  =========  =========  =========
+
+28 of the 32 cases exceed their budget, the longest loop being 230 cycles
+against 216 (EMS, GF(256), nm 32) and the largest excess 35 cycles (nm 17,
+dc = 8, ``stall``). The min-max cases at nm 24 and 32 meet their budget by
+1 to 4 cycles. At nm 17 and dc = 8 the kinds of the rate cases stay within
+the budget (109 for ``dup``, 106 for ``shared``, 109 for ``ties``, 118 for
+``mix``), while ``head``, ``back``, ``stall`` and ``stall-mm`` reach 149 to
+161 and delay 22 issues of that case. The run remains a known failure.
+
 ``cnp_nm17`` on the RTL at five checks was run in Verilator, seed 1, with
 the error limit raised so that all 48 repeats ran (2,976 checks). Its worst
 loops were 109 cycles in EMS mode (three repeats above 105) and 108 in
@@ -1109,9 +1138,11 @@ processor time to verilate and compile at two jobs. The Verilator run
 therefore needs a longer limit than the make target's 20 minutes
 (``make vrun-cnp_hunt-1 RUN_TIMEOUT=3600``). On the copy at six checks it
 took 1,798 s of wall time and 1,139 s of processor time. ``cnp_nm17`` took
-822 s of wall time and 353 s of processor time in Verilator. Both tests fail
-on the RTL and stay out of CI. Both runs of the hunt and the simulator run
-of ``cnp_nm17`` are listed in ``dv/known_failures.txt``.
+822 s of wall time and 353 s of processor time in Verilator. On the RTL of
+this release ``cnp_nm17`` passes in the simulator (``make
+prun-cnp_nm17-1``, worst loop 112 against 126) but stays out of CI for its
+run time. The hunt fails on the RTL and stays out of CI, and both of its
+runs are listed in ``dv/known_failures.txt``.
 
 5 Cover points
 ==============

@@ -157,6 +157,8 @@ beside each.
 | CNP interval, dc = 8, stall case (GF(64), nm 32), mean and worst over 50 checks | nm+4 = 36 | 36, 36 | `make test-cnp` |
 | CNP interval, dc = 8, duplicate-heavy inputs at nm 4, 12, 17, 20, 24, 32 in every field that allows them, worst over 50 checks | nm+4 | nm+4 in every case (8, 16, 21, 24, 28, 36) | `make test-cnp` |
 | CNP interval, dc 4 to 7, duplicate-heavy inputs at nm 4 and 32, worst over 50 checks | nm+4 | 8 and 36 | `make test-cnp` |
+| CNP credit loop, directed hunt at nm 17 to 20, 24 and 32, dc 6 to 8, both modes, eight input kinds, 7,168 checks | at most the credits times nm+4 | not met in 28 of 32 cases: longest loop 230 against 216 (EMS, GF(256), nm 32), 161 against 126 at nm 17 (stall kind); the kinds of the rate cases within budget; the min-max cases at nm 24 and 32 met | `make prun-cnp_hunt-1` |
+| CNP credit loop, GF(64), dc 8, nm 17, duplicate-heavy, 24 repeats per mode | at most 126 | 112 | `make prun-cnp_nm17-1` |
 | Issue interval at the scheduler, dc = 8, nm 4, 12, 17, 20, 24, 32 in every field that allows them, 63 hazard-free intervals per case | nm+4 | nm+4 in every interval of every case | `make test-dec_rate` |
 | Issue interval at the scheduler, full-credit codes (dc 6 and 7, Z = 16), nm 17 and 32, GF(64) and GF(256) | nm+4 | nm+4 in every hazard-free interval (21, 36) | `make test-dec_rate` |
 | Issue to credit at the scheduler | at most the credits times nm+4 | 65 to 122 cycles against 96 to 216 at dc = 8; at most five checks in flight (GF(64), nm 17, dc 7) with 92 cycles against 126; the six credits never fill (on 9ad9760) | `make test-dec_rate` |
@@ -960,15 +962,18 @@ reports them apart from new failures.
   gives that window). For encode jobs `abort_enc` places aborts on every
   cycle from the offer to the read, the take included, at a fixed memory
   latency.
-- The credit loop hunt of the CNP unit test (`cnp_hunt`, verification
-  section 4.6) exceeds the loop budget in all 32 of its cases (nm 17 to 32,
-  GF(64) and GF(256), both modes). Checks whose lowest entries form a small
-  subspace shared by the ports, as in the stall case, take 120 to 216 cycles
-  of loop against budgets of 105 to 180, and a lone stall check at nm 20
-  takes 133 cycles from its first beat to its credit. On a copy of the
-  package with `CNP_ENTRIES` at 192 (six checks), 28 of the 32 cases still
-  exceed their budget, and the sixth check lengthens the loop by up to 16
-  cycles. Both runs of the hunt are known failures and stay out of CI.
+- The credits do not cover the credit loop on every input. With six checks
+  of 192-entry input rings (the second sizing, after five checks of 160),
+  the hunt of the CNP unit test (`make prun-cnp_hunt-1`, verification
+  section 4.6) exceeds the budget in 28 of its 32 cases: inputs whose
+  lowest entries form a small subspace shared by the ports (the stall,
+  head and back kinds) give loops up to 161 cycles against 126 at nm 17 and
+  230 against 216 at nm 32, and such checks delay the next issue. A lone
+  stall check at nm 17 to 20 already takes about 137 cycles, so more
+  credits alone would need eight checks at nm 17. The duplicate-heavy
+  inputs of the rate cases keep 8 or more cycles (`cnp_nm17`, worst loop
+  112 against 126). Both runs of the hunt are known failures and stay out
+  of CI (the Verilator run takes about 36 minutes).
 - The lane's `in_base` (the control's `beat_base`) is read only by the
   lanes' assertions, so synthesis removes it.
 - The CNP unit test has no case with an idle gap longer than the CNP latency

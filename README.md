@@ -550,7 +550,7 @@ records it.
 | cnp_front | bxb_cnp_front | bf15c58 | full, step b_2, 1% | 21,257 | 0 | 294.11 × 294.11 | +149.8 / +49.7 | +561.9 / +10.5 | 0 | proved | 29 / 722 / 33 |
 | cnp_front_fwd | bxb_lay_cnp_front_fwd | 1be2f11 | full, step f_3, 2% | 13,556 | 0 | 181.56 × 181.56 | +338.0 / +70.2 | +646.8 / +21.5 | 0 | proved | 6 / 333 / 39 |
 | cnp_front_merge | bxb_lay_cnp_front_merge | 4b09a1a | full, step v_3, 1% | 19,926 | 0 | 282.72 × 282.72 | +271.9 / +55.4 | +612.9 / +15.4 | 0 | proved | 4 / 162 / 14 |
-| cnp_beat | bxb_cnp_beat | bf15c58 | full, 2% | 4,746 | 0 | 102.62 × 102.62 | +829.9 / +222.5 | +890.9 / +102.7 | 0 | proved | 2 / 547 / 14 |
+| cnp_beat | bxb_cnp_beat | ceea675 | full, 2% | 6,366 | 0 | 124.90 × 124.90 | +828.9 / +68.4 | +890.6 / +21.1 | 0 | proved | 1 / 98 / 3 |
 | sched_frame | bxb_sched_frame | 4919bdd | full, 15% | 914 | 0 | 26.47 × 26.47 | +791.2 / +72.7 | +871.6 / +23.9 | 0 | proved | 0 / 54 / 2 |
 | sched_out | bxb_sched_out | dfd3655 | full, 40% | 6,626 | 0 | 49.83 × 49.83 | +982.7 / +71.1 | +1,355.8 / +21.9 | 0 | proved | 2 / 78 / 7 |
 | sched_write | bxb_sched_write | 4919bdd | full, 1% | 15,854 | 0 | 249.64 × 249.64 | +177.5 / +45.7 | +552.0 / +10.6 | 0 | proved | 2 / 105 / 14 |

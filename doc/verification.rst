@@ -2465,6 +2465,16 @@ were drawn by ``draw.py refresh`` and are killed by the ``intrinsic``,
 decision array) left when the decisions moved behind RAM wrappers, and its
 replacement M40 is killed by the ``msgmem`` test.
 
+The release closure changed the RTL after commit 5959d5a (the CNP input
+rings, the registered CNP control, the split of the CNP lane, the code-table
+solve, the encode abort and the reads kept inside their arrays). ``draw.py
+add-changed 5959d5a 12`` drew M50 to M61 over the lines changed since then,
+spread over the changed files by the script. Parameter checks moved out of
+the simulation-only sections at the same time, and a generate condition
+whose only body is ``$error`` or ``$fatal`` holds no logic, so the script
+leaves such lines out of the draw (reason "elaboration check"), as it did
+while they stood inside those sections.
+
 The min-max check nodes changed the RTL after commit edf99cf. M03 (the EMS
 gamma sum of the decision unit) left the table when its line was split into
 the clipped distance and a sum whose addend follows the check's mode, and

@@ -101,6 +101,10 @@ VARIABLE = re.compile(
 )
 SKIP_WORDS = re.compile(r"\b(assert|assume|cover|property|sequence|\$error|\$fatal|\$display|"
                         r"\$warning|\$info|\$isunknown|\$stable|\$past|\$rose|\$fell)\b")
+# A generate condition whose only body is an elaboration error stops a
+# misconfigured build and holds no logic
+ELAB_CHECK = re.compile(r"^if\s*\(.*\)\s*begin\s*:\s*g_\w+$")
+ELAB_STOP = re.compile(r"^\$(error|fatal)\b")
 
 
 def tokenize(text):
@@ -348,7 +352,8 @@ def logic_lines(path):
     in_assertion = False
     depth = 0
     reset_depth = None
-    for number, raw in enumerate(path.read_text().splitlines(), 1):
+    lines = path.read_text().splitlines()
+    for number, raw in enumerate(lines, 1):
         text = raw
         if in_comment:
             if "*/" not in text:
@@ -386,6 +391,9 @@ def logic_lines(path):
             continue
         if SKIP_WORDS.search(text):
             yield number, text, "assertion"
+            continue
+        if ELAB_CHECK.match(text) and number < len(lines) and ELAB_STOP.match(lines[number].strip()):
+            yield number, text, "elaboration check"
             continue
         in_reset = reset_depth is not None
         if re.search(r"\bif\s*\(\s*!\s*rst_n\s*\)\s*begin\b", text):

@@ -195,6 +195,19 @@ min-max mode then changed 14 layout runs, which were made again on 4919bdd,
 parts were not run again on that RTL. No data corruption or hang is known. The
 `VERSION` register reads 0x00010001, minor version 1 for the min-max mode.
 
+The closure changes that followed (192-entry CNP input rings, registered
+paths across the CNP control, the split of the CNP lane into leaf modules,
+one more state of the code-table solve, the encode abort with the offer and
+the reads kept inside their arrays) were laid out again only where the
+change was made for the layout: cnp_ctl on 9ad9760, cnp_beat on ceea675 and
+the three front-end runs. The RTL or the shared package of every other run
+changed after its run. In dma, codetab, regs, enc, cnp_dec, cnp_port,
+msgmem and the scheduler runs the logic changed. In load, ratemat, ecn,
+vnu_sortnet, vnu_tags, rst_sync, cnp_ring, intrinsic, perm and vnu_lane only
+parameter checks moved out of the simulation-only sections. Those runs and
+their proofs, the gate-level tests and the proofs of the synthesized parts
+were not made again on this RTL.
+
 `.ci/run` on a fresh clone held to cores 0 and 1 (`taskset -c 0,1`, so `nproc`
 gave 2) with an empty HOME passed in 78 min 40 s on commit 89de4ab. Its 134
 test runs and the model tests passed beside the 5 listed known failures, with

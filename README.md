@@ -872,9 +872,13 @@ reports them apart from new failures.
   answer after 600 s when the attempt was stopped for time. The other
   modules of bxb_codetab and those of bxb_sched were not run. Every routed
   netlist of the layout runs is proved.
-- Reads that the elaboration check flags as able to pass the end of an
-  array remain in `bxb_cnp_ctl.sv` (the 12-slot check table) and
-  `bxb_cnp_lane.sv` (slot tables, ring counts and the ring read arrays).
+- The elaboration check still flags reads whose index is wider than its
+  array: the 12-entry check-table and ring-count arrays read by slot
+  counters in `bxb_cnp_ctl.sv`, `bxb_cnp_lane.sv`, `bxb_cnp_front.sv` and
+  `bxb_cnp_port.sv`, the ring arrays read by the steps' block addresses, the
+  U ring of `bxb_cnp_dec.sv`, whose window is clamped, and three set flags
+  of `bxb_enc.sv`. These indices are counters that wrap at the array size or
+  clamped values, but not every one carries an assertion of its range.
   Synthesis warns on them, and the equivalence proofs take the RTL's value
   there as open, so they hold only while the tests and assertions keep those
   indices in range. The proofs also start from two cycles of reset and

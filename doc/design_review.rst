@@ -434,13 +434,13 @@ The findings and their coverage are listed below.
    * - DR-52
      - At nm 4 and dc 8 the next check arrives in the cycle after the last beat of the previous one, so a lane that delayed only the entries, count and valid would write the last U_8 beat of check c into U_1 at the block of check c + 1, and step b_7 would wait for it forever.
      - low
-     - The whole beat record (valid, slot, port, beat index and both bases) is registered once in ``bxb_cnp_ctl``, and the flags, count and entries of each lane beside it in ``bxb_cnp``. The table write, ring clear and ready clear stay in the arrival cycle.
+     - The whole beat record (valid, slot, port, beat index and both bases) is registered once in ``bxb_cnp_ctl``, and the flags, count and entries of each lane beside it in the lane's beat leaf (``bxb_cnp_beat``). The table write, ring clear and ready clear stay in the arrival cycle.
      - ``make test-cnp``, rate cases at nm 4 and dc 4 to 8 with back-to-back checks, ring assertions ``a_beat_fresh``, ``a_write_after_clear`` and ``a_beat_count_in_last``
    * - DR-53
      - The margin argument took an entry i to be emitted by extraction i + 4, but a duplicate uses an extraction without emitting, and a step makes up to nm + 3 of them. In the stall input f_2 makes 12 duplicates before its entry 4. The lag of a step therefore depends on the duplicates, and the argument had no term for space waits.
      - medium
      - The lag of a step is stated as 4 + d cycles, with d the duplicates of its upstream before the entry it needs (d at most 4 in a message of nm entries), and the bound gains one cycle per duplicate beyond four and per space-wait cycle. The bound is shown for messages of nm entries, and the margin for other inputs is given as measured.
-     - ``make test-cnp`` rate cases at nm 4, 12, 16, 17, 20, 24 and 32 in both modes, including the stall inputs, and ``make prun-cnp_nm17-1``. The bounded ECN property relating emission index, extraction count and duplicates is not written yet.
+     - ``make test-cnp`` rate cases at nm 4, 12, 16, 17, 20, 24 and 32 in both modes, including the stall inputs, and ``make prun-cnp_nm17-1``. The hunt of the CNP test (``make prun-cnp_hunt-1``) shows the bound and the budget exceeded on inputs with many more duplicates (stall, head and back kinds, loops up to 161 against 126 at nm 17), and it is a known failure. The bounded ECN property relating emission index, extraction count and duplicates is not written yet.
    * - DR-54
      - The plan quoted a worst loop of 106 to 109 cycles at nm 17, but the repeated runs had reached latencies of 87 (EMS) and 90 (min-max), and the registered paths add 3 cycles, so the measured margin is smaller than the plan's figures suggest.
      - low

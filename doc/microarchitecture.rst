@@ -558,6 +558,19 @@ cycles of margin remain. The same run on 160 entries and the unregistered
 control reached 88 and 84 (loops of 109 and 105 against 105), and the three
 cycles of the registered paths account for the difference.
 
+The credits do not cover the loop on every input. The hunt of the CNP unit
+test (``make prun-cnp_hunt-1``, verification section 4.6) issues 7,168
+checks at nm 17 to 20, 24 and 32 with the credits full, and 28 of its 32
+cases exceed their budget. Inputs whose lowest entries form a small
+subspace shared by the ports (its stall, head and back kinds) make far more
+than four duplicates per link, and a lone stall check at nm 17 to 20 already
+takes about 137 cycles. Its loops reach 161 cycles against 126 at nm 17 and
+230 against 216 at nm 32, and such checks delay the next issue, so the CNP
+accepts a check every nm + 4 cycles on those inputs only while the credits
+are not full. Covering them by credits alone would take eight checks of 32
+entries at nm 17. The input kinds of the rate cases stay within the budget
+in every case of the hunt.
+
 At the scheduler the rate is measured by ``make test-dec_rate``, which runs
 the decoder core on the three rate codes of the test cases (dc = 8 in every
 row) and on the four full-credit codes (dc = 7 and 6, Z = 16), and compares

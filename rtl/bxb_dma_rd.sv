@@ -95,6 +95,7 @@ module bxb_dma_rd #(
 
   // Drain to the clients
   slot_t                       head_slot     [CLIENTS];
+  logic      [    CLIENTS-1:0] head_last;
   logic      [    CLIENTS-1:0] drain_request;
   logic      [    CLIENTS-1:0] drain_grant;
   logic      [   CLIENT_W-1:0] drain_client;
@@ -210,6 +211,10 @@ module bxb_dma_rd #(
         (slot_fill[head_slot[client]] != slot_drain[head_slot[client]]);
     assign has_room = abort[client] || ((32'(out_count[client]) + 32'(in_flight)) < OUT_DEPTH);
     assign drain_request[client] = has_beat && has_room;
+
+    // Last beat of the head burst, formed beside the request so that only
+    // the one-hot grant follows the arbiter
+    assign head_last[client] = (slot_drain[head_slot[client]] == FILL_W'(slot_len[head_slot[client]]));
   end
 
   bxb_dma_arb #(
@@ -225,7 +230,7 @@ module bxb_dma_rd #(
   );
 
   assign drain_slot = head_slot[drain_client];
-  assign drain_done = drain_any && (slot_drain[drain_slot] == FILL_W'(slot_len[drain_slot]));
+  assign drain_done = drain_any && ((drain_grant & head_last) != '0);
 
   // ==========================================================================
   // Slot and ring state
@@ -411,6 +416,11 @@ module bxb_dma_rd #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_write |-> !slot_free[fill_slot] && (slot_fill[fill_slot] <= FILL_W'(slot_len[fill_slot])))
   else $error("bxb_dma_rd: R beat past the end of its slot");
+
+  a_drain_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_any |-> (drain_done == (slot_drain[drain_slot] == FILL_W'(slot_len[drain_slot]))))
+  else $error("bxb_dma_rd: last beat of the granted burst misjudged");
 
   a_drain_behind_fill :
   assert property (@(posedge clk) disable iff (!rst_n)

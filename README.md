@@ -163,7 +163,7 @@ beside each.
 | Issue interval at the scheduler, full-credit codes (dc 6 and 7, Z = 16), nm 17 and 32, GF(64) and GF(256) | nm+4 | nm+4 in every hazard-free interval (21, 36) | `make test-dec_rate` |
 | Issue to credit at the scheduler | at most the credits times nm+4 | 65 to 122 cycles against 96 to 216 at dc = 8; at most five checks in flight (GF(64), nm 17, dc 7) with 92 cycles against 126; the six credits never fill (on 9ad9760) | `make test-dec_rate` |
 | Random regression with decode and encode jobs, aborts, bus errors and code swaps | every job and codeword checked | seed 3 passes in the simulator and seeds 1 and 2 in Verilator, as CI splits them (seeds 1 and 2 passed in the simulator and seed 3 in Verilator in earlier runs of this release), 18 to 21 codewords per seed, each checked by galois | `make test-top_random`, `make vtest-top_random`, `make vrun-top_random-2` |
-| Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every part | slack ≥ 0 | +60.2 ps (top, on 30ac7af, with every code-table read within its array; +12.2 ps on f823861, with the merged terms of the code-table solve registered ahead of their logs, against −19.0 ps on f38bd56), +45.3 ps (VNU lane) and +124.2 ps (CNP lane with the 192-entry input rings on 9ad9760, +6.2 ps layout estimate; +124.8 ps and +22.9 ps with 160 entries) with the min-max mode; before the min-max mode +68.5 ps (top, on 95f499b), +77.8 ps (VNU lane) and +54.7 ps (CNP lane) | `make synth-part-bxb_top`, `make synth-part-bxb_vnu_lane`, `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
+| Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every part | slack ≥ 0 | +54.4 ps (top, on c4714dc; −121.2 ps on d26d2eb on a path of the DMA read unit from `drain_ptr` through the drain arbiter to `issued`, before the last-beat test of each client was formed beside its request; +60.2 ps on 30ac7af and +12.2 ps on f823861, with the merged terms of the code-table solve registered ahead of their logs, against −19.0 ps on f38bd56), +45.3 ps (VNU lane) and +124.2 ps (CNP lane with the 192-entry input rings on 9ad9760, +6.2 ps layout estimate; +124.8 ps and +22.9 ps with 160 entries) with the min-max mode; before the min-max mode +68.5 ps (top, on 95f499b), +77.8 ps (VNU lane) and +54.7 ps (CNP lane) | `make synth-part-bxb_top`, `make synth-part-bxb_vnu_lane`, `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
 | Every unit alone, ASAP7 slow corner, 2.5 ns, netlist slack with the SDC's port budgets | slack ≥ 0 | +162.8 ps or more in every unit (table below), bxb_codetab measured again on f823861 | `make synth-units`, `make synth-unit-bxb_codetab` |
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +517.2 ps with the min-max mode (+512.0 ps before it) | `make synth-ecn` |
 | Flops behind a clock gate, whole block | | 1,059,244 of 1,207,228 (87.7%) | `make synth` |
@@ -414,6 +414,7 @@ The timing changes of this release are listed below.
 
 | Path before | Change |
 |---|---|
+| DMA read drain, `drain_ptr` through the ring read, the drain arbiter, the granted slot and its last-beat compare to `issued`, −121.2 ps in the top part on d26d2eb | the last-beat compare of each client's head burst formed beside its drain request, so only the one-hot grant follows the arbiter |
 | Code-table solve, `first_shift` through the merge of equal shifts and the log to `log_b`, −19.0 ps in the top part | merged terms registered at the end of `ENC_MERGE` and their logs taken in a new state, `ENC_LOG`, one more solve cycle per commit |
 | Code-table row RAM address, −1,244 ps | read and write registered inside the RAM wrapper, one copy per tile row of 6 macros, the adder ahead of the register; row responses come two cycles after the request |
 | VNU union network, −375 ps | sort keys without their valid bit; stage plan and latency 10 kept |
@@ -777,15 +778,13 @@ reports them apart from new failures.
   output can already be low, and a flop whose asynchronous reset starts low
   sees no edge in simulation, so without this hold it kept its start value
   until the first clock edge.
-- The top part of synthesis meets 2.5 ns by 60.2 ps on 30ac7af (`make
-  synth-part-bxb_top`), against 12.2 ps on f823861. Its worst path now runs
-  in the DMA read unit (`u_dma/u_rd.drain_ptr` to `u_rd.issued`), which was
-  not among the 20 worst paths of f823861 although that unit did not change.
-  The products step of the code-table solve (`u_regs/u_codetab/u_solve`,
-  `product_index` to `product`), worst on f823861, is not among the 20 worst
-  paths, which have 60.2 to 151.5 ps. The part's result moves by
-  tens of picoseconds with unrelated edits, so a later change elsewhere can
-  make it miss again.
+- The top part of synthesis meets 2.5 ns by 54.4 ps on c4714dc (`make
+  synth-part-bxb_top`). Its worst paths run in the DMA read unit
+  (`u_dma/u_rd.drain_ptr` to `slot_drain`). The code-table solve path is not
+  among its ten worst paths. The part's result moves by tens of picoseconds
+  with unrelated edits (the DMA read path went from +60.2 ps on 30ac7af to
+  −121.2 ps on d26d2eb with only equivalent DMA edits between), so a later
+  change elsewhere can make it miss again.
 - `cnp_nm17` (`make prun-cnp_nm17-1`), which repeats the GF(64), dc 8, nm 17
   rate case 24 times per mode, passes with the 192-entry input rings (worst
   loop 112 cycles against 126) but stays out of `make test`. It took 3 min 44

@@ -1066,6 +1066,30 @@ module tb_sched;
     end
   end
 
+  // Hazard mask of a ready candidate
+  localparam int unsigned NODES = CFG.n_max / LANES;
+
+  task automatic check_need_mask();
+    port_addr_t             addr;
+    logic       [NODES-1:0] expected;
+    int unsigned            node;
+
+    for (int unsigned b = 0; b < LANES; b++) begin
+      expected = '0;
+      for (int unsigned p = 0; p < CFG.ports; p++) begin
+        if (p < dut.u_sched.u_issue.need_dc) begin
+          addr = dut.u_sched.u_issue.need_addr[p];
+          node = (addr.wrap <= b) ? addr.node_upper : addr.node_lower;
+          node = node % (2 ** $clog2(NODES));
+          if (node < NODES) expected[node] = 1'b1;
+        end
+      end
+      if (dut.u_sched.u_hazard.need[b] !== expected)
+        fail($sformatf("bank %0d hazard mask %h, held placement gives %h", b,
+                       dut.u_sched.u_hazard.need[b], expected));
+    end
+  endtask
+
   // Cycles in which a ready candidate waits on a pending node
   always @(posedge clk) begin
     if (rst_n && dut.u_sched.u_issue.cand_stage == 2'd3 && dut.u_sched.u_issue.conflict &&
@@ -1074,6 +1098,7 @@ module tb_sched;
     end
     if (rst_n && cnp_out_valid && !cnp_out_ready) held_cycles++;
     if (rst_n && dut.u_sched.rec_valid && !dut.u_sched.rec_ready) record_waits++;
+    if (rst_n && dut.u_sched.u_issue.cand_stage == 2'd3) check_need_mask();
     // Without early stop the zero test holds no write
     if (rst_n && cnp_out_valid && out_busy && !frames[out_check.frame].early_stop) begin
       free_cycles++;

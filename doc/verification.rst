@@ -2474,6 +2474,12 @@ the simulation-only sections at the same time, and a generate condition
 whose only body is ``$error`` or ``$fatal`` holds no logic, so the script
 leaves such lines out of the draw (reason "elaboration check"), as it did
 while they stood inside those sections.
+M53 (``bxb_sched_issue.sv``, the ``CAND_MASK`` term of ``need_load``
+dropped) survived the ``sched`` test and is left open, because the hazard
+tracker reads the node mask only on ready cycles, where the extra loads
+write the mask of the held placement again. The ``sched`` test now checks
+that mask on every ready cycle, but an equivalence proof under that bound
+did not finish its partitioning in time.
 
 The min-max check nodes changed the RTL after commit edf99cf. M03 (the EMS
 gamma sum of the decision unit) left the table when its line was split into

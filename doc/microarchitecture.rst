@@ -1039,6 +1039,11 @@ its write. Only the wrapper's flop array returns the old word for a read and
 a write of one address in the same cycle, so an elaboration check keeps the
 decision RAMs at or below the 4,096 bits of the flop limit.
 
+Every bank of a write request carries the same decision enable, because the
+write slot of the scheduler sets it from the beat of the group. The single
+``delta_valid`` is therefore taken from bank 0, and an assertion checks the
+enable of every other bank against it.
+
 A decode read and a decode write of the same RAM word in one cycle never
 occur, because a node is read only after the write of its previous group has
 cleared its pending bit. An assertion checks this, and another checks that no

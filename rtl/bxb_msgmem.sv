@@ -355,6 +355,7 @@ module bxb_msgmem
   logic [LANES-1:0] load_outside;
   logic [LANES-1:0] beat_extra;
   logic [LANES-1:0] edge_clash;
+  logic [LANES-1:0] dec_en_split;
 
   always_comb begin
     for (int unsigned b = 0; b < LANES; b++) begin
@@ -373,6 +374,7 @@ module bxb_msgmem
           (32'(load_beat[b].node) >= NODES || (BEATS == 1 && load_beat[b].beat));
       beat_extra[b] = (BEATS == 1) &&
           ((rd_valid && rd_req[b].beat) || (wr_valid && wr_req[b].beat));
+      dec_en_split[b] = wr_valid && (wr_req[b].dec_en != wr_req[0].dec_en);
 
       // The edge RAM that the write slot names, read at the write address
       rd_slot = rd_req[b].v1;
@@ -500,10 +502,10 @@ module bxb_msgmem
   assert property (@(posedge clk) disable iff (!rst_n) out_rd_valid |-> (32'(out_rd_word) < OUT_WORDS))
   else $error("bxb_msgmem: output word outside the code");
 
+  // delta_valid is taken from bank 0 alone
   a_dec_en_uniform :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid |-> (wr_req[0].dec_en == wr_req[LANES-1].dec_en))
-  else $error("bxb_msgmem: banks disagree on the decision write");
+  assert property (@(posedge clk) disable iff (!rst_n) dec_en_split == '0)
+  else $error("bxb_msgmem: banks %b disagree with bank 0 on the decision write", dec_en_split);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

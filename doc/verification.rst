@@ -2474,6 +2474,11 @@ the simulation-only sections at the same time, and a generate condition
 whose only body is ``$error`` or ``$fatal`` holds no logic, so the script
 leaves such lines out of the draw (reason "elaboration check"), as it did
 while they stood inside those sections.
+M60 (``delta_valid`` taken from the decision enable of bank 1 instead of
+bank 0) survived the ``msgmem`` test, and it stays survived because
+``make mutant-proof-M60``, which gives every bank the enable of bank 0 in
+both designs, was stopped in its partition step after 20 min without an
+answer.
 
 The min-max check nodes changed the RTL after commit edf99cf. M03 (the EMS
 gamma sum of the decision unit) left the table when its line was split into

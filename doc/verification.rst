@@ -2480,6 +2480,11 @@ tracker reads the node mask only on ready cycles, where the extra loads
 write the mask of the held placement again. The ``sched`` test now checks
 that mask on every ready cycle, but an equivalence proof under that bound
 did not finish its partitioning in time.
+M60 (``delta_valid`` taken from the decision enable of bank 1 instead of
+bank 0) survived the ``msgmem`` test, and it stays survived because
+``make mutant-proof-M60``, which gives every bank the enable of bank 0 in
+both designs, was stopped in its partition step after 20 min without an
+answer.
 
 The min-max check nodes changed the RTL after commit edf99cf. M03 (the EMS
 gamma sum of the decision unit) left the table when its line was split into

@@ -120,10 +120,18 @@ module tb_cnp;
     end
   end
 
+  // A run with this many errors stops, because the assertions of a broken
+  // design can fill the log for the rest of the run
+  localparam int unsigned ERRORS_MAX = 200;
+
   task automatic fail(input string what);
     errors++;
     if (errors < 20) begin
       $error("cnp: %s", what);
+    end
+    if (errors >= ERRORS_MAX) begin
+      $display("FAIL cnp: %0d errors, run stopped", errors);
+      $fatal(1, "cnp failed");
     end
   endtask
 

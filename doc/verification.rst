@@ -2474,6 +2474,11 @@ the simulation-only sections at the same time, and a generate condition
 whose only body is ``$error`` or ``$fatal`` holds no logic, so the script
 leaves such lines out of the draw (reason "elaboration check"), as it did
 while they stood inside those sections.
+M52 (the reader lookup of the CNP lane) survives the ``cnp`` test, because
+every output ring and V ring of a step has exactly two readers and the
+mutant only swaps them ahead of a room test that ANDs both, but ``make
+mutant-proof-M52`` did not finish within 15 minutes and the row stays
+``survived``.
 
 The min-max check nodes changed the RTL after commit edf99cf. M03 (the EMS
 gamma sum of the decision unit) left the table when its line was split into

@@ -2473,7 +2473,10 @@ spread over the changed files by the script. Parameter checks moved out of
 the simulation-only sections at the same time, and a generate condition
 whose only body is ``$error`` or ``$fatal`` holds no logic, so the script
 leaves such lines out of the draw (reason "elaboration check"), as it did
-while they stood inside those sections.
+while they stood inside those sections. The nine rows M50, M51, M54 to M59
+and M61 were killed by their tests (``make mutant-ID``). Three rows survive
+and are known issues, because both waivers are taken.
+
 M52 (the reader lookup of the CNP lane) survives the ``cnp`` test, because
 every output ring and V ring of a step has exactly two readers and the
 mutant only swaps them ahead of a room test that ANDs both, but ``make
@@ -2489,7 +2492,14 @@ M60 (``delta_valid`` taken from the decision enable of bank 1 instead of
 bank 0) survived the ``msgmem`` test, and it stays survived because
 ``make mutant-proof-M60``, which gives every bank the enable of bank 0 in
 both designs, was stopped in its partition step after 20 min without an
-answer.
+answer. ``make mutants`` reports these three rows as known and fails when
+any other row is not killed. ``make mutant-proofs`` fails on M05, M52 and
+M60, whose proofs do not close.
+
+In the same change M01 of the CNP decision unit timed out once instead of
+being killed. Its assertion errors in every lane and port filled the log
+(171 MB) until the run limit of 900 s on a loaded machine, so the CNP unit
+test now stops after 200 errors of its own, and M01 is killed again.
 
 The min-max check nodes changed the RTL after commit edf99cf. M03 (the EMS
 gamma sum of the decision unit) left the table when its line was split into

@@ -168,7 +168,7 @@ beside each.
 | Elementary step alone, ASAP7 slow corner, 2.5 ns | slack ≥ 0 | +517.2 ps with the min-max mode (+512.0 ps before it) | `make synth-ecn` |
 | Flops behind a clock gate, whole block | | 1,059,244 of 1,207,228 (87.7%) | `make synth` |
 | One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 62,450 with the 192-entry input rings (`make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` on 9ad9760); 59,078 before (`make synth-part-bxb_cnp_lane`) | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
-| Mutants, 39 rows | every row killed or proved equivalent, at most two waived | 34 killed, 3 proved equivalent, 2 waived; M42 to M47 over the min-max lines on a03f6c5; M41 and M48 removed because they do not build, and their replacement M49 proved equivalent under the bound of the U window | `make mutants`, `make mutant-M42` to `make mutant-M47`, `make mutant-proof-M49` |
+| Mutants, 51 rows | every row killed or proved equivalent, at most two waived | not met: 43 killed, 3 proved equivalent, 2 waived, 3 survived (M52, M53, M60, known issues); M50 to M61 drawn over the lines changed since 5959d5a; M42 to M47 over the min-max lines on a03f6c5; M41 and M48 removed because they do not build, and their replacement M49 proved equivalent under the bound of the U window | `make mutants`, `make mutant-M50` to `make mutant-M61`, `make mutant-proof-M49` |
 | Ring proofs (fetch and completion rings, and the job table between them) | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
 | Elementary step at GF(16), nm = 4, EMS and min-max checks in any order: sorted, distinct, within nm+4 cycles, each entry the value of one pair | proved | proved, unbounded (induction), with the step's clock gates | `make formal-ecn-prove` |
 | RTL line and branch coverage, with every cover point of the test plan | 90% of lines and of branches in every RTL file, every point hit | 99.0% of lines (3,711 of 3,749) and 98.9% of branches (1,163 of 1,176) on commit b347b37; every file at 90% or more (lowest: `bxb_ratemat.sv` 91.0% of lines, `bxb_codetab_enc.sv` 91.7% of branches), `bxb_cnp_ctl.sv`, `bxb_vnu_tags.sv`, `bxb_regs.sv` and `bxb_regs_jobs.sv` at 100%; all 22 cover points hit; 408 lines and branches excluded with their reasons, most of them assertion code under `ifndef SYNTHESIS`, which grew with the checks of this release | `make coverage` in `.ci/run` |
@@ -894,6 +894,14 @@ reports them apart from new failures.
   again. The new top-level tests `minmax` and `mode_switch`, the CNP seeds,
   which take up to 1.4 times their former time, and `dec_rate_mm` account
   for the growth, with a Verilator build of another checkout beside the run.
+- Mutants M52, M53 and M60, drawn over the lines of the closure changes,
+  survive their tests, and both waivers are taken. Each looks equivalent
+  (M52 swaps the two readers of a room test that ANDs both, M53 loads the
+  hazard mask on extra cycles that a later load overwrites, M60 reads the
+  decision enable of bank 1, which the write slot makes equal to that of
+  bank 0), but their equivalence proofs (`make mutant-proof-M52`,
+  `make mutant-proof-M60`) did not finish within 15 to 20 minutes, and the
+  M53 proof was not committed. `make mutants` reports them as known.
 - M49 is proved equivalent only under the bound that the window register of
   `bxb_cnp_dec` lies inside the U ring. The register is reset and loaded
   clamped, and the assertion `a_window_in_ring` checks the bound in

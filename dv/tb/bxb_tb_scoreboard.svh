@@ -347,7 +347,12 @@ class bxb_tb_scoreboard;
             break;
           end
         end
-        if (canary > 256) mismatch(job, $sformatf("%0d codeword bytes never written", canary));
+        // A byte whose model value is the canary cannot show a missing write
+        if (vec.codeword.size() == word.size()) begin
+          int unsigned missing = 0;
+          foreach (word[i]) if (word[i] == DEC_CANARY && vec.codeword[i] != DEC_CANARY) missing++;
+          if (missing > 256) mismatch(job, $sformatf("%0d codeword bytes never written", missing));
+        end
       end
       EXPECT_INVALID_DESC, EXPECT_INVALID_CODE: begin
         want = (job.expect_kind == EXPECT_INVALID_DESC) ? STATUS_INVALID_DESC : STATUS_INVALID_CODE;

@@ -172,7 +172,7 @@ beside each.
 | Ring proofs (fetch and completion rings, and the job table between them) | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
 | Elementary step at GF(16), nm = 4, EMS and min-max checks in any order: sorted, distinct, within nm+4 cycles, each entry the value of one pair | proved | proved, unbounded (induction), with the step's clock gates | `make formal-ecn-prove` |
 | RTL line and branch coverage, with every cover point of the test plan | 90% of lines and of branches in every RTL file, every point hit | 99.0% of lines (3,711 of 3,749) and 98.9% of branches (1,163 of 1,176) on commit b347b37; every file at 90% or more (lowest: `bxb_ratemat.sv` 91.0% of lines, `bxb_codetab_enc.sv` 91.7% of branches), `bxb_cnp_ctl.sv`, `bxb_vnu_tags.sv`, `bxb_regs.sv` and `bxb_regs_jobs.sv` at 100%; all 22 cover points hit; 408 lines and branches excluded with their reasons, most of them assertion code under `ifndef SYNTHESIS`, which grew with the checks of this release | `make coverage` in `.ci/run` |
-| CI time, 8 cores | at most 30 minutes | 36 min 30 s (not met) on commit 8b87beb with the min-max tests, one Verilator build of another checkout running beside it; every test, proof, lint and mutant passed there, and coverage failed only on an exclusion whose line had moved down by one (fixed in 209a642, the report on the same counts then passes); before the min-max mode 22 min 14 s (met), passed, on commit b347b37 with nothing else running; 39 min 25 s before the cuts | `.ci/run` |
+| CI time, 8 cores | at most 30 minutes | 29 min 21 s (met) on a fresh clone of 78692ea with an empty HOME, two simulator runs of another checkout beside it for its last ten minutes; every check passed but `top_random` seed 3, which failed on a testbench count of unwritten codeword bytes that included model bytes equal to the canary (fixed after that run); before it 36 min 30 s (not met) on commit 8b87beb with the min-max tests, one Verilator build of another checkout running beside it; every test, proof, lint and mutant passed there, and coverage failed only on an exclusion whose line had moved down by one (fixed in 209a642, the report on the same counts then passes); before the min-max mode 22 min 14 s (met), passed, on commit b347b37 with nothing else running; 39 min 25 s before the cuts | `.ci/run` |
 | CI time, two CPUs | at most 100 minutes | 78 min 40 s (met), passed, on commit 89de4ab, with cores 2 to 7 loaded by layout runs and other simulations throughout (load average 5 to 33); 104 min 57 s on commit 54017c8 before the unit seed split, and part of the gain is the machine (table below) | `.ci/run` under `taskset -c 0,1` |
 | Layout at both corners, every net routed, no router DRC violation | no negative setup or hold slack at WC and BC | 29 runs: 25 on dfd3655, of which the 13 that the min-max mode reaches were made again on 4919bdd, 2fed4f0 and a03f6c5, and the four CNP lane leaf runs cnp_front, cnp_front_fwd, cnp_front_merge and cnp_beat on bf15c58, 1be2f11 and 4b09a1a (tables below): every net routed and no router DRC violation in any run; every run meets setup and hold at both corners, perm with its 15 ps hold margin (BC hold +10.9 ps). The whole CNP lane (run cnp_lane, 432,472 cells on 2fed4f0, +526.1 / +33.4 ps WC and +1,160.9 / +3.2 ps BC) left the list when its logic moved into leaves | `make pnr`, `make pnr-NAME` |
 | Equivalence of every routed netlist and of the synthesized netlist of every part | proved | Every routed netlist of the 29 runs proved: 25 on dfd3655 and again on the commits that made them again, and cnp_front, cnp_front_fwd, cnp_front_merge and cnp_beat in 32, 37, 14 and 12 s. The routed whole lane (run cnp_lane, no longer in the list) gave no answer in 1,182 s, twice. Of the parts on dfd3655, the VNU lane proved and the CNP lane no answer (not run again after the split); the top part, proved unit by unit, 8 of 13 jobs proved and 5 no answer (listed in the known issues) | `make equiv`, `make equiv-NAME`, `make equiv-synth`, `make equiv-part-bxb_top` |
@@ -889,11 +889,10 @@ reports them apart from new failures.
   `bxb_sched_synd.sv`, the `crc_after` read of `bxb_sched_out.sv` and the
   `rd_edge`, `count_mem` and `written` reads of `bxb_msgmem.sv` now stay
   inside their arrays in every cycle.
-- CI on eight cores took 36 min 30 s with the min-max tests (commit
-  8b87beb), above its 30-minute aim, and its two-CPU time was not measured
-  again. The new top-level tests `minmax` and `mode_switch`, the CNP seeds,
-  which take up to 1.4 times their former time, and `dec_rate_mm` account
-  for the growth, with a Verilator build of another checkout beside the run.
+- The two-CPU time of CI was last measured before the min-max tests (78 min
+  40 s). It was not measured again with the min-max tests, the closure
+  tests (`abort_enc`, `abort_bus_error`) and the twelve new mutant rows. On
+  eight cores CI took 29 min 21 s on 78692ea.
 - Mutants M52, M53 and M60, drawn over the lines of the closure changes,
   survive their tests, and both waivers are taken. Each looks equivalent
   (M52 swaps the two readers of a room test that ANDs both, M53 loads the

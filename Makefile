@@ -586,23 +586,23 @@ endif
 # lanes), synthesized in the parts of make synth: the wrapper
 # dv/gls/bxb_top_reduced.sv with the lanes as black boxes, then one VNU lane
 # and one CNP lane with the parameters that the top netlist gives its boxes.
-# The joined netlist runs the reference-code test on the last three frames
-# of ref_ebn0 (vectors gls_ref), behind the shell dv/gls/bxb_top_gates.sv.
-# GLS_TOP_REUSE=1 runs the netlists already in GLS_TOP_SYN.
+# The joined netlist runs, behind the shell dv/gls/bxb_top_gates.sv, each
+# test:vectors pair of GLS_TOP_RUNS: the reference-code test on the last
+# three frames of ref_ebn0 (vectors gls_ref), and the min-max test on its
+# own vectors (min-max jobs of all three fields, a written offset_mm, an EMS
+# job and two encode jobs). GLS_TOP_REUSE=1 runs the netlists already in
+# GLS_TOP_SYN.
 GLS_TOP_DIR      = $(BUILD)/gls/top
 GLS_TOP_SYN      = $(GLS_TOP_DIR)/syn
 GLS_TOP_REUSE   ?= 0
-GLS_TOP_TEST    ?= ref_ebn0
-GLS_TOP_VECTORS ?= gls_ref
+GLS_TOP_RUNS    ?= ref_ebn0:gls_ref minmax:minmax
 GLS_TOP_TIMEOUT ?= 5400
 GLS_TOP_NETLIST  = $(GLS_TOP_SYN)/bxb_top_reduced/bxb_top_reduced.v
 GLS_TOP_LANES    = $(foreach box,$(SYN_BOXES),$(GLS_TOP_SYN)/$(box)/$(box).v)
 GLS_TOP_MACROS  := $(filter-out %/$(CLOCK_GATE_CELL).sv,$(MACRO_MODELS))
-GLS_TOP_LOG      = $(GLS_TOP_DIR)/sim-$(GLS_TOP_VECTORS)
+GLS_TOP_VECTORS  = $(foreach run,$(GLS_TOP_RUNS),$(lastword $(subst :, ,$(run))))
 
-ifeq ($(filter $(GLS_TOP_VECTORS),$(TOP_TESTS)),)
-$(eval $(call top_vectors,$(GLS_TOP_VECTORS)))
-endif
+$(foreach vectors,$(filter-out $(TOP_TESTS),$(GLS_TOP_VECTORS)),$(eval $(call top_vectors,$(vectors))))
 
 # $(call gls_lane_synth,LANE): one lane with the parameters of its boxes
 define gls_lane_synth
@@ -621,23 +621,29 @@ gls-top-synth:
 	$(call gls_lane_synth,bxb_vnu_lane)
 	$(call gls_lane_synth,bxb_cnp_lane)
 
-gls-top: tb-vectors-$(GLS_TOP_VECTORS)
+# $(call gls_top_case,TEST,VECTORS): one test on the joined netlist
+define gls_top_case
+echo "gate-level run of top_$(1) on vectors $(2), log in $(GLS_TOP_DIR)/sim-$(2).log"; \
+rc=0; /usr/bin/time -f '%e s, peak memory %M KB' -o $(GLS_TOP_DIR)/sim-$(2).time \
+  timeout $(GLS_TOP_TIMEOUT) $(call gls_run,$(ASAP7_MODELS) $(GLS_TOP_MACROS) $(GLS_TOP_DIR)/bxb_top_gates.v \
+  $(GLS_TOP_LANES),dv/gls/top_gls.f,tb_top,1,+test=$(1) +vectors=$(TB_VECTOR_DIR)/$(2)) \
+  > $(GLS_TOP_DIR)/sim-$(2).log 2>&1 || rc=$$?; \
+echo "simulation: $$(tail -n 1 $(GLS_TOP_DIR)/sim-$(2).time)"; \
+if [[ $$rc -eq 0 ]] && grep -q '^PASS' $(GLS_TOP_DIR)/sim-$(2).log \
+  && grep -q 'known on [1-9][0-9]* cycles after reset, unknown on 0$$' $(GLS_TOP_DIR)/sim-$(2).log; \
+then echo "PASS gls-top $(1) ($(GLS_TOP_DIR)/sim-$(2).log)"; \
+else echo "FAIL gls-top $(1) ($(GLS_TOP_DIR)/sim-$(2).log)"; bad=1; fi;
+endef
+
+gls-top: $(addprefix tb-vectors-,$(GLS_TOP_VECTORS))
 ifneq ($(GLS_TOP_REUSE),1)
 	@$(MAKE) --no-print-directory gls-top-synth
 endif
 	@$(PYTHON) dv/gls/gls_netlist.py join --top $(GLS_TOP_NETLIST) --top-module bxb_top_reduced \
 	  --name bxb_top_gates --out $(GLS_TOP_DIR)/bxb_top_gates.v \
 	  $(foreach box,$(SYN_BOXES),--part $(box):$(GLS_TOP_SYN)/$(box)/$(box).v:$(GLS_TOP_SYN)/$(box).params)
-	@echo "gate-level run of top_$(GLS_TOP_TEST) on vectors $(GLS_TOP_VECTORS), log in $(GLS_TOP_LOG).log"
-	@rc=0; /usr/bin/time -f '%e s, peak memory %M KB' -o $(GLS_TOP_LOG).time \
-	  timeout $(GLS_TOP_TIMEOUT) $(call gls_run,$(ASAP7_MODELS) $(GLS_TOP_MACROS) $(GLS_TOP_DIR)/bxb_top_gates.v \
-	  $(GLS_TOP_LANES),dv/gls/top_gls.f,tb_top,1,+test=$(GLS_TOP_TEST) +vectors=$(TB_VECTOR_DIR)/$(GLS_TOP_VECTORS)) \
-	  > $(GLS_TOP_LOG).log 2>&1 || rc=$$?; \
-	echo "simulation: $$(tail -n 1 $(GLS_TOP_LOG).time)"; \
-	if [[ $$rc -eq 0 ]] && grep -q '^PASS' $(GLS_TOP_LOG).log \
-	  && grep -q 'known on [1-9][0-9]* cycles after reset, unknown on 0$$' $(GLS_TOP_LOG).log; \
-	then echo "PASS gls-top ($(GLS_TOP_LOG).log)"; \
-	else echo "FAIL gls-top ($(GLS_TOP_LOG).log)"; exit 1; fi
+	@bad=0; $(foreach run,$(GLS_TOP_RUNS),$(call gls_top_case,$(firstword $(subst :, ,$(run))),$(lastword $(subst :, ,$(run))))) \
+	exit $$bad
 
 # ============================================================================
 # Formatting

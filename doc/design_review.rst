@@ -375,7 +375,7 @@ The findings and their coverage are listed below.
      - The plan formed the min-max value a cycle ahead of the extraction loop, but the built step forms successor values inside the loop from the LDRs it reads that cycle. A compare, a select and a mode select on that path add about two logic levels to a loop that closes at 2.5 ns with thin margin in the CNP lane.
      - medium
      - Sum and maximum are built side by side from the same operands, with one final select level driven by the compare and the registered mode. The timing claim stands only after synthesis.
-     - ``make synth-ecn`` and the CNP lane synthesis (``make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f``), netlist slack of zero or more with the mode logic in place. Results are in the README.
+     - ``make synth-ecn`` and the CNP lane synthesis (``make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f``), netlist slack of zero or more with the mode logic in place. Results are in the implementation and sign-off specification, section 7.
    * - DR-MM-2
      - GF(16), nm = 8, A = (0,0)(1,1)(2,2)(3,3)(8,4)(9,5)(10,6)(12,7) and B = (0,0)(1,1)...(7,7) as (symbol, LDR): within 12 extractions EMS emits 5 distinct entries and min-max only 4, because the 4 by 4 rectangle at LDR 3 or less, whose cells give only symbols 0 to 3, comes out first. Shorter outputs stall downstream steps more often, and the ring depths and credit loop were measured on EMS data only.
      - low
@@ -455,12 +455,12 @@ The findings and their coverage are listed below.
      - An operand-read leaf that takes the rings' full ``ldr`` and ``sym`` arrays of ``U_DEPTH`` entries, with its read index from a register in another leaf, cannot see that the block address of a 64-entry ring is masked to 6 bits. Step f_5 reads F_4 (64 entries) and U_5, so such a leaf builds ``U_DEPTH``-way multiplexers for the rows r, r + 1 and r + 2 and the two look-ahead reads, and its run signs off logic larger and slower than the lane it replaces.
      - medium
      - Each step has one front end (``bxb_cnp_front``) that holds its look-ahead registers, operand base registers, ring choice, fill state and read multiplexers, so no masked register crosses a leaf boundary. The lane passes each operand ring cut to its depth (``A_DEPTH``, ``B_DEPTH``) and the input ring that replaces A or B at dc = k + 1 whole. A read past a ring of power-of-two depth gives zero, as the ring drives those entries. The output register is a leaf of its own (``bxb_cnp_beat``), beside the decode of the input beat.
-     - Synthesis of the front end alone at the parameters of step b_2 (``make synth SYN_TOP=bxb_cnp_front SYN_F=rtl/bxb_cnp.f``, 6,523 cells) against the same logic inside the lane (about 5,900 cells a step), layout runs ``cnp_front``, ``cnp_front_fwd``, ``cnp_front_merge`` and ``cnp_beat`` with their routed proofs (``make pnr-NAME``), and the CNP unit test (``make test-cnp``) with the same output before and after the split. Figures are in the README.
+     - Synthesis of the front end alone at the parameters of step b_2 (``make synth SYN_TOP=bxb_cnp_front SYN_F=rtl/bxb_cnp.f``, 6,523 cells) against the same logic inside the lane (about 5,900 cells a step), layout runs ``cnp_front``, ``cnp_front_fwd``, ``cnp_front_merge`` and ``cnp_beat`` with their routed proofs (``make pnr-NAME``), and the CNP unit test (``make test-cnp``) with the same output before and after the split. Figures are in the implementation and sign-off specification, sections 2.3 and 2.5.
    * - DR-57
      - Besides the look-ahead, operand reads, fill state and output register, the lane formed the write address of every step ring (``slot_base[wr_slot]`` masked to the depth and ORed with the index), the gating of the second writer of V_3 to V_7 (``slot_dc`` compared with k), and the U beat address. Moving only the first four groups leaves table multiplexers in the lane, which then is not instances and wiring only.
      - low
      - The write addresses of a step's output ring and of its second write into V_{k+1}, and the gating of that write by dc, move into the step's front end, which already reads the check table. The U beat decode and address move into ``bxb_cnp_beat``. The ring-side write-port leaf was not used, because it holds no register and so no clock for the layout flow and its proof, and ``bxb_cnp_ring`` is outside this change. The beat address stays out of the input register proposed for the CNP control until that register exists.
-     - Synthesis of the lane with its leaves kept and its rings, steps and ports as black boxes: no logic cell outside the instances, only 84 buffers (83 of them on ``slot_base``) and two tie cells. Routed proofs of ``cnp_front``, ``cnp_front_fwd``, ``cnp_front_merge`` and ``cnp_beat`` (``make pnr-NAME``). Figures are in the README.
+     - Synthesis of the lane with its leaves kept and its rings, steps and ports as black boxes: no logic cell outside the instances, only 84 buffers (83 of them on ``slot_base``) and two tie cells. Routed proofs of ``cnp_front``, ``cnp_front_fwd``, ``cnp_front_merge`` and ``cnp_beat`` (``make pnr-NAME``). Figures are in the implementation and sign-off specification, sections 2.4 and 2.5.
    * - DR-58
      - An encode job aborted while offered to the encoder, which holds it off while all its sets are busy, still read its information. The abort was sent only after the take, and the encoder issues the read command in the cycle after the take, before an abort sent then could reach it.
      - medium

@@ -3163,4 +3163,5 @@ while the other six cores of the shared machine ran other jobs at a load
 average of 5 to 27. With every unit test seed run in one simulator only, a
 fresh clone of commit 89de4ab passed in 78 min 40 s at 9,052 s of processor
 time, with the other six cores again loaded (load average 5 to 33). The
-README lists the time per kind of job of both runs.
+time per kind of job of both runs is listed in the implementation and
+sign-off specification, section 6.4.

@@ -266,25 +266,44 @@ module bxb_ecn_formal
       .fin_count   (fin_count)
   );
 
+  // The checker sees the extraction strobe as the bind gives it in simulation
+  logic extract;
+
+  assign extract = u_ecn.extract;
+
   bxb_ecn_checker #(
       .SLOTS  (SLOTS),
       .NM_MAX (NM_MAX),
       .SYMBOLS(FIELD)
   ) u_checker (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cur_load   (cur_load),
-      .next_slot  (next_slot),
-      .next_nm    (next_nm),
-      .next_a_done(next_a_done),
-      .next_b_done(next_b_done),
-      .wr_valid   (wr_valid),
-      .wr_slot    (wr_slot),
-      .wr_index   (wr_index),
-      .wr_entry   (wr_entry),
-      .fin_valid  (fin_valid),
-      .fin_slot   (fin_slot),
-      .fin_count  (fin_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cur_load    (cur_load),
+      .next_slot   (next_slot),
+      .next_nm     (next_nm),
+      .next_arrived(next_arrived),
+      .next_active (next_active),
+      .next_room   (next_room),
+      .next_a_count(a_count_in),
+      .next_a_done (next_a_done),
+      .next_b_count(b_count_in),
+      .next_b_done (next_b_done),
+      .busy        (busy),
+      .extract     (extract),
+      .cur_slot    (cur_slot),
+      .a_sym       (a_sym),
+      .a_count     (a_count[cur_slot]),
+      .a_done      (a_count[cur_slot] == a_msg[cur_slot].total),
+      .b_sym       (b_sym),
+      .b_count     (b_count[cur_slot]),
+      .b_done      (b_count[cur_slot] == b_msg[cur_slot].total),
+      .wr_valid    (wr_valid),
+      .wr_slot     (wr_slot),
+      .wr_index    (wr_index),
+      .wr_entry    (wr_entry),
+      .fin_valid   (fin_valid),
+      .fin_slot    (fin_slot),
+      .fin_count   (fin_count)
   );
 
   // ==========================================================================
@@ -545,6 +564,46 @@ module bxb_ecn_formal
 
       h_writing_owner :
       assert ((busy_later && (cur_slot == pair_slot)) || (pair_valid && pair_last));
+    end
+  end
+
+  // Lag: the checker's pair and extraction count follow the step, a ready
+  // check left waiting finds the step still busy, the slack of an open slot
+  // is 1 while its check has no pair in the output stage and 0 otherwise,
+  // and no bubble lies further out than the extractions made
+  always_comb begin
+    if (rst_n) begin
+      h_lag_pair :
+      assert ((u_checker.pair_valid == pair_valid) && (!pair_valid || ((u_checker.pair_slot == pair_slot)
+                                                && (u_checker.pair_sym == u_ecn.pair_sym))));
+    end
+
+    if (rst_n && u_checker.start_missed) begin
+      h_lag_start : assert (busy);
+    end
+
+    if (rst_n && busy) begin
+      h_lag_extractions : assert (age_t'(u_checker.extractions) + age_t'(u_ecn.left) == cur_budget);
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_lag_inv
+    always_comb begin
+      if (rst_n && pending[slot]) begin
+        h_lag_slack :
+        assert (u_checker.slack[slot] == ((busy && (cur_slot == SLOT_W'(slot))
+                                           && !(pair_valid && (pair_slot == SLOT_W'(slot)))) ? 1 : 0));
+      end
+    end
+  end
+
+  for (genvar k = 0; k < BUBBLES; k++) begin : g_lag_bubble_inv
+    always_comb begin
+      if (rst_n && busy && u_ecn.bubble_valid[k]) begin
+        h_lag_frontier :
+        assert (age_t'(u_ecn.bubble[k].row) + age_t'(u_ecn.bubble[k].col)
+                <= age_t'(u_checker.extractions));
+      end
     end
   end
 

@@ -440,7 +440,7 @@ The findings and their coverage are listed below.
      - The margin argument took an entry i to be emitted by extraction i + 4, but a duplicate uses an extraction without emitting, and a step makes up to nm + 3 of them. In the stall input f_2 makes 12 duplicates before its entry 4. The lag of a step therefore depends on the duplicates, and the argument had no term for space waits.
      - medium
      - The lag of a step is stated as 4 + d cycles, with d the duplicates of its upstream before the entry it needs (d at most 4 in a message of nm entries), and the bound gains one cycle per duplicate beyond four and per space-wait cycle. The bound is shown for messages of nm entries, and the margin for other inputs is given as measured.
-     - ``make test-cnp`` rate cases at nm 4, 12, 16, 17, 20, 24 and 32 in both modes, including the stall inputs, and ``make prun-cnp_nm17-1``. The hunt of the CNP test (``make prun-cnp_hunt-1``) shows the bound and the budget exceeded on inputs with many more duplicates (stall, head and back kinds, loops up to 161 against 126 at nm 17), and it is a known failure. The bounded ECN property relating emission index, extraction count and duplicates is not written yet.
+     - ``make test-cnp`` rate cases at nm 4, 12, 16, 17, 20, 24 and 32 in both modes, including the stall inputs, and ``make prun-cnp_nm17-1``. The hunt of the CNP test (``make prun-cnp_hunt-1``) shows the bound and the budget exceeded on inputs with many more duplicates (stall, head and back kinds, loops up to 161 against 126 at nm 17), and it is a known failure. ``make formal-ecn-prove`` proves the lag of one step by induction at GF(16) and nm = 4 in both modes: entry k of a check loaded in cycle S is written by cycle S + 2 + k + d + w, with w the cycles without an extraction, each of them a wait for an operand entry at most two beyond the extractions made, and ring space delays only the start (``p_lag``, ``p_pair_written``, ``p_wait``, ``p_start``, verification section 9.2).
    * - DR-54
      - The plan quoted a worst loop of 106 to 109 cycles at nm 17, but the repeated runs had reached latencies of 87 (EMS) and 90 (min-max), and the registered paths add 3 cycles, so the measured margin is smaller than the plan's figures suggest.
      - low

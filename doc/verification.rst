@@ -2766,6 +2766,34 @@ ports of the step. The properties are listed below.
    * - ``p_progress``
      - A check whose operands are complete when it starts has written its
        final count within nm + 4 cycles of the cycle after it was loaded
+   * - ``p_lag``
+     - Entry k of a check loaded in cycle S is written no later than cycle
+       S + 2 + k + d + w, where d counts the duplicates of the check and w
+       its busy cycles without an extraction before that entry
+   * - ``p_write_pair``, ``p_pair_written``
+     - Every entry is the pair extracted in the cycle before it, and a pair
+       of an open message whose symbol the message does not yet hold is
+       written in the next cycle, so entry k comes from extraction k + d
+   * - ``p_wait``
+     - After j extractions of a check the step goes a busy cycle without an
+       extraction only in the cycle that writes entry nm, or while an
+       operand that is not complete holds no more than j + 2 entries
+   * - ``p_start``, ``p_start_held``
+     - A check that has arrived, is active, has ring space and holds two
+       entries or a complete message in each operand is started, unless
+       the step is busy with a check in that cycle and stays busy in the
+       next
+
+The lag rules give the lag of section 2.3.6 of the microarchitecture. The
+checker counts d, w and the extractions j itself, from the step's extraction
+strobe (``extract``, the one internal signal it reads) and the operand
+symbols, and it takes a pair as a duplicate when its own symbol set of the
+message holds it. The step makes extraction j in cycle S + 1 + j + w and
+writes entry k one cycle after extraction k + d. The ring's count, which
+this proof does not cover, shows the entry to a reader one cycle later.
+Since w grows only while an entry at most two beyond j is missing, a step
+fed one entry per cycle by its upstream lags it by 4 + d cycles. Ring space
+delays only the start.
 
 Task ``ecn:prove`` proves every property by induction. Its invariants,
 listed below, are the immediate assertions ``h_*`` at the end of
@@ -2806,6 +2834,14 @@ to a depth of 8 cycles from reset with ABC's BMC, as a quick check.
      - Its count and symbol set equal the step's distinct count and emitted
        set, the count lies between 1 and nm - 1, and its check is in
        extraction or its last pair is in the output stage
+   * - Lag
+     - The checker's pair register equals the step's, and its extraction
+       count plus the cycles left is nm + 4. A ready check left waiting
+       finds the step still busy. The slack of an open slot (due cycle of
+       its next entry less the current cycle) is 1 while its check is in
+       extraction without a pair in the output stage and 0 otherwise, so
+       every entry is written exactly at its bound. Every bubble (r, c)
+       has r + c no greater than the extractions made
 
 The step holds four clock gates (``bxb_clk_gate``), on the frontier data,
 the row counts, the output pair and the emitted set. Both tasks read them as
@@ -2822,8 +2858,9 @@ over the checks, including a check that starts in one mode in the cycle in
 which the previous check, in the other mode, takes its last extraction. In
 EMS mode each entry is the saturated sum of one operand pair, and in
 min-max mode the larger LDR of one pair. In both modes the output of a
-check is sorted, distinct and at most nm long, and a check whose operands
-are complete at its start finishes within nm + 4 cycles. The operands need not start at LDR 0, so the proof also covers the
+check is sorted, distinct and at most nm long, every entry is written by its
+lag bound, and a check whose operands are complete at its start finishes
+within nm + 4 cycles. The operands need not start at LDR 0, so the proof also covers the
 mode select of the start values, which the unit test cannot see. The proof
 does not show that the entries are the first nm distinct pairs in
 (value, i, j) order, in either mode. That order is checked in simulation
@@ -2861,7 +2898,10 @@ The results below were measured by the target named in each row on a shared
      - Pass
      - Unbounded proof by induction of every property and invariant, with
        the clock gates, 35 s and 56 s in two runs (``make formal-ecn-prove``).
-       With the free mode per check, 45 s
+       With the free mode per check, 45 s. With the lag rules, 17 to 28 s
+       of wall time and 17 to 23 s of processor time in four runs, against
+       18 to 22 s and 18 to 20 s in three runs without them, alternated on
+       the same machine at a load average of 10 to 23
    * - ``ecn:bmc``
      - Pass, bounded
      - No property or invariant fails within 16 steps (8 cycles) of reset,
@@ -2870,7 +2910,23 @@ The results below were measured by the target named in each row on a shared
        335 s in one run. Before the clock gates, at 8
        steps without ``multiclock``, it took 166 s. Not run in CI, because
        it checks the assertions that ``ecn:prove`` proves unbounded, from
-       the same files and script
+       the same files and script. With the lag rules, 219 s of wall time
+       and 207 s of processor time in one run
+
+A cover run on a copy of the step's wrapper reached, in each mode, entry 2
+of a check written after a duplicate and a wait, and entry 2 of a check
+started in the cycle that ended the previous one, after a duplicate, both at
+step 15. Three faults of the step's timing, each in a copy, failed the lag
+rules. A step that waits for column c + 3 in place of c + 2 failed
+``p_wait`` in the induction and at step 5 of a bounded run from reset, and
+the unit test on ``p_wait`` alone (seed 1 in the simulator, seed 2 in
+Verilator), with every entry still equal to the reference. A step that drops
+every later pair of symbol 0 failed ``p_pair_written`` in the induction and
+at step 9 from reset, and the unit test on ``p_pair_written`` and ``p_lag``
+beside the reference. A step that never starts a check in the cycle that
+ends the previous one failed ``h_lag_start`` in the induction and at step 5
+from reset, and the unit test on ``p_start_held`` beside its interval
+check.
 
 A cover run of task ``jobs``, with two cover statements added to a copy of
 its wrapper, reached a completion of a ring 1 job at step 16 and a third

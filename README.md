@@ -170,7 +170,7 @@ beside each.
 | One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 62,450 with the 192-entry input rings (`make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` on 9ad9760); 59,078 before (`make synth-part-bxb_cnp_lane`) | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
 | Mutants, 51 rows | every row killed or proved equivalent, at most two waived | not met: 43 killed, 3 proved equivalent, 2 waived, 3 survived (M52, M53, M60, known issues); M50 to M61 drawn over the lines changed since 5959d5a; M42 to M47 over the min-max lines on a03f6c5; M41 and M48 removed because they do not build, and their replacement M49 proved equivalent under the bound of the U window | `make mutants`, `make mutant-M50` to `make mutant-M61`, `make mutant-proof-M49` |
 | Ring proofs (fetch and completion rings, and the job table between them) | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
-| Elementary step at GF(16), nm = 4, EMS and min-max checks in any order: sorted, distinct, within nm+4 cycles, each entry the value of one pair | proved | proved, unbounded (induction), with the step's clock gates | `make formal-ecn-prove` |
+| Elementary step at GF(16), nm = 4, EMS and min-max checks in any order: sorted, distinct, within nm+4 cycles, each entry the value of one pair, entry k of a check loaded in cycle S written by S + 2 + k + d + w (d duplicates, w cycles without an extraction, each a wait for an operand entry) | proved | proved, unbounded (induction), with the step's clock gates, 17 to 28 s | `make formal-ecn-prove` |
 | RTL line and branch coverage, with every cover point of the test plan | 90% of lines and of branches in every RTL file, every point hit | 99.0% of lines (3,711 of 3,749) and 98.9% of branches (1,163 of 1,176) on commit b347b37; every file at 90% or more (lowest: `bxb_ratemat.sv` 91.0% of lines, `bxb_codetab_enc.sv` 91.7% of branches), `bxb_cnp_ctl.sv`, `bxb_vnu_tags.sv`, `bxb_regs.sv` and `bxb_regs_jobs.sv` at 100%; all 22 cover points hit; 408 lines and branches excluded with their reasons, most of them assertion code under `ifndef SYNTHESIS`, which grew with the checks of this release | `make coverage` in `.ci/run` |
 | CI time, 8 cores | at most 30 minutes | 29 min 21 s (met) on a fresh clone of 78692ea with an empty HOME, two simulator runs of another checkout beside it for its last ten minutes; every check passed but `top_random` seed 3, which failed on a testbench count of unwritten codeword bytes that included model bytes equal to the canary (fixed after that run); before it 36 min 30 s (not met) on commit 8b87beb with the min-max tests, one Verilator build of another checkout running beside it; every test, proof, lint and mutant passed there, and coverage failed only on an exclusion whose line had moved down by one (fixed in 209a642, the report on the same counts then passes); before the min-max mode 22 min 14 s (met), passed, on commit b347b37 with nothing else running; 39 min 25 s before the cuts | `.ci/run` |
 | CI time, two CPUs | at most 100 minutes | 78 min 40 s (met), passed, on commit 89de4ab, with cores 2 to 7 loaded by layout runs and other simulations throughout (load average 5 to 33); 104 min 57 s on commit 54017c8 before the unit seed split, and part of the gain is the machine (table below) | `.ci/run` under `taskset -c 0,1` |

@@ -1795,9 +1795,12 @@ again after the changes of this release and are unchanged.
        ``make formal-rings-jobs``
    * - Elementary step at GF(16), nm = 4, EMS and min-max checks in any
        order: sorted, distinct, within nm+4 cycles, each entry the value of
-       one pair
+       one pair, entry k of a check loaded in cycle S written by
+       S + 2 + k + d + w (d duplicates, w cycles without an extraction, each
+       a wait for an operand entry)
      - proved
-     - proved, unbounded (induction), with the step's clock gates
+     - proved, unbounded (induction), with the step's clock gates, 17 to
+       28 s
      - ``make formal-ecn-prove``
    * - RTL line and branch coverage, with every cover point of the test plan
      - 90% of lines and of branches in every RTL file, every point hit
@@ -2110,8 +2113,10 @@ below.
   ahead of a reused slot (checks 12 and 24), which design review DR-50 asks
   for. ``a_load_ready`` in ``bxb_cnp`` checks every loaded port against the
   lanes' ready flags in every run. No decoder test aims an early stop at a
-  beat held in the CNP output register (DR-51), and the bounded ECN property
-  of DR-53 is not written.
+  beat held in the CNP output register (DR-51). The lag bound of DR-53 is
+  proved for one step at GF(16) and nm 4 (``make formal-ecn-prove``), but
+  the chaining of steps into the loop bound of microarchitecture section
+  2.3.6 is argued, not proved.
 - The burst length of ``bxb_dma_split.sv`` is still cast with a literal
   width (``4'(run - 1'b1)``), because mutant M09 is written on that text.
   The width equals ``DMA_LEN_W`` of ``bxb_pkg``.

@@ -135,7 +135,7 @@ beside each. doc/implementation.rst, section 7, gives each in full.
 | One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 62,450, reason in the microarchitecture, section 2.3.8 | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
 | Mutants, 51 rows | every row killed or proved equivalent, at most two waived | not met: 43 killed, 3 proved equivalent, 2 waived, 3 survived (M52, M53, M60) | `make mutants`, `make mutant-M50` to `make mutant-M61`, `make mutant-proof-M49` |
 | Ring proofs | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
-| Elementary step proof, both modes | proved | proved, unbounded, with the step's clock gates | `make formal-ecn-prove` |
+| Elementary step proof, both modes, with the lag bound of each entry | proved | proved, unbounded, with the step's clock gates | `make formal-ecn-prove` |
 | Line and branch coverage, cover points | 90% in every RTL file, every point hit | met: 99.0% of lines, 98.9% of branches (b347b37), 22 of 22 points | `make coverage` |
 | CI time, 8 cores | at most 30 minutes | 29 min 21 s on 78692ea, met; `top_random` seed 3 failed on a testbench count, fixed after | `.ci/run` |
 | CI time, two CPUs | at most 100 minutes | 78 min 40 s on 89de4ab, met; not measured with the min-max tests | `.ci/run` under `taskset -c 0,1` |
@@ -195,7 +195,7 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - An abort in the cycle in which its job changes place cannot be aimed from the ports for decode jobs. `abort_enc` covers encode jobs.
 - The credits do not cover the credit loop on every input. The hunt exceeds the budget in 28 of 32 cases, and both of its runs are known failures.
 - The lane's `in_base` (the control's `beat_base`) is read only by the lanes' assertions, so synthesis removes it.
-- The CNP unit test has no idle-gap case of DR-50, no decoder test aims the early stop of DR-51, and the ECN property of DR-53 is not written.
+- The CNP unit test has no idle-gap case of DR-50, no decoder test aims the early stop of DR-51, and the DR-53 lag bound is proved for one step, not for the chain.
 - `bxb_dma_split.sv` still casts its burst length with a literal width (`4'(run - 1'b1)`), because mutant M09 is written on that text.
 - The memory model never returns EXOKAY, so the DMA's handling of it was read, not simulated.
 - The `regs` test compares the offset table with the same constant that the design loads, so only its placement and reset load are checked.

@@ -91,7 +91,11 @@ class test_minmax extends bxb_tb_test;
     check(full_list, "no min-max job at nm = q matched the model");
     check(saturated, "no min-max job at offset_mm 15 matched the model");
     check(rewritten, "no min-max job with a written offset_mm matched the model");
-    check(env.sb.min_max_u_messages > 0 && env.sb.min_max_v_messages > 0,
-          "no message of a min-max job was compared");
+
+    // The netlist keeps no message nets, so only the RTL compares traces
+    if (env.sb.messages_on) begin
+      check(env.sb.min_max_u_messages > 0 && env.sb.min_max_v_messages > 0,
+            "no message of a min-max job was compared");
+    end
   endtask
 endclass

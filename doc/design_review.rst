@@ -430,7 +430,7 @@ The findings and their coverage are listed below.
      - A registered ``out_load`` cannot see ``out_ready`` fall (the decoder stalls the CNP output on an early stop), so the lane output registers would overwrite a held beat. Loading only into an empty output register halves the output rate, which at nm 17 and dc 8 needs 32 cycles per check against 21.
      - medium
      - Slot, port and beat sit in select registers, and ``out_load`` is the select valid AND (NOT ``out_valid`` OR ``out_ready``). The path from ``out_ready`` through that gate to the 16 output clock gates is timed in the synthesis of the control.
-     - ``make test-cnp`` (random ``out_ready``, ``a_out_stable``, ``a_select_held``), ``make test-dec_rate``, the synthesis of the control in its layout run (``make pnr-cnp_ctl``). No decoder test aims an early stop at a held beat.
+     - ``make test-cnp`` (random ``out_ready``, ``a_out_stable``, ``a_select_held``), ``make test-dec_rate``, the synthesis of the control in its layout run (``make pnr-cnp_ctl``). ``make test-dec`` stops a frame early while a beat is held (test 8), and fails when no early stop of its vectors holds one.
    * - DR-52
      - At nm 4 and dc 8 the next check arrives in the cycle after the last beat of the previous one, so a lane that delayed only the entries, count and valid would write the last U_8 beat of check c into U_1 at the block of check c + 1, and step b_7 would wait for it forever.
      - low

@@ -29,6 +29,13 @@
 `define DEC_CNP_IN_MSG `DEC_CORE.cnp_in_msg
 `define DEC_CNP_CREDIT `DEC_CORE.cnp_credit
 
+// CNP output handshake and the zero test, for a beat held at an early stop
+`define DEC_CNP_OUT_VALID `DEC_CORE.u_cnp.out_valid
+`define DEC_CNP_OUT_READY `DEC_CORE.u_cnp.out_ready
+`define DEC_ZERO_WAIT `DEC_CORE.u_path.u_sched.u_frame.zero_wait
+`define DEC_ZERO_VALID `DEC_CORE.u_path.u_sched.u_frame.zero_valid
+`define DEC_ZERO_ALL `DEC_CORE.u_path.u_sched.u_frame.zero_all
+
 // Set to 1 when the wr_msg signals above are taken after the write shifter,
 // so lane k of a port with shift s shows on bank (k + s) mod 16.
 `define DEC_WR_MSG_BANK_ORDER 1

@@ -16,7 +16,7 @@ ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 from bxbmodel import channel, encoder  # noqa: E402
-from bxbmodel.code import read_code  # noqa: E402
+from bxbmodel.code import Block, Code, read_code  # noqa: E402
 from bxbmodel.decoder import Decoder  # noqa: E402
 from bxbmodel.job import FLAG_CRC_EN, FLAG_EARLY_STOP, FLAG_MIN_MAX, Job, run_jobs  # noqa: E402
 from bxbmodel.rtl_tables import reset_offsets  # noqa: E402
@@ -43,11 +43,20 @@ class Step:
     rate_match: channel.RateMatch = field(default_factory=channel.RateMatch)
     need_fail: bool = False    # keep drawing until a frame fails at the limit
     dma_err: tuple = ()        # frame positions whose decision write gets SLVERR
+    layers: tuple = ()         # block rows of the code in decoding order
 
 
 ES = FLAG_EARLY_STOP
 
-# Tests 1 to 6 of the unit test plan, short enough for CI
+# Block rows 0 and 1 of the rate codes share no column, and neither do rows
+# 0 to 5 of the full-credit code of N = 576. These orders end every iteration
+# inside such a set, so the next iteration issues its first group without a
+# layer hazard, and at nm 4 its first CNP beat is already waiting when the
+# zero-test stall begins.
+HELD_LAYERS = (1, 2, 3, 0)
+HELD_FULL_LAYERS = (5, 6, 7, 8, 9, 10, 11, 0, 1, 2, 3, 4)
+
+# Tests 1 to 6 and 8 of the unit test plan, short enough for CI
 CI_STEPS = [
     Step(1, "ref_gf64_n384", 16, 10, ES, 3.0, 6401, frames=2),
     Step(1, "ref_gf64_n384", 16, 10, ES, 1.0, 6402, need_fail=True),
@@ -57,6 +66,7 @@ CI_STEPS = [
     Step(4, "gf64_mixed_z32_n384", 16, 8, ES, 3.0, 6404),
     Step(5, "ref_gf64_n384", 16, 8, ES | FLAG_CRC_EN, 2.5, 6405,
          rate_match=channel.RateMatch(short_start=64, short_len=64)),
+    Step(8, "rate_gf16_z32_n512", 4, 6, ES, 4.0, 1621, layers=HELD_LAYERS),
 ]
 
 # The same tests with more frames, and the remaining codes
@@ -75,6 +85,9 @@ LONG_STEPS = [
     Step(4, "gf64_dv3_z16_n192", 16, 10, ES, 3.0, 6417, frames=2),
     Step(5, "ref_gf64_n384", 8, 6, ES | FLAG_CRC_EN, 2.5, 6418, frames=2,
          rate_match=channel.RateMatch(short_start=64, short_len=64)),
+    Step(8, "rate_gf16_z32_n512", 4, 6, ES, 4.0, 1622, frames=2, layers=HELD_LAYERS),
+    Step(8, "rate_gf64_z32_n512", 4, 6, ES, 5.0, 6419, layers=HELD_LAYERS),
+    Step(8, "full_gf64_z16_n576", 4, 6, ES, 5.0, 6420, layers=HELD_FULL_LAYERS),
 ]
 
 # CNP issue rate at dc = 8: every nm of the rate test in every field that
@@ -104,6 +117,20 @@ SETS = {"ci": CI_STEPS, "long": LONG_STEPS, "rate": RATE_STEPS, "rate_mm": RATE_
 # ----------------------------------------------------------------------------
 # Frames
 # ----------------------------------------------------------------------------
+def load_code(step):
+    """The step's code, with its block rows in the step's layer order."""
+    code = read_code(os.path.join(CASES, step.code + ".code"))
+    if not step.layers:
+        return code
+    if sorted(step.layers) != list(range(code.mb)):
+        raise ValueError(f"{step.code}: layer order {step.layers} is not a permutation")
+    place = {row: layer for layer, row in enumerate(step.layers)}
+    blocks = [Block(place[b.row], b.col, b.shift, b.h) for b in code.blocks]
+    reordered = Code(code.q, code.z, code.mb, code.nb, blocks, name=code.name)
+    reordered.check_limits()
+    return reordered
+
+
 class MonitoredTrace(Trace):
     """Trace of the kinds the testbench monitors, optionally of one iteration.
 
@@ -269,10 +296,11 @@ def build(steps, path, quiet=False):
     codes, frames = [], []
     code_index = {}
     for step in steps:
-        if step.code not in code_index:
-            code_index[step.code] = len(codes)
-            codes.append(read_code(os.path.join(CASES, step.code + ".code")))
-        code = codes[code_index[step.code]]
+        key = (step.code, step.layers)
+        if key not in code_index:
+            code_index[key] = len(codes)
+            codes.append(load_code(step))
+        code = codes[code_index[key]]
         offset = offsets[bool(step.flags & FLAG_MIN_MAX)][code.q][step.nm]
         job = Job(step.nm, step.iter_max, step.flags, offset, step.rate_match)
         pool = 24 if step.need_fail else step.frames
@@ -293,7 +321,7 @@ def build(steps, path, quiet=False):
             if stopped_early:
                 extra = continuation_trace(code, job, stream, frame_id, outcome.iterations)
                 records += [r for r in condense(extra) if r[0] != KIND_ITERATION]
-            frames.append({"id": frame_id, "code": code, "code_index": code_index[step.code],
+            frames.append({"id": frame_id, "code": code, "code_index": code_index[key],
                            "test": step.test, "job": job, "outcome": outcome,
                            "front": front_end(code, job, stream), "records": records,
                            "dma_err": kept in step.dma_err})

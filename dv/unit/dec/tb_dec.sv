@@ -389,6 +389,20 @@ module tb_dec;
       mismatch(frame_index, $sformatf(
                "wr_msg ended after %0d of %0d groups", wr_group, frame.mandatory));
     end
+
+    // A squashed group still passes its write slot, so a group that left the
+    // VNU after the stop is written in full as well. A beat lost at the
+    // stop would otherwise end the optional groups unnoticed.
+    if (wr_group != vnu_group || vnu_port != 0 ||
+        (wr_group < frame.groups.size() && frame.groups[wr_group].wr_done != 0)) begin
+      mismatch(frame_index, $sformatf(
+               "%0d groups and %0d ports left the VNU, %0d groups and %0d ports written",
+               vnu_group,
+               vnu_port,
+               wr_group,
+               (wr_group < frame.groups.size()) ? frame.groups[wr_group].wr_done : 0
+               ));
+    end
   endfunction
 
   // Tag of a port: its place, the row weight, the coefficient and the last group mark
@@ -1036,6 +1050,94 @@ module tb_dec;
   end
 
   // ==========================================================================
+  // CNP output held at an early stop
+  // ==========================================================================
+  // With early stop the decoder holds the CNP output from the last beat of an
+  // iteration until the zero test answers (zero_wait). A stall counts as
+  // holding a beat when out_valid is high and out_ready low at the bxb_cnp
+  // output in one of its cycles, the answer cycle included.
+  int unsigned     stall_count;  // zero-test stalls of early-stop frames
+  int unsigned     stall_held;
+  longint unsigned stall_held_cycles;
+  int unsigned     stop_count;  // early stops, before the iteration limit
+  int unsigned     stop_held;
+  int unsigned     stop_fell;  // beat already valid as out_ready fell
+  longint unsigned stop_held_cycles;
+  int unsigned     stall_cycles;  // of the running stall
+  int unsigned     stall_beat_cycles;
+  bit              stall_fell;
+  bit              cnp_ready_before;
+  int unsigned     answers;  // zero tests of the running frame
+  int              answer_frame;
+
+  initial begin
+    stall_count       = 0;
+    stall_held        = 0;
+    stall_held_cycles = 0;
+    stop_count        = 0;
+    stop_held         = 0;
+    stop_fell         = 0;
+    stop_held_cycles  = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stall_cycles      = 0;
+      stall_beat_cycles = 0;
+      stall_fell        = 1'b0;
+      cnp_ready_before  = 1'b0;
+      answers           = 0;
+      answer_frame      = -1;
+    end else if (started > 0) begin
+      bit held;
+      held = `DEC_CNP_OUT_VALID === 1'b1 && `DEC_CNP_OUT_READY !== 1'b1;
+      if (answer_frame != started - 1) begin
+        answer_frame = started - 1;
+        answers      = 0;
+      end
+
+      if (`DEC_ZERO_WAIT === 1'b1 || `DEC_ZERO_VALID === 1'b1) begin
+        if (stall_cycles == 0) stall_fell = held && cnp_ready_before;
+        stall_cycles++;
+        if (held) stall_beat_cycles++;
+      end
+
+      if (`DEC_ZERO_VALID === 1'b1) begin
+        dec_frame frame;
+        frame = frames[started-1];
+        answers++;
+        if (frame.flags[0]) begin
+          stall_count++;
+          if (stall_beat_cycles != 0) stall_held++;
+          stall_held_cycles += stall_beat_cycles;
+          if (`DEC_ZERO_ALL === 1'b1 && answers < frame.iter_max) begin
+            stop_count++;
+            if (stall_beat_cycles != 0) stop_held++;
+            if (stall_fell) stop_fell++;
+            stop_held_cycles += stall_beat_cycles;
+          end
+        end
+        stall_cycles      = 0;
+        stall_beat_cycles = 0;
+        stall_fell        = 1'b0;
+      end
+      cnp_ready_before = `DEC_CNP_OUT_READY === 1'b1;
+    end
+  end
+
+  // Early stops the model predicts for the vectors
+  function automatic int unsigned early_stops_expected();
+    int unsigned count;
+    count = 0;
+    foreach (frames[f]) begin
+      if (frames[f].flags[0] && frames[f].exp_success && frames[f].exp_iters < frames[f].iter_max) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // ==========================================================================
   // Decision writes
   // ==========================================================================
   int unsigned       cmd_frames;  // commands accepted
@@ -1238,6 +1340,21 @@ module tb_dec;
                ));
     end
     if (messages_checked == 0) mismatch(-1, "no message was compared");
+
+    // Early stops with a held CNP beat, required whenever the vectors stop early
+    $display(
+        "tb_dec: CNP output held at %0d of %0d early stops for %0d cycles, out_ready fell under the beat at %0d, held at %0d of %0d zero-test stalls for %0d cycles",
+        stop_held, stop_count, stop_held_cycles, stop_fell, stall_held, stall_count,
+        stall_held_cycles);
+    if (stop_count != early_stops_expected()) begin
+      mismatch(
+          -1, $sformatf(
+          "%0d early stops at the zero test, the model has %0d", stop_count, early_stops_expected()
+          ));
+    end
+    if (early_stops_expected() != 0 && stop_held == 0) begin
+      mismatch(-1, "no early stop fell while the CNP output held a beat");
+    end
 
     failing = "";
     foreach (frames[f]) begin

@@ -1070,9 +1070,9 @@ module tb_sched;
   localparam int unsigned NODES = CFG.n_max / LANES;
 
   task automatic check_need_mask();
-    port_addr_t             addr;
-    logic       [NODES-1:0] expected;
-    int unsigned            node;
+    port_addr_t              addr;
+    logic        [NODES-1:0] expected;
+    int unsigned             node;
 
     for (int unsigned b = 0; b < LANES; b++) begin
       expected = '0;
@@ -1085,8 +1085,12 @@ module tb_sched;
         end
       end
       if (dut.u_sched.u_hazard.need[b] !== expected)
-        fail($sformatf("bank %0d hazard mask %h, held placement gives %h", b,
-                       dut.u_sched.u_hazard.need[b], expected));
+        fail($sformatf(
+             "bank %0d hazard mask %h, held placement gives %h",
+             b,
+             dut.u_sched.u_hazard.need[b],
+             expected
+             ));
     end
   endtask
 

@@ -62,8 +62,9 @@ reports and prints the tables of this section, the macros and the 20 worst
 paths. It counts a flop as gated where its clock pin is driven through a
 clock gate cell in the netlist.
 
-The figures of the three parts, measured with ``make synth``, are given
-below.
+The figures of the three parts, measured with ``make synth
+SYN_THREADS=2`` on 3487533 (the sign-off commit, section 9) in 344 s, are
+given below.
 
 .. list-table:: Figures of the parts
    :header-rows: 1
@@ -79,46 +80,55 @@ below.
      - Gated flops
    * - bxb_top
      - 1
-     - 587,245
-     - 114,124
-     - 187,574.5
-     - +38.2
-     - +18.5
-     - 79,852 (70.0%)
+     - 589,714
+     - 114,667
+     - 188,002.2
+     - +54.4
+     - +73.5
+     - 80,199 (69.9%)
    * - bxb_vnu_lane
      - 16
-     - 118,739 each
-     - 9,241 each
-     - 14,487.5 each
-     - +77.8
-     - +3.8
-     - 99.8%
+     - 119,121 each
+     - 9,242 each
+     - 14,507.5 each
+     - +45.3
+     - +1.5
+     - 99.7%
    * - bxb_cnp_lane
      - 16
-     - 385,337 each
-     - 59,078 each
-     - 52,688.1 each
-     - +54.7
-     - +8.7
-     - 88.0%
+     - 416,570 each
+     - 62,665 each
+     - 56,677.9 each
+     - +82.0
+     - +11.6
+     - 88.3%
    * - Total
      -
-     - 8,652,461
-     - 1,207,228
-     - 1,262,383.6
+     - 9,160,770
+     - 1,265,179
+     - 1,326,969.6
      -
      -
-     - 1,059,244 (87.7%)
+     - 1,112,839 (88.0%)
 
 The worst path of the top part runs in the DMA read unit
-(``u_dma/u_rd.drain_ptr`` to ``u_rd.issued``), that of the VNU lane in the
-union network (``u_union_net.g_level[6]`` to ``g_level[11]``) and that of the
-CNP lane from the decision window of a port to its group minima
+(``u_dma/u_rd.drain_ptr`` to ``u_rd.slot_drain``), that of the VNU lane from
+its input port (``in_req``) into the first level of the merge network
+(``u_merge_net.g_level[1]``), timed against the port budget of the SDC, and
+that of the CNP lane from the decision window of a port to its group minima
 (``u_dec.window`` to ``u_dec.part_u``). The block holds 369 macros: 160
 fakeregfile_128x64 and 192 fakeregfile_64x64 in the message memory, 42 in
-the code table, 3 in the DMA and 4 in the encoder. Later figures of the
-parts, with the min-max mode and the 192-entry CNP input rings, are given in
-section 7.
+the code table, 3 in the DMA and 4 in the encoder. The CNP lane of this part
+holds 62,665 flops against 62,450 in its own build (``rtl/bxb_cnp.f``),
+whose tag is an 8-bit vector instead of the decoder's group tag.
+
+Before the min-max mode, ``make synth`` gave 587,245 cells and +38.2 ps for
+the top part (+18.5 ps estimate), 118,739 cells, 9,241 flops and +77.8 ps for
+a VNU lane and 385,337 cells, 59,078 flops and +54.7 ps for a CNP lane,
+8,652,461 cells and 1,207,228 flops in all, 1,059,244 of them gated (87.7%).
+The worst path of the top part then ran from ``u_dma/u_rd.drain_ptr`` to
+``u_rd.issued``, and that of the VNU lane in the union network. The figures
+between the two are given in section 7.
 
 Gating the CNP lane's ring rows and elementary-step banks took the lane from
 385,532 cells and 52,968.9 µm² (the same RTL with load enables in place of the
@@ -355,27 +365,670 @@ shared the job slots of the top make, found no rule for ``2_1_floorplan.sdc``
 (a file that its floorplan step writes) and stopped after the floorplan. The
 flow's make now runs one step at a time (``tools/tools.mk``), and ``make -j2
 pnr-rst_sync``, which failed the same way before, passed on 28c33d1. The
-whole list was not run again under ``-j``.
+whole list passed under ``-j2`` on 3487533 (section 2.3).
 
 2.3 Runs
 --------
 
-The rows of the table below that name dfd3655 come from one pass of ``make
-pnr`` and ``make equiv`` over the whole run list on that commit. Because of
-the ``-j`` fault of section 2.2, the layout half was run as ``make pnr-NAME
-PNR_CORES=2 SYN_THREADS=2 EQUIV_THREADS=2`` for each run in the order of
-``make pnr``, two runs at a time on two cores each, followed by ``make
-pnr-table``. That pass took 75.2 min. The routed half of ``make equiv`` was
-then run once over the same list (every ``equiv-NAME`` target under ``make -k
--j2 EQUIV_THREADS=2``, on four cores, in 19.8 min) and gave the same verdicts
-as the proofs inside the layout runs. The proof times in the table are those
-of this second proof. The rows that name a later commit were made again as
-section 2.6 describes.
+The table below comes from one pass of ``make -j2 pnr PNR_CORES=2
+SYN_THREADS=2 EQUIV_THREADS=2 EQUIV_RSS_GB=7`` over the whole run list on
+3487533, the sign-off commit of release 1.0 (section 9), which ended with
+``make pnr-table``. The pass ran on four cores of the build machine while
+other jobs used the rest, and took 39.3 min. Every run was laid out under the
+one command, two at a time, with no fault of the job slots. The routed half
+of ``make equiv`` (every ``equiv-NAME`` target, ``make -k -j2
+EQUIV_THREADS=2``) then proved every routed netlist again in 250 s and gave
+the same verdicts as the proofs inside the runs. The proof times in the table
+are those of this second proof. The figures of the earlier passes on dfd3655
+and of the runs made again after it are kept in section 2.6.
 
 The runs are listed below, with the wall time of each step as ``times.txt``
 records it.
 
 .. list-table:: Layout runs
+   :header-rows: 1
+
+   * - Run
+     - Top
+     - Commit
+     - Configuration
+     - Cells
+     - Macros
+     - Die (µm)
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - Router DRC
+     - Routed netlist equal to RTL
+     - Synthesis / flow / proof (s)
+   * - load
+     - bxb_load
+     - 3487533
+     - full, utilization 15%
+     - 2,827
+     - 0
+     - 44.09 × 44.09
+     - +741.6 / +73.0
+     - +847.9 / +24.0
+     - 0
+     - proved
+     - 1 / 53 / 5
+   * - ratemat
+     - bxb_ratemat
+     - 3487533
+     - full, 40%
+     - 10,213
+     - 0
+     - 57.05 × 57.05
+     - +851.3 / +54.8
+     - +903.0 / +13.9
+     - 0
+     - proved
+     - 2 / 57 / 18
+   * - dma
+     - bxb_dma
+     - 3487533
+     - full, 40%
+     - 21,264
+     - 3 fakeregfile_128x64
+     - 92.84 × 92.84
+     - +581.6 / +55.6
+     - +895.2 / +14.5
+     - 0
+     - proved
+     - 2 / 106 / 18
+   * - codetab
+     - bxb_codetab
+     - 3487533
+     - full, 25%, halo 8 × 4 µm
+     - 51,256
+     - 42 fakeregfile_128x64
+     - 259.40 × 259.40
+     - +450.3 / +46.5
+     - +697.1 / +7.4
+     - 0
+     - proved
+     - 7 / 124 / 33
+   * - regs
+     - bxb_regs with bxb_codetab
+     - 3487533
+     - full, 25%, halo 8 × 4 µm
+     - 73,859
+     - 42 fakeregfile_128x64
+     - 282.52 × 282.52
+     - +516.7 / +28.4
+     - +881.0 / +6.4
+     - 0
+     - proved
+     - 12 / 135 / 47
+   * - enc
+     - bxb_enc
+     - 3487533
+     - full, 40%
+     - 59,252
+     - 4 fakeregfile_128x64
+     - 150.37 × 150.37
+     - +763.5 / +54.3
+     - +861.8 / +13.7
+     - 0
+     - proved
+     - 20 / 150 / 42
+   * - ecn
+     - bxb_ecn
+     - 3487533
+     - full, 40%
+     - 5,026
+     - 0
+     - 43.39 × 43.39
+     - +554.7 / +44.5
+     - +761.6 / +12.9
+     - 0
+     - proved
+     - 1 / 64 / 6
+   * - vnu_sortnet
+     - bxb_vnu_sortnet
+     - 3487533
+     - module defaults, 40%
+     - 1,140
+     - 0
+     - 20.34 × 20.34
+     - +385.9 / +31.8
+     - +1055.2 / +2.3
+     - 0
+     - proved
+     - 0 / 75 / 4
+   * - cnp_dec
+     - bxb_cnp_dec
+     - 3487533
+     - full, 7%
+     - 9,097
+     - 0
+     - 96.58 × 96.58
+     - +435.3 / +63.5
+     - +711.5 / +18.5
+     - 0
+     - proved
+     - 2 / 106 / 8
+   * - cnp_ring
+     - bxb_cnp_ring
+     - 3487533
+     - full, depth 64, 7%
+     - 10,597
+     - 0
+     - 115.08 × 115.08
+     - +506.5 / +73.8
+     - +736.3 / +23.0
+     - 0
+     - proved
+     - 1 / 95 / 6
+   * - cnp_port
+     - bxb_cnp_port
+     - 3487533
+     - full, port 0, 2%
+     - 17,125
+     - 0
+     - 222.46 × 222.46
+     - +319.0 / +54.7
+     - +631.6 / +14.0
+     - 0
+     - proved
+     - 3 / 118 / 9
+   * - cnp_ctl
+     - bxb_lay_cnp_ctl
+     - 3487533
+     - full, decoder tag, 7%
+     - 6,809
+     - 0
+     - 91.87 × 91.87
+     - +801.2 / +60.0
+     - +880.7 / +16.9
+     - 0
+     - proved
+     - 1 / 77 / 4
+   * - cnp_front
+     - bxb_cnp_front
+     - 3487533
+     - full, step b_2, 1%
+     - 23,876
+     - 0
+     - 312.05 × 312.05
+     - +283.2 / +65.2
+     - +612.4 / +19.7
+     - 0
+     - proved
+     - 3 / 211 / 20
+   * - cnp_front_fwd
+     - bxb_lay_cnp_front_fwd
+     - 3487533
+     - full, step f_3, 2%
+     - 14,566
+     - 0
+     - 187.68 × 187.68
+     - +260.0 / +67.2
+     - +613.8 / +20.0
+     - 0
+     - proved
+     - 1 / 165 / 15
+   * - cnp_front_merge
+     - bxb_lay_cnp_front_merge
+     - 3487533
+     - full, step v_3, 1%
+     - 21,022
+     - 0
+     - 291.47 × 291.47
+     - +192.0 / +55.4
+     - +560.8 / +15.3
+     - 0
+     - proved
+     - 6 / 134 / 18
+   * - cnp_beat
+     - bxb_cnp_beat
+     - 3487533
+     - full, 2%
+     - 6,366
+     - 0
+     - 124.90 × 124.90
+     - +828.9 / +68.4
+     - +890.6 / +21.1
+     - 0
+     - proved
+     - 0 / 54 / 6
+   * - sched_frame
+     - bxb_sched_frame
+     - 3487533
+     - full, 15%
+     - 914
+     - 0
+     - 26.47 × 26.47
+     - +791.2 / +72.7
+     - +871.6 / +23.9
+     - 0
+     - proved
+     - 1 / 60 / 4
+   * - sched_out
+     - bxb_sched_out
+     - 3487533
+     - full, 40%
+     - 6,591
+     - 0
+     - 49.81 × 49.81
+     - +966.8 / +71.1
+     - +1345.0 / +20.6
+     - 0
+     - proved
+     - 2 / 76 / 6
+   * - sched_write
+     - bxb_sched_write
+     - 3487533
+     - full, 1%
+     - 15,811
+     - 0
+     - 249.11 × 249.11
+     - +312.9 / +42.1
+     - +634.8 / +12.9
+     - 0
+     - proved
+     - 1 / 114 / 18
+   * - sched_hazard
+     - bxb_sched_hazard
+     - 3487533
+     - full, 40%
+     - 12,557
+     - 0
+     - 65.23 × 65.23
+     - +988.3 / +60.5
+     - +1348.4 / +15.7
+     - 0
+     - proved
+     - 4 / 156 / 12
+   * - sched_issue
+     - bxb_sched_issue
+     - 3487533
+     - full, 3%
+     - 21,449
+     - 0
+     - 224.20 × 224.20
+     - +449.7 / +39.6
+     - +742.2 / +10.4
+     - 0
+     - proved
+     - 8 / 177 / 46
+   * - sched_table
+     - bxb_sched_table
+     - 3487533
+     - full, 4%
+     - 49,413
+     - 0
+     - 316.50 × 316.50
+     - +969.1 / +60.4
+     - +1359.4 / +17.2
+     - 0
+     - proved
+     - 13 / 279 / 18
+   * - sched_synd
+     - bxb_sched_synd
+     - 3487533
+     - full, 40%
+     - 67,903
+     - 0
+     - 153.01 × 153.01
+     - +1088.2 / +49.9
+     - +1420.0 / +13.8
+     - 0
+     - proved
+     - 17 / 398 / 40
+   * - intrinsic
+     - bxb_lay_intrinsic
+     - 3487533
+     - CFG_LAYOUT, 40%
+     - 22,100
+     - 0
+     - 87.19 × 87.19
+     - +1115.0 / +30.7
+     - +1413.2 / +3.2
+     - 0
+     - proved
+     - 8 / 312 / 16
+   * - perm
+     - bxb_lay_perm
+     - 3487533
+     - CFG_LAYOUT, 5%, hold margin 15 ps
+     - 70,660
+     - 0
+     - 319.13 × 319.13
+     - +922.5 / +50.4
+     - +1364.8 / +10.9
+     - 0
+     - proved
+     - 3 / 106 / 12
+   * - vnu_lane
+     - bxb_lay_vnu_lane
+     - 3487533
+     - CFG_LAYOUT, 40%
+     - 46,091
+     - 0
+     - 116.97 × 116.97
+     - +373.1 / +21.5
+     - +1089.9 / +1.1
+     - 0
+     - proved
+     - 9 / 120 / 35
+   * - msgmem
+     - bxb_lay_msgmem
+     - 3487533
+     - CFG_LAYOUT, 40%
+     - 90,387
+     - 108 fakeregfile_128x64
+     - 317.46 × 317.46
+     - +569.1 / +61.9
+     - +1100.2 / +19.5
+     - 0
+     - proved
+     - 9 / 267 / 29
+   * - vnu_tags
+     - bxb_lay_vnu_tags
+     - 3487533
+     - full, decoder tag, 40%
+     - 711
+     - 0
+     - 18.79 × 18.79
+     - +1423.9 / +30.6
+     - +1570.2 / +2.5
+     - 0
+     - proved
+     - 1 / 103 / 1
+   * - rst_sync
+     - bxb_rst_sync
+     - 3487533
+     - full, 1%
+     - 78
+     - 0
+     - 13.43 × 13.43
+     - +1555.9 / +48.0
+     - +1633.9 / +11.5
+     - 0
+     - proved
+     - 0 / 116 / 2
+
+The flows took between 0.9 min (vnu_sortnet) and 26.8 min (msgmem) on two
+cores, and global and detailed routing took 7.5 and 11.3 min of the msgmem
+flow. The four CNP lane leaf runs took 2.7 to 12.0 min on four cores each, at
+most two at a time, at a load average of 20 to 50. The machine was shared
+with other jobs throughout (a load average of about 20 on its eight cores for
+the other runs), so the times are only a guide.
+
+2.4 Modules in the runs
+-----------------------
+
+Every module of ``rtl/bxb_top.f`` with logic of its own lies in a layout run,
+as listed below. Where several runs hold a module, the run whose top it is
+comes first.
+
+.. list-table:: Modules and their layout runs
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Module
+     - Runs
+   * - bxb_rst_sync
+     - rst_sync
+   * - bxb_clk_gate
+     - 18 runs, among them vnu_tags and cnp_ring
+   * - bxb_ram_1r1w
+     - dma, codetab, regs, enc, msgmem
+   * - bxb_fifo
+     - ratemat, dma, regs, enc, sched_out, intrinsic
+   * - bxb_skid
+     - ratemat, dma, intrinsic
+   * - bxb_dma, bxb_dma_arb, bxb_dma_split, bxb_dma_issue, bxb_dma_rd,
+       bxb_dma_wr
+     - dma
+   * - bxb_codetab, bxb_codetab_enc, bxb_codetab_slot, bxb_codetab_rows
+     - codetab, regs
+   * - bxb_regs, bxb_regs_fetch, bxb_regs_check, bxb_regs_cpl,
+       bxb_regs_jobs, bxb_regs_axil
+     - regs
+   * - bxb_ratemat, bxb_ratemat_unpack, bxb_ratemat_pack
+     - ratemat
+   * - bxb_intrinsic, bxb_intrinsic_lane
+     - intrinsic
+   * - bxb_ecn
+     - ecn
+   * - bxb_cnp_ring
+     - cnp_ring
+   * - bxb_cnp_dec
+     - cnp_dec, cnp_port
+   * - bxb_cnp_port
+     - cnp_port
+   * - bxb_cnp_front
+     - cnp_front (step b_2), cnp_front_fwd (step f_3), cnp_front_merge (step
+       v_3)
+   * - bxb_cnp_beat
+     - cnp_beat
+   * - bxb_cnp_ctl
+     - cnp_ctl
+   * - bxb_vnu_lane
+     - vnu_lane
+   * - bxb_vnu_sortnet
+     - vnu_sortnet, vnu_lane
+   * - bxb_vnu_tags
+     - vnu_tags
+   * - bxb_perm, bxb_perm_matrix
+     - perm
+   * - bxb_perm_shift
+     - perm, sched_synd
+   * - bxb_msgmem
+     - msgmem
+   * - bxb_sched_table, bxb_sched_hazard, bxb_sched_issue, bxb_sched_write,
+       bxb_sched_synd, bxb_sched_frame, bxb_sched_out
+     - the run of the same name
+   * - bxb_load
+     - load
+   * - bxb_enc, bxb_enc_rows, bxb_enc_pass1, bxb_enc_solve, bxb_enc_emit
+     - enc
+   * - bxb_top, bxb_dec, bxb_dec_path, bxb_sched, bxb_vnu, bxb_cnp,
+       bxb_cnp_lane
+     - none, instances and wiring only (gates below)
+
+The levels without a run hold the gates and registers listed below and
+nothing else.
+
+.. list-table:: Gates of the levels without a run
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Level
+     - Gates
+   * - bxb_top
+     - ``intr_idle``, one AND with an inverted input; the abort inputs of
+       the descriptor, encoder, completion and decision clients of the DMA
+       tied to 0
+   * - bxb_dec_path
+     - the absent masks of ``bank_req``, one AND per bit of the other
+       messages and their counts (428 bits a lane); ``last_port`` of the CNP
+       control, a 4-bit decrement and compare
+   * - bxb_cnp
+     - buffers where lanes 1 to 15 share the first and last flags of the
+       output beat, one tie cell
+   * - bxb_cnp_lane
+     - 83 buffers on the bits of ``slot_base``, one on ``rst_n``, and two
+       tie cells
+   * - bxb_dec, bxb_sched, bxb_vnu
+     - none
+
+2.5 CNP lane
+------------
+
+The CNP lane is signed off module by module. ``bxb_cnp_lane`` holds instances
+and wiring only: 26 rings (run cnp_ring), 18 elementary steps (ecn), 8 ports
+with their decision units (cnp_port, cnp_dec), 18 step front ends (cnp_front,
+cnp_front_fwd and cnp_front_merge) and the beat leaf (cnp_beat). The ring and
+port runs take one parameter set each (depth 64, port 0) and the front end
+three, one step of each kind (b_2, f_3 and v_3). The other sets of the lane
+are covered by the CNP unit test, whose output is the same before and after
+the split (below).
+
+The front end of b_2 synthesized alone (``make synth SYN_TOP=bxb_cnp_front
+SYN_F=rtl/bxb_cnp.f``) has 6,523 cells and 76 registers at +461.4 ps, and
+those of f_3 and v_3 in their runs 4,889 and 5,918 cells with 70 and 72
+registers. The 18 front ends and the beat leaf synthesized inside the lane,
+with its rings, steps and ports as black boxes, gave 108,071 cells and 1,454
+registers, about 5,900 cells a step beside the 1,373 of the beat leaf, so a
+front end built alone keeps the size it has in the lane. With the leaves kept
+apart in the same synthesis, the lane level held only the buffers and tie
+cells of section 2.4. These two syntheses of the lane were run by hand, with
+the settings of the synthesis script and the three modules named as black
+boxes.
+
+Until bf15c58 the lane was laid out whole (run cnp_lane). On 2fed4f0 the
+router gave 432,472 cells, routed every net without a DRC violation and met
+setup and hold at both corners (+526.1 / +33.4 ps WC and +1,160.9 / +3.2 ps
+BC), but the proof of the routed lane ran to the end of its 1,200 s budget
+twice without an answer (1,182 s, 5.7 GB in the checker). The run therefore
+left the list.
+
+The split keeps the lane cycle-identical. The CNP unit test printed the same
+latencies, intervals and ring occupancies, line for line, before the split
+(5959d5a), after it (bf15c58) and with the room test of the V rings at their
+depth (0a33ff8), on seeds 1 and 2 in the simulator. Seed 3 in Verilator
+(``make vrun-cnp-3``) passes on 0a33ff8.
+
+No proof of the lane before the split against the lane after it has closed.
+Both were tried by hand with the rings, steps and ports as black boxes, on a
+machine at a load average of 30 to 50. The equivalence checker takes RTL only
+as its reference, so the lane of bf15c58 was synthesized with those boxes
+(108,071 cells, 1,454 registers) to be proved against each RTL in turn. The
+proof against the RTL of bf15c58 was stopped without an answer after 1,260 s
+of its 1,800 s budget, with 149 of 1,880 bits matched, and the proof against
+5959d5a was not started.
+
+Yosys's equivalence passes on the two RTL texts, with the black boxes turned
+into ports, proved 35,986 of 65,036 compared bits by structure. Their
+induction step over the other 29,050 failed as a whole, because the registers
+inside the front ends that neither names nor structure paired are free in it,
+and the run was stopped while it tried the bits one by one (246 proved, 60
+not). A failed induction step of this kind shows no difference between the
+two lanes, and it proves nothing either.
+
+2.6 Runs made again
+-------------------
+
+The runs of this section came before the sign-off pass of section 2.3,
+which made every run again on 3487533. They are kept for their reasons and
+figures.
+
+After dfd3655 the register block and the load stage changed (``bxb_regs.sv``,
+``bxb_regs_cpl.sv``, ``bxb_regs_jobs.sv`` and ``bxb_load.sv``, design review
+DR-39 to DR-41). Every other RTL change after it adds assertions or
+elaboration checks only, and each such file gives the same text as on
+dfd3655 when preprocessed with ``SYNTHESIS`` defined. The regs and load runs
+were therefore made again on 95f499b, whose RTL is that of the last commit,
+with ``make pnr-regs`` and ``make pnr-load`` (``PNR_CORES=2 SYN_THREADS=2``),
+and ``make gls-top`` and ``make synth-part-bxb_top`` were run again on the
+same RTL. Both runs have since been made again for the min-max mode (below).
+The results of the two targets on 95f499b are listed below. The synthesized
+proofs of section 3 and the gate-level table of section 4 come from dfd3655.
+
+.. list-table:: Results on 95f499b
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Result on 95f499b
+   * - ``make gls-top``
+     - PASS, control outputs known on 9,465 of 9,465 cycles, 726 s
+       (simulation 356 s at 3.6 GB)
+   * - ``make synth-part-bxb_top``
+     - 588,392 cells, 114,107 registers, slack +68.5 ps (ideal clock)
+
+The min-max check-node mode changed the RTL after commit edf99cf. To find the
+runs it reaches, the top of every run was synthesized from edf99cf and from
+2fed4f0, the merge that completed the mode (``make synth SYN_TOP=TOP
+SYN_F=LIST``, with the run's wrapper where it has one), and the two netlists
+were compared. Twelve runs gave the same netlist to the byte (dma, codetab,
+enc, vnu_sortnet, cnp_ring, sched_out, sched_hazard, sched_table, perm,
+msgmem, vnu_tags and rst_sync), so their rows of dfd3655 stand. A struct that
+grew by the mode bit changes the netlist even where the module never reads
+that bit, because the bits above it move, and those runs were made again as
+well. The netlists of the other 14 changed as listed below.
+
+.. list-table:: Netlist changes of the min-max mode
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Run
+     - Change of the netlist since edf99cf
+   * - load
+     - minmax bit of the job registered into the intrinsic mode, 376
+       registers against 375
+   * - ratemat
+     - job port one bit wider and the bit unread, 8,440 cells against 8,420
+   * - regs
+     - second offset bank (``OFFSET_MM``) and the job's minmax bit, 11,372
+       registers against 11,016, and on a03f6c5 new reset values of that
+       bank
+   * - ecn
+     - min-max pair value, 802 registers against 801
+   * - cnp_dec
+     - gamma addend of the check's mode, 230 registers against 229
+   * - cnp_port
+     - mode bit passed to the decision unit, 347 registers against 346
+   * - cnp_ctl
+     - mode bit held in the slot mode table, 727 registers against 715
+   * - cnp_lane
+     - the changed step, decision unit and port inside it, and the next
+       check's mode bit registered in the lane, 59,122 registers against
+       59,078
+   * - sched_frame
+     - mode bit held in the frame configuration, 126 registers against 125
+   * - sched_write, sched_issue, sched_synd
+     - frame configuration port one bit wider and the bit unread, 4,404,
+       10,456 and 59,262 cells against 4,399, 10,527 and 59,243
+   * - intrinsic
+     - mode port one bit wider and the bit unread, 18,606 cells against
+       18,653
+   * - vnu_lane
+     - gamma addend of the mode, 4,097 registers against 4,096
+
+Each of the 14 runs was made with ``make pnr-NAME PNR_CORES=2 SYN_THREADS=2
+EQUIV_THREADS=2 EQUIV_RSS_GB=7`` and proved again with ``make equiv-NAME
+EQUIV_THREADS=2 EQUIV_RSS_GB=7``, one run at a time on two cores of the
+shared machine, in the order in which the units reached the main branch. ecn,
+vnu_lane, sched_frame, sched_write and sched_issue were made on 4919bdd,
+after the merges of the elementary step and the VNU lane, and their netlists
+there are the same as on 2fed4f0. The other nine were made on 2fed4f0, after
+the merges of the CNP and the register block. The reset values of the
+``OFFSET_MM`` bank then changed, and regs was made again on a03f6c5. No file
+of any other run changed there outside assertions. Their rows in section 2.3
+name the commit, and their proof times are those of the second proof, which
+gave the same verdicts as the first. The proof memory budget was 7 GB instead
+of 10 GB, to keep to the memory share of the machine, and no proof reached
+it. ``make pnr-table`` in that build folder lists the 14 runs and fails on
+cnp_lane and on the 12 runs that were not made there.
+
+The code-table solve then gained a state (f823861), which changes the
+netlists of the codetab and regs runs. Those two runs, their proofs and the
+proofs of the synthesized top part were not made again on that RTL.
+
+The closure changes that followed (192-entry CNP input rings, registered
+paths across the CNP control, the split of the CNP lane into leaf modules,
+one more state of the code-table solve, the encode abort with the offer and
+the reads kept inside their arrays) were laid out again only where the change
+was made for the layout: cnp_ctl on 9ad9760, cnp_beat on ceea675 and the
+three front-end runs. The RTL or the shared package of every other run
+changed after its run. In dma, codetab, regs, enc, cnp_dec, cnp_port, msgmem
+and the scheduler runs the logic changed. In load, ratemat, ecn, vnu_sortnet,
+vnu_tags, rst_sync, cnp_ring, intrinsic, perm and vnu_lane only parameter
+checks moved out of the simulation-only sections. Those runs and their
+proofs, the gate-level tests and the proofs of the synthesized parts were not
+made again on this RTL.
+
+The rows of the runs as they stood before the sign-off pass are listed
+below. The rows that name dfd3655 come from one pass of ``make pnr`` and
+``make equiv`` on that commit (75.2 min for the layout half, run as ``make
+pnr-NAME`` targets two at a time, and 19.8 min for the routed proofs), and
+the rows that name a later commit were made again as this section describes.
+
+.. list-table:: Layout runs before the sign-off
    :header-rows: 1
 
    * - Run
@@ -739,294 +1392,27 @@ records it.
      - proved
      - 0 / 59 / 2
 
-The flows took between 0.9 min (vnu_sortnet) and 26.8 min (msgmem) on two
-cores, and global and detailed routing took 7.5 and 11.3 min of the msgmem
-flow. The four CNP lane leaf runs took 2.7 to 12.0 min on four cores each, at
-most two at a time, at a load average of 20 to 50. The machine was shared
-with other jobs throughout (a load average of about 20 on its eight cores for
-the other runs), so the times are only a guide.
-
-2.4 Modules in the runs
------------------------
-
-Every module of ``rtl/bxb_top.f`` with logic of its own lies in a layout run,
-as listed below. Where several runs hold a module, the run whose top it is
-comes first.
-
-.. list-table:: Modules and their layout runs
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Module
-     - Runs
-   * - bxb_rst_sync
-     - rst_sync
-   * - bxb_clk_gate
-     - 18 runs, among them vnu_tags and cnp_ring
-   * - bxb_ram_1r1w
-     - dma, codetab, regs, enc, msgmem
-   * - bxb_fifo
-     - ratemat, dma, regs, enc, sched_out, intrinsic
-   * - bxb_skid
-     - ratemat, dma, intrinsic
-   * - bxb_dma, bxb_dma_arb, bxb_dma_split, bxb_dma_issue, bxb_dma_rd,
-       bxb_dma_wr
-     - dma
-   * - bxb_codetab, bxb_codetab_enc, bxb_codetab_slot, bxb_codetab_rows
-     - codetab, regs
-   * - bxb_regs, bxb_regs_fetch, bxb_regs_check, bxb_regs_cpl,
-       bxb_regs_jobs, bxb_regs_axil
-     - regs
-   * - bxb_ratemat, bxb_ratemat_unpack, bxb_ratemat_pack
-     - ratemat
-   * - bxb_intrinsic, bxb_intrinsic_lane
-     - intrinsic
-   * - bxb_ecn
-     - ecn
-   * - bxb_cnp_ring
-     - cnp_ring
-   * - bxb_cnp_dec
-     - cnp_dec, cnp_port
-   * - bxb_cnp_port
-     - cnp_port
-   * - bxb_cnp_front
-     - cnp_front (step b_2), cnp_front_fwd (step f_3), cnp_front_merge (step
-       v_3)
-   * - bxb_cnp_beat
-     - cnp_beat
-   * - bxb_cnp_ctl
-     - cnp_ctl
-   * - bxb_vnu_lane
-     - vnu_lane
-   * - bxb_vnu_sortnet
-     - vnu_sortnet, vnu_lane
-   * - bxb_vnu_tags
-     - vnu_tags
-   * - bxb_perm, bxb_perm_matrix
-     - perm
-   * - bxb_perm_shift
-     - perm, sched_synd
-   * - bxb_msgmem
-     - msgmem
-   * - bxb_sched_table, bxb_sched_hazard, bxb_sched_issue, bxb_sched_write,
-       bxb_sched_synd, bxb_sched_frame, bxb_sched_out
-     - the run of the same name
-   * - bxb_load
-     - load
-   * - bxb_enc, bxb_enc_rows, bxb_enc_pass1, bxb_enc_solve, bxb_enc_emit
-     - enc
-   * - bxb_top, bxb_dec, bxb_dec_path, bxb_sched, bxb_vnu, bxb_cnp,
-       bxb_cnp_lane
-     - none, instances and wiring only (gates below)
-
-The levels without a run hold the gates and registers listed below and
-nothing else.
-
-.. list-table:: Gates of the levels without a run
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Level
-     - Gates
-   * - bxb_top
-     - ``intr_idle``, one AND with an inverted input; the abort inputs of
-       the descriptor, encoder, completion and decision clients of the DMA
-       tied to 0
-   * - bxb_dec_path
-     - the absent masks of ``bank_req``, one AND per bit of the other
-       messages and their counts (428 bits a lane); ``last_port`` of the CNP
-       control, a 4-bit decrement and compare
-   * - bxb_cnp
-     - buffers where lanes 1 to 15 share the first and last flags of the
-       output beat, one tie cell
-   * - bxb_cnp_lane
-     - 83 buffers on the bits of ``slot_base``, one on ``rst_n``, and two
-       tie cells
-   * - bxb_dec, bxb_sched, bxb_vnu
-     - none
-
-2.5 CNP lane
-------------
-
-The CNP lane is signed off module by module. ``bxb_cnp_lane`` holds instances
-and wiring only: 26 rings (run cnp_ring), 18 elementary steps (ecn), 8 ports
-with their decision units (cnp_port, cnp_dec), 18 step front ends (cnp_front,
-cnp_front_fwd and cnp_front_merge) and the beat leaf (cnp_beat). The ring and
-port runs take one parameter set each (depth 64, port 0) and the front end
-three, one step of each kind (b_2, f_3 and v_3). The other sets of the lane
-are covered by the CNP unit test, whose output is the same before and after
-the split (below).
-
-The front end of b_2 synthesized alone (``make synth SYN_TOP=bxb_cnp_front
-SYN_F=rtl/bxb_cnp.f``) has 6,523 cells and 76 registers at +461.4 ps, and
-those of f_3 and v_3 in their runs 4,889 and 5,918 cells with 70 and 72
-registers. The 18 front ends and the beat leaf synthesized inside the lane,
-with its rings, steps and ports as black boxes, gave 108,071 cells and 1,454
-registers, about 5,900 cells a step beside the 1,373 of the beat leaf, so a
-front end built alone keeps the size it has in the lane. With the leaves kept
-apart in the same synthesis, the lane level held only the buffers and tie
-cells of section 2.4. These two syntheses of the lane were run by hand, with
-the settings of the synthesis script and the three modules named as black
-boxes.
-
-Until bf15c58 the lane was laid out whole (run cnp_lane). On 2fed4f0 the
-router gave 432,472 cells, routed every net without a DRC violation and met
-setup and hold at both corners (+526.1 / +33.4 ps WC and +1,160.9 / +3.2 ps
-BC), but the proof of the routed lane ran to the end of its 1,200 s budget
-twice without an answer (1,182 s, 5.7 GB in the checker). The run therefore
-left the list.
-
-The split keeps the lane cycle-identical. The CNP unit test printed the same
-latencies, intervals and ring occupancies, line for line, before the split
-(5959d5a), after it (bf15c58) and with the room test of the V rings at their
-depth (0a33ff8), on seeds 1 and 2 in the simulator. Seed 3 in Verilator
-(``make vrun-cnp-3``) passes on 0a33ff8.
-
-No proof of the lane before the split against the lane after it has closed.
-Both were tried by hand with the rings, steps and ports as black boxes, on a
-machine at a load average of 30 to 50. The equivalence checker takes RTL only
-as its reference, so the lane of bf15c58 was synthesized with those boxes
-(108,071 cells, 1,454 registers) to be proved against each RTL in turn. The
-proof against the RTL of bf15c58 was stopped without an answer after 1,260 s
-of its 1,800 s budget, with 149 of 1,880 bits matched, and the proof against
-5959d5a was not started.
-
-Yosys's equivalence passes on the two RTL texts, with the black boxes turned
-into ports, proved 35,986 of 65,036 compared bits by structure. Their
-induction step over the other 29,050 failed as a whole, because the registers
-inside the front ends that neither names nor structure paired are free in it,
-and the run was stopped while it tried the bits one by one (246 proved, 60
-not). A failed induction step of this kind shows no difference between the
-two lanes, and it proves nothing either.
-
-2.6 Runs made again
--------------------
-
-After dfd3655 the register block and the load stage changed (``bxb_regs.sv``,
-``bxb_regs_cpl.sv``, ``bxb_regs_jobs.sv`` and ``bxb_load.sv``, design review
-DR-39 to DR-41). Every other RTL change after it adds assertions or
-elaboration checks only, and each such file gives the same text as on
-dfd3655 when preprocessed with ``SYNTHESIS`` defined. The regs and load runs
-were therefore made again on 95f499b, whose RTL is that of the last commit,
-with ``make pnr-regs`` and ``make pnr-load`` (``PNR_CORES=2 SYN_THREADS=2``),
-and ``make gls-top`` and ``make synth-part-bxb_top`` were run again on the
-same RTL. Both runs have since been made again for the min-max mode (below).
-The results of the two targets on 95f499b are listed below. The synthesized
-proofs of section 3 and the gate-level table of section 4 come from dfd3655.
-
-.. list-table:: Results on 95f499b
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Target
-     - Result on 95f499b
-   * - ``make gls-top``
-     - PASS, control outputs known on 9,465 of 9,465 cycles, 726 s
-       (simulation 356 s at 3.6 GB)
-   * - ``make synth-part-bxb_top``
-     - 588,392 cells, 114,107 registers, slack +68.5 ps (ideal clock)
-
-The min-max check-node mode changed the RTL after commit edf99cf. To find the
-runs it reaches, the top of every run was synthesized from edf99cf and from
-2fed4f0, the merge that completed the mode (``make synth SYN_TOP=TOP
-SYN_F=LIST``, with the run's wrapper where it has one), and the two netlists
-were compared. Twelve runs gave the same netlist to the byte (dma, codetab,
-enc, vnu_sortnet, cnp_ring, sched_out, sched_hazard, sched_table, perm,
-msgmem, vnu_tags and rst_sync), so their rows of dfd3655 stand. A struct that
-grew by the mode bit changes the netlist even where the module never reads
-that bit, because the bits above it move, and those runs were made again as
-well. The netlists of the other 14 changed as listed below.
-
-.. list-table:: Netlist changes of the min-max mode
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Run
-     - Change of the netlist since edf99cf
-   * - load
-     - minmax bit of the job registered into the intrinsic mode, 376
-       registers against 375
-   * - ratemat
-     - job port one bit wider and the bit unread, 8,440 cells against 8,420
-   * - regs
-     - second offset bank (``OFFSET_MM``) and the job's minmax bit, 11,372
-       registers against 11,016, and on a03f6c5 new reset values of that
-       bank
-   * - ecn
-     - min-max pair value, 802 registers against 801
-   * - cnp_dec
-     - gamma addend of the check's mode, 230 registers against 229
-   * - cnp_port
-     - mode bit passed to the decision unit, 347 registers against 346
-   * - cnp_ctl
-     - mode bit held in the slot mode table, 727 registers against 715
-   * - cnp_lane
-     - the changed step, decision unit and port inside it, and the next
-       check's mode bit registered in the lane, 59,122 registers against
-       59,078
-   * - sched_frame
-     - mode bit held in the frame configuration, 126 registers against 125
-   * - sched_write, sched_issue, sched_synd
-     - frame configuration port one bit wider and the bit unread, 4,404,
-       10,456 and 59,262 cells against 4,399, 10,527 and 59,243
-   * - intrinsic
-     - mode port one bit wider and the bit unread, 18,606 cells against
-       18,653
-   * - vnu_lane
-     - gamma addend of the mode, 4,097 registers against 4,096
-
-Each of the 14 runs was made with ``make pnr-NAME PNR_CORES=2 SYN_THREADS=2
-EQUIV_THREADS=2 EQUIV_RSS_GB=7`` and proved again with ``make equiv-NAME
-EQUIV_THREADS=2 EQUIV_RSS_GB=7``, one run at a time on two cores of the
-shared machine, in the order in which the units reached the main branch. ecn,
-vnu_lane, sched_frame, sched_write and sched_issue were made on 4919bdd,
-after the merges of the elementary step and the VNU lane, and their netlists
-there are the same as on 2fed4f0. The other nine were made on 2fed4f0, after
-the merges of the CNP and the register block. The reset values of the
-``OFFSET_MM`` bank then changed, and regs was made again on a03f6c5. No file
-of any other run changed there outside assertions. Their rows in section 2.3
-name the commit, and their proof times are those of the second proof, which
-gave the same verdicts as the first. The proof memory budget was 7 GB instead
-of 10 GB, to keep to the memory share of the machine, and no proof reached
-it. ``make pnr-table`` in that build folder lists the 14 runs and fails on
-cnp_lane and on the 12 runs that were not made there.
-
-The code-table solve then gained a state (f823861), which changes the
-netlists of the codetab and regs runs. Those two runs, their proofs and the
-proofs of the synthesized top part were not made again on that RTL.
-
-The closure changes that followed (192-entry CNP input rings, registered
-paths across the CNP control, the split of the CNP lane into leaf modules,
-one more state of the code-table solve, the encode abort with the offer and
-the reads kept inside their arrays) were laid out again only where the change
-was made for the layout: cnp_ctl on 9ad9760, cnp_beat on ceea675 and the
-three front-end runs. The RTL or the shared package of every other run
-changed after its run. In dma, codetab, regs, enc, cnp_dec, cnp_port, msgmem
-and the scheduler runs the logic changed. In load, ratemat, ecn, vnu_sortnet,
-vnu_tags, rst_sync, cnp_ring, intrinsic, perm and vnu_lane only parameter
-checks moved out of the simulation-only sections. Those runs and their
-proofs, the gate-level tests and the proofs of the synthesized parts were not
-made again on this RTL.
-
 2.7 State of the runs
 ---------------------
 
-The block is not marked release 1.0, because it does not pass the layout
-sign-off a release needs. ``make pnr`` and ``make equiv`` were run through
-the whole run list on dfd3655 (the layout half as its per-run targets, see
-section 2.3), with ``make gls-top`` and ``make gls-enc``. Every module with
-logic lies in a layout run and every run meets timing at both corners with
-every net routed and no router DRC violation, but the synthesized CNP lane
-part and five jobs of the top part are not proved equal to their RTL. The
-routed CNP lane is signed off module by module.
+Every run of the list was made on 3487533, the sign-off commit, and every
+run meets setup and hold at both corners with every net routed, no router
+DRC violation and a proved routed netlist. Every module with logic lies in a
+layout run, and the routed CNP lane is signed off module by module. The
+earlier state of the runs, before the sign-off, is given below.
 
-The register block and the load stage changed after dfd3655 (DR-39 to
+Before the sign-off the block was not marked release 1.0, because it did not
+pass the layout sign-off a release needs. ``make pnr`` and ``make equiv``
+were run through the whole run list on dfd3655 (the layout half as its
+per-run targets), with ``make gls-top`` and ``make gls-enc``. The synthesized
+CNP lane part and five jobs of the top part were not proved equal to their
+RTL. The register block and the load stage changed after dfd3655 (DR-39 to
 DR-41), and their runs and the gate-level test of the block were made again
 on the RTL of 95f499b. The min-max mode then changed 14 layout runs, which
-were made again on 4919bdd, 2fed4f0 and a03f6c5. The gate-level test and the
-proofs of the synthesized parts were not run again on that RTL, nor on the
-closure changes of section 2.6. No data corruption or hang is known. The
-``VERSION`` register reads 0x00010001, minor version 1 for the min-max mode.
+were made again on 4919bdd, 2fed4f0 and a03f6c5, and the closure changes of
+section 2.6 were laid out again only where the change was made for the
+layout. The ``VERSION`` register reads 0x00010001, minor version 1 for the
+min-max mode.
 
 3 Equivalence
 =============
@@ -1169,20 +1555,25 @@ The attempts made by hand to close the top part are given in section 8.
 
 ``make gls-top`` synthesizes the whole block at ``CFG_REDUCED`` (4 lanes) in
 the three parts of ``make synth``, each lane with the parameters its boxes
-carry in the top netlist, and joins them (2,354,662 cells, 347,012
-registers). The netlist runs ``top_ref_ebn0`` on the last three frames of its
-vectors (a CRC failure, the iteration limit and an early stop) with the ASAP7
-cell models, every flop, latch and RAM started from X. A run passes only when
-every control output (the valid and ready signals of the ports, and ``irq``
-at the top) is known on every cycle after reset.
+carry in the top netlist, and joins them (2,482,696 cells and 361,896
+registers on 3487533: the top at 339,932 cells, four VNU lanes at 119,121 and
+four CNP lanes at 416,570). The netlist runs two top-level tests with the
+ASAP7 cell models, every flop, latch and RAM started from X:
+``top_ref_ebn0`` on the last three frames of its vectors (a CRC failure, the
+iteration limit and an early stop), and ``top_minmax`` on its own vectors
+(min-max jobs of all three fields at nm = q, at offset_mm 15 with saturated
+LDRs and with a written offset_mm, an EMS job and two encode jobs). A run
+passes only when every control output (the valid and ready signals of the
+ports, and ``irq`` at the top) is known on every cycle after reset. Message
+traces are not compared at gate level, because the netlist keeps none of the
+decoder nets that the message monitors watch, so the completions, statuses,
+iteration counts, decisions and codewords are checked against the model.
 
 ``make gls-enc`` runs the encoder unit test on the synthesized encoder
-netlist, or on the one named by ``GLS_ENC_NETLIST``. Message traces are not
-compared at gate level. The results on dfd3655, with ``SYN_THREADS=2
-GLS_THREADS=2`` on two cores, are listed below. ``make gls-top`` passed again
-on 95f499b (section 2.6).
+netlist, or on the one named by ``GLS_ENC_NETLIST``. The results on
+3487533, run on two cores beside other jobs, are listed below.
 
-.. list-table:: Gate-level results on dfd3655
+.. list-table:: Gate-level results on 3487533
    :header-rows: 1
    :widths: 26 18 26 10 10 10
 
@@ -1192,25 +1583,46 @@ on 95f499b (section 2.6).
      - Cycles with control outputs known
      - Wall time
      - Peak memory
-   * - ``make gls-top``
+   * - ``make gls-top``, ``top_ref_ebn0``
      - joined parts at ``CFG_REDUCED``
-     - PASS, every completion, status, iteration count and decision matched
-       the model
-     - 9,465 of 9,465
-     - 1,105 s (simulation 705 s)
-     - 3.6 GB
+     - PASS, 3 records (one each of OK, decode failure and CRC failure),
+       every completion, status, iteration count and decision matched the
+       model
+     - 9,459 of 9,459
+     - 319 s (simulation)
+     - 3.7 GB
+   * - ``make gls-top``, ``top_minmax``
+     - joined parts at ``CFG_REDUCED``
+     - PASS, 9 records (8 OK, 1 decode failure), two min-max jobs of each
+       field matched the model
+     - 12,905 of 12,905
+     - 435 s (simulation)
+     - 3.7 GB
    * - ``make gls-enc``
-     - synthesized bxb_enc
-     - PASS, 82 codewords compared
-     - 11,713 of 11,713
-     - 72 s
+     - synthesized bxb_enc (52,022 cells)
+     - PASS, 87 codewords compared
+     - 14,104 of 14,104
+     - 12 s
      - 0.3 GB
    * - ``make gls-enc GLS_ENC_NETLIST=build/pnr/enc/results/asap7/bxb_enc/base/6_final.v``
      - routed bxb_enc of run enc
-     - PASS, 82 codewords compared
-     - 11,713 of 11,713
-     - 4 s
+     - PASS, 87 codewords compared
+     - 14,104 of 14,104
+     - 4.5 s
      - 0.2 GB
+
+The first ``make gls-top`` on 3487533 (2,226 s with its synthesis) passed
+``top_ref_ebn0`` and failed ``top_minmax`` on one testbench check, which
+asked for compared min-max messages that the netlist cannot give. That check
+now runs only where the message monitors run (dfeff04, a testbench change),
+and ``make gls-top GLS_TOP_REUSE=1`` on the same netlists then passed both
+tests in 760 s. The figures in the table come from that second run.
+
+On dfd3655 ``make gls-top`` ran ``top_ref_ebn0`` alone and passed on 2,354,662
+cells and 347,012 registers in 1,105 s (simulation 705 s, 3.6 GB), with every
+control output known on 9,465 of 9,465 cycles, and passed again on 95f499b.
+``make gls-enc`` then passed with 82 codewords on 11,713 cycles, on the
+synthesized (72 s) and on the routed encoder netlist (4 s).
 
 5 Cycle counts
 ==============
@@ -1890,7 +2302,7 @@ below.
   sees no edge in simulation, so without this hold it kept its start value
   until the first clock edge.
 - The top part of synthesis meets 2.5 ns by 54.4 ps on c4714dc
-  (``make synth-part-bxb_top``). Its worst paths run in the DMA read unit
+  (``make synth-part-bxb_top``) and again on 3487533 (``make synth``). Its worst paths run in the DMA read unit
   (``u_dma/u_rd.drain_ptr`` to ``slot_drain``). The code-table solve path is
   not among its ten worst paths. The part's result moves by tens of
   picoseconds with unrelated edits (the DMA read path went from +60.2 ps on
@@ -2016,10 +2428,11 @@ below.
   ``bxb_cnp_dec`` lies inside the U ring. The register is reset and loaded
   clamped, and the assertion ``a_window_in_ring`` checks the bound in
   simulation, but no formal proof covers it.
-- The gate-level test of the whole block runs at 4 lanes on three frames of
-  one seed, with zero delay and without message-trace comparison. The
-  16-lane netlist (about 8.7 million cells) was not simulated, because
-  scaling the 4-lane run gives about 13 to 14 GB.
+- The gate-level test of the whole block runs at 4 lanes on one seed of two
+  tests (three frames of ``ref_ebn0`` and the nine jobs of ``minmax``), with
+  zero delay and without message-trace comparison. The 16-lane netlist
+  (about 9.2 million cells) was not simulated, because scaling the 4-lane
+  run gives about 13 to 14 GB.
 - Verilator 5.052 counts no ``if`` arm that ends in a ``return`` inside a
   function. Three such arms, in ``bxb_msgmem.sv`` and ``bxb_cnp_dec.sv``,
   are excluded from coverage with that reason, which drops their other arm

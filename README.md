@@ -128,10 +128,10 @@ beside each. doc/implementation.rst, section 7, gives each in full.
 | Issue interval at the scheduler, full-credit codes | nm+4 | nm+4 in every hazard-free interval (21, 36) | `make test-dec_rate` |
 | Issue to credit at the scheduler | at most the credits times nm+4 | 65 to 122 cycles against 96 to 216 at dc = 8, met; the credits never fill | `make test-dec_rate` |
 | Random regression | every job and codeword checked | passes, seed 3 in the simulator and seeds 1 and 2 in Verilator, 18 to 21 codewords a seed | `make test-top_random`, `make vtest-top_random`, `make vrun-top_random-2` |
-| Netlist slack of every part, 2.5 ns | slack ≥ 0 | met: +54.4 ps (top, c4714dc), +45.3 ps (VNU lane), +124.2 ps (CNP lane, 9ad9760) | `make synth-part-bxb_top`, `make synth-part-bxb_vnu_lane`, `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
+| Netlist slack of every part, 2.5 ns | slack ≥ 0 | met on 3487533: +54.4 ps (top), +45.3 ps (VNU lane), +82.0 ps (CNP lane) | `make synth` |
 | Netlist slack of every unit alone | slack ≥ 0 | +162.8 ps or more, met | `make synth-units`, `make synth-unit-bxb_codetab` |
 | Elementary step alone | slack ≥ 0 | +517.2 ps, met | `make synth-ecn` |
-| Flops behind a clock gate | | 1,059,244 of 1,207,228 (87.7%) | `make synth` |
+| Flops behind a clock gate | | 1,112,839 of 1,265,179 (88.0%) on 3487533 | `make synth` |
 | One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 62,450, reason in the microarchitecture, section 2.3.8 | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
 | Mutants, 51 rows | every row killed or proved equivalent, at most two waived | not met: 43 killed, 3 proved equivalent, 2 waived, 3 survived (M52, M53, M60) | `make mutants`, `make mutant-M50` to `make mutant-M61`, `make mutant-proof-M49` |
 | Ring proofs | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
@@ -139,9 +139,9 @@ beside each. doc/implementation.rst, section 7, gives each in full.
 | Line and branch coverage, cover points | 90% in every RTL file, every point hit | met: 99.0% of lines, 98.9% of branches (b347b37), 22 of 22 points | `make coverage` |
 | CI time, 8 cores | at most 30 minutes | 29 min 21 s on 78692ea, met; `top_random` seed 3 failed on a testbench count, fixed after | `.ci/run` |
 | CI time, two CPUs | at most 100 minutes | 78 min 40 s on 89de4ab, met; not measured with the min-max tests | `.ci/run` under `taskset -c 0,1` |
-| Layout at both corners | no negative setup or hold slack, every net routed, no router DRC | met in all 29 runs, perm with its 15 ps hold margin | `make pnr`, `make pnr-NAME` |
+| Layout at both corners | no negative setup or hold slack, every net routed, no router DRC | met in all 29 runs on 3487533 in one command; worst +192.0 ps WC setup, +1.1 ps BC hold | `make -j2 pnr` (command above), `make pnr-table` |
 | Equivalence, routed and synthesized netlists | proved | not met: all 29 routed netlists and the VNU lane proved; CNP lane and 5 of 13 top jobs no answer | `make equiv`, `make equiv-NAME`, `make equiv-synth`, `make equiv-part-bxb_top` |
-| Gate-level test from X | passes, control outputs known after reset | passes at 4 lanes (9,465 cycles) and on the encoder (82 codewords); 16 lanes not simulated | `make gls-top`, `make gls-enc` |
+| Gate-level test from X | passes, control outputs known after reset | met on 3487533: `top_ref_ebn0` and `top_minmax` at 4 lanes, encoder (87 codewords) synthesized and routed | `make gls-top`, `make gls-enc` |
 
 ## Release status
 
@@ -158,7 +158,7 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - The decoder-core tests (`dec`, `dec_rate`) do not run in Verilator, because the C++ of the 16-lane core grows with the lanes and its compile did not finish.
 - The throughput test fails in Verilator, because the 4-lane build there runs at a quarter of the rate. The 16-lane figure is measured in the simulator.
 - The top-level testbench holds the synchronized reset high for its first nanosecond, because a flop whose reset starts low sees no edge in simulation.
-- The top synthesis part meets 2.5 ns by 54.4 ps on c4714dc, and its slack moves by tens of picoseconds with unrelated edits.
+- The top synthesis part meets 2.5 ns by 54.4 ps on 3487533, and its slack moves by tens of picoseconds with unrelated edits.
 - `cnp_nm17` passes (112 cycles against 126) but stays out of `make test`, because its Verilator run, at three to four times its simulator time, would lengthen CI.
 - The CNP unit test runs four lanes, so the 16-lane CNP is measured only through the issue-to-credit time of `make test-dec_rate` and `make test-dec_rate_mm`.
 - The start values of the elementary step match in both modes, so only its proof sees their mode select, and only simulation checks the order of its entries.
@@ -175,7 +175,7 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - The two-CPU CI time (78 min 40 s) was not measured again with the min-max and closure tests. On eight cores CI took 29 min 21 s.
 - Mutants M52, M53 and M60 survive and both waivers are taken. Each looks equivalent, but their proofs did not finish within 15 to 20 minutes.
 - M49 is proved equivalent only under the bound that the window register of `bxb_cnp_dec` lies inside the U ring, which only simulation checks.
-- The gate-level test of the block runs at 4 lanes on three frames, because the 16-lane netlist would need about 13 to 14 GB.
+- The gate-level test of the block runs at 4 lanes (three `ref_ebn0` frames and the nine `minmax` jobs), because the 16-lane netlist would need about 13 to 14 GB.
 - Verilator 5.052 counts no `if` arm that ends in a `return` inside a function, so three such arms are excluded from coverage with their other arm.
 - Synthesis defines `SYNTHESIS`, so every parameter check now stands outside `ifndef SYNTHESIS`. A slang run of the testbench list stops on `dv/formal/bxb_regs_bind.sv`.
 - A CNP lane holds 62,450 flops, above 40,000, because of its 192-entry input rings and the state of its 18 elementary steps.

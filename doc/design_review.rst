@@ -425,7 +425,7 @@ The findings and their coverage are listed below.
      - Registered readiness kept the ports of a slot's previous check. A lane clears its ready word only one cycle after arrival, and a slot is present from that cycle, so in a drained CNP a reused slot (check 12 at a frame start) was chosen from the old word, and all its ports left with old V entries before its input had arrived. Registering only the word of the selected slot also let port 0 of the next check leave before its decision.
      - high
      - The AND over the lanes is registered for all 12 slots (``ready_all``), and the word of a slot is cleared in its arrival cycle. Assertion ``a_load_ready`` in ``bxb_cnp`` requires every lane's ready bit of the loaded port and slot.
-     - ``make test-cnp`` with ``a_load_ready``, ``a_port_once`` and ``a_check_complete``; the directed checks after reset and the random checks with gaps reuse every slot. A case with a gap longer than the CNP latency before check 12 and check 24 is not in the testbench yet.
+     - ``make test-cnp`` with ``a_load_ready``, ``a_port_once`` and ``a_check_complete``. The directed checks after reset and the random checks with gaps reuse every slot. The idle-gap runs of the test (verification section 4.6) reuse slot 0 after a gap longer than the CNP latency, before check 12 and check 24 of each run, in both modes and with the arrival from one cycle before to 30 cycles after the last output. On a copy of the control without the clear in the arrival cycle, the first rate case already fails in seed 1 (check 487 in slot 7, issued into the drained CNP). On a copy that omits that clear for slot 0 only, the other cases pass in the simulator at seeds 1 and 2, and the first idle-gap run fails at check 2844.
    * - DR-51
      - A registered ``out_load`` cannot see ``out_ready`` fall (the decoder stalls the CNP output on an early stop), so the lane output registers would overwrite a held beat. Loading only into an empty output register halves the output rate, which at nm 17 and dc 8 needs 32 cycles per check against 21.
      - medium

@@ -968,8 +968,8 @@ test``. The three runs are listed below.
      - Checks
    * - ``cnp``
      - none
-     - Directed, padded, apart and random checks, then the rate cases of
-       microarchitecture section 2.3.6 in both modes
+     - Directed, padded, apart and random checks, the rate cases of
+       microarchitecture section 2.3.6 in both modes, then the idle-gap runs
    * - ``cnp_nm17``
      - ``+nm17_repeats=24``
      - Duplicate-heavy GF(64) checks at dc = 8 and nm 17, 24 rate cases
@@ -977,6 +977,19 @@ test``. The three runs are listed below.
    * - ``cnp_hunt``
      - ``+hunt_checks=16``, ``+verilator+error+limit+100``
      - The credit loop hunt below, 28 checks per input kind and case
+
+The idle-gap runs reuse a check slot after the CNP has drained. Each run
+issues checks until the next one takes slot 0, waits for a gap longer than
+the CNP latency, issues ``CNP_CHECKS`` checks from slot 0, waits again and
+issues two more, so slot 0 is reused twice after a gap. The checks are drawn
+at nm 4 to 16 and dc 4 to 8. The first check after a gap arrives a set
+offset after the last output beat of the check before it, which is one
+cycle earlier, the same cycle, or 1, 2, 3 or 30 cycles later. For the first
+two offsets the testbench holds that beat with ``out_ready`` low until the
+new check has arrived. Every offset runs in both modes, with ``out_ready``
+always high in one mode and high at random in 70 % of the cycles in the
+other. A run fails when an arrival misses its offset, and the six runs of
+a seed compare 145 checks.
 
 The hunt (``make prun-cnp_hunt-1``, ``make vrun-cnp_hunt-1``) looks for the
 longest credit loop where the budgets are smallest. It runs dc = 8 at nm 17,

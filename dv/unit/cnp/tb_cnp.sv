@@ -43,6 +43,10 @@ module tb_cnp;
   // tightest loop budget, measures as many as in EMS.
   localparam int unsigned RATE_CHECKS_MM = 20;
   localparam int unsigned RATE_WARMUP = 12;
+  // Arrival of the first check after an idle gap, in cycles after the last
+  // output of the check before it, in pairs, the last pair long after the
+  // credit
+  localparam int GAP_OFFSETS[6] = '{-1, 0, 1, 2, 3, 30};
   // Scheduler read pipeline, VNU and multiply, ahead of the CNP
   localparam int unsigned LOOP_OUTSIDE = 21;
 
@@ -556,12 +560,25 @@ module tb_cnp;
     return make_check(dc, nm, field, tag, MSG_APART, minmax);
   endfunction
 
-  check_t      expected     [$];
-  int unsigned issue_cycle  [$];
-  int unsigned credit_cycle [$];
+  check_t      expected       [$];
+  int unsigned issue_cycle    [$];
+  int unsigned credit_cycle   [$];
   int unsigned released;
   int unsigned credit_delay;
   int          ready_pct;
+
+  // Idle gaps, where the driver holds the next check until gap_check has left
+  int unsigned arrive_cycle   [$];
+  int unsigned done_cycle     [$];
+  int unsigned sent_beats;
+  int unsigned out_beats;
+  int unsigned out_beats_seen;
+  logic        out_valid_seen;
+  int          gap_check;
+  int          gap_offset;
+  int unsigned gap_arrive;
+  int unsigned hold_beats;
+  int unsigned hold_release;
 
   localparam field_e RATE_FIELDS[3] = '{GF16, GF64, GF256};
   localparam int unsigned RATE_NM[6] = '{4, 12, 17, 20, 24, 32};
@@ -642,8 +659,16 @@ module tb_cnp;
 
   drive_t beats[$];
 
+  function automatic bit gap_open();
+    if (gap_check < 0) return 1'b1;
+    if (gap_offset <= 0) return cycles >= gap_arrive;
+    return done_cycle.size() > gap_check && cycles >= done_cycle[gap_check] + gap_offset;
+  endfunction
+
   always @(negedge clk) begin
-    if (beats.size() != 0) begin
+    out_beats_seen <= out_beats;
+    out_valid_seen <= out_valid;
+    if (beats.size() != 0 && gap_open()) begin
       automatic drive_t beat = beats.pop_front();
       in_valid <= 1'b1;
       in_ctl   <= beat.ctl;
@@ -670,6 +695,7 @@ module tb_cnp;
     end
     take(chk.nm);
     issue_cycle.push_back(cycles);
+    sent_beats += chk.dc * beat_count;
     expected.push_back(chk);
     for (int unsigned p = 0; p < chk.dc; p++) begin
       for (int unsigned b = 0; b < beat_count; b++) begin
@@ -708,9 +734,22 @@ module tb_cnp;
     if (rst_n && credit) begin
       credit_cycle.push_back(cycles);
     end
+    if (rst_n && in_valid && in_ctl.port == 0 && in_msg[0].first) begin
+      arrive_cycle.push_back(cycles);
+    end
     release_credits();
-    out_ready <= ($urandom_range(99) < ready_pct);
+    out_ready <= ready_next($urandom_range(99) < ready_pct);
   end
+
+  // The last beat before a gap waits until hold_release and then leaves at
+  // once, so that the next check can arrive before or with it
+  function automatic logic ready_next(input logic drawn);
+    int unsigned accepted;
+    if (hold_beats == 0) return drawn;
+    accepted = out_beats_seen + 32'(out_valid && out_ready);
+    if (accepted + 1 != hold_beats) return drawn;
+    return cycles + 1 >= hold_release;
+  endfunction
 
   // ==========================================================================
   // Scoreboard
@@ -795,6 +834,7 @@ module tb_cnp;
           end
         end
         cur_beat++;
+        out_beats++;
         if (cur_beat == nmb) begin
           port_seen[p] = 1'b1;
           cur_port     = -1;
@@ -805,6 +845,7 @@ module tb_cnp;
             end
             if (complete) begin
               void'(expected.pop_front());
+              done_cycle.push_back(cycles);
               received++;
               for (int unsigned k = 0; k < PORTS; k++) begin
                 port_seen[k] = 1'b0;
@@ -970,6 +1011,92 @@ module tb_cnp;
   endtask
 
   // ==========================================================================
+  // Idle gaps
+  // ==========================================================================
+  // The check after a gap reuses a slot whose ready word still holds the
+  // ports of its previous check. Small checks keep these runs short.
+  function automatic check_t gap_draw(input bit minmax);
+    int unsigned dc;
+    int unsigned nm;
+    field_e      field;
+    msg_kind_e   kind;
+    nm = $urandom_range(16, 4);
+    case ($urandom_range(
+        2
+    ))
+      0:       field = GF16;
+      1:       field = GF64;
+      default: field = GF256;
+    endcase
+    dc   = $urandom_range(PORTS, 4);
+    kind = ($urandom_range(3) == 0) ? MSG_DUP : MSG_PLAIN;
+    return make_check(dc, nm, field, tag_t'(32'h6000 + sent), kind, minmax);
+  endfunction
+
+  task automatic send_drawn(input bit minmax);
+    check_t chk;
+    chk = gap_draw(minmax);
+    reference(chk);
+    send(chk);
+  endtask
+
+  // At an offset of 0 or below, the last beat before the gap is held until
+  // the new check has arrived and leaves -offset cycles after it. Above 0,
+  // the new check arrives offset cycles after that beat has left.
+  task automatic send_after_gap(input bit minmax, input int offset);
+    check_t chk;
+    chk = gap_draw(minmax);
+    reference(chk);
+    gap_check  = int'(sent) - 1;
+    gap_offset = offset;
+    if (offset <= 0) begin
+      hold_release = '1;
+      hold_beats   = sent_beats;
+      do begin
+        @(posedge clk);
+      end while (out_beats_seen + 1 != hold_beats || !out_valid_seen);
+      gap_arrive   = cycles + 2;
+      hold_release = 32'(int'(gap_arrive) - offset);
+    end
+    send(chk);
+    gap_check  = -1;
+    hold_beats = 0;
+  endtask
+
+  // Slot 0 is reused after the first gap and again after the second
+  task automatic gap_run(input bit minmax, input int first_offset, input int second_offset,
+                         input int unsigned pct);
+    int          offset[2];
+    int unsigned after [2];
+    ready_pct = pct;
+    offset    = '{first_offset, second_offset};
+    do begin
+      send_drawn(minmax);
+    end while (sent % CHECKS != 0);
+    for (int unsigned g = 0; g < 2; g++) begin
+      after[g] = sent;
+      send_after_gap(minmax, offset[g]);
+      repeat ((g == 0) ? CHECKS - 1 : 1) send_drawn(minmax);
+    end
+
+    // Each arrival against the last output before it
+    for (int unsigned g = 0; g < 2; g++) begin
+      automatic int seen = int'(arrive_cycle[after[g]]) - int'(done_cycle[after[g]-1]);
+      if (seen != offset[g]) begin
+        fail($sformatf(
+             "gap before check %0d: arrived %0d cycles after the last output, not %0d",
+             after[g],
+             seen,
+             offset[g]
+             ));
+      end
+    end
+    $display(
+        "cnp: gap %-7s checks %0d and %0d arrive %0d and %0d cycles after the last output, out_ready %0d %%",
+        minmax ? "min-max" : "EMS", after[0], after[1], offset[0], offset[1], pct);
+  endtask
+
+  // ==========================================================================
   // Credit loop hunt
   // ==========================================================================
   // Checks are issued every nm+4 cycles with each credit held LOOP_OUTSIDE
@@ -1132,6 +1259,13 @@ module tb_cnp;
     received     = 0;
     cur_port     = -1;
     ready_pct    = 70;
+    sent_beats   = 0;
+    out_beats    = 0;
+    gap_check    = -1;
+    gap_offset   = 0;
+    gap_arrive   = 0;
+    hold_beats   = 0;
+    hold_release = 0;
     foreach (occupancy_worst[r]) occupancy_worst[r] = 0;
     in_valid = 1'b0;
     in_ctl   = '0;
@@ -1233,6 +1367,15 @@ module tb_cnp;
       end
       rate_run("plain", 8, 16, GF16, MSG_PLAIN, minmax[0], measured);
     end
+
+    // Idle gaps longer than the CNP latency, every offset in both modes, each
+    // pair of offsets with the output stalled at random in one of the modes
+    for (int minmax = 0; minmax <= 1; minmax++) begin
+      for (int i = 0; i < $size(GAP_OFFSETS); i += 2) begin
+        gap_run(minmax[0], GAP_OFFSETS[i], GAP_OFFSETS[i+1], ((i / 2) % 2 == minmax) ? 100 : 70);
+      end
+    end
+    drain();
 
     finish_test();
   end

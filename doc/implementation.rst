@@ -2522,14 +2522,11 @@ below.
   run takes about 36 minutes).
 - The lane's ``in_base`` (the control's ``beat_base``) is read only by the
   lanes' assertions, so synthesis removes it.
-- The CNP unit test has no case with an idle gap longer than the CNP latency
-  ahead of a reused slot (checks 12 and 24), which design review DR-50 asks
-  for. ``a_load_ready`` in ``bxb_cnp`` checks every loaded port against the
-  lanes' ready flags in every run. No decoder test aims an early stop at a
-  beat held in the CNP output register (DR-51). The lag bound of DR-53 is
-  proved for one step at GF(16) and nm 4 (``make formal-ecn-prove``), but
-  the chaining of steps into the loop bound of microarchitecture section
-  2.3.6 is argued, not proved.
+- The idle-gap case of DR-50 runs in the CNP unit test and the decoder test
+  aims an early stop at a held CNP output beat (DR-51), each in one frame or
+  run per seed. The lag bound of DR-53 is proved for one step at GF(16) and
+  nm 4 (``make formal-ecn-prove``), but the chaining of steps into the loop
+  bound of microarchitecture section 2.3.6 is argued, not proved.
 - The burst length of ``bxb_dma_split.sv`` is still cast with a literal
   width (``4'(run - 1'b1)``), because mutant M09 is written on that text.
   The width equals ``DMA_LEN_W`` of ``bxb_pkg``.

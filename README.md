@@ -195,7 +195,7 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - An abort in the cycle in which its job changes place cannot be aimed from the ports for decode jobs. `abort_enc` covers encode jobs.
 - The credits do not cover the credit loop on every input. The hunt exceeds the budget in 28 of 32 cases, and both of its runs are known failures.
 - The lane's `in_base` (the control's `beat_base`) is read only by the lanes' assertions, so synthesis removes it.
-- The CNP unit test has no idle-gap case of DR-50, no decoder test aims the early stop of DR-51, and the DR-53 lag bound is proved for one step, not for the chain.
+- The DR-53 lag bound is proved for one step at GF(16) and nm 4, not for the chain of steps, whose bound is argued in the microarchitecture.
 - `bxb_dma_split.sv` still casts its burst length with a literal width (`4'(run - 1'b1)`), because mutant M09 is written on that text.
 - The memory model never returns EXOKAY, so the DMA's handling of it was read, not simulated.
 - The `regs` test compares the offset table with the same constant that the design loads, so only its placement and reset load are checked.

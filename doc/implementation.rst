@@ -1457,12 +1457,100 @@ equivalent. They were not run again on dfd3655.
 3.2 Routed netlists
 -------------------
 
-Every routed netlist of the 29 runs of section 2.3 is proved, with the proof
-times given there. The routed whole lane (run cnp_lane, no longer in the
+Every routed netlist of the 29 runs of section 2.3 is proved on 3487533,
+inside each run and again by the routed half of ``make equiv`` (250 s for
+the 29 proofs, two at a time), with the proof times given there. The routed whole lane (run cnp_lane, no longer in the
 list) gave no answer in 1,182 s, twice (section 2.5).
 
 3.3 Synthesized parts
 ---------------------
+
+The proofs of the synthesized parts are not part of the release sign-off.
+``make equiv-synth EQUIV_THREADS=2 EQUIV_RSS_GB=7 SYN_THREADS=2`` was run
+once on 3487533, on two cores beside other jobs, with 1,200 s for each job,
+and took 4,862 s. Its results are listed below. The peak memory of a job is
+the larger of the checker's own figure and that of its process.
+
+.. list-table:: Proofs of the synthesized parts on 3487533
+   :header-rows: 1
+   :widths: 50 22 12 16
+
+   * - Part
+     - Verdict
+     - Time
+     - Peak memory
+   * - bxb_vnu_lane
+     - proved
+     - 102 s
+     - 2.0 GB
+   * - bxb_top, unit bxb_regs (bxb_codetab boxed)
+     - proved
+     - 21.7 s
+     - 0.6 GB
+   * - bxb_top, unit bxb_codetab
+     - proved
+     - 88.9 s
+     - 1.5 GB
+   * - bxb_top, unit bxb_load
+     - proved
+     - 0.8 s
+     - 0.1 GB
+   * - bxb_top, unit bxb_ratemat
+     - proved
+     - 8.6 s
+     - 0.3 GB
+   * - bxb_top, unit bxb_intrinsic
+     - proved
+     - 149 s
+     - 1.2 GB
+   * - bxb_top, unit bxb_dma
+     - proved
+     - 134 s
+     - 0.5 GB
+   * - bxb_top, unit bxb_dec (bxb_cnp, bxb_msgmem, bxb_perm, bxb_sched,
+       bxb_vnu boxed)
+     - proved
+     - 5.2 s
+     - 0.2 GB
+   * - bxb_top, unit bxb_sched
+     - proved
+     - 352 s
+     - 1.3 GB
+   * - bxb_top, unit bxb_msgmem
+     - proved
+     - 96.6 s
+     - 1.2 GB
+   * - bxb_top, unit bxb_perm
+     - proved
+     - 150 s
+     - 1.5 GB
+   * - bxb_top, unit bxb_vnu (bxb_vnu_lane boxed)
+     - proved
+     - 1.5 s
+     - 0.2 GB
+   * - bxb_top, unit bxb_cnp (bxb_cnp_lane boxed)
+     - no answer, no relation between the registers found within the search
+       budget
+     - 1,033 s
+     - 0.9 GB
+   * - bxb_top, the top with its units boxed
+     - no answer, 3,434 points left unpaired
+     - 1,187 s
+     - 1.4 GB
+   * - bxb_cnp_lane
+     - no answer, no relation between the registers found within the search
+       budget
+     - 1,182 s
+     - 5.6 GB
+
+Twelve of the 15 jobs are proved, three more than on dfd3655: bxb_codetab,
+bxb_sched and bxb_msgmem now close, each within 352 s. The CNP unit with its
+lanes boxed, the top with its units boxed and the CNP lane part gave no
+answer, so the proofs of the bxb_top and bxb_cnp_lane parts fail and ``make
+equiv-synth`` fails. Every module of these three lies in a layout run whose
+routed netlist is proved (section 3.2).
+
+The earlier results on dfd3655 are given below.
 
 The results of ``make equiv-synth EQUIV_THREADS=2 EQUIV_RSS_GB=8
 SYN_THREADS=2`` on dfd3655, run on two cores with 1,200 s for each job, are
@@ -2371,7 +2459,10 @@ below.
 - The synthesized top part is proved unit by unit on a synthesis run made
   for the proof (``make equiv-part-bxb_top``), in which the units keep the
   ports of the RTL. That run misses the clock by 111.2 ps, so the flattened
-  netlist of ``make synth`` is not the netlist proved. In the sign-off on
+  netlist of ``make synth`` is not the netlist proved. On 3487533 eleven of
+  its thirteen jobs were proved, and bxb_cnp with its lanes boxed and the
+  top with its units boxed gave no answer within 1,200 s, as did the CNP
+  lane part (section 3.3). In the sign-off on
   dfd3655 (``make equiv-synth EQUIV_RSS_GB=8``), eight of its thirteen jobs
   were proved (bxb_regs, bxb_load, bxb_ratemat, bxb_intrinsic, bxb_dma,
   bxb_dec, bxb_perm and bxb_vnu). bxb_codetab, bxb_sched, bxb_cnp and the

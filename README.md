@@ -140,7 +140,8 @@ beside each. doc/implementation.rst, section 7, gives each in full.
 | CI time, 8 cores | at most 30 minutes | 29 min 21 s on 78692ea, met; `top_random` seed 3 failed on a testbench count, fixed after | `.ci/run` |
 | CI time, two CPUs | at most 100 minutes | 78 min 40 s on 89de4ab, met; not measured with the min-max tests | `.ci/run` under `taskset -c 0,1` |
 | Layout at both corners | no negative setup or hold slack, every net routed, no router DRC | met in all 29 runs on 3487533 in one command; worst +192.0 ps WC setup, +1.1 ps BC hold | `make -j2 pnr` (command above), `make pnr-table` |
-| Equivalence, routed and synthesized netlists | proved | not met: all 29 routed netlists and the VNU lane proved; CNP lane and 5 of 13 top jobs no answer | `make equiv`, `make equiv-NAME`, `make equiv-synth`, `make equiv-part-bxb_top` |
+| Equivalence of the routed netlists | proved | met: all 29 proved on 3487533 | `make equiv`, `make equiv-NAME` |
+| Equivalence of the synthesized parts (outside the release) | proved | not met: 12 of 15 jobs proved; CNP unit, boxed top and CNP lane part no answer | `make equiv-synth` |
 | Gate-level test from X | passes, control outputs known after reset | met on 3487533: `top_ref_ebn0` and `top_minmax` at 4 lanes, encoder (87 codewords) synthesized and routed | `make gls-top`, `make gls-enc` |
 
 ## Release status
@@ -170,7 +171,7 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - Proofs that hold clock gates run without the rule against pulses on clocks and resets, because the boxed gates give the checker several clocks.
 - The perm run meets fast-corner hold only with its 15 ps repair margin, because its clock tree outruns the input hold budget.
 - The 15 ps hold margin is set for perm alone, because set for every run it left codetab with 1,296 router violations.
-- The synthesized top part is proved on a proof-only run that misses the clock by 111.2 ps, and 5 of its 13 jobs gave no answer.
+- The synthesized top part is proved on a proof-only run that misses the clock by 111.2 ps; on 3487533 2 of its 13 jobs and the CNP lane part gave no answer.
 - The elaboration check still flags reads whose index is wider than its array, so the proofs hold only while the tests keep those indices in range.
 - The two-CPU CI time (78 min 40 s) was not measured again with the min-max and closure tests. On eight cores CI took 29 min 21 s.
 - Mutants M52, M53 and M60 survive and both waivers are taken. Each looks equivalent, but their proofs did not finish within 15 to 20 minutes.

@@ -2474,27 +2474,51 @@ the simulation-only sections at the same time, and a generate condition
 whose only body is ``$error`` or ``$fatal`` holds no logic, so the script
 leaves such lines out of the draw (reason "elaboration check"), as it did
 while they stood inside those sections. The nine rows M50, M51, M54 to M59
-and M61 were killed by their tests (``make mutant-ID``). Three rows survive
-and are known issues, because both waivers are taken.
+and M61 were killed by their tests (``make mutant-ID``). M53 and M60 were
+proved equivalent under a bound, and M52 survives as a known issue, because
+both waivers are taken.
+
+M53 (``bxb_sched_issue.sv``, the ``CAND_MASK`` term of ``need_load``
+dropped) survived the ``sched`` test, because the hazard tracker reads its
+node mask only on ready cycles, through the conflict input of the issue
+decision and the set of an issue, and the extra loads write the mask of the
+held placement again. The ``sched`` test checks that mask on every ready
+cycle. ``make mutant-proof-M53`` proves the row in two parts on
+``bxb_sched_issue`` alone. ``M53.eqy`` compares every output except
+``need_load``, with the wrapper ``M53_observe.sv`` passing the shared
+conflict answer on ready cycles and a separate free answer for each design
+on all other cycles. ``M53.sby`` then proves by PDR, once for each design,
+that a mask loaded on ``need_load`` from the placement outputs equals the
+held placement on every ready cycle. The equivalence check took 4 min 15 s
+of wall time and the two bound proofs 17 s and 41 s.
+
+M60 (``delta_valid`` taken from the decision enable of bank 1 instead of
+bank 0) survived the ``msgmem`` test. The write slot gives every bank one
+decision enable, which ``a_dec_en_uniform`` asserts in the ``msgmem`` test,
+and ``M60_bound.sv`` gives every bank the enable of bank 0 in both designs.
+At full size the partition step of the proof alone ran past 20 min, so
+``make mutant-proof-M60`` builds the memory at four lanes with 64 symbols
+and 128 edges. The changed register reads only the write valid and the
+enables of banks 0 and 1, which the bound makes equal at every size, and the
+rest of the memory is the same text in both designs. The RAM wrappers and
+clock gates are read as black boxes with the port widths of each instance,
+and the bounded request is left unmatched, so that the bound lies inside the
+compared cone. The proof took 2 min 8 s. Without the bound the same setup
+fails (exit code 2).
 
 M52 (the reader lookup of the CNP lane) survives the ``cnp`` test, because
 every output ring and V ring of a step has exactly two readers and the
-mutant only swaps them ahead of a room test that ANDs both, but ``make
-mutant-proof-M52`` did not finish within 15 minutes and the row stays
-``survived``.
-M53 (``bxb_sched_issue.sv``, the ``CAND_MASK`` term of ``need_load``
-dropped) survived the ``sched`` test and is left open, because the hazard
-tracker reads the node mask only on ready cycles, where the extra loads
-write the mask of the held placement again. The ``sched`` test now checks
-that mask on every ready cycle, but an equivalence proof under that bound
-did not finish its partitioning in time.
-M60 (``delta_valid`` taken from the decision enable of bank 1 instead of
-bank 0) survived the ``msgmem`` test, and it stays survived because
-``make mutant-proof-M60``, which gives every bank the enable of bank 0 in
-both designs, was stopped in its partition step after 20 min without an
-answer. ``make mutants`` reports these three rows as known and fails when
-any other row is not killed. ``make mutant-proofs`` fails on M05, M52 and
-M60, whose proofs do not close.
+mutant only swaps them ahead of a room test that ANDs both. Its proof on the
+lane, with every submodule except the front ends read as a black box, does
+not close. Grouped into one partition, its SAT step ran out of its 7 GB,
+because the ring reads of the 18 front ends are bit-blasted, and split by
+signal, the partition step ran past 10 min. The row stays ``survived``.
+``make mutants`` reports it as known and fails when any other row is not
+killed. ``make mutant-proofs`` fails on M05 and M52, whose proofs do not
+close.
+
+The table now holds 51 rows: 43 killed, 5 proved equivalent (M19, M28, M49,
+M53 and M60), 2 waived (M05 and M06) and 1 survived (M52).
 
 In the same change M01 of the CNP decision unit timed out once instead of
 being killed. Its assertion errors in every lane and port filled the log

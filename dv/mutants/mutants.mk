@@ -7,6 +7,10 @@ MUTANT_DIR     := $(BUILD)/mutants
 MUTANT_TIMEOUT ?= 900
 EQY            ?= eqy
 EQY_JOBS       ?= 2
+SBY            ?= sby
+# Wall time and memory of one proof step; past either the proof fails
+MUTANT_PROOF_TIMEOUT ?= 1800
+MUTANT_PROOF_GB      ?= $(EQUIV_RSS_GB)
 
 # Units whose own tests pass; only their rows run in make mutants
 MUTANT_UNITS ?= cnp codetab dec dma enc intrinsic msgmem perm prims ratemat regs sched top vnu
@@ -47,14 +51,27 @@ $(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_rules,$(call mutant_field,$(ro
 # Equivalence proofs, outside CI because some take minutes
 MUTANT_PROOFS := $(basename $(notdir $(wildcard dv/mutants/proofs/*.eqy)))
 
+# A proof passes only when eqy proves the designs equivalent and, where the
+# row has an ID.sby for the bound it relies on, every task of it ends in PASS.
 # $(call proof_rules,ID,TEST)
 define proof_rules
 .PHONY: mutant-proof-$(1)
 mutant-proof-$(1):
 	@$(PYTHON) dv/mutants/run.py prepare $(1) $(call unit_list,$(2)) $(MUTANT_DIR)/$(1) > /dev/null
-	@$(EQY) -f -j $(EQY_JOBS) -d $(MUTANT_DIR)/$(1)/eqy dv/mutants/proofs/$(1).eqy > $(MUTANT_DIR)/$(1)/eqy.log 2>&1 \
-	  && echo "mutant $(1): proved equivalent" \
+	@ulimit -v $$$$(( $(MUTANT_PROOF_GB) * 1048576 )); \
+	timeout $(MUTANT_PROOF_TIMEOUT) $(EQY) -f -j $(EQY_JOBS) -d $(MUTANT_DIR)/$(1)/eqy dv/mutants/proofs/$(1).eqy > $(MUTANT_DIR)/$(1)/eqy.log 2>&1 \
+	  && grep -q 'DONE (PASS' $(MUTANT_DIR)/$(1)/eqy.log \
 	  || { tail -5 $(MUTANT_DIR)/$(1)/eqy.log; echo "mutant $(1): not proved ($(MUTANT_DIR)/$(1)/eqy.log)"; exit 1; }
+ifneq ($(wildcard dv/mutants/proofs/$(1).sby),)
+	@for task in $$$$(awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print $$$$1 }' dv/mutants/proofs/$(1).sby); do \
+	  log=$(MUTANT_DIR)/$(1)/sby-$$$$task.log; \
+	  ( ulimit -v $$$$(( $(MUTANT_PROOF_GB) * 1048576 )); \
+	    timeout $(MUTANT_PROOF_TIMEOUT) $(SBY) -f -d $(MUTANT_DIR)/$(1)/sby-$$$$task dv/mutants/proofs/$(1).sby $$$$task ) > $$$$log 2>&1 \
+	    && grep -q 'DONE (PASS' $$$$log \
+	    || { tail -5 $$$$log; echo "mutant $(1): bound $$$$task not proved ($$$$log)"; exit 1; }; \
+	done
+endif
+	@echo "mutant $(1): proved equivalent"
 endef
 
 $(foreach row,$(MUTANT_ROWS),$(if $(filter $(call mutant_field,$(row),1),$(MUTANT_PROOFS)), \

@@ -6,7 +6,20 @@ module bxb_msgmem_dec_bound
   import bxb_pkg::*;
   import bxb_sched_pkg::*;
 #(
-    parameter  cfg_t        CFG        = CFG_DEFAULT,
+    // Four lanes as in CFG_REDUCED, with 64 symbols and 128 edges
+    parameter  cfg_t        CFG        = '{
+        lanes: 4,
+        ports: 8,
+        nm_max: 32,
+        n_max: 64,
+        edge_max: 128,
+        mb_max: 12,
+        nb_max: 36,
+        iter_max: 32,
+        codes: 16,
+        ecn_bubbles: 9,
+        jobs_max: 4
+    },
     localparam int unsigned LANES      = CFG.lanes,
     localparam int unsigned OUT_SYMS   = BEAT_ENTRIES,
     localparam int unsigned OUT_WORDS  = CFG.n_max / OUT_SYMS,

@@ -2489,8 +2489,8 @@ cycle. ``make mutant-proof-M53`` proves the row in two parts on
 conflict answer on ready cycles and a separate free answer for each design
 on all other cycles. ``M53.sby`` then proves by PDR, once for each design,
 that a mask loaded on ``need_load`` from the placement outputs equals the
-held placement on every ready cycle. The equivalence check took 4 min 15 s
-of wall time and the two bound proofs 17 s and 41 s.
+held placement on every ready cycle. The equivalence check took 3 min 27 s
+of wall time and the two bound proofs 16 s and 31 s.
 
 M60 (``delta_valid`` taken from the decision enable of bank 1 instead of
 bank 0) survived the ``msgmem`` test. The write slot gives every bank one
@@ -2509,10 +2509,13 @@ fails (exit code 2).
 M52 (the reader lookup of the CNP lane) survives the ``cnp`` test, because
 every output ring and V ring of a step has exactly two readers and the
 mutant only swaps them ahead of a room test that ANDs both. Its proof on the
-lane, with every submodule except the front ends read as a black box, does
-not close. Grouped into one partition, its SAT step ran out of its 7 GB,
-because the ring reads of the 18 front ends are bit-blasted, and split by
-signal, the partition step ran past 10 min. The row stays ``survived``.
+lane reads every submodule except the front ends as a black box. Grouped
+into one partition, its SAT step ran out of its 7 GB, because the ring reads
+of the 18 front ends are bit-blasted, and split by signal, the partition
+step ran past 10 min. Run by hand under a 14 min limit with one partition a
+step, ``M52.eqy`` proved 18 of its 20 partitions, but the partition of the
+ring write ports was still in its first SAT step when the limit ended it.
+The row stays ``survived``.
 ``make mutants`` reports it as known and fails when any other row is not
 killed. ``make mutant-proofs`` fails on M05 and M52, whose proofs do not
 close.

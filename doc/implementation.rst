@@ -2280,8 +2280,10 @@ again after the changes of this release and are unchanged.
      - ``make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f``
    * - Mutants, 51 rows
      - every row killed or proved equivalent, at most two waived
-     - not met: 43 killed, 3 proved equivalent, 2 waived, 3 survived (M52,
-       M53, M60, section 8); M50 to M61 drawn over the lines changed since
+     - not met: 43 killed, 5 proved equivalent, 2 waived, 1 survived (M52,
+       section 8); M53 and M60 proved equivalent under the bounds their
+       tests check (``make mutant-proof-M53``, ``make mutant-proof-M60``);
+       M50 to M61 drawn over the lines changed since
        5959d5a; M42 to M47 over the min-max lines on a03f6c5; M41 and M48
        removed because they do not build, and their replacement M49 proved
        equivalent under the bound of the U window
@@ -2507,14 +2509,22 @@ below.
   40 s). It was not measured again with the min-max tests, the closure tests
   (``abort_enc``, ``abort_bus_error``) and the twelve new mutant rows. On
   eight cores CI took 29 min 21 s on 78692ea.
-- Mutants M52, M53 and M60, drawn over the lines of the closure changes,
-  survive their tests, and both waivers are taken. Each looks equivalent
-  (M52 swaps the two readers of a room test that ANDs both, M53 loads the
-  hazard mask on extra cycles that a later load overwrites, M60 reads the
-  decision enable of bank 1, which the write slot makes equal to that of
-  bank 0), but their equivalence proofs (``make mutant-proof-M52``,
-  ``make mutant-proof-M60``) did not finish within 15 to 20 minutes, and the
-  M53 proof was not committed. ``make mutants`` reports them as known.
+- Mutant M52, drawn over the lines of the closure changes, survives its
+  test, and both waivers are taken. It looks equivalent, because every
+  output ring and V ring of a step has exactly two readers at the default
+  configuration, so the mutant only swaps the two progress pointers of a
+  front end, and the room test ANDs them. Its proof (``make
+  mutant-proof-M52``, one partition per step) proved 18 of 20 partitions in
+  14 minutes, and the partition of the ring write ports was still in its
+  first SAT step when the limit ended it. The target itself, with its
+  30-minute limit, was not run on the reworked proof. ``make mutants``
+  reports the row as known. M53 and M60, which survived with it, are proved
+  equivalent under bounds that their tests check: M53 with the node mask
+  read only on ready cycles (``check_need_mask`` of the scheduler
+  testbench), and M60 with every bank given the decision enable of bank 0
+  (``a_dec_en_uniform``), at a reduced size of 4 lanes, 64 symbols and 128
+  edges, because the changed register reads only the write valid and the
+  enables of banks 0 and 1.
 - M49 is proved equivalent only under the bound that the window register of
   ``bxb_cnp_dec`` lies inside the U ring. The register is reset and loaded
   clamped, and the assertion ``a_window_in_ring`` checks the bound in

@@ -13,24 +13,24 @@ module bxb_sched_issue_fresh
     localparam int unsigned LANE_W  = (LANES > 1) ? $clog2(LANES) : 1,
     localparam int unsigned PLACE_W = CFG.ports * $bits(port_addr_t) + DC_W
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              frame_start,
-    input logic              run,
-    input logic              stop,
-    input frame_cfg_t        cfg,
-    input row_info_t         row_table [CFG.mb_max],
-    input logic              cnp_credit,
-    input logic              conflict
+    input logic       clk,
+    input logic       rst_n,
+    input logic       frame_start,
+    input logic       run,
+    input logic       stop,
+    input frame_cfg_t cfg,
+    input row_info_t  row_table  [CFG.mb_max],
+    input logic       cnp_credit,
+    input logic       conflict
 );
 
   logic                     issue;
   logic                     all_issued;
   logic                     need_load;
-  port_addr_t               need_addr   [ CFG.ports];
+  port_addr_t               need_addr    [CFG.ports];
   logic        [  DC_W-1:0] need_dc;
   logic                     mem_rd_valid;
-  mem_rd_req_t              mem_rd_req  [     LANES];
+  mem_rd_req_t              mem_rd_req   [    LANES];
   logic                     rd_valid;
   logic        [LANE_W-1:0] rd_rot;
   rd_ctl_t                  rd_ctl;

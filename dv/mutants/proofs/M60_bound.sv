@@ -7,7 +7,7 @@ module bxb_msgmem_dec_bound
   import bxb_sched_pkg::*;
 #(
     // Four lanes as in CFG_REDUCED, with 64 symbols and 128 edges
-    parameter  cfg_t        CFG        = '{
+    parameter cfg_t CFG = '{
         lanes: 4,
         ports: 8,
         nm_max: 32,
@@ -20,9 +20,9 @@ module bxb_msgmem_dec_bound
         ecn_bubbles: 9,
         jobs_max: 4
     },
-    localparam int unsigned LANES      = CFG.lanes,
-    localparam int unsigned OUT_SYMS   = BEAT_ENTRIES,
-    localparam int unsigned OUT_WORDS  = CFG.n_max / OUT_SYMS,
+    localparam int unsigned LANES = CFG.lanes,
+    localparam int unsigned OUT_SYMS = BEAT_ENTRIES,
+    localparam int unsigned OUT_WORDS = CFG.n_max / OUT_SYMS,
     localparam int unsigned OUT_WORD_W = $clog2(OUT_WORDS)
 ) (
     input  logic                         clk,

@@ -133,7 +133,7 @@ beside each. doc/implementation.rst, section 7, gives each in full.
 | Elementary step alone | slack ≥ 0 | +517.2 ps, met | `make synth-ecn` |
 | Flops behind a clock gate | | 1,112,839 of 1,265,179 (88.0%) on 3487533 | `make synth` |
 | One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 62,450, reason in the microarchitecture, section 2.3.8 | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
-| Mutants, 51 rows | every row killed or proved equivalent, at most two waived | not met: 43 killed, 3 proved equivalent, 2 waived, 3 survived (M52, M53, M60) | `make mutants`, `make mutant-M50` to `make mutant-M61`, `make mutant-proof-M49` |
+| Mutants, 51 rows | every row killed or proved equivalent, at most two waived | not met: 43 killed, 5 proved equivalent, 2 waived, 1 survived (M52) | `make mutants`, `make mutant-M50` to `make mutant-M61`, `make mutant-proof-M49`, `make mutant-proof-M53`, `make mutant-proof-M60` |
 | Ring proofs | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
 | Elementary step proof, both modes, with the lag bound of each entry | proved | proved, unbounded, with the step's clock gates | `make formal-ecn-prove` |
 | Line and branch coverage, cover points | 90% in every RTL file, every point hit | met: 99.0% of lines, 98.9% of branches (b347b37), 22 of 22 points | `make coverage` |
@@ -174,7 +174,7 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - The synthesized top part is proved on a proof-only run that misses the clock by 111.2 ps; on 3487533 2 of its 13 jobs and the CNP lane part gave no answer.
 - The elaboration check still flags reads whose index is wider than its array, so the proofs hold only while the tests keep those indices in range.
 - The two-CPU CI time (78 min 40 s) was not measured again with the min-max and closure tests. On eight cores CI took 29 min 21 s.
-- Mutants M52, M53 and M60 survive and both waivers are taken. Each looks equivalent, but their proofs did not finish within 15 to 20 minutes.
+- Mutant M52 survives and both waivers are taken. It looks equivalent (it swaps the two readers of each ring), but its proof did not close in 14 minutes.
 - M49 is proved equivalent only under the bound that the window register of `bxb_cnp_dec` lies inside the U ring, which only simulation checks.
 - The gate-level test of the block runs at 4 lanes (three `ref_ebn0` frames and the nine `minmax` jobs), because the 16-lane netlist would need about 13 to 14 GB.
 - Verilator 5.052 counts no `if` arm that ends in a `return` inside a function, so three such arms are excluded from coverage with their other arm.

@@ -864,10 +864,10 @@ cases were reached.
        job
    * - Encode job validated and offered to the encoder, not taken
      - ``ABORTED``, information buffer not read
-     - ``abort_enc`` (encoder sets held), fails today
+     - ``abort_enc`` (encoder sets held)
    * - Encode job taken in the cycle in which its abort is compared
      - ``ABORTED``, information buffer not read
-     - ``abort_enc``, fails today
+     - ``abort_enc``
    * - Encode job reading its information
      - ``ABORTED``, codeword buffer unwritten
      - ``encode`` (information data held), ``abort_enc``
@@ -1454,611 +1454,6 @@ their Verilator runs were not run on it.
        that fix the 7 offered or taken jobs read their buffer 4 to 71 cycles
        after the write edge, in both simulators
    * - ``abort_bus_error``
-     - Fifteen cases: SLVERR on an LLR read, a soft input read, a decision
-       write, an information read and a codeword write, each with an abort
-       performed before the error reaches the job, after it while the job
-       still reads or writes, and after the job has reported its result
-       (its record write response held). A read error is met on the first
-       burst of a buffer of several bursts, with the later bursts held,
-       where the abort comes after it. Each case is followed by an encode
-       job
-     - ``ABORTED`` before the error and after a read error; ``DATA_BUS_ERR``
-       after a write error and after the result (section 2.1); every armed
-       error met a transfer, or no write was issued after the abort;
-       ``SOFT_OUT_FULL`` 0 and no decision write for an aborted decode;
-       every job completes once, in order, and every case is reached
-
-4.1 Encoder unit test
----------------------
-
-``tb_enc`` in ``dv/unit/enc`` drives the ports of ``bxb_enc`` (make test
-``enc``, seeds 1 and 2). It plays the dispatch queue, the code table (the
-derived fields of the interface specification, section 5.4, and the solve
-constants of the model) and the DMA clients. The frames are listed below.
-
-.. list-table:: Encoder unit frames
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Codes
-     - Frames
-   * - One drawn code of each field at each circulant size (12), the
-       reference code, a one-term C, two weight-3 first columns and the
-       dense inverse code, with coset lengths L from 1 to 64
-     - Four frames each, among them one information read error, one
-       codeword write error, one abort while the information is held or
-       one abort in pass 1 while the code-table answers are held, in turn
-   * - Four codes
-     - Every codeword write held back: exactly ``ENC_SETS`` = 3 jobs are
-       taken and the fourth waits until a set is freed
-   * - Three codes
-     - Every codeword write held back while three jobs fill the sets, then a
-       job offered with ``job_aborted`` and a normal job behind it. The
-       aborted job must complete ``ABORTED`` with no read command and no
-       write, and the job behind it must read and encode as usual
-   * - Three codes
-     - Reset while three jobs run (at least one must be in flight), then
-       three jobs after it; the jobs in flight are dropped
-   * - Reference code, and ``gf16_z16_n64`` (Z = 16, mb = 2)
-     - Eight frames each, back to back without back-pressure
-
-Every ready and valid of the models is random in the first part,
-information bytes carry random bits above m, and now and then an abort names
-a job that has already completed. Every codeword symbol is
-compared with the model, and the test fails on any difference, on a result
-out of order or with the wrong status, on a command with the wrong address or
-length, on a port active in reset, or on the cycle watchdog. The interval
-between the last beats of back-to-back codewords must be at most mb·Z
-cycles. ``make enc-long`` runs the same testbench outside CI on 32 further
-codes of random shape (mb from 2 to 12, mixed column weights).
-
-``make gls-enc`` runs the same testbench, seed 1, on the synthesized netlist
-of ``bxb_enc`` with the ASAP7 cell models, whose timing paths and checks are
-off. Every flop, latch and memory starts from X. The shell
-``dv/gls/bxb_enc_gates.sv`` takes the place of the RTL module and fails the
-run unless every valid and ready output of the unit is known on every cycle
-after reset is released. ``GLS_ENC_NETLIST`` names another netlist of the
-unit, such as the routed one.
-
-4.2 Gate-level test of the block
---------------------------------
-
-``make gls-top`` runs the reference-code test on the synthesized netlist of
-the whole block at the reduced configuration (``CFG_REDUCED``, four lanes).
-The block is synthesized in the parts of ``make synth``. The wrapper
-``dv/gls/bxb_top_reduced.sv`` is synthesized with the VNU and CNP lanes as
-black boxes, then one VNU lane and one CNP lane with the parameters that the
-top netlist gives their boxes. ``dv/gls/gls_netlist.py`` joins the three
-netlists and fails unless every box of a lane carries the parameters that
-the lane was synthesized with, each lane netlist defines its module once and
-no module is defined in two netlists.
-
-The joined netlist stands behind the shell ``dv/gls/bxb_top_gates.sv`` in
-place of ``bxb_top``, with the ASAP7 cell models and the macro models, and
-every flop, latch and memory starts from X. The shell fails the run unless
-every control output is known on every cycle after reset is released. These
-are the valid and ready outputs of both AXI ports and ``irq``.
-
-The run takes the vectors ``gls_ref``, which are the last three frames of
-``ref_ebn0`` (a CRC failure, a frame at the iteration limit and an early
-stop), so every check of that test applies. The netlist keeps none of the
-decoder nets that the message monitors watch, so
-``dv/gls/bxb_tb_msg_mon_gates.sv`` takes their place and no message trace is
-compared. Completions, statuses, iteration counts and decisions are checked
-as in the RTL runs. ``GLS_TOP_REUSE=1`` runs the netlists of an earlier
-synthesis again.
-
-4.3 Seeds outside CI
---------------------
-
-Before the release, ``random`` and the protocol tests were run on seeds that
-CI does not run, in the simulator at the full configuration (16 lanes).
-These runs are outside CI and were made once, one at a time, on the RTL and
-testbench of this commit. A seed that a test does not list is run by giving
-the test's seed list on the make command line, and the target writes the
-test's vectors first. The simulator's seed N sets the stimulus seed printed
-at the start of the log. The runs were made with ``RUN_TIMEOUT=2400``
-because the core was shared with other work, and the cycle watchdog of
-every test kept its usual value. The extra seeds and their results are
-listed below.
-
-.. list-table:: Extra seeds in the simulator
-   :header-rows: 1
-   :widths: 18 16 36 30
-
-   * - Test
-     - Seeds
-     - Result
-     - Make command
-   * - ``random``
-     - 4 to 17
-     - Pass, 68 to 71 jobs each, all matching the model, and 18 to 23
-       codewords confirmed by galois
-     - ``make prun-top_random-N TOP_SEEDS_random=N``
-   * - ``abort``
-     - 3 to 7
-     - Pass
-     - ``make prun-top_abort-N TOP_SEEDS_abort=N``
-   * - ``reset``
-     - 3 to 7
-     - Pass
-     - ``make prun-top_reset-N TOP_SEEDS_reset=N``
-   * - ``bus_errors``
-     - 3 to 7
-     - Pass
-     - ``make prun-top_bus_errors-N TOP_SEEDS_bus_errors=N``
-   * - ``irq``
-     - 3 to 6
-     - Pass
-     - ``make prun-top_irq-N TOP_SEEDS_irq=N``
-   * - ``code_swap``
-     - 3 to 6
-     - Pass
-     - ``make prun-top_code_swap-N TOP_SEEDS_code_swap=N``
-   * - ``priority``
-     - 3 to 6
-     - Pass
-     - ``make prun-top_priority-N TOP_SEEDS_priority=N``
-   * - ``harq_chain``
-     - 3 to 6
-     - Pass
-     - ``make prun-top_harq_chain-N TOP_SEEDS_harq_chain=N``
-   * - ``abort_wrap``
-     - 3 to 6
-     - Pass
-     - ``make prun-top_abort_wrap-N TOP_SEEDS_abort_wrap=N``
-
-All 49 runs passed, so no seed was added to CI and no known failure was
-listed. A run of ``random`` took 2.7 to 7.5 minutes of wall time and a run of
-the other tests 1.8 to 5.4 minutes, on one core shared with other jobs. The
-first run of each test includes the vector generation, about two minutes.
-
-``random`` counts its aborts after the last ``vnu_out`` message of a job
-(``late_aborts`` in its log) but does not require one, and in these runs
-such an abort was met in only two of the fourteen seeds (13 and 17). It may
-also meet a decode that has not finished, so ``random`` accepts either
-outcome. The abort after the end of a decode is therefore reached in every
-CI run by ``abort_late``, with the outcome fixed (section 4.4).
-
-4.4 Abort cases
----------------
-
-The interface specification (section 9.5) decides the outcome of an abort
-by the state of the job in the cycle the ``ABORT`` write is performed. The
-states are listed below with the test that reaches each one in every run.
-``abort_late`` holds a descriptor read, a write response or the completion
-ring until the abort has been performed, and checks the state again once
-the write response of the abort has returned. It prints each case reached
-with its cycle and fails when a state was missed or fewer than its ten
-cases were reached.
-
-.. list-table:: Abort cases
-   :header-rows: 1
-   :widths: 30 34 36
-
-   * - State of the job
-     - Outcome
-     - Reached by
-   * - Slot empty, or its job already completed
-     - Ignored, the next job in the slot completes with the model's result
-     - ``abort_wrap`` (both, each slot reused), ``abort`` (empty slot)
-   * - ``slot`` not below the ring size
-     - Ignored
-     - ``abort_late``, slot + 16 and slot + 128 of a waiting job in a ring
-       of 16 slots
-   * - Abort pending when the ring's size is written, or at reset
-     - Dropped, the next job in the slot completes with the model's result
-     - ``abort_late``, both
-   * - Submitted, descriptor not read
-     - ``ABORTED``, no data traffic
-     - ``abort``, ``abort_wrap`` (ring stopped)
-   * - Submitted, and the descriptor read then fails
-     - ``DESC_BUS_ERR`` with ``tag`` 0, no data traffic, ``iterations``
-       and ``flags`` 0
-     - ``abort_late`` (ring stopped)
-   * - Descriptor read under way
-     - ``ABORTED``, no data traffic, ``iterations`` and ``flags`` 0
-     - ``abort_late`` (descriptor data held)
-   * - Read and validated, waiting for the decoder
-     - ``ABORTED``, no data traffic
-     - ``abort_queued`` (LLR data of the job ahead held), fails today
-   * - Loading
-     - ``ABORTED``, no decision write, ``SOFT_OUT_FULL`` 0, soft input
-       unchanged
-     - ``abort`` (LLR data held)
-   * - Decoding
-     - ``ABORTED``, no decision write, at most one iteration of messages
-       after the abort
-     - ``abort``, ``dr1_early_stop``, and ``abort_late`` with the
-       completion ring halted
-   * - Decode finished, decisions being written
-     - Ignored, the model's result
-     - ``abort_late`` (decision write responses held)
-   * - Decode finished, result waiting for space in the completion ring
-     - Ignored, the model's result
-     - ``abort_late`` (a completion ring of one record left full)
-   * - Completion record being written
-     - Ignored, the model's result
-     - ``abort_late`` (record write response held), a decode and an encode
-       job
-   * - Encode job validated and offered to the encoder, not taken
-     - ``ABORTED``, information buffer not read
-     - ``abort_enc`` (encoder sets held), fails today
-   * - Encode job taken in the cycle in which its abort is compared
-     - ``ABORTED``, information buffer not read
-     - ``abort_enc``, fails today
-   * - Encode job reading its information
-     - ``ABORTED``, codeword buffer unwritten
-     - ``encode`` (information data held), ``abort_enc``
-   * - Encode job in pass 1 or the solve
-     - ``ABORTED``, codeword buffer unwritten
-     - ``abort_enc``
-   * - Encode job writing its codeword
-     - Ignored, the model's codeword
-     - ``abort_late`` (codeword write responses held), ``abort_enc``
-   * - Job with a bus error, aborted before the error, after it while the
-       job still reads or writes, or after its result
-     - Section 2.1
-     - ``abort_bus_error``
-   * - Completion ring halted, job decoding
-     - No decision write and no record, the job behind it still writes the
-       model's decisions
-     - ``abort_late``
-
-An encode job whose information has arrived and whose codeword write has
-not started shows no sign of it at the ports, and ``abort_enc`` reaches it
-by aiming its aborts from the doorbell. One state is not reached on purpose.
-An abort performed in the cycle in which the job's result arrives cannot be
-aimed from the ports, and ``random`` accepts either outcome near the end of a
-job. Every test checks that an aborted job completes in its dispatch order.
-
-4.5 Elementary step unit test
------------------------------
-
-``tb_ecn`` in ``dv/unit/ecn`` drives the ports of ``bxb_ecn`` with four
-check slots (make test ``ecn``). It plays the operand rings, whose entries
-arrive at a drawn rate, and withholds output space at random. Every check is
-compared entry for entry with ``ecn()`` of
-``dv/common/bxb_tb_ecn_ref_pkg.sv``, which sorts every pair of the two
-inputs by (value, i, j) in the check's mode and applies the limit, filter
-and stop rules of algorithm section 7. The checks are listed below.
-
-.. list-table:: Elementary step unit checks
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Group
-     - Checks
-   * - Directed
-     - nm = q at GF(16), saturated sums, all ties, an 8-symbol subspace,
-       single entries and thin inputs, slow producers. Each runs in EMS and
-       then in min-max mode
-   * - Rectangle case
-     - GF(16), nm 8, A = (0,0) (1,1) (2,2) (3,3) (8,4) (9,5) (10,6) (12,7)
-       and B = (k, k) for k = 0 to 7, as (symbol, LDR), in both modes. The
-       reference must give 5 entries in EMS and 4 in min-max
-   * - Stall case
-     - GF(64), nm 32, both inputs led by the same subspace {0, u, v, u^v}
-       at LDRs 0 to 3 and their other entries at LDR 20, in both modes
-   * - Subspace at LDR 0
-     - GF(16) at nm 4 and 16, both inputs led by the same subspace at
-       LDR 0, in both modes
-   * - Random
-     - 1,500 checks, the mode drawn per check, one in ten skipped, GF(16),
-       GF(64) and GF(256), nm 4 to 32, short inputs. One check in six starts
-       both inputs with runs of LDR 0, one in six has ties at 90 %, and one
-       in six leads both inputs with one subspace at LDRs 0 to 3
-   * - Bursts
-     - Twelve checks each at nm 4, 16 and 32 with every operand present and
-       the modes alternating. The start-to-start interval must be at most
-       nm + 4
-
-The test also fails when a check is not taken exactly once, when either mode
-was never compared, or when no start changed the mode while the previous
-check took its last extraction. The assertions of ``bxb_ecn`` and the bound
-output checker run in both simulators. Because the first LDR of every legal
-input is 0, the start values of a check are the same in both modes, so the
-test cannot tell whether they select on ``next_minmax``. The proof of
-section 9.2 covers that select.
-
-5 Cover points
-==============
-
-The cover points below are counted during the run. The test named in the
-last column fails when its count stays at zero.
-
-.. list-table:: Cover points
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Cover point
-     - Counted by
-     - Test that requires it
-   * - Frame stopped before its limit
-     - scoreboard ``early_stops``
-     - ``ref_ebn0``, ``dr1_early_stop``
-   * - Iteration-limit failure
-     - scoreboard ``limit_failures``
-     - ``ref_ebn0``
-   * - CRC checked, CRC failure
-     - ``crc_checks``, ``status_count``
-     - ``ref_ebn0``
-   * - Short ``wr_msg`` message at nm = 32
-     - job ``short_seen``
-     - ``dr3_short``
-   * - Successful frame per field
-     - records by code
-     - ``fields``
-   * - LLR bursts outstanding at an abort
-     - buffer ``reads_open``
-     - ``abort``
-   * - Armed SLVERR met by a transfer
-     - buffer error counts
-     - ``bus_errors``
-   * - Decoding under way at reset
-     - ``frames_started``, records
-     - ``reset``
-   * - Old slot held after a commit
-     - ``CT_BUSY`` read
-     - ``code_swap``
-   * - Abort with LLR bursts outstanding, abort before the end of a
-       decode, code rewrite with old jobs in flight, encoded codeword in
-       every field and of a weight-3 first parity column, ``NOT_ENCODABLE``
-       record, information read and codeword write errors met, encode abort
-       with information reads outstanding, code rewrite with encode jobs in
-       flight
-     - test counters
-     - ``random``
-   * - Interrupt raised by the count, by the timer and by a failed record
-       write, ``CPL`` and ``ERR`` cleared, ``IRQ_ENABLE`` written with 0 to
-       3, each bit enabled while set, W1C of ``CPL`` at the edge of a
-       setting event
-     - interrupt model counters
-     - ``irq``
-   * - Ring 0 work arriving with four jobs in flight
-     - test counter
-     - ``priority``
-   * - Each of the ten abort cases of ``abort_late`` (section 4.4)
-     - test counter, one log line per case
-     - ``abort_late``
-   * - Abort of a job waiting for the decoder
-     - test counter
-     - ``abort_queued``
-   * - Encoded codeword equal to the model in GF(16), GF(64) and GF(256),
-       with a weight-3 first parity column, and written over its information
-     - scoreboard encode check
-     - ``encode``
-   * - ``NOT_ENCODABLE`` record where the model refuses the code
-     - scoreboard encode check
-     - ``encode``
-   * - Encode aborted with information reads outstanding
-     - test, job record
-     - ``encode``
-   * - Information read error and codeword write error met and reported
-     - buffer error counts, job record
-     - ``encode``
-   * - Back-to-back codewords within mb·Z cycles each
-     - test interval
-     - ``enc_rate``
-   * - Min-max job matching the model in GF(16), GF(64) and GF(256)
-     - scoreboard ``min_max_matched``
-     - ``minmax``
-   * - Switch to each mode, on the same code and on another, loaded during
-       the decode ahead
-     - test counter
-     - ``mode_switch``
-   * - Encode job taken in the cycle in which the job table compares an
-       abort
-     - ``c_enc_job_take`` of the encoder monitor, ``takes_at_compare``
-     - ``abort_enc``
-   * - Encode abort in the ring, at the descriptor fetch, offered, at the
-       take, in the information read, in pass 1, in the codeword write and
-       after completion
-     - test counter per stage
-     - ``abort_enc``
-   * - Each of the fifteen cases of ``abort_bus_error``
-     - test counter, one log line per case
-     - ``abort_bus_error``
-
-The run summary also prints the status counts, the message counts, the short
-and extra messages and the number of frames, which are not required.
-
-5.1 Planned tests
------------------
-
-The tests below belong to the plan and do not exist yet.
-
-.. list-table:: Planned tests
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Case
-   * - CNP under duplicate stalls
-     - GF(64), dc = 8, nm = 32, every input starting with symbols 0 to 3 at
-       LDRs 0, 0, 0, 0 (U_8) and 0, 1, 1, 1 (the others), all later entries at
-       20: the backward chain stalls on duplicates, every entry must still
-       match and the acceptance interval is measured.
-
-6 Running
-=========
-
-``make tb-vectors-NAME`` writes the vectors of one test, and the runs of
-that test depend on it (``make tb-vectors`` writes them all). Each test's
-vectors are one make job, so a test starts as soon as its own vectors are
-written. The target fails when ``rtl/bxb_top.sv`` is missing, so the
-top-level tests fail rather than skip without the design. The Verilator
-build does not wait for the vectors. The plusargs are listed below.
-
-.. list-table:: Plusargs
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Plusarg
-     - Meaning
-   * - ``+test=NAME``
-     - Test of section 4
-   * - ``+seed=N``
-     - Stimulus seed; without it the simulator's own seed is used
-   * - ``+vectors=DIR``
-     - Vector folder, ``build/tb/vectors/NAME`` by default
-   * - ``+watchdog=N``
-     - Cycle limit
-   * - ``+random_jobs=N``
-     - Jobs of the ``random`` test, at least 49 (64 by default)
-   * - ``+random_batches=N``
-     - Batches of the ``random`` test (4 by default)
-   * - ``+irq_latency=N``
-     - Counts each completion N edges after its write response in the
-       interrupt model, in place of the 3 of the specification. It is a
-       diagnostic for a run by hand and never set by a make target
-
-The make targets start the design from a random state (the simulator with a random
-two-state start of ``tb_top.dut``, Verilator with ``--x-initial unique`` and
-``+verilator+rand+reset+2``).
-
-7 Status
-========
-
-The testbench compiles without warnings in slang and in Verilator lint with
-``-Wall``. The simulator runs every top-level test at the full configuration
-(16 lanes), and Verilator runs them on the reduced configuration
-``CFG_REDUCED`` (4 lanes, the same results) from one shared build. The
-results of ``make test`` are listed below. The rows of ``minmax`` and
-``mode_switch`` and the min-max figures of ``random`` and ``regs`` were
-measured on the RTL of main f38bd56, the first with min-max mode in every
-unit and the offset_mm table of the full sweep. On that RTL ``reset`` also
-passed, seed 2 in the simulator and seed 1 in Verilator, with ``VERSION``
-read as 0x00010001. The simulator runs of ``ref_ebn0``, ``fields``,
-``throughput``, ``bus_errors``, ``dr1_early_stop``, ``dr3_short``,
-``abort``, ``code_swap``, ``harq_chain``, ``abort_wrap``, ``abort_late``,
-``short_column``, ``irq``, ``priority``, ``encode`` and ``enc_rate`` passed
-there as well, with the testbench of min-max mode. ``abort_queued`` and
-their Verilator runs were not run on it.
-
-.. list-table:: Results on the RTL
-   :header-rows: 1
-   :widths: 18 12 70
-
-   * - Test
-     - Seeds
-     - Result
-   * - ``throughput``
-     - 1
-     - Pass in the simulator, frame interval 2,451 cycles against the target
-       of 4,500 (``make test-top_throughput``). Fails in Verilator, where the
-       4-lane build needs 9,649 cycles, as listed in the known failures.
-   * - ``ref_ebn0``, ``fields``, ``dr1_early_stop``, ``dr3_short``,
-       ``code_swap``, ``harq_chain``, ``abort_wrap``, ``short_column``
-     - 1
-     - Pass in both simulators
-   * - ``bus_errors``, ``reset``, ``abort``
-     - 1, 2
-     - Pass in both simulators
-   * - ``abort_late``
-     - 1
-     - Pass in the simulator (``make test-top_abort_late``) and in Verilator
-       (``make vtest-top_abort_late``), each with all ten cases reached
-   * - ``abort_queued``
-     - 1
-     - Fails in both simulators (``make test-top_abort_queued``, ``make
-       vtest-top_abort_queued``) and is listed in ``dv/known_failures.txt``.
-       The job completes ``ABORTED`` without a decision write, but its LLR
-       buffer is read in one burst once the job ahead has received its LLR
-       data, 193 and 254 cycles after the abort. The interface specification
-       (section 9.5) allows no data traffic for a job not yet handed to the
-       decoder
-   * - ``load_rate``
-     - 1
-     - Pass in the simulator, outside ``make test`` (``make load-rate``). Not
-       built in Verilator, whose 4-lane build does not give the 16-lane cycles
-   * - ``random``
-     - 1, 2, 3
-     - With min-max frames, seed 3 passes in the simulator (``make
-       test-top_random``) with 69 jobs, of which 20 EMS and 4 min-max
-       decode jobs (one GF(16), two GF(64), one GF(256)) matched the model
-       on every message, and 19 codewords confirmed by galois. Seeds 1 and
-       2 pass in Verilator (``make vtest-top_random``) with 70 jobs each, 5
-       and 6 min-max decode jobs matching the model and 21 and 19 codewords.
-       Before min-max mode: pass in the simulator with 69 to 72 jobs
-       each, all matching the model, 20 or 21 codewords confirmed by galois,
-       5 to 9 encoded codewords per field, 6 of a weight-3 first parity
-       column, 6 or 7 ``NOT_ENCODABLE`` records and an encode job of the old
-       code in flight at each of the 4 rewrites. Pass in Verilator with 68 or
-       69 jobs each and 18 to 21 codewords confirmed by galois, the runs of
-       ``make vtest-top_random`` made by hand on one build
-   * - ``irq``
-     - 1, 2
-     - Pass in the simulator (``make test-top_irq``). Seed 2 gave 16 count
-       events with the lowered ``IRQ_COUNT``, 26 timer and 2 error events,
-       and 413 ``IRQ_STATUS`` reads. The figures below come from the runs
-       before that round was added. Per run: 15 count, 26
-       timer and 2 error events, 410 to 462 ``IRQ_STATUS`` and 76 to 81
-       ``IRQ_ENABLE`` reads, over 30 clears of ``CPL``, 2 of ``ERR``, every
-       enable value written at least 16 times, ``CPL`` enabled while set 1
-       or 2 times and ``ERR`` once, and 5 or 7 W1C writes at the edge of a
-       setting event. Every write edge that ``irq`` showed fell one edge
-       after the edge that ends the last request handshake cycle. Pass in
-       Verilator (``make vtest-top_irq``) with 15 count, 26 timer and 2
-       error events, ``CPL`` enabled while set 2 or 3 times and ``ERR``
-       once, 4 and 7 W1C writes at the edge of a setting event, and the
-       same write edge in every run
-   * - ``priority``
-     - 1
-     - Pass in the simulator (``make test-top_priority``), 11 ring 0 jobs
-       checked, 8 of them with no ring 1 fetch allowed, and five size
-       writes refused in mid-traffic. Pass in Verilator
-       (``make vtest-top_priority``) with the same counts
-   * - ``encode``, ``enc_rate``
-     - 1
-     - Pass in both simulators with the encode job flow in the top level,
-       14 and 12 codewords confirmed by galois; 68.0 cycles per codeword
-       (``make enc-rate``, 67.9 in the 4-lane Verilator build).
-   * - ``regs``
-     - 1
-     - Passes in the simulator (``make test-top_regs``). A write and a read
-       of one register were taken in the same cycle 9 times, and a window
-       write and read 3 times. The first run, against the earlier reading
-       that a read address waits for the previous read data, failed on
-       that check alone, and the interface specification (section 1) now
-       states when the next read address can be taken. With the min-max
-       table it passes in the simulator with the same counts and in
-       Verilator (``make vtest-top_regs``), every ``OFFSET_MM`` nibble
-       against ``OFFSET_MM_RESET`` and walked, and the 34 words outside the
-       tables refused
-   * - ``minmax``
-     - 1
-     - Passes in the simulator (``make test-top_minmax``). Two min-max jobs
-       in each field match the model, among them the GF(16) job at
-       nm = q, the saturation job at offset_mm 15 and the GF(64) job at a
-       written offset_mm of 4 (reset value 3), with 6,096 ``vnu_out`` and
-       6,096 ``wr_msg`` lane messages of min-max jobs compared. The GF(256)
-       limit failure, the EMS job and both encode jobs with flag bit 4 match
-       too, and galois confirms both codewords. Passes in Verilator
-       (``make vtest-top_minmax``) with the same counts
-   * - ``mode_switch``
-     - 1
-     - Passes in the simulator (``make test-top_mode_switch``). Every job
-       loaded while the job ahead decoded, its first LLR read 2 cycles
-       after the decision write of the job before that, which gave 3 and 2
-       switches to EMS and to min-max across codes and 1 and 2 on the same
-       code. Passes in Verilator (``make vtest-top_mode_switch``) with the
-       same switch counts
-   * - ``abort_enc``
-     - 1
-     - Fails in the simulator (``make test-top_abort_enc``) and is listed in
-       ``dv/known_failures.txt``. Of 33 aborted jobs, the 5 compared while
-       the job was offered and the 2 taken in the cycle of the compare
-       complete ``ABORTED`` but read their information buffer, 4 to 71
-       cycles after the write edge, which section 9.5 of the interface
-       specification forbids. The aborts in the ring (3), at the descriptor
-       fetch (1), in validation (3), in the information read (5), pass 1
-       (3), the solve (4), the codeword write (3), before the record (3) and
-       after completion (1) give the outcome of section 2.1, and every
-       other job and its codeword match the model. Fails in Verilator
-       (``make vtest-top_abort_enc``) on the same jobs and cycles, and is
-       listed there too
-   * - ``abort_bus_error``
      - 1
      - Passes in the simulator (``make test-top_abort_bus_error``) with all
        fifteen cases reached: ``ABORTED`` for the five aborts before an error
@@ -2086,22 +1481,30 @@ their Verilator runs were not run on it.
        code and 20 for ``gf16_z16_n64``; ``make enc-long`` passes
    * - ``cnp_hunt`` (unit)
      - 1
-     - Fails in both simulators (``make prun-cnp_hunt-1``, ``make
-       vrun-cnp_hunt-1``), outside ``make test``. Every one of its 32 cases
-       exceeds its loop budget, at most by 51 cycles (section 4.6)
+     - Fails in the simulator (``make prun-cnp_hunt-1``), outside ``make
+       test``. On the RTL of this release 28 of its 32 cases exceed their
+       loop budget, by at most 35 cycles, and the longest loop is 230 cycles
+       against 216 (section 4.6). The Verilator run (``make
+       vrun-cnp_hunt-1``) was measured at five checks and on the six-check
+       package copy only, where 32 and 28 cases exceeded their budget. Both
+       runs are listed in ``dv/known_failures.txt``
    * - ``cnp_nm17`` (unit)
      - 1
-     - Fails in Verilator (``make vrun-cnp_nm17-1``), outside ``make test``,
-       with loops of up to 109 cycles against 105. Its simulator run was
-       not repeated on this testbench
+     - Passes in the simulator (``make prun-cnp_nm17-1``), outside ``make
+       test`` for its run time, with worst loops of 112 cycles in EMS mode
+       and 108 in min-max mode against 126. The Verilator run (``make
+       vrun-cnp_nm17-1``) was measured at five checks only, with loops of up
+       to 109 cycles against 105 (section 4.6)
 
-``make prun-top_abort_enc-1`` runs 7,337 cycles and ``make
+The times of ``abort_enc`` and ``abort_bus_error`` were measured on the RTL
+before the encode abort was handed over with the offer. ``make
+prun-top_abort_enc-1`` ran 7,337 cycles and ``make
 prun-top_abort_bus_error-1`` 6,054. In the simulator they took 103 s and
 113 s of wall time, of which about 41 s was the compile, under a load
 average of 19 to 25 on the eight cores, so both exceed 90 s on the loaded
 machine. An earlier run of ``abort_enc`` under a load of 42 took 134 s. In
 Verilator, on the shared build, they took 25 s of wall time each, the galois
-check included, and ``abort_enc`` met the same cycles in both.
+check included, and ``abort_enc`` failed on the same cycles in both.
 
 ``make prun-top_abort_late-1`` took 108 s of processor time on the loaded
 machine, of which about 18 s were the compile of the simulator, and its

@@ -2403,10 +2403,9 @@ below.
   (worst loop 112 cycles against 126) but stays out of ``make test``. It
   took 3 min 44 s of wall time and 1 min 45 s of processor time in the
   simulator on the shared machine, and in ``make test`` its one seed would
-  also run in Verilator, at three to four times that, with CI already above
-  its aim. The nm 17 case of every ``cnp`` seed measures 50 checks per mode.
-  The comment of ``dv/unit/cnp/test.mk`` still calls the run a known
-  failure. In the suite, the min-max repeats of the other rate cases measure
+  also run in Verilator, at three to four times that, with the eight-core
+  CI close to its 30 minutes. The nm 17 case of every ``cnp`` seed measures
+  50 checks per mode. In the suite, the min-max repeats of the other rate cases measure
   20 checks instead of 50 to keep the run time of a CNP seed within about
   1.4 times its former time.
 - The CNP unit test runs four lanes. Its latency grows with the lane count,

@@ -842,7 +842,7 @@ cases were reached.
      - ``abort_late`` (descriptor data held)
    * - Read and validated, waiting for the decoder
      - ``ABORTED``, no data traffic
-     - ``abort_queued`` (LLR data of the job ahead held), fails today
+     - ``abort_queued`` (LLR data of the job ahead held)
    * - Loading
      - ``ABORTED``, no decision write, ``SOFT_OUT_FULL`` 0, soft input
        unchanged
@@ -1357,13 +1357,14 @@ their Verilator runs were not run on it.
        (``make vtest-top_abort_late``), each with all ten cases reached
    * - ``abort_queued``
      - 1
-     - Fails in both simulators (``make test-top_abort_queued``, ``make
-       vtest-top_abort_queued``) and is listed in ``dv/known_failures.txt``.
-       The job completes ``ABORTED`` without a decision write, but its LLR
-       buffer is read in one burst once the job ahead has received its LLR
-       data, 193 and 254 cycles after the abort. The interface specification
-       (section 9.5) allows no data traffic for a job not yet handed to the
-       decoder
+     - Passes in the simulator and in Verilator in the CI run on 3487533
+       (``make test-top_abort_queued``, ``make vtest-top_abort_queued``).
+       Before the fix of the load stage (DR-41) it failed in both: the job
+       completed ``ABORTED`` without a decision write, but its LLR buffer
+       was read in one burst once the job ahead had received its LLR data,
+       193 and 254 cycles after the abort, where the interface
+       specification (section 9.5) allows no data traffic for a job not yet
+       handed to the decoder
    * - ``load_rate``
      - 1
      - Pass in the simulator, outside ``make test`` (``make load-rate``). Not

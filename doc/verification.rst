@@ -704,8 +704,8 @@ unit, such as the routed one.
 4.2 Gate-level test of the block
 --------------------------------
 
-``make gls-top`` runs the reference-code test on the synthesized netlist of
-the whole block at the reduced configuration (``CFG_REDUCED``, four lanes).
+``make gls-top`` runs the reference-code test and the min-max test on the
+synthesized netlist of the whole block at the reduced configuration (``CFG_REDUCED``, four lanes).
 The block is synthesized in the parts of ``make synth``. The wrapper
 ``dv/gls/bxb_top_reduced.sv`` is synthesized with the VNU and CNP lanes as
 black boxes, then one VNU lane and one CNP lane with the parameters that the
@@ -720,13 +720,18 @@ every flop, latch and memory starts from X. The shell fails the run unless
 every control output is known on every cycle after reset is released. These
 are the valid and ready outputs of both AXI ports and ``irq``.
 
-The run takes the vectors ``gls_ref``, which are the last three frames of
-``ref_ebn0`` (a CRC failure, a frame at the iteration limit and an early
-stop), so every check of that test applies. The netlist keeps none of the
-decoder nets that the message monitors watch, so
-``dv/gls/bxb_tb_msg_mon_gates.sv`` takes their place and no message trace is
-compared. Completions, statuses, iteration counts and decisions are checked
-as in the RTL runs. ``GLS_TOP_REUSE=1`` runs the netlists of an earlier
+The reference-code run takes the vectors ``gls_ref``, which are the last
+three frames of ``ref_ebn0`` (a CRC failure, a frame at the iteration limit
+and an early stop), so every check of that test applies. The min-max run
+takes the full vectors of ``minmax`` (min-max jobs of all three fields, one
+at nm = q, one at offset_mm 15 with saturated LDRs and one with a written
+offset_mm, an EMS job and two encode jobs). The pairs of test and vectors
+are listed in ``GLS_TOP_RUNS``. The netlist keeps none of the decoder nets
+that the message monitors watch, so ``dv/gls/bxb_tb_msg_mon_gates.sv`` takes
+their place and no message trace is compared, and the min-max test's check
+that messages of a min-max job were compared applies only where the monitors
+run. Completions, statuses, iteration counts, decisions and encoded
+codewords are checked as in the RTL runs. ``GLS_TOP_REUSE=1`` runs the netlists of an earlier
 synthesis again.
 
 4.3 Seeds outside CI

@@ -91,7 +91,7 @@ main targets are listed below.
 | `make pnr-NAME` | one layout run, with the proof of its routed netlist |
 | `make pnr-table` | the table of the runs as they stand, without running them |
 | `make equiv` | the proofs of the routed netlists, then those of the synthesized parts |
-| `make gls-top` | `top_ref_ebn0` on the synthesized netlist of the block at 4 lanes |
+| `make gls-top` | `top_ref_ebn0` and `top_minmax` on the synthesized netlist of the block at 4 lanes |
 | `make gls-enc` | the encoder unit test on the synthesized or routed encoder netlist |
 
 The sign-off lays out the run list two runs at a time on two cores each:

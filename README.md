@@ -55,7 +55,7 @@ core clock with one active-low asynchronous reset.
 | dv/mutants/ | mutant table (deliberate test bugs applied to copies of the RTL), draw script and runner |
 | dv/formal/ | proofs of the rings and the elementary step, with their checkers |
 | dv/coverage/ | coverage report script, exclusions and cover points |
-| dv/gls/ | shell that runs the encoder unit test on the synthesized netlist |
+| dv/gls/ | shells that run the encoder unit test and top-level tests on synthesized netlists |
 | doc/ | specification: interface, algorithm, microarchitecture, design review, verification, implementation and sign-off |
 | sw/ | register header |
 | syn/ | constraints, synthesis report reader and layout settings |

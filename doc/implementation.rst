@@ -2015,6 +2015,69 @@ measured in verification, section 10.3.
 6.4 Time per kind of job
 ------------------------
 
+The processor time (user and system) of every make recipe of the two
+release runs of section 6.5 was recorded by a shell that make ran each
+recipe under, outside the repository. Recipes that only start a make of
+their own are left out, because their children are counted. The figures per
+kind of job are listed below.
+
+.. list-table:: Processor time per kind of job on 3e6edf4
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Jobs
+     - Two CPUs, nothing else running
+     - Eight cores, nothing else running
+   * - Simulator compiles and runs, top level (49 runs and compiles)
+     - 1,713 s
+     - 1,741 s
+   * - Simulator compiles and runs, unit tests (142)
+     - 452 s
+     - 542 s
+   * - Verilator runs, top level (51)
+     - 998 s
+     - 911 s
+   * - Verilator runs, unit tests (105)
+     - 99 s
+     - 90 s
+   * - Verilation, top level (one shared build)
+     - 138 s
+     - 139 s
+   * - Verilation, CNP unit test
+     - 94 s
+     - 104 s
+   * - Verilation, other unit tests
+     - 79 s
+     - 66 s
+   * - C++ compiles of every Verilator build
+     - 1,677 s
+     - 1,546 s
+   * - Lints, ``bxb_top`` in full with Verilator and slang, and the unit builds
+     - 552 s
+     - 540 s
+   * - Test vectors
+     - 464 s
+     - 503 s
+   * - Mutants (48 rows simulated)
+     - 373 s
+     - 516 s
+   * - Proofs (four)
+     - 40 s
+     - 37 s
+   * - Elaboration and model tests
+     - 21 s
+     - 22 s
+   * - Other recipes (stamps, copies, reports, coverage)
+     - 65 s
+     - 63 s
+   * - All make jobs
+     - 6,766 s
+     - 6,820 s
+
+The older runs below were counted by another grouping, in which each
+Verilator build holds its own verilation and compile.
+
+
 ``.ci/run`` on a fresh clone held to cores 0 and 1 (``taskset -c 0,1``, so
 ``nproc`` gave 2) with an empty HOME passed in 78 min 40 s on commit 89de4ab.
 Its 134 test runs and the model tests passed beside the 5 listed known
@@ -2099,6 +2162,44 @@ other cores, not only the split, accounts for the difference.
 6.5 Two-CPU and eight-core figures
 ----------------------------------
 
+Release 1.0 was measured on commit 3e6edf4, whose later commits change only
+documents. ``.ci/run`` ran on a fresh clone with an empty HOME, once held to
+cores 0 and 1 (``taskset -c 0,1``, so ``nproc`` gave 2) and once on all eight
+cores, each with nothing else running on the machine. Both passed: 150 test
+runs and the model tests beside the 6 listed known failures, coverage at its
+targets, four proofs, and 43 mutants killed with 5 proved equivalent, 2
+waived and M52 reported as a known survivor. The figures are listed below.
+
+.. list-table:: CI on the release commit
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Machine
+     - Wall time
+     - User time
+     - System time
+     - Largest process
+   * - Two CPUs
+     - 56 min 33 s
+     - 6,517 s
+     - 252 s
+     - 8.4 GB
+   * - Eight cores
+     - 14 min 56 s
+     - 6,473 s
+     - 358 s
+     - 8.4 GB
+
+The largest process is the ``bxb_top`` lint. No cut was needed, because the
+two-CPU time is 43 min 27 s inside its limit of 100 minutes. The same
+``.ci/run`` on 3487533, held to two CPUs while the sign-off used the other
+six cores, passed in 62 min 37 s at 7,389 s of processor time. The
+earlier figures below come from commits with fewer tests, and those on two
+CPUs from runs beside a loaded machine. The lints, whose work did not change,
+took 552 s here against 666 s on 89de4ab, so part of the lower total comes
+from the machine.
+
+
 On eight cores, with nothing else running on the machine, ``.ci/run`` on a
 fresh clone of commit b347b37 with an empty HOME passed in 22 min 14 s, in
 9,377 s of user and 416 s of system processor time. Its 141 test runs and the
@@ -2108,10 +2209,8 @@ targets, four proofs and 29 killed mutants, and its processes peaked at about
 (``abort_late``, ``abort_queued`` and ``regs``) and the register and load
 fixes, and its two-CPU time was not measured.
 
-The later eight-core times, which include the min-max tests, and the
-two-CPU target are given in section 7. CI took 39 min 25 s on eight cores
-before the cuts. The two-CPU time was not measured again after the min-max
-tests (section 8).
+The later eight-core times, which include the min-max tests, are given in
+section 7. CI took 39 min 25 s on eight cores before the cuts.
 
 7 Results in full
 =================
@@ -2306,8 +2405,13 @@ again after the changes of this release and are unchanged.
      - ``make formal-ecn-prove``
    * - RTL line and branch coverage, with every cover point of the test plan
      - 90% of lines and of branches in every RTL file, every point hit
-     - 99.0% of lines (3,711 of 3,749) and 98.9% of branches (1,163 of
-       1,176) on commit b347b37; every file at 90% or more (lowest:
+     - 99.0% of lines (3,803 of 3,841) and 98.9% of branches (1,221 of
+       1,234) in the two-CPU CI run on 3e6edf4, with every file at 90% or
+       more (lowest: ``bxb_ratemat.sv`` 91.0% of lines,
+       ``bxb_codetab_enc.sv`` 91.7% of branches), every cover point hit and
+       568 lines and branches excluded with their reasons; before it 99.0%
+       of lines (3,711 of 3,749) and 98.9% of branches (1,163 of 1,176) on
+       commit b347b37; every file at 90% or more (lowest:
        ``bxb_ratemat.sv`` 91.0% of lines, ``bxb_codetab_enc.sv`` 91.7% of
        branches), ``bxb_cnp_ctl.sv``, ``bxb_vnu_tags.sv``, ``bxb_regs.sv``
        and ``bxb_regs_jobs.sv`` at 100%; all 22 cover points hit; 408 lines
@@ -2317,7 +2421,9 @@ again after the changes of this release and are unchanged.
      - ``make coverage`` in ``.ci/run``
    * - CI time, 8 cores
      - at most 30 minutes
-     - 29 min 21 s (met) on a fresh clone of 78692ea with an empty HOME, two
+     - 14 min 56 s (met), passed, on a fresh clone of 3e6edf4 with an empty
+       HOME and nothing else running (section 6.5); before it 29 min 21 s
+       (met) on a fresh clone of 78692ea with an empty HOME, two
        simulator runs of another checkout beside it for its last ten
        minutes; every check passed but ``top_random`` seed 3, which failed
        on a testbench count of unwritten codeword bytes that included model
@@ -2332,7 +2438,10 @@ again after the changes of this release and are unchanged.
      - ``.ci/run``
    * - CI time, two CPUs
      - at most 100 minutes
-     - 78 min 40 s (met), passed, on commit 89de4ab, with cores 2 to 7
+     - 56 min 33 s (met), passed, on a fresh clone of 3e6edf4 with an empty
+       HOME and nothing else running on the machine (section 6.5); 62 min 37
+       s, passed, on 3487533 with the other six cores loaded by the sign-off;
+       before them 78 min 40 s (met), passed, on commit 89de4ab, with cores 2 to 7
        loaded by layout runs and other simulations throughout (load average
        5 to 33); 104 min 57 s on commit 54017c8 before the unit seed split,
        and part of the gain is the machine (section 6.4)
@@ -2504,10 +2613,6 @@ below.
   ``col_table`` read of ``bxb_sched_synd.sv``, the ``crc_after`` read of
   ``bxb_sched_out.sv`` and the ``rd_edge``, ``count_mem`` and ``written``
   reads of ``bxb_msgmem.sv`` now stay inside their arrays in every cycle.
-- The two-CPU time of CI was last measured before the min-max tests (78 min
-  40 s). It was not measured again with the min-max tests, the closure tests
-  (``abort_enc``, ``abort_bus_error``) and the twelve new mutant rows. On
-  eight cores CI took 29 min 21 s on 78692ea.
 - Mutant M52, drawn over the lines of the closure changes, survives its
   test, and both waivers are taken. It looks equivalent, because every
   output ring and V ring of a step has exactly two readers at the default
@@ -2639,4 +2744,70 @@ below.
 9 Sign-off
 ==========
 
-The sign-off of release 1.0 is listed here.
+Release 1.0 is signed off on commit 3487533. The release commit holds the
+RTL, constraints, layout settings, tool scripts, Makefile and CI script of
+that commit. The commits after it change the testbench, the checkers of the
+proofs, the mutant table and the documents. CI was measured on 3e6edf4,
+whose later commits change only documents, with nothing else running. The
+synthesis, layout, proof and gate-level steps ran on the eight-core build
+machine beside other jobs, so their wall times are those of a loaded
+machine.
+
+The steps and their results are listed below.
+
+.. list-table:: Sign-off of release 1.0
+   :header-rows: 1
+   :widths: 24 30 34 12
+
+   * - Step
+     - Command
+     - Result
+     - Wall time
+   * - Synthesis of the three parts at 2.5 ns, ASAP7 slow corner
+     - ``make synth SYN_THREADS=2``
+     - PASS: netlist slack +54.4 ps (top), +45.3 ps (VNU lane), +82.0 ps
+       (CNP lane), section 1.1
+     - 344 s
+   * - Layout of the 29 runs at both corners
+     - ``make -j2 pnr PNR_CORES=2 SYN_THREADS=2 EQUIV_THREADS=2
+       EQUIV_RSS_GB=7``, then ``make pnr-table``
+     - PASS: 29 of 29 runs with every net routed, no router DRC violation,
+       no negative setup or hold slack at WC or BC (worst WC setup +192.0 ps
+       in cnp_front_merge, worst BC hold +1.1 ps in vnu_lane), section 2.3
+     - 39.3 min on four cores
+   * - Proof of every routed netlist
+     - the ``equiv-NAME`` targets of ``make equiv`` under ``make -k -j2
+       EQUIV_THREADS=2``
+     - PASS: 29 of 29 proved, as inside the layout runs, section 3.2
+     - 250 s
+   * - Gate-level test of the block, from X
+     - ``make gls-top``
+     - PASS: ``top_ref_ebn0`` (9,459 cycles) and ``top_minmax`` (12,905
+       cycles) at 4 lanes, every control output known after reset, section 4
+     - 760 s (netlists reused)
+   * - Gate-level test of the encoder, from X
+     - ``make gls-enc``
+     - PASS: 87 codewords on the synthesized and on the routed netlist,
+       14,104 cycles known, section 4
+     - 12 s and 4.5 s
+   * - CI on two CPUs
+     - ``.ci/run`` under ``taskset -c 0,1`` on a fresh clone, empty HOME
+     - PASS: 56 min 33 s against 100 minutes, on 3e6edf4 with nothing else running, section 6.5
+     - 56 min 33 s
+   * - CI on eight cores
+     - ``.ci/run`` on a fresh clone, empty HOME
+     - PASS: 14 min 56 s against 30 minutes, on 3e6edf4 with nothing else running, section 6.5
+     - 14 min 56 s
+
+The proofs of the synthesized parts are outside the release. ``make
+equiv-synth`` was run once on 3487533 and proved 12 of its 15 jobs, with no
+answer from the CNP unit with its lanes boxed, the top with its units boxed
+and the CNP lane part (section 3.3). ``make equiv-part-bxb_top`` is the top
+part of that target, and its jobs are among those 15.
+
+The release has every feature of the requirements' first list and the
+min-max check-node mode, and no data corruption or hang is known. The known
+issues of section 8 remain. The loop of the CNP credits can exceed its budget
+on inputs with many duplicates (the hunt of the CNP unit test), which lowers
+the check rate but loses no data, because the scheduler issues a check only
+against a free credit. The ``VERSION`` register reads 0x00010001.

@@ -153,6 +153,12 @@ package bxb_pkg;
 
   localparam int unsigned CHAN_W = $bits(chan_t);
 
+  // Count and gamma of an extrinsic list, kept in the low channel bits
+  typedef struct packed {
+    count_t count;
+    ldr_t   gamma;
+  } soft_rec_t;
+
   // Run-time mode shared by every lane of a job. minmax selects min-max check
   // nodes, and offset then holds offset_mm(q, nm).
   typedef struct packed {
@@ -224,6 +230,7 @@ package bxb_pkg;
     logic crc_check;
     logic harq_in;
     logic harq_out;
+    logic sym_out;
   } job_flags_t;
 
   // Validated decode job as handed from bxb_regs to the engines
@@ -245,6 +252,8 @@ package bxb_pkg;
     logic [SYMIDX_W-1:0]   punct_len;
     logic [SYMIDX_W-1:0]   short_start;
     logic [SYMIDX_W-1:0]   short_len;
+    logic [NM_W-1:0]       sym_k;          // entries per symbol record
+    logic [AXI_ADDR_W-1:0] sym_addr;
   } job_t;
 
   typedef struct packed {
@@ -354,6 +363,7 @@ package bxb_pkg;
     beat_t      v2;       // other slot, later block row
     beat_t      intr;     // intrinsic list beat
     chan_t      chan;
+    logic       soft_pass;  // merge V1 with V2 only, no intrinsic
   } vnu_req_t;
 
   // Message beat between VNU, permutation, CNP and write path

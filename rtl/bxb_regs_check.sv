@@ -250,7 +250,8 @@ module bxb_regs_check
           early_stop: v2_desc.early_stop,
           crc_check: v2_desc.crc_en,
           harq_in: v2_desc.harq_in,
-          harq_out: v2_desc.harq_out
+          harq_out: v2_desc.harq_out,
+          sym_out: 1'b0
       };
     end
     out_job.llr_addr = v2_desc.llr_addr;

@@ -62,6 +62,9 @@ package bxb_sched_pkg;
     logic [ITER_W-1:0]     iters;
     logic                  success;
     logic                  aborted;
+    logic                  sym_out;
+    logic [NM_W-1:0]       sym_k;
+    logic [AXI_ADDR_W-1:0] sym_addr;
   } frame_rec_t;
 
   // One block of a column, seen from the syndrome
@@ -78,6 +81,8 @@ package bxb_sched_pkg;
     logic [1:0] dv;
     logic       absent1;
     logic       absent2;
+    logic       soft_pass;  // soft pass beat
+    logic       pass2;      // V1 from the stored pass-1 list
   } rd_ctl_t;
 
   // ==========================================================================
@@ -131,6 +136,20 @@ package bxb_sched_pkg;
     slot_loc_t           slot;
     logic                dec_en;  // decision and count with the first beat
   } mem_wr_req_t;
+
+  // Soft pass write into the decode half, same node and beat in every bank
+  typedef struct packed {
+    logic [SYMIDX_W-1:0] node;
+    logic                beat;
+  } soft_wr_req_t;
+
+  // Readout of one intrinsic word by the output stage
+  typedef struct packed {
+    logic                  half;
+    logic [LANE_W_MAX-1:0] bank;
+    logic [SYMIDX_W-1:0]   node;
+    logic                  beat;
+  } sym_rd_req_t;
 
   // ==========================================================================
   // Arithmetic

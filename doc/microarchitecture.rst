@@ -2091,3 +2091,135 @@ No port accepts a transfer during reset or in the cycle reset is released:
 ``job_ready``, ``rd_data_ready`` and ``wr_rsp_ready`` are low, and no valid
 output is high. Reset empties every set, stage and FIFO. The memories keep
 their contents, which are never read before they are written for a codeword.
+
+9 Symbol soft output
+====================
+
+A decode job with ``SYM_OUT`` receives the extrinsic list E(n) of every
+symbol (algorithm specification, extrinsic symbol lists). The decoder forms
+the lists in a soft pass after its last iteration, stores them in the decode
+half of the intrinsic memory, and the output stage reads them out while the
+next frame decodes from the other half. The units that take part are listed
+below.
+
+.. table:: Units of the symbol output
+
+   ==================  ==============================================================
+   Unit                Part
+   ==================  ==============================================================
+   bxb_regs            ``SYM_OUT``, ``sym_k`` and ``sym_addr``, validated in steps 1 and 3
+   bxb_sched_frame     soft pass state, owner flags of the intrinsic halves
+   bxb_sched_soft      soft group issue, pass 2 hold, write delay line
+   bxb_dec_path        soft VNU requests, soft beat register, soft write
+   bxb_vnu             soft mode of the merge and union networks, output gamma
+   bxb_msgmem          one intrinsic RAM per half, soft write and readout ports
+   bxb_sched_out       readout, record formatter, symbol output write client
+   bxb_load            claim and release of the load half, trailing gate
+   ==================  ==============================================================
+
+9.1 Soft pass
+-------------
+
+A frame whose job has ``SYM_OUT`` enters the soft pass once it has drained,
+after an early stop or at its iteration limit. Group a (a = 0 to N/16 - 1)
+reads node index a in every bank, so lane k takes node 16a + k, the read
+shifter rotates by 0 and no multiply by h applies, because the stored
+messages are in the variable-node domain. Pass 1 reads edge slots 0 and 1 of
+the node as V1 and V2. The VNU merges them and passes the merged list
+through its union network with the merged gamma forced above every merged
+value and a channel record of 0, so no intrinsic candidate is kept ahead of a
+merged one and the latency stays ``VNU_LATENCY``. The count of the output is
+the number of merged entries kept, at most nm, and the VNU forms the gamma of
+the output list in the cycle after each beat. ``bxb_dec_path`` registers each
+soft beat once so that it meets its gamma, keeps it from the multiply, and
+writes entries, count and gamma into the decode half of the intrinsic
+memory. Count and gamma sit in the low bits of the channel record of the
+word.
+
+A node of a weight-3 column takes a second pass. Pass 2 reads the stored
+pass-1 list from the intrinsic word as V1, with its count from the record,
+and edge slot 2 as V2, and writes the final list over the first. Pass 2 runs
+over the weight-3 indices after pass 1 of every index has been issued. The
+hazard tracker holds it until pass 1 of the same index has written, because
+the soft group sets the pending bits of index a in every bank at issue and
+its last soft write clears them. The write request of a soft beat comes from
+a delay line in ``bxb_sched_soft`` matched to the fixed read, VNU and write
+latency, so the group tag is not widened.
+
+The soft pass ends when every issued soft group has written. Only then does
+the frame record reach the output stage and may the next frame start. An
+abort of the job during the soft pass stops further soft issue, and the
+frame ends with the aborted status once the issued groups have written.
+
+9.2 Owner flags of the intrinsic halves
+---------------------------------------
+
+Each half of the intrinsic memory carries the flags below. Each flag has one
+writer, so that events on one half in the same cycle compose.
+
+.. table:: Owner flags of one intrinsic half
+
+   ================  ======================  ==================================================
+   Flag              Values                  Changes
+   ================  ======================  ==================================================
+   ``load_owner``    none, loading, full     ``load_claim`` sets loading, ``load_release``
+                                             returns none, ``load_done`` sets full, frame
+                                             start returns none
+   ``readout_busy``  0, 1                    set when a frame leaves its soft pass not
+                                             aborted, cleared by the end of its readout
+   ================  ======================  ==================================================
+
+The decode half is owned by the frame control from its start to its record.
+A load may claim the load half when its ``load_owner`` is none, even while
+the half is still read out. Symbol n of that load then enters the intrinsic
+unit only when the readout has read every word of symbol n, because
+``load_limit`` follows the readout position of that half (``sym_pos`` while
+the output stage reports ``sym_active`` on that half, 0 while it is still on
+an earlier frame, and all ones when the half is not read out). A frame
+starts only on a half that is full and not read out.
+
+A job with ``HARQ_OUT`` is taken only when the load half is not read out.
+The DMA issues a write burst once its client offers the first beat, so a
+soft output burst of such a job that waits on the trailing gate would hold
+the W channel in front of the readout bursts that the gate waits on.
+
+Every end of a job releases what it holds, as listed below.
+
+.. table:: Releases of the intrinsic half
+
+   ===========================================  ===========================================
+   End of the job                               Release
+   ===========================================  ===========================================
+   abort or read error in the load stage        ``load_release`` once the intrinsic unit
+                                                is idle
+   abort during decode or the soft pass         no readout, the half is free at the record
+   job without ``SYM_OUT``                      the half is free at its record
+   readout end, also after a decision or        ``readout_busy`` cleared
+   symbol output write error
+   ===========================================  ===========================================
+
+9.3 Readout
+-----------
+
+The output stage writes the decisions of a flagged frame first and then the
+symbol output as one command of N·S/16 beats at ``sym_addr`` on write client
+4, with S = 16·ceil((2 + 2K)/16) bytes per record. It reads the records in
+symbol order, word 0 of every symbol and word 1 when K > 16, from the
+readout port of the message memory, and forms each beat from the count, the
+gamma and the first K entries, with the entries beyond the count and the
+padding written as 0. Reads are issued only with room in the output FIFO, so
+a stalled W channel loses no word. The readout always streams every beat,
+also after a write error, so that its end releases the half. The result
+waits for the responses of both commands.
+
+9.4 Budget
+----------
+
+The soft pass takes N/16·B cycles for pass 1, the same again for the
+weight-3 share in pass 2, and about 18 cycles of read, VNU and write
+latency. The reference code (N = 384, nm 16, all columns of weight 2) takes
+about 42 cycles, and N = 576 at nm 32 with every column of weight 3 about
+162. At K = 16 the reference frame writes 384 records of 48 bytes, 1,152
+beats (18,432 bytes), which the output stage streams at one beat a cycle
+while the W channel accepts them. The measured figures are given in the
+verification specification.

@@ -6,8 +6,9 @@ The decoder runs the extended min-sum (EMS) algorithm of "Status of Knowledge
 on Non-Binary LDPC Decoders, Part II" (section 1, Extended Min-Sum Decoding) in
 a layered schedule. This document defines every arithmetic step of the decoder
 exactly, so that the fixed-point model and the RTL produce the same message
-entries, decisions and iteration counts. Each rounding, saturation and tie rule
-is stated once, in the section that introduces the value.
+entries, decisions, iteration counts and extrinsic lists. Each rounding,
+saturation and tie rule is stated once, in the section that introduces the
+value.
 
 1 Fields, symbols and codes
 ===========================
@@ -349,6 +350,37 @@ stops after the iteration limit, reports the limit as its iteration count, and
 reports success exactly when every syndrome is zero. The decisions reported
 are the stored decisions at the stop, so they pass every check exactly when
 success is reported.
+
+10.4 Extrinsic symbol lists
+---------------------------
+
+A decode job with ``flags.SYM_OUT`` also returns the extrinsic list E(n) of
+every symbol n. It is formed once the decoder has stopped (section 10.3),
+from the check-to-variable messages stored at that point, and uses neither
+the intrinsic list nor the channel metric. S_0 to S_{dv-1} are the stored
+messages of the edge slots of n (section 1.2), each with its count. Every
+slot has been written by the stop, so no message is absent here.
+
+A merge of two messages A and B has a candidate for every symbol in A or in
+B, with the value w[x] = A'[x] + B'[x], where each primed value takes the
+gamma of its own message for a missing symbol. The merge keeps the
+c = min(nm, candidates) smallest (w[x], x) pairs in ascending order. With w0
+the smallest value, entry k of the result is (x, min(31, w[x] - w0)). The
+result is a message of count c, and its gamma is given by its count and its
+last LDR under the rule of the job's mode (section 4), so it is 31 when
+c = q. The values are added in both modes, and only the gamma depends on the
+mode.
+
+For dv = 2, E(n) = merge(S_0, S_1). For dv = 3, the inner result
+E_1 = merge(S_0, S_1) is renormalized, saturated and truncated as above and
+then taken as a message with its own count and gamma, and
+E(n) = merge(E_1, S_2). This differs from the merge of section 5.3, which
+keeps unsaturated values and adds the two gammas.
+
+Forced and punctured symbols follow the same rule. The count of E(n) is
+below nm only when its messages hold fewer than nm distinct symbols between
+them. The Bixbyite-NBLDPC Interface gives the record in which each list is
+written.
 
 11 Information bytes and CRC
 ============================

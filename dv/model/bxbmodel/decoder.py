@@ -13,6 +13,7 @@ class Result:
     decisions: np.ndarray      # F x N stored decisions at the stop
     iterations: np.ndarray     # F iterations reported
     success: np.ndarray        # F all syndromes zero
+    messages: tuple = None     # stored sym, ldr, count at the stop, F x blocks x Z
 
 
 class Decoder:
@@ -95,7 +96,34 @@ class Decoder:
                 active = active[~zero]
             if len(active) == 0:
                 break
-        return Result(decisions, iterations, success)
+        return Result(decisions, iterations, success, (e_sym, e_ldr, e_cnt))
+
+    def extrinsic(self, messages):
+        """E(n) of every node from the stored messages of a Result.
+
+        Returns sym and ldr (F x N x nm), count and gamma (F x N).
+        """
+        code, nm, arith = self.code, self.nm, self.arith
+        e_sym, e_ldr, e_cnt = messages
+        frames, z = e_sym.shape[0], code.z
+        sym = np.zeros((frames, code.n, nm), dtype=np.int64)
+        ldr = np.zeros((frames, code.n, nm), dtype=arith.dtype)
+        count = np.zeros((frames, code.n), dtype=np.int64)
+        gamma = np.zeros((frames, code.n), dtype=arith.dtype)
+        for j, col in enumerate(code.cols):
+            slots = []
+            for blk in col:
+                bi = self.block_index[id(blk)]
+                slots.append((e_sym[:, bi].reshape(frames * z, nm),
+                              e_ldr[:, bi].reshape(frames * z, nm),
+                              e_cnt[:, bi].reshape(frames * z)))
+            s, l, c, g = ems.extrinsic(code.q, nm, arith, slots)
+            nodes = slice(j * z, (j + 1) * z)
+            sym[:, nodes] = s.reshape(frames, z, nm)
+            ldr[:, nodes] = l.reshape(frames, z, nm)
+            count[:, nodes] = c.reshape(frames, z)
+            gamma[:, nodes] = g.reshape(frames, z)
+        return sym, ldr, count, gamma
 
     def _layer(self, state, it, layer, frames_idx, trace):
         code, nm, arith = self.code, self.nm, self.arith

@@ -236,3 +236,35 @@ def decide(q, nm, arith, u_sym, u_ldr, v_sym, v_ldr, v_cnt):
     mask = member_dense(q, u_sym, u_cnt) | member_dense(q, v_sym, v_cnt)
     total = np.where(mask, total, arith.inf)
     return np.argmin(total, axis=1).astype(np.int64)
+
+
+# ----------------------------------------------------------------------------
+# Extrinsic lists
+# ----------------------------------------------------------------------------
+def merge(q, nm, arith, first, second):
+    """Merge step of the extrinsic list for a batch of message pairs.
+
+    first, second: (sym, ldr, count). Returns sym, ldr, count and gamma of
+    the renormalized, saturated result; unused slots hold symbol 0 and 31.
+    """
+    (s1, l1, c1), (s2, l2, c2) = first, second
+    g1 = arith.gamma(l1, c1)
+    g2 = arith.gamma(l2, c2)
+    total = scatter_dense(q, s1, l1, c1, g1, arith.dtype) + \
+        scatter_dense(q, s2, l2, c2, g2, arith.dtype)
+    union = member_dense(q, s1, c1) | member_dense(q, s2, c2)
+    sym, value, count = smallest_dense(total, union, nm, arith.inf)
+    live = np.arange(nm)[None, :] < count[:, None]
+    ldr = arith.sat(np.where(live, value - value[:, :1], 0))
+    ldr = np.where(live, ldr, LDR_MAX if arith.fixed else np.inf).astype(arith.dtype)
+    return sym, ldr, count, arith.gamma(ldr, count)
+
+
+def extrinsic(q, nm, arith, slots):
+    """E(n) from the stored messages of a node's dv edge slots, in slot order."""
+    if len(slots) not in (2, 3):
+        raise ValueError(f"extrinsic list of a column of weight {len(slots)}")
+    sym, ldr, count, gamma = merge(q, nm, arith, slots[0], slots[1])
+    if len(slots) == 3:
+        sym, ldr, count, gamma = merge(q, nm, arith, (sym, ldr, count), slots[2])
+    return sym, ldr, count, gamma

@@ -4,7 +4,7 @@
 import numpy as np
 
 from . import channel
-from .job import FLAG_HARQ_IN, FLAG_HARQ_OUT
+from .job import FLAG_HARQ_IN, FLAG_HARQ_OUT, FLAG_SYM_OUT, symbol_stride
 
 
 def _bytes(handle, values, per_line=16):
@@ -30,6 +30,9 @@ def write_vectors(path, code, job, frame_ids, streams, soft_in, outcomes):
             if job.flags & FLAG_HARQ_OUT:
                 _bytes(handle, outcome.soft_out)
             _bytes(handle, outcome.decisions)
+            if job.flags & FLAG_SYM_OUT:
+                handle.write(f"{job.sym_k:x}\n")
+                _bytes(handle, outcome.symbols)
     return path
 
 
@@ -52,6 +55,10 @@ def read_vectors(path):
         if frame["flags"] & FLAG_HARQ_OUT:
             frame["soft_out"] = np.array([_signed(next(tokens)) for _ in range(n * m)])
         frame["decisions"] = np.array([next(tokens) for _ in range(n)])
+        if frame["flags"] & FLAG_SYM_OUT:
+            frame["sym_k"] = next(tokens)
+            size = n * symbol_stride(frame["sym_k"])
+            frame["symbols"] = np.array([next(tokens) for _ in range(size)])
         out.append(frame)
     return out
 

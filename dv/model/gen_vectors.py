@@ -16,7 +16,7 @@ sys.path.insert(0, HERE)
 from bxbmodel import channel, encoder  # noqa: E402
 from bxbmodel.code import read_code  # noqa: E402
 from bxbmodel.job import (FLAG_CRC_EN, FLAG_EARLY_STOP, FLAG_HARQ_IN,  # noqa: E402
-                          FLAG_HARQ_OUT, FLAG_MIN_MAX, Job, run_jobs)
+                          FLAG_HARQ_OUT, FLAG_MIN_MAX, FLAG_SYM_OUT, Job, run_jobs)
 from bxbmodel.rtl_tables import reset_offsets  # noqa: E402
 from bxbmodel.trace import Trace  # noqa: E402
 from bxbmodel.vectors import write_vectors  # noqa: E402
@@ -36,6 +36,7 @@ class FrameSet:
     frames: int = 8
     rate_match: channel.RateMatch = None
     offset: int = None
+    sym_k: int = 0
 
 
 SETS = [
@@ -54,6 +55,11 @@ SETS = [
     FrameSet("gf64_dv3", "gf64_dv3_z16_n192", 16, 10, FLAG_EARLY_STOP, 4.0, 64005),
     FrameSet("ref_shorten_column", "ref_gf64_n384", 8, 6, FLAG_EARLY_STOP | FLAG_CRC_EN, 2.5,
              64006, rate_match=channel.RateMatch(short_start=64, short_len=64)),
+    FrameSet("ref_sym_out", "ref_gf64_n384", 16, 10, FLAG_EARLY_STOP | FLAG_CRC_EN | FLAG_SYM_OUT,
+             2.0, 64007, rate_match=channel.RateMatch(punct_start=352, punct_len=32,
+                                                      short_start=16, short_len=16), sym_k=16),
+    FrameSet("gf16_dv3_sym_out", "gf16_dv3_z48_n384", 16, 6, FLAG_SYM_OUT, 2.5, 16004,
+             frames=4, sym_k=7),
 ]
 
 
@@ -64,7 +70,7 @@ def build_set(spec, out_dir, trace_frames):
     offset = spec.offset
     if offset is None:
         offset = reset_offsets(bool(spec.flags & FLAG_MIN_MAX))[code.q][spec.nm]
-    job = Job(spec.nm, spec.iter_max, spec.flags, offset, rm)
+    job = Job(spec.nm, spec.iter_max, spec.flags, offset, rm, sym_k=spec.sym_k)
     rng = np.random.default_rng(spec.seed)
     info = channel.random_info(rng, spec.frames, code.k, m, rm, bool(spec.flags & FLAG_CRC_EN))
     words = encoder.encoder_for(code)(info)

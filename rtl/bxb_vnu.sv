@@ -17,7 +17,8 @@ module bxb_vnu
     input  vnu_req_t  in_req   [CFG.lanes],
     output logic      out_valid,
     output tag_t      out_tag,
-    output msg_beat_t out_msg  [CFG.lanes]
+    output msg_beat_t out_msg  [CFG.lanes],
+    output ldr_t      out_gamma[CFG.lanes]
 );
 
   // ==========================================================================
@@ -36,7 +37,8 @@ module bxb_vnu
         .in_valid (in_valid),
         .in_req   (in_req[lane]),
         .out_valid(lane_valid[lane]),
-        .out_msg  (out_msg[lane])
+        .out_msg  (out_msg[lane]),
+        .out_gamma(out_gamma[lane])
     );
   end
 

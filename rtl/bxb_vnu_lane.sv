@@ -14,7 +14,8 @@ module bxb_vnu_lane
     input  logic      in_valid,
     input  vnu_req_t  in_req,
     output logic      out_valid,
-    output msg_beat_t out_msg
+    output msg_beat_t out_msg,
+    output ldr_t      out_gamma
 );
 
   // Keeps one simulation model for all lanes instead of one copy per lane
@@ -71,7 +72,13 @@ module bxb_vnu_lane
     sym_t               hard;
     mags_t              mags;
     logic [MERGE_W-1:0] gamma;
+    logic               soft_pass;
   } side_a_t;
+
+  typedef struct packed {
+    logic   soft_pass;
+    count_t kept;
+  } side_b_t;
 
   // ==========================================================================
   // Mode
@@ -130,6 +137,7 @@ module bxb_vnu_lane
   count_t         head_count1;
   count_t         head_count2;
   chan_t          head_chan;
+  logic           head_soft;
   logic           launch;
 
   assign window[0]       = in_req;
@@ -165,6 +173,7 @@ module bxb_vnu_lane
   assign head_count1  = window[BEATS-1].count1;
   assign head_count2  = window[BEATS-1].count2;
   assign head_chan    = window[BEATS-1].chan;
+  assign head_soft    = window[BEATS-1].soft_pass;
   assign launch       = window_valid[BEATS-1] && head_first;
 
   entry_t v1   [LIST_N];
@@ -272,7 +281,10 @@ module bxb_vnu_lane
   always_comb begin
     side_a_in.intr  = intr;
     side_a_in.hard  = head_chan.hard & field_mask;
-    side_a_in.gamma = MERGE_W'(gamma1) + MERGE_W'(gamma2);
+    side_a_in.soft_pass = head_soft;
+    // A soft message drops the intrinsic list. Its gamma is set to the empty
+    // merge value, above every merged value, so intrinsic candidates sort last.
+    side_a_in.gamma = (MERGE_W'(gamma1) + MERGE_W'(gamma2)) | {MERGE_W{head_soft}};
     for (int b = 0; b < BITS_MAX; b++) begin
       side_a_in.mags[b] = field_mask[b] ? head_chan.mag[b] : '0;
     end
@@ -388,6 +400,18 @@ module bxb_vnu_lane
     end
   end
 
+  // Kept merged entries, the count of a soft message. The kept list is
+  // bitonic rather than sorted, so its empty keys are counted, not located.
+  side_b_t side_b_in;
+
+  always_comb begin
+    side_b_in.soft_pass = merged_side.soft_pass;
+    side_b_in.kept      = '0;
+    for (int i = 0; i < LIST_N; i++) begin
+      side_b_in.kept = side_b_in.kept + COUNT_W'(merged_ok[i]);
+    end
+  end
+
   for (genvar i = 0; i < LIST_N; i++) begin : g_cand_b
     sym_t               merged_sym;
     logic [MERGE_W-1:0] merged_value;
@@ -410,8 +434,9 @@ module bxb_vnu_lane
   // ==========================================================================
   // Union network
   // ==========================================================================
-  key_b_t selected       [LIST_N];
-  logic   selected_valid;
+  key_b_t  selected       [LIST_N];
+  logic    selected_valid;
+  side_b_t selected_side;
 
   bxb_vnu_sortnet #(
       .KIND            (2),
@@ -420,19 +445,16 @@ module bxb_vnu_lane
       .FIRST_LEVELS    (UNION_FIRST),
       .LEVELS_PER_STAGE(UNION_STAGE),
       .OUT_REG         (1'b0),
-      .side_t          (logic)
+      .side_t          (side_b_t)
   ) u_union_net (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (merged_valid),
       .in_key   (cand_b),
-      .in_side  (1'b0),
+      .in_side  (side_b_in),
       .out_valid(selected_valid),
       .out_key  (selected),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The union network carries no side data
-      .out_side ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .out_side (selected_side)
   );
 
   // ==========================================================================
@@ -452,6 +474,8 @@ module bxb_vnu_lane
   end
 
   beat_t     tail;
+  count_t    tail_count;
+  count_t    selected_count;
   logic      tail_valid;
   logic      beat_valid;
   msg_beat_t beat;
@@ -469,7 +493,8 @@ module bxb_vnu_lane
     end
   end
 
-  assign beat_load = selected_valid || tail_valid;
+  assign beat_load      = selected_valid || tail_valid;
+  assign selected_count = selected_side.soft_pass ? selected_side.kept : nm;
 
   bxb_clk_gate u_beat_gate (
       .clk        (clk),
@@ -489,21 +514,53 @@ module bxb_vnu_lane
     if (selected_valid) begin
       beat.first <= 1'b1;
       beat.last  <= !two_beats;
+      beat.count <= selected_count;
       for (int k = 0; k < BEAT_ENTRIES; k++) begin
         beat.entries[k] <= result[k];
       end
     end else begin
       beat.first   <= 1'b0;
       beat.last    <= 1'b1;
+      beat.count   <= tail_count;
       beat.entries <= tail;
     end
-    beat.count <= nm;
   end
 
   always_ff @(posedge clk_tail) begin
+    tail_count <= selected_count;
     for (int k = 0; k < BEAT_ENTRIES; k++) begin
       tail[k] <= result[LIST_N-BEAT_ENTRIES+k];
     end
+  end
+
+  // ==========================================================================
+  // Gamma of the output list
+  // ==========================================================================
+  // Formed from the registered first beat and tail, which hold the whole
+  // message, and held until the next message's first beat.
+  entry_t    held     [LIST_N];
+  logic      gamma_load;
+  logic      clk_gamma;
+  ldr_t      gamma_q;
+
+  for (genvar k = 0; k < BEAT_ENTRIES; k++) begin : g_held
+    assign held[k] = beat.entries[k];
+    if (BEATS > 1) begin : g_tail
+      assign held[BEAT_ENTRIES+k] = tail[k];
+    end
+  end
+
+  assign gamma_load = beat_valid && beat.first;
+
+  bxb_clk_gate u_gamma_gate (
+      .clk        (clk),
+      .enable     (gamma_load),
+      .test_enable(1'b0),
+      .clk_gated  (clk_gamma)
+  );
+
+  always_ff @(posedge clk_gamma) begin
+    gamma_q <= gamma(held, beat.count, field_q, mode_q.offset, mode_q.minmax);
   end
 
   // ==========================================================================
@@ -514,9 +571,11 @@ module bxb_vnu_lane
 
   logic      pad_valid[PAD+1];
   msg_beat_t pad_beat [PAD+1];
+  ldr_t      pad_gamma[PAD+1];
 
   assign pad_valid[0] = beat_valid;
   assign pad_beat[0]  = beat;
+  assign pad_gamma[0] = gamma_q;
 
   for (genvar stage = 1; stage <= PAD; stage++) begin : g_pad
     logic clk_bank;
@@ -539,10 +598,26 @@ module bxb_vnu_lane
     always_ff @(posedge clk_bank) begin
       pad_beat[stage] <= pad_beat[stage-1];
     end
+
+    // Gamma trails its first beat by one cycle, so each stage takes it
+    // while that beat sits in the stage
+    logic clk_gamma_stage;
+
+    bxb_clk_gate u_gamma_gate (
+        .clk        (clk),
+        .enable     (pad_valid[stage] && pad_beat[stage].first),
+        .test_enable(1'b0),
+        .clk_gated  (clk_gamma_stage)
+    );
+
+    always_ff @(posedge clk_gamma_stage) begin
+      pad_gamma[stage] <= pad_gamma[stage-1];
+    end
   end
 
   assign out_valid = pad_valid[PAD];
   assign out_msg   = pad_beat[PAD];
+  assign out_gamma = pad_gamma[PAD];
 
   // ==========================================================================
   // Parameter checks
@@ -599,8 +674,27 @@ module bxb_vnu_lane
 
   a_full_message :
   assert property (@(posedge clk) disable iff (!rst_n)
-      selected_valid |-> selected[INDEX_W'(nm - 1'b1)][SYM_W+:VALUE_W] != '1)
+      selected_valid && !selected_side.soft_pass |->
+      selected[INDEX_W'(nm - 1'b1)][SYM_W+:VALUE_W] != '1)
   else $error("bxb_vnu_lane: fewer than nm candidates");
+
+  // The soft pass merges two present messages with a zero channel record
+  a_soft_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch && head_soft |-> head_dv == 2'd3 && !head_absent1 && !head_absent2 &&
+      head_chan == '0)
+  else $error("bxb_vnu_lane: soft message without both messages or with a channel record");
+
+  a_soft_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !in_req.first |-> in_req.soft_pass == $past(in_req.soft_pass))
+  else $error("bxb_vnu_lane: soft flag differs between the beats of a message");
+
+  a_soft_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      selected_valid && selected_side.soft_pass |->
+      selected_side.kept != '0 && selected_side.kept <= nm)
+  else $error("bxb_vnu_lane: soft count outside 1..nm");
 
   // An all-ones value would read as an empty slot
   for (genvar i = 0; i < LIST_N; i++) begin : g_key_range
@@ -620,20 +714,33 @@ module bxb_vnu_lane
   for (genvar k = 1; k < LIST_N; k++) begin : g_out_order
     a_sorted :
     assert property (@(posedge clk) disable iff (!rst_n)
-        selected_valid && COUNT_W'(k) < nm |-> result[k-1].ldr <= result[k].ldr)
+        selected_valid && COUNT_W'(k) < selected_count |-> result[k-1].ldr <= result[k].ldr)
     else $error("bxb_vnu_lane: output entry %0d out of order", k);
 
     for (genvar j = 0; j < k; j++) begin : g_distinct
       a_distinct :
       assert property (@(posedge clk) disable iff (!rst_n)
-          selected_valid && COUNT_W'(k) < nm |-> result[j].sym != result[k].sym)
+          selected_valid && COUNT_W'(k) < selected_count |-> result[j].sym != result[k].sym)
       else $error("bxb_vnu_lane: output entries %0d and %0d share a symbol", j, k);
     end
   end
 
+  // Soft flag of every cycle's input beat, read at the output
+  logic [LATENCY-1:0] soft_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_line <= '0;
+    end else begin
+      soft_line <= {soft_line[LATENCY-2:0], in_valid && in_req.soft_pass};
+    end
+  end
+
   a_out_count :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_msg.count == nm)
-  else $error("bxb_vnu_lane: output count not nm");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> soft_line[LATENCY-1] ? (out_msg.count != '0 && out_msg.count <= nm) :
+      (out_msg.count == nm))
+  else $error("bxb_vnu_lane: output count not nm, or a soft count outside 1..nm");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

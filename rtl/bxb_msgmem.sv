@@ -39,6 +39,16 @@ module bxb_msgmem
     // Load half
     input logic load_valid[LANES],
     input load_beat_t load_beat[LANES],
+    // Soft pass writes into the decode half
+    input logic soft_wr_valid,
+    input soft_wr_req_t soft_wr_req,
+    input beat_t soft_wr_entries[LANES],
+    input soft_rec_t soft_wr_rec[LANES],
+    // Readout of soft lists, SYM_RD_LATENCY cycles
+    input logic sym_rd_valid,
+    input sym_rd_req_t sym_rd_req,
+    output beat_t sym_rd_entries,
+    output soft_rec_t sym_rd_rec,
     // Output stage, 16 symbols a word
     input logic out_rd_valid,
     input logic [OUT_WORD_W-1:0] out_rd_word,
@@ -56,9 +66,10 @@ module bxb_msgmem
   localparam int unsigned BEATS = (CFG.nm_max + BEAT_ENTRIES - 1) / BEAT_ENTRIES;
   localparam int unsigned EDGE_DEPTH = EDGE_ROWS * BEATS;
   localparam int unsigned EDGE_AW = $clog2(EDGE_DEPTH);
-  localparam int unsigned INTR_HALF = NODES * BEATS;
-  localparam int unsigned INTR_DEPTH = 2 * INTR_HALF;
+  localparam int unsigned INTR_DEPTH = NODES * BEATS;
   localparam int unsigned INTR_AW = $clog2(INTR_DEPTH);
+  localparam int unsigned REC_W = $bits(soft_rec_t);
+  localparam int unsigned SYM_RD_W = BEAT_W + REC_W;
   localparam int unsigned OUT_PER_LANE = OUT_SYMS / LANES;
   localparam int unsigned INTR_W = BEAT_W + CHAN_W;
   localparam int unsigned DEC_DEPTH = NODES / OUT_PER_LANE;
@@ -75,12 +86,13 @@ module bxb_msgmem
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic [INTR_AW-1:0] intr_addr(
-      input logic which, input logic [SYMIDX_W-1:0] node, input logic beat);
-    logic [INTR_AW-1:0] word;
-    word = (BEATS > 1) ? INTR_AW'({node, beat}) : INTR_AW'(node);
-    return which ? word + INTR_AW'(INTR_HALF) : word;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A one-beat build has no beat bit in the address
+  function automatic logic [INTR_AW-1:0] intr_addr(input logic [SYMIDX_W-1:0] node,
+                                                   input logic beat);
+    return (BEATS > 1) ? INTR_AW'({node, beat}) : INTR_AW'(node);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Banks
@@ -96,6 +108,23 @@ module bxb_msgmem
   logic [EDGE_SEL_W-1:0] rd_v1_bank_q[LANES];
   logic [EDGE_SEL_W-1:0] rd_v2_bank_q[LANES];
   sym_t                  out_sym     [LANES] [OUT_PER_LANE];
+  logic [  SYM_RD_W-1:0] sym_word    [LANES] [2];
+  logic                  rd_half_q;
+  logic [     LANES-1:0] sym_bank_q  [2];
+
+  // Read half of the decode data and bank select of the readout data
+  always_ff @(posedge clk) begin
+    if (rd_valid) begin
+      rd_half_q <= half;
+    end
+    if (sym_rd_valid) begin
+      for (int h = 0; h < 2; h++) begin
+        for (int b = 0; b < LANES; b++) begin
+          sym_bank_q[h][b] <= (sym_rd_req.half == 1'(h)) && (32'(sym_rd_req.bank) == b);
+        end
+      end
+    end
+  end
 
   for (genvar b = 0; b < LANES; b++) begin : g_bank
     beat_t  rd_edge   [ EDGE_SELS];
@@ -153,28 +182,60 @@ module bxb_msgmem
     assign rd_v1[b] = rd_edge[rd_v1_bank_q[b]];
     assign rd_v2[b] = rd_edge[rd_v2_bank_q[b]];
 
-    // Intrinsic lists and channel records, both halves in one RAM
-    logic [INTR_W-1:0] intr_word;
-    logic              load_wr;
+    // Intrinsic lists and channel records, one RAM per half. The decode half
+    // takes soft writes and the other half load beats. A readout may read
+    // either half, but never in the cycle of a decode read of that half.
+    logic [INTR_W-1:0] intr_word[2];
 
-    assign load_wr = load_valid[b];
+    for (genvar h = 0; h < 2; h++) begin : g_intr
+      logic               decode;
+      logic               decode_rd;
+      logic               sym_rd;
+      logic               soft_take;
+      logic               load_take;
+      logic               wr_en;
+      logic [INTR_AW-1:0] wr_addr;
+      logic [ INTR_W-1:0] wr_data;
 
-    bxb_ram_1r1w #(
-        .WIDTH(INTR_W),
-        .DEPTH(INTR_DEPTH)
-    ) u_intr (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .wr_en  (load_wr),
-        .wr_addr(intr_addr(!half, load_beat[b].node, load_beat[b].beat)),
-        .wr_data({load_beat[b].chan, load_beat[b].entries}),
-        .rd_en  (rd_valid),
-        .rd_addr(intr_addr(half, rd_req[b].node, rd_req[b].beat)),
-        .rd_data(intr_word)
-    );
+      assign decode    = (half == 1'(h));
+      assign decode_rd = rd_valid && decode;
+      assign sym_rd    = sym_rd_valid && (sym_rd_req.half == 1'(h)) &&
+          (32'(sym_rd_req.bank) == b);
 
-    assign rd_intr[b] = beat_t'(intr_word[BEAT_W-1:0]);
-    assign rd_chan[b] = chan_t'(intr_word[INTR_W-1:BEAT_W]);
+      assign soft_take = soft_wr_valid && decode;
+      assign load_take = load_valid[b] && !decode;
+      assign wr_en     = soft_take || load_take;
+
+      always_comb begin
+        if (decode) begin
+          wr_addr = intr_addr(soft_wr_req.node, soft_wr_req.beat);
+          wr_data = {CHAN_W'(soft_wr_rec[b]), soft_wr_entries[b]};
+        end else begin
+          wr_addr = intr_addr(load_beat[b].node, load_beat[b].beat);
+          wr_data = {load_beat[b].chan, load_beat[b].entries};
+        end
+      end
+
+      bxb_ram_1r1w #(
+          .WIDTH(INTR_W),
+          .DEPTH(INTR_DEPTH)
+      ) u_intr (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .wr_en  (wr_en),
+          .wr_addr(wr_addr),
+          .wr_data(wr_data),
+          .rd_en  (decode_rd || sym_rd),
+          .rd_addr(decode_rd ? intr_addr(rd_req[b].node, rd_req[b].beat) :
+                               intr_addr(sym_rd_req.node, sym_rd_req.beat)),
+          .rd_data(intr_word[h])
+      );
+
+      assign sym_word[b][h] = intr_word[h][SYM_RD_W-1:0];
+    end
+
+    assign rd_intr[b] = beat_t'(intr_word[rd_half_q][BEAT_W-1:0]);
+    assign rd_chan[b] = chan_t'(intr_word[rd_half_q][INTR_W-1:BEAT_W]);
 
     // Counts
     // The second slot is read even without a second read, so its bank and
@@ -338,6 +399,40 @@ module bxb_msgmem
   end
 
   // ==========================================================================
+  // Readout of soft lists
+  // ==========================================================================
+  // The bank mux spans all banks, so it gets a register of its own
+  logic                sym_rd_q;
+  logic [SYM_RD_W-1:0] sym_mux;
+  logic [SYM_RD_W-1:0] sym_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_rd_q <= 1'b0;
+    end else begin
+      sym_rd_q <= sym_rd_valid;
+    end
+  end
+
+  always_comb begin
+    sym_mux = '0;
+    for (int h = 0; h < 2; h++) begin
+      for (int b = 0; b < LANES; b++) begin
+        sym_mux = sym_mux | (sym_word[b][h] & {SYM_RD_W{sym_bank_q[h][b]}});
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sym_rd_q) begin
+      sym_data_q <= sym_mux;
+    end
+  end
+
+  assign sym_rd_entries = beat_t'(sym_data_q[BEAT_W-1:0]);
+  assign sym_rd_rec     = soft_rec_t'(sym_data_q[SYM_RD_W-1:BEAT_W]);
+
+  // ==========================================================================
   // Output stage reads
   // ==========================================================================
   for (genvar i = 0; i < OUT_SYMS; i++) begin : g_out
@@ -356,6 +451,9 @@ module bxb_msgmem
   logic [LANES-1:0] beat_extra;
   logic [LANES-1:0] edge_clash;
   logic [LANES-1:0] dec_en_split;
+  logic [LANES-1:0] write_meet;
+  logic             soft_outside;
+  logic             sym_outside;
 
   always_comb begin
     for (int unsigned b = 0; b < LANES; b++) begin
@@ -386,6 +484,16 @@ module bxb_msgmem
       edge_clash[b] = rd_valid && wr_valid && rd_hit && (32'(wr_req[b].slot.bank) < EDGE_BANKS) &&
           (edge_addr(rd_slot, rd_req[b].beat) == edge_addr(wr_req[b].slot, wr_req[b].beat));
     end
+    soft_outside = soft_wr_valid &&
+        (32'(soft_wr_req.node) >= NODES || (BEATS == 1 && soft_wr_req.beat));
+    sym_outside = sym_rd_valid &&
+        (32'(sym_rd_req.node) >= NODES || 32'(sym_rd_req.bank) >= LANES ||
+         (BEATS == 1 && sym_rd_req.beat));
+  end
+
+  for (genvar b = 0; b < LANES; b++) begin : g_write_meet
+    assign write_meet[b] = (g_bank[b].g_intr[0].soft_take && g_bank[b].g_intr[0].load_take) ||
+        (g_bank[b].g_intr[1].soft_take && g_bank[b].g_intr[1].load_take);
   end
 
   // The record is stored with each beat, so every beat of a node must carry
@@ -486,9 +594,27 @@ module bxb_msgmem
 
   a_ctrl_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {rd_valid, wr_valid, dec_clear, out_rd_valid, half, out_half}
+      {rd_valid, wr_valid, dec_clear, out_rd_valid, half, out_half, soft_wr_valid, sym_rd_valid}
   ))
   else $error("bxb_msgmem: unknown control");
+
+  // A soft write and a load beat of one cycle land in different RAMs
+  a_write_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) write_meet == '0)
+  else $error("bxb_msgmem: banks %b soft write and load beat on one intrinsic RAM", write_meet);
+
+  a_read_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && sym_rd_valid |-> sym_rd_req.half != half)
+  else $error("bxb_msgmem: readout and decode read on one intrinsic RAM");
+
+  a_soft_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !soft_outside)
+  else $error("bxb_msgmem: soft write outside the half");
+
+  a_sym_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !sym_outside)
+  else $error("bxb_msgmem: readout outside the half");
 
   a_clear_alone :
   assert property (@(posedge clk) disable iff (!rst_n) dec_clear |-> !wr_valid)
@@ -512,6 +638,12 @@ module bxb_msgmem
   // ==========================================================================
   // Elaboration checks
   // ==========================================================================
+  initial begin
+    a_sym_latency :
+    assert (SYM_RD_LATENCY == 2)
+    else $error("bxb_msgmem: the readout takes 2 cycles");
+  end
+
   initial begin
     a_lanes_divide :
     assert ((LANES & (LANES - 1)) == 0 && LANES <= OUT_SYMS && CFG.n_max % OUT_SYMS == 0)

@@ -22,6 +22,9 @@ package bxb_sched_pkg;
   localparam int unsigned PERM_MUL_LATENCY = 2;
   localparam int unsigned PERM_DIV_LATENCY = 3;
 
+  // Readout of an intrinsic word, request to data, with the bank mux registered
+  localparam int unsigned SYM_RD_LATENCY = 2;
+
   // ==========================================================================
   // Group tag carried through the VNU and the CNP
   // ==========================================================================

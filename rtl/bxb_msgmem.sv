@@ -454,6 +454,8 @@ module bxb_msgmem
   logic [LANES-1:0] write_meet;
   logic             soft_outside;
   logic             sym_outside;
+  logic             soft_clash;
+  logic [LANES-1:0] sym_clash;
 
   always_comb begin
     for (int unsigned b = 0; b < LANES; b++) begin
@@ -489,6 +491,18 @@ module bxb_msgmem
     sym_outside = sym_rd_valid &&
         (32'(sym_rd_req.node) >= NODES || 32'(sym_rd_req.bank) >= LANES ||
          (BEATS == 1 && sym_rd_req.beat));
+
+    // Words read in the cycle of their write are not defined for macros
+    soft_clash = 1'b0;
+    for (int unsigned b = 0; b < LANES; b++) begin
+      soft_clash = soft_clash || (rd_valid && soft_wr_valid &&
+          intr_addr(rd_req[b].node, rd_req[b].beat) ==
+          intr_addr(soft_wr_req.node, soft_wr_req.beat));
+      sym_clash[b] = sym_rd_valid && load_valid[b] && (sym_rd_req.half != half) &&
+          (32'(sym_rd_req.bank) == b) &&
+          (intr_addr(sym_rd_req.node, sym_rd_req.beat) ==
+           intr_addr(load_beat[b].node, load_beat[b].beat));
+    end
   end
 
   for (genvar b = 0; b < LANES; b++) begin : g_write_meet
@@ -607,6 +621,14 @@ module bxb_msgmem
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid && sym_rd_valid |-> sym_rd_req.half != half)
   else $error("bxb_msgmem: readout and decode read on one intrinsic RAM");
+
+  a_soft_read_clash :
+  assert property (@(posedge clk) disable iff (!rst_n) !soft_clash)
+  else $error("bxb_msgmem: decode read of an intrinsic word in the cycle of its soft write");
+
+  a_sym_read_clash :
+  assert property (@(posedge clk) disable iff (!rst_n) sym_clash == '0)
+  else $error("bxb_msgmem: banks %b readout of an intrinsic word in the cycle of its load", sym_clash);
 
   a_soft_range :
   assert property (@(posedge clk) disable iff (!rst_n) !soft_outside)

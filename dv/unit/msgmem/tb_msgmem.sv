@@ -48,6 +48,14 @@ module tb_msgmem;
   logic                         out_rd_valid;
   logic        [OUT_WORD_W-1:0] out_rd_word;
   sym_t                         out_rd_sym   [   16];
+  logic                         soft_wr_valid;
+  soft_wr_req_t                 soft_wr_req;
+  beat_t                        soft_wr_entries[LANES];
+  soft_rec_t                    soft_wr_rec  [LANES];
+  logic                         sym_rd_valid;
+  sym_rd_req_t                  sym_rd_req;
+  beat_t                        sym_rd_entries;
+  soft_rec_t                    sym_rd_rec;
 
   bxb_msgmem #(
       .CFG(CFG)
@@ -74,7 +82,15 @@ module tb_msgmem;
       .load_beat   (load_beat),
       .out_rd_valid(out_rd_valid),
       .out_rd_word (out_rd_word),
-      .out_rd_sym  (out_rd_sym)
+      .out_rd_sym  (out_rd_sym),
+      .soft_wr_valid(soft_wr_valid),
+      .soft_wr_req(soft_wr_req),
+      .soft_wr_entries(soft_wr_entries),
+      .soft_wr_rec(soft_wr_rec),
+      .sym_rd_valid(sym_rd_valid),
+      .sym_rd_req(sym_rd_req),
+      .sym_rd_entries(sym_rd_entries),
+      .sym_rd_rec(sym_rd_rec)
   );
 
   // ==========================================================================
@@ -90,6 +106,10 @@ module tb_msgmem;
   bit          ref_chan_ok [    2][LANES][    NODES] [BEATS];
   sym_t        ref_dec     [    2][LANES][    NODES];
   bit          ref_dec_ok  [    2][LANES][    NODES];
+  // Words of the soft pass, counted when read back
+  bit          ref_soft    [    2][LANES][    NODES] [BEATS];
+  // Record of the last first-beat load of a node, which its second beat repeats
+  chan_t       ref_load    [    2][LANES][    NODES];
 
   // ==========================================================================
   // Clock, watchdog, errors
@@ -97,6 +117,11 @@ module tb_msgmem;
   int unsigned cycles;
   int unsigned errors;
   int unsigned checks;
+  int unsigned soft_writes;
+  int unsigned soft_reads;
+  int unsigned sym_checks;
+  int unsigned sym_soft_checks;
+  int unsigned sym_both[2];
 
   initial begin
     clk = 1'b0;
@@ -157,7 +182,17 @@ module tb_msgmem;
     sym_t delta[LANES];
   } delta_exp_t;
 
+  // Readout data, SYM_RD_LATENCY cycles after the request
+  typedef struct {
+    bit        from_soft;
+    beat_t     entries;
+    soft_rec_t rec;
+  } sym_exp_t;
+
+  sym_exp_t   sym_exp[$];
+  bit         sym_line[SYM_RD_LATENCY];
   bit         rd_pending;
+  bit         rd_soft[LANES];
   rd_exp_t    rd_exp;
   bit         out_pending;
   out_exp_t   out_exp;
@@ -180,7 +215,16 @@ module tb_msgmem;
           fail($sformatf("bank %0d channel", b));
         checks += int'(rd_exp.v1_ok[b]) + int'(rd_exp.v2_ok[b]) + int'(rd_exp.intr_ok[b]) +
             int'(rd_exp.chan_ok[b]);
+        soft_reads += int'(rd_soft[b]);
       end
+    end
+    if (sym_line[SYM_RD_LATENCY-1]) begin
+      sym_exp_t expected;
+      expected = sym_exp.pop_front();
+      if (sym_rd_entries !== expected.entries) fail("readout entries");
+      if (sym_rd_rec !== expected.rec) fail("readout count and gamma");
+      sym_checks++;
+      sym_soft_checks += int'(expected.from_soft);
     end
     if (out_pending) begin
       for (int i = 0; i < 16; i++) begin
@@ -208,7 +252,13 @@ module tb_msgmem;
     dec_clear    = 1'b0;
     out_rd_valid = 1'b0;
     out_rd_word  = '0;
+    soft_wr_valid = 1'b0;
+    soft_wr_req   = '0;
+    sym_rd_valid  = 1'b0;
+    sym_rd_req    = '0;
     for (int b = 0; b < LANES; b++) begin
+      soft_wr_entries[b] = '0;
+      soft_wr_rec[b] = '0;
       rd_req[b]     = '0;
       wr_req[b]     = '0;
       wr_msg[b]     = '0;
@@ -216,6 +266,27 @@ module tb_msgmem;
       load_beat[b]  = '0;
     end
   endtask
+
+  // Sweeps of every word: soft writes into the decode half, readouts of
+  // half sym_sweep_half. A negative index leaves the choice random.
+  int soft_sweep;
+  int sym_sweep;
+  bit sym_sweep_half;
+
+  // Previous decode read, to keep the two beats of a node on one record
+  bit    prev_rd;
+  bit    prev_half;
+  int    prev_node[LANES];
+  int    prev_beat[LANES];
+  chan_t prev_chan[LANES];
+
+  function automatic int word_node(input int index);
+    return index / BEATS;
+  endfunction
+
+  function automatic int word_beat(input int index);
+    return index % BEATS;
+  endfunction
 
   task automatic one_cycle(input int mode);
     bit clear;
@@ -226,12 +297,14 @@ module tb_msgmem;
     bit write;
 
     check_outputs();
+    for (int k = SYM_RD_LATENCY - 1; k > 0; k--) sym_line[k] = sym_line[k-1];
+    sym_line[0] = 1'b0;
     idle_inputs();
     clear = ($urandom_range(0, 199) == 0);
     write = !clear && ($urandom_range(0, 2) != 0);
 
     // Swap halves now and then, as at a frame start
-    if ($urandom_range(0, 299) == 0) half = !half;
+    if (soft_sweep < 0 && sym_sweep < 0 && $urandom_range(0, 299) == 0) half = !half;
     out_half = write ? !half : 1'($urandom());
 
     // Writes first pick their slots, reads then avoid those words
@@ -253,6 +326,21 @@ module tb_msgmem;
     end
     wr_valid = write;
 
+    // Soft pass writes, the same word in every bank
+    soft_wr_valid = (soft_sweep >= 0) || ($urandom_range(0, 3) == 0);
+    if (soft_sweep >= 0) begin
+      soft_wr_req.node = SYMIDX_W'(word_node(soft_sweep));
+      soft_wr_req.beat = 1'(word_beat(soft_sweep));
+    end else begin
+      soft_wr_req.node = SYMIDX_W'($urandom_range(0, NODES - 1));
+      soft_wr_req.beat = 1'($urandom_range(0, BEATS - 1));
+    end
+    for (int b = 0; b < LANES; b++) begin
+      soft_wr_entries[b]     = random_beat();
+      soft_wr_rec[b].count   = count_t'($urandom_range(1, 32));
+      soft_wr_rec[b].gamma   = ldr_t'($urandom());
+    end
+
     rd_valid = !clear && ($urandom_range(0, 2) != 0);
     for (int b = 0; b < LANES; b++) begin
       int m1;
@@ -273,6 +361,20 @@ module tb_msgmem;
           rd_req[b].v2.row = EDGE_ROW_W'((int'(rd_req[b].v2.row) + 1) % EDGE_ROWS);
         end
       end
+      // A word is never read in the cycle of its soft write. The second beat
+      // of a node right after its first carries the same record in use,
+      // which a soft write of one beat can break here.
+      for (int tries = 0; tries < NODES; tries++) begin
+        bit clash;
+        bit split;
+        clash = soft_wr_valid && rd_req[b].node == soft_wr_req.node &&
+            rd_req[b].beat == soft_wr_req.beat;
+        split = BEATS > 1 && prev_rd && prev_half == half && prev_beat[b] == 0 &&
+            rd_req[b].beat && int'(rd_req[b].node) == prev_node[b] &&
+            ref_chan[half][b][prev_node[b]][1] != prev_chan[b];
+        if (!clash && !split) break;
+        rd_req[b].node = SYMIDX_W'((int'(rd_req[b].node) + 1) % NODES);
+      end
     end
 
     // Load beats into the other half
@@ -286,20 +388,64 @@ module tb_msgmem;
         load_beat[b].chan    = chan_t'({$urandom(), $urandom()});
         // Both beats of a node carry one record, as a load of a frame does,
         // so a node keeps the record that either beat brought first
-        begin
-          int a;
-          a = load_beat[b].node;
-          if (ref_chan_ok[!half][b][a][0]) load_beat[b].chan = ref_chan[!half][b][a][0];
-          else if (BEATS > 1 && ref_chan_ok[!half][b][a][BEATS-1])
-            load_beat[b].chan = ref_chan[!half][b][a][BEATS-1];
-          else load_beat[b].beat = 1'b0;
+        if (load_beat[b].beat) load_beat[b].chan = ref_load[!half][b][load_beat[b].node];
+      end
+    end
+
+    // Readouts of either half, never of the half a decode read uses
+    sym_rd_valid = (sym_sweep >= 0) || ($urandom_range(0, 2) == 0);
+    if (sym_sweep >= 0) begin
+      sym_rd_req.half = sym_sweep_half;
+      sym_rd_req.bank = LANE_W_MAX'(sym_sweep % LANES);
+      sym_rd_req.node = SYMIDX_W'(word_node(sym_sweep / LANES));
+      sym_rd_req.beat = 1'(word_beat(sym_sweep / LANES));
+      if (sym_rd_req.half == half) rd_valid = 1'b0;
+    end else begin
+      sym_rd_req.half = rd_valid ? !half : 1'($urandom());
+      sym_rd_req.bank = LANE_W_MAX'($urandom_range(0, LANES - 1));
+      sym_rd_req.node = SYMIDX_W'($urandom_range(0, NODES - 1));
+      sym_rd_req.beat = 1'($urandom_range(0, BEATS - 1));
+    end
+    // A load trailing the readout of its half writes only words read already
+    if (sym_sweep >= 0) begin
+      for (int b = 0; b < LANES; b++) begin
+        if (sym_sweep_half != half &&
+            int'(load_beat[b].node) * BEATS + int'(load_beat[b].beat) >= sym_sweep / LANES) begin
+          load_valid[b] = 1'b0;
         end
+      end
+    end
+    begin
+      int b;
+      b = sym_rd_req.bank;
+      // A load beat and a readout never meet on one word
+      if (sym_rd_valid && load_valid[b] && sym_rd_req.half != half &&
+          load_beat[b].node == sym_rd_req.node && load_beat[b].beat == sym_rd_req.beat) begin
+        load_valid[b] = 1'b0;
       end
     end
 
     out_rd_valid = ($urandom_range(0, 3) == 0);
     out_rd_word  = OUT_WORD_W'($urandom_range(0, OUT_WORDS - 1));
     dec_clear    = clear;
+
+    if (sym_rd_valid) begin
+      sym_exp_t expected;
+      int h;
+      int b;
+      int a;
+      int bt;
+      h  = sym_rd_req.half;
+      b  = sym_rd_req.bank;
+      a  = sym_rd_req.node;
+      bt = sym_rd_req.beat;
+      expected.from_soft    = ref_soft[h][b][a][bt];
+      expected.entries = ref_intr[h][b][a][bt];
+      expected.rec     = soft_rec_t'(ref_chan[h][b][a][bt][$bits(soft_rec_t)-1:0]);
+      sym_exp.push_back(expected);
+      sym_line[0] = 1'b1;
+      sym_both[h] += int'(expected.from_soft);
+    end
 
     // Expected read data from the stores before this cycle
     rd_pending = rd_valid;
@@ -328,7 +474,13 @@ module tb_msgmem;
       rd_exp.intr[b]    = ref_intr[half][b][a][bt];
       rd_exp.chan_ok[b] = ref_chan_ok[half][b][a][bt];
       rd_exp.chan[b]    = ref_chan[half][b][a][bt];
+      rd_soft[b]        = rd_valid && ref_soft[half][b][a][bt];
+      prev_node[b]      = a;
+      prev_beat[b]      = bt;
+      prev_chan[b]      = rd_exp.chan[b];
     end
+    prev_rd   = rd_valid;
+    prev_half = half;
     out_pending = out_rd_valid;
     for (int i = 0; i < 16; i++) begin
       int b;
@@ -384,13 +536,40 @@ module tb_msgmem;
         ref_intr_ok[!half][b][a][bt] = 1'b1;
         ref_chan[!half][b][a][bt]    = load_beat[b].chan;
         ref_chan_ok[!half][b][a][bt] = 1'b1;
+        ref_soft[!half][b][a][bt]    = 1'b0;
+        if (bt == 0) ref_load[!half][b][a] = load_beat[b].chan;
       end
+    end
+    if (soft_wr_valid) begin
+      for (int b = 0; b < LANES; b++) begin
+        int a;
+        int bt;
+        a  = soft_wr_req.node;
+        bt = soft_wr_req.beat;
+        ref_intr[half][b][a][bt]    = soft_wr_entries[b];
+        ref_intr_ok[half][b][a][bt] = 1'b1;
+        ref_chan[half][b][a][bt]    = chan_t'(soft_wr_rec[b]);
+        ref_chan_ok[half][b][a][bt] = 1'b1;
+        ref_soft[half][b][a][bt]    = 1'b1;
+      end
+      soft_writes++;
     end
   endtask
 
   initial begin
     errors        = 0;
     checks        = 0;
+    soft_writes   = 0;
+    soft_reads    = 0;
+    sym_checks    = 0;
+    sym_soft_checks = 0;
+    sym_both      = '{0, 0};
+    soft_sweep    = -1;
+    sym_sweep     = -1;
+    sym_sweep_half = 1'b0;
+    prev_rd       = 1'b0;
+    prev_half     = 1'b0;
+    sym_line      = '{default: 1'b0};
     cycles        = 0;
     rd_pending    = 1'b0;
     out_pending   = 1'b0;
@@ -435,6 +614,8 @@ module tb_msgmem;
             ref_intr_ok[h][b][a][bt] = 1'b1;
             ref_chan[h][b][a][bt] = load_beat[b].chan;
             ref_chan_ok[h][b][a][bt] = 1'b1;
+            ref_soft[h][b][a][bt] = 1'b0;
+            if (bt == 0) ref_load[h][b][a] = load_beat[b].chan;
           end
           @(posedge clk);
         end
@@ -442,9 +623,43 @@ module tb_msgmem;
     end
     half = 1'b0;
 
+    // Soft pass of each half over every word, with loads into the other
+    // half and random decode reads, then a readout of every word of that
+    // half while the decode reads go on in the other half
+    for (int h = 0; h < 2; h++) begin
+      for (int i = 0; i < NODES * BEATS; i++) begin
+        #1;
+        half       = 1'(h);
+        soft_sweep = i;
+        one_cycle(0);
+        @(posedge clk);
+      end
+      soft_sweep = -1;
+      for (int i = 0; i < NODES * BEATS * LANES; i++) begin
+        #1;
+        half           = 1'(!h);
+        sym_sweep      = i;
+        sym_sweep_half = 1'(h);
+        one_cycle(0);
+        @(posedge clk);
+      end
+      sym_sweep = -1;
+    end
+
     for (int i = 0; i < CYCLES; i++) begin
       #1;
       one_cycle((i < CYCLES / 2) ? 0 : 1);
+      @(posedge clk);
+    end
+    for (int i = 0; i < SYM_RD_LATENCY; i++) begin
+      #1;
+      check_outputs();
+      for (int k = SYM_RD_LATENCY - 1; k > 0; k--) sym_line[k] = sym_line[k-1];
+      sym_line[0] = 1'b0;
+      idle_inputs();
+      rd_pending    = 1'b0;
+      out_pending   = 1'b0;
+      delta_pending = 1'b0;
       @(posedge clk);
     end
     #1;
@@ -456,8 +671,15 @@ module tb_msgmem;
     repeat (2) @(posedge clk);
 
     if (checks < CYCLES * 4) fail($sformatf("only %0d words checked", checks));
+    if (sym_exp.size() != 0) fail($sformatf("%0d readouts never checked", sym_exp.size()));
+    if (soft_reads < NODES * BEATS || sym_soft_checks < 2 * NODES * BEATS * LANES ||
+        sym_both[0] == 0 || sym_both[1] == 0 || sym_checks < CYCLES / 4) begin
+      fail($sformatf("soft words: %0d decode reads, %0d of %0d readouts, %0d and %0d by half",
+                     soft_reads, sym_soft_checks, sym_checks, sym_both[0], sym_both[1]));
+    end
     if (errors == 0) begin
-      $display("PASS msgmem (%0d words checked)", checks);
+      $display("PASS msgmem (%0d words checked, %0d soft writes, %0d soft decode reads, %0d readouts)",
+               checks, soft_writes, soft_reads, sym_checks);
       $finish;
     end else begin
       $display("FAIL msgmem: %0d errors", errors);

@@ -83,7 +83,7 @@ module bxb_sched_frame
   } load_owner_e;
 
   frame_state_e                  state;
-  load_owner_e                   load_owner     [2];
+  load_owner_e                   load_owner        [2];
   logic         [           1:0] readout_busy;
   logic         [           1:0] readout_busy_next;
   logic                          start;
@@ -134,11 +134,11 @@ module bxb_sched_frame
   // already idle, but it still lands in the record. The aborted bit and the
   // readout claim below come from the same decision, so the half is never
   // left marked for a readout that will not run.
-  assign soft_start     = (state == FR_DRAIN) && drained && sym_out && !aborted;
+  assign soft_start = (state == FR_DRAIN) && drained && sym_out && !aborted;
   assign soft_abort_hit = abort_match && (state == FR_SOFT) && !aborted;
-  assign soft_abort     = soft_abort_hit && !soft_done;
-  assign soft_end       = (state == FR_SOFT) && soft_done;
-  assign soft_kept      = soft_end && !aborted && !soft_abort_hit;
+  assign soft_abort = soft_abort_hit && !soft_done;
+  assign soft_end = (state == FR_SOFT) && soft_done;
+  assign soft_kept = soft_end && !aborted && !soft_abort_hit;
 
   // ==========================================================================
   // Half owners
@@ -237,7 +237,7 @@ module bxb_sched_frame
       frame_start <= start;
       frame_clear <= start;
 
-      in_flight <= in_flight + FLIGHT_W'(issue) - FLIGHT_W'(group_done);
+      in_flight   <= in_flight + FLIGHT_W'(issue) - FLIGHT_W'(group_done);
 
       if (zero_valid) begin
         iters_done <= iters_done + 1'b1;
@@ -346,8 +346,17 @@ module bxb_sched_frame
   /* verilator lint_off SYNCASYNCNET */
   a_ctrl_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {job_valid, load_claim, load_release, load_done, abort_valid, rec_ready, soft_done,
-       readout_end, sym_active}
+      {
+        job_valid,
+        load_claim,
+        load_release,
+        load_done,
+        abort_valid,
+        rec_ready,
+        soft_done,
+        readout_end,
+        sym_active
+      }
   ))
   else $error("bxb_sched_frame: unknown control");
 
@@ -415,8 +424,7 @@ module bxb_sched_frame
   else $error("bxb_sched_frame: soft pass done outside the soft state");
 
   a_soft_start_flagged :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      soft_start |-> (sym_out && !aborted))
+  assert property (@(posedge clk) disable iff (!rst_n) soft_start |-> (sym_out && !aborted))
   else $error("bxb_sched_frame: soft pass started for a frame without symbol output");
 
   a_start_drained :

@@ -15,32 +15,51 @@ module bxb_sched_out
     localparam int unsigned OUT_WORDS   = CFG.n_max / OUT_SYMS,
     localparam int unsigned OUT_WORD_W  = $clog2(OUT_WORDS)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     // Finished frames
-    input  logic                        rec_valid,
-    output logic                        rec_ready,
-    input  frame_rec_t                  rec,
-    output logic       [           1:0] half_busy,
+    input  logic                         rec_valid,
+    output logic                         rec_ready,
+    input  frame_rec_t                   rec,
+    output logic        [           1:0] half_busy,
     // Decision reads
-    output logic                        out_half,
-    output logic                        out_rd_valid,
-    output logic       [OUT_WORD_W-1:0] out_rd_word,
-    input  sym_t                        out_rd_sym     [OUT_SYMS],
+    output logic                         out_half,
+    output logic                         out_rd_valid,
+    output logic        [OUT_WORD_W-1:0] out_rd_word,
+    input  sym_t                         out_rd_sym         [OUT_SYMS],
     // DMA write client
-    output logic                        dma_cmd_valid,
-    input  logic                        dma_cmd_ready,
-    output dma_cmd_t                    dma_cmd,
-    output logic                        dma_wdata_valid,
-    input  logic                        dma_wdata_ready,
-    output dma_wdata_t                  dma_wdata,
-    input  logic                        dma_wrsp_valid,
-    output logic                        dma_wrsp_ready,
-    input  dma_wrsp_t                   dma_wrsp,
+    output logic                         dma_cmd_valid,
+    input  logic                         dma_cmd_ready,
+    output dma_cmd_t                     dma_cmd,
+    output logic                         dma_wdata_valid,
+    input  logic                         dma_wdata_ready,
+    output dma_wdata_t                   dma_wdata,
+    input  logic                         dma_wrsp_valid,
+    output logic                         dma_wrsp_ready,
+    input  dma_wrsp_t                    dma_wrsp,
+    // Symbol record reads
+    output logic                         sym_rd_valid,
+    output sym_rd_req_t                  sym_rd_req,
+    input  beat_t                        sym_rd_entries,
+    input  soft_rec_t                    sym_rd_rec,
+    output logic                         sym_active,
+    output logic                         sym_half,
+    output logic        [    SYMIDX_W:0] sym_pos,
+    output logic                         readout_end,
+    // Symbol output DMA write client
+    output logic                         sym_dma_cmd_valid,
+    input  logic                         sym_dma_cmd_ready,
+    output dma_cmd_t                     sym_dma_cmd,
+    output logic                         sym_dma_wdata_valid,
+    input  logic                         sym_dma_wdata_ready,
+    output dma_wdata_t                   sym_dma_wdata,
+    input  logic                         sym_dma_wrsp_valid,
+    output logic                         sym_dma_wrsp_ready,
+    input  dma_wrsp_t                    sym_dma_wrsp,
     // Result
-    output logic                        result_valid,
-    input  logic                        result_ready,
-    output result_t                     result
+    output logic                         result_valid,
+    input  logic                         result_ready,
+    output result_t                      result
 );
 
   localparam int unsigned FIFO_DEPTH = 4;
@@ -140,6 +159,12 @@ module bxb_sched_out
   logic       [DMA_BEATS_W-1:0] push_word;
   logic                         rd_pending;
   logic                         write_err;
+  logic                         dec_wait;
+  logic                         sym_wait;
+  logic                         sym_err;
+  logic                         sym_start;
+  logic                         sym_done;
+  logic                         sym_done_err;
   logic       [           31:0] crc;
   logic       [           31:0] crc_rx;
   logic       [            2:0] chunks;
@@ -275,6 +300,9 @@ module bxb_sched_out
       rd_pending  <= 1'b0;
       crc_pending <= 1'b0;
       write_err   <= 1'b0;
+      dec_wait    <= 1'b0;
+      sym_wait    <= 1'b0;
+      sym_err     <= 1'b0;
       crc         <= '0;
       crc_rx      <= '0;
     end else begin
@@ -300,6 +328,21 @@ module bxb_sched_out
         end
       end
 
+      // Both responses are taken whenever they come
+      if (dma_cmd_valid && dma_cmd_ready) begin
+        dec_wait <= 1'b1;
+      end else if (dma_wrsp_valid && dma_wrsp_ready) begin
+        dec_wait  <= 1'b0;
+        write_err <= dma_wrsp.err;
+      end
+
+      if (sym_start) begin
+        sym_wait <= 1'b1;
+      end else if (sym_done) begin
+        sym_wait <= 1'b0;
+        sym_err  <= sym_done_err;
+      end
+
       case (state)
         OUT_IDLE: begin
           if (rec_valid) begin
@@ -310,6 +353,7 @@ module bxb_sched_out
             rd_done    <= 1'b0;
             push_word  <= '0;
             write_err  <= 1'b0;
+            sym_err    <= 1'b0;
             crc        <= '1;
             crc_rx     <= '0;
             state      <= rec.aborted ? OUT_RESULT : OUT_CMD;
@@ -326,9 +370,8 @@ module bxb_sched_out
           end
         end
         OUT_RESP: begin
-          if (dma_wrsp_valid) begin
-            write_err <= dma_wrsp.err;
-            state     <= OUT_RESULT;
+          if (!dec_wait && !sym_wait) begin
+            state <= OUT_RESULT;
           end
         end
         default: begin
@@ -346,8 +389,46 @@ module bxb_sched_out
     dma_cmd.beats = beats;
   end
 
-  assign dma_cmd_valid  = (state == OUT_CMD);
-  assign dma_wrsp_ready = (state == OUT_RESP);
+  assign dma_cmd_valid = (state == OUT_CMD);
+  assign dma_wrsp_ready = dec_wait;
+
+  // ==========================================================================
+  // Symbol records
+  // ==========================================================================
+  // The records follow the decision command, and they stream in full even
+  // after a write error, so the readout always ends and frees its half.
+  assign sym_start = dma_cmd_valid && dma_cmd_ready && cur.sym_out;
+
+  bxb_sched_sym #(
+      .CFG        (CFG),
+      .dma_cmd_t  (dma_cmd_t),
+      .dma_wdata_t(dma_wdata_t),
+      .dma_wrsp_t (dma_wrsp_t)
+  ) u_sym (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (sym_start),
+      .rec            (cur),
+      .done           (sym_done),
+      .err            (sym_done_err),
+      .rd_valid       (sym_rd_valid),
+      .rd_req         (sym_rd_req),
+      .rd_entries     (sym_rd_entries),
+      .rd_rec         (sym_rd_rec),
+      .active         (sym_active),
+      .active_half    (sym_half),
+      .pos            (sym_pos),
+      .readout_end    (readout_end),
+      .dma_cmd_valid  (sym_dma_cmd_valid),
+      .dma_cmd_ready  (sym_dma_cmd_ready),
+      .dma_cmd        (sym_dma_cmd),
+      .dma_wdata_valid(sym_dma_wdata_valid),
+      .dma_wdata_ready(sym_dma_wdata_ready),
+      .dma_wdata      (sym_dma_wdata),
+      .dma_wrsp_valid (sym_dma_wrsp_valid),
+      .dma_wrsp_ready (sym_dma_wrsp_ready),
+      .dma_wrsp       (sym_dma_wrsp)
+  );
 
   // ==========================================================================
   // Result
@@ -364,7 +445,7 @@ module bxb_sched_out
     result.crc_ok = cur.crc_check && !cur.aborted && crc_match;
     if (cur.aborted) begin
       result.status = ST_ABORTED;
-    end else if (write_err) begin
+    end else if (write_err || sym_err) begin
       result.status = ST_BUS_ERR;
     end else if (!cur.success) begin
       result.status = ST_DECODE_FAIL;
@@ -410,8 +491,17 @@ module bxb_sched_out
 
   a_no_early_response :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dma_wrsp_valid |-> (state == OUT_RESP || state == OUT_DATA))
+      dma_wrsp_valid |-> (dec_wait && (state == OUT_RESP || state == OUT_DATA)))
   else $error("bxb_sched_out: write response before the data");
+
+  a_symbols_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sym_wait |-> (cur.sym_out && !cur.aborted && state != OUT_IDLE))
+  else $error("bxb_sched_out: symbol output outside a flagged frame");
+
+  a_result_after_responses :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> (!dec_wait && !sym_wait))
+  else $error("bxb_sched_out: result before every write response");
 
   a_result_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -7,7 +7,7 @@ module tb_dma;
   import bxb_pkg::*;
 
   localparam int unsigned RD = 4;
-  localparam int unsigned WR = 4;
+  localparam int unsigned WR = 5;  // write clients of bxb_top
   localparam int unsigned SOFT_RD = 2;
   localparam int unsigned SOFT_WR = 0;
   localparam int unsigned SLOTS = 8;

@@ -14,6 +14,7 @@ rtl/bxb_sched_hazard.sv
 rtl/bxb_sched_issue.sv
 rtl/bxb_sched_write.sv
 rtl/bxb_sched_synd.sv
+rtl/bxb_sched_sym.sv
 rtl/bxb_sched_out.sv
 rtl/bxb_sched_frame.sv
 rtl/bxb_sched.sv

@@ -413,10 +413,14 @@ module bxb_sched_frame
       (rec_valid && rec_ready) |-> (readout_busy[half] == (rec.sym_out && !rec.aborted)))
   else $error("bxb_sched_frame: record and readout claim disagree");
 
+  // The limit is registered, so it may trail the readout position by a cycle
+  // and still hold the value of the cycle before readout_end
   a_limit_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      readout_busy[load_half] && !(sym_active && sym_half == load_half) |-> (load_limit == '0))
-  else $error("bxb_sched_frame: load limit open on a half that waits for its readout");
+      readout_busy[load_half] |-> (load_limit == '0) ||
+      (sym_active && sym_half == load_half && load_limit <= sym_pos) ||
+      (readout_end && sym_half == load_half))
+  else $error("bxb_sched_frame: load limit past the readout of its half");
 
   // Soft pass
   a_soft_done_in_soft :

@@ -1231,28 +1231,72 @@ handshake with the load path and the job source is listed below.
    ===============  ======  ===================================================================
    Signal           Dir     Meaning
    ===============  ======  ===================================================================
-   load_free        out     the load half may be written
+   load_claim       in      one-cycle pulse, the load path takes a decode job into the load half
+   load_release     in      one-cycle pulse, that job ended in the load stage
    load_done        in      one-cycle pulse, the load half now holds a complete frame
+   load_free        out     the load half has no load and may be claimed
+   load_free_idle   out     load_free, and the load half is not being read out
+   load_limit       out     symbols below this index may enter the load half
    job_valid/ready  in/out  the job of that frame, accepted in the cycle the frame starts
    abort_valid      in      abort of the job with sequence number abort_seq
    result_valid     out     result of a frame, in start order, with valid/ready
    ===============  ======  ===================================================================
 
-The load path writes the load half only while ``load_free`` is high and
-pulses ``load_done`` once the last beat is written. The job source presents
-the job of a frame only when that frame has been loaded in full, so a job
-whose load failed or was aborted never reaches the decoder. A frame starts
-when a job is presented, the load half is full, the previous frame has
-drained and the output stage no longer reads the decision half that the new
-frame will decode into. In that cycle ``half`` flips, so the loaded half
-becomes the decode half and the load path can begin the next frame at once.
+The load path claims the load half while ``load_free`` is high, or while
+``load_free_idle`` is high for a job with HARQ output, and pulses
+``load_done`` once the last beat is written. A job that ends in the load
+stage (abort, LLR or soft input read error) pulses ``load_release`` instead,
+once the intrinsic unit is idle. The job source presents the job of a frame
+only when that frame has been loaded in full, so a job whose load failed or
+was aborted never reaches the decoder.
+
+Each half carries two owner flags, and each flag has its own writers, so
+events on one half that meet in one cycle all take effect. The flags are
+listed below. The decode half is owned by the frame sequence itself.
+
+.. table:: Half owner flags
+
+   ============  =================================  ================================================
+   Flag          Values                             Changes
+   ============  =================================  ================================================
+   load owner    none, loading, full                none to loading on load_claim, loading to none
+                                                    on load_release, loading to full on load_done,
+                                                    full to none at frame start
+   readout busy  0, 1                               set when the soft pass of the half's frame ends
+                                                    without abort, cleared by readout_end
+   ============  =================================  ================================================
+
+A load may trail the readout of an earlier frame in the same half, symbol by
+symbol. ``load_limit`` is all ones when the load half is not being read out,
+the readout position ``sym_pos`` when the output stage reports a readout of
+that half, and 0 otherwise, which covers the time in which the output stage
+still works on an older frame. The limit is registered from the flags of the
+next cycle, so it follows a half flip at once and trails the readout position
+by one cycle, which only holds the load back.
+
+A frame starts when a job is presented, the load half is full and not being
+read out, the previous frame has passed to the output stage and the output
+stage no longer reads the decision half that the new frame will decode into.
+In that cycle ``half`` flips, so the loaded half becomes the decode half and
+the load path can claim the next half at once.
 
 The frame then reads its mb rows from the code table, one request per cycle,
 into a row table and the column table. Each row arrives two cycles after its
 request (section 7.9), so the last row arrives mb + 1 cycles after the first
 request. Issue begins when the last row has arrived. An abort that names the decoding job during the sweep or the
 iterations stops the frame as a squash does, and the result carries the
-aborted status. An abort after the frame has stopped is ignored.
+aborted status. An abort after the frame has stopped is ignored, apart from
+the soft pass below.
+
+When the frame has drained, a job with symbol output whose frame was not
+aborted pulses ``soft_start`` and the frame waits in the soft state for
+``soft_done`` from ``bxb_sched_soft``. Other frames pass straight to the
+output stage. An abort of the job during the soft pass pulses ``soft_abort``,
+and the frame still waits for ``soft_done``, since the soft pipeline must
+drain. The aborted bit of the record and the readout flag of the half are set
+from one decision in the cycle of ``soft_done``. An abort in that very cycle
+therefore gives an aborted record and leaves the half free, and no readout
+runs. It is not passed to ``bxb_sched_soft``, which is idle by then.
 
 6.1 Output stage
 ----------------
@@ -1270,12 +1314,47 @@ port budget. The packed bits of each information beat and its count of
 push of an information beat. In the next cycle the CRC-32 takes up to four
 32-bit steps, leaving out the last four information bytes. One result is
 formed for every count of words and the count selects among them. The data
-state leaves for the write response only once the CRC stage is empty. The
+state leaves for the write responses only once the CRC stage is empty. The
 write FIFO holds every beat for at least one cycle, so the stage has always
-emptied by then and the result cycle is unchanged. The result is reported
-after the write response. The status follows the precedence aborted, bus
-error, decode failure, CRC failure, success, and the CRC flag reports the
-comparison whenever the job asks for it.
+emptied by then and the result cycle is unchanged.
+
+For a frame with symbol output, ``bxb_sched_sym`` starts in the cycle the
+decision command is accepted. It issues one command of N·S/16 beats at the
+symbol address on its own write client, with S/16 = (K + 8)/8 beats per
+record, and reads the records of the frame's half in symbol order through the
+readout port of the message memory (bank n mod 16, node index n div 16). Each
+cycle it issues one output beat. The first beat of a record reads word beat 0
+(entries 0 to 15, count and gamma), and the second reads word beat 1 when
+K > 16. A word returns ``SYM_RD_LATENCY`` cycles later into a record
+register, and in the next cycle the beat's eight byte pairs are selected from
+that register with entries at or above min(c, K) forced to 0, and pushed into
+an 8-entry FIFO. A beat issues only while the FIFO count and the beats in
+flight are below 8, so a stalled W channel never loses a read. The rates are
+listed below for a DMA that takes a beat each cycle.
+
+.. table:: Readout rate
+
+   =====  ==============  ==============  ==============  ===============
+   K      Beats a record  Reads a record  Beats a cycle   Records a cycle
+   =====  ==============  ==============  ==============  ===============
+   1-7    1               1               1               1
+   8-15   2               1               1               1/2
+   16     3               1               1               1/3
+   17-23  3               2               1               1/3
+   24-31  4               2               1               1/4
+   32     5               2               1               1/5
+   =====  ==============  ==============  ==============  ===============
+
+``sym_pos`` counts the records whose last word has returned, which keeps a
+trailing load clear of reads still in the memory pipeline. ``readout_end``
+pulses with the last record. The readout always streams every beat, also
+after a write error of the decisions or of an earlier symbol burst, so the
+half is always freed.
+
+The result is reported after the decision response and, for a frame with
+symbol output, the symbol response. The status follows the precedence
+aborted, bus error of either write, decode failure, CRC failure, success, and
+the CRC flag reports the comparison whenever the job asks for it.
 
 7 Top level and job flow
 ========================
@@ -1314,6 +1393,7 @@ bursts.
    write       1       decisions              bxb_dec
    write       2       codewords              bxb_enc
    write       3       completion records     bxb_regs
+   write       4       symbol records         bxb_dec
    ==========  ======  =====================  ===============================
 
 ``bxb_dma`` holds a soft input read while a soft output write is

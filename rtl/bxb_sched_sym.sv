@@ -45,7 +45,6 @@ module bxb_sched_sym
     input  dma_wrsp_t                dma_wrsp
 );
 
-  localparam int unsigned READ_LATENCY = 1;
   localparam int unsigned FIFO_DEPTH = 8;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned SLOT_W = 3;  // output beats of a record, 1..5
@@ -138,32 +137,32 @@ module bxb_sched_sym
   // ==========================================================================
   // Read return
   // ==========================================================================
-  token_t    token_pipe[READ_LATENCY];
+  token_t    token_pipe[SYM_RD_LATENCY];
   fmt_tag_t  token_fmt;
-  beat_t     words     [           2];
+  beat_t     words     [             2];
   soft_rec_t info;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned stage = 0; stage < READ_LATENCY; stage++) begin
+      for (int unsigned stage = 0; stage < SYM_RD_LATENCY; stage++) begin
         token_pipe[stage] <= '0;
       end
       token_fmt <= '0;
     end else begin
       token_pipe[0] <= issue_token;
-      for (int unsigned stage = 1; stage < READ_LATENCY; stage++) begin
+      for (int unsigned stage = 1; stage < SYM_RD_LATENCY; stage++) begin
         token_pipe[stage] <= token_pipe[stage-1];
       end
-      token_fmt.valid <= token_pipe[READ_LATENCY-1].valid;
-      token_fmt.slot  <= token_pipe[READ_LATENCY-1].slot;
-      token_fmt.last  <= token_pipe[READ_LATENCY-1].last;
+      token_fmt.valid <= token_pipe[SYM_RD_LATENCY-1].valid;
+      token_fmt.slot  <= token_pipe[SYM_RD_LATENCY-1].slot;
+      token_fmt.last  <= token_pipe[SYM_RD_LATENCY-1].last;
     end
   end
 
   // Record data is qualified by its token, so it needs no reset
   always_ff @(posedge clk) begin
-    if (token_pipe[READ_LATENCY-1].valid && token_pipe[READ_LATENCY-1].read) begin
-      if (token_pipe[READ_LATENCY-1].high) begin
+    if (token_pipe[SYM_RD_LATENCY-1].valid && token_pipe[SYM_RD_LATENCY-1].read) begin
+      if (token_pipe[SYM_RD_LATENCY-1].high) begin
         words[1] <= rd_entries;
       end else begin
         words[0] <= rd_entries;
@@ -293,9 +292,9 @@ module bxb_sched_sym
 
       // A symbol counts as read once its last word is back, so a load behind
       // the readout never meets a read still in the memory pipeline
-      if (token_pipe[READ_LATENCY-1].valid && token_pipe[READ_LATENCY-1].complete) begin
+      if (token_pipe[SYM_RD_LATENCY-1].valid && token_pipe[SYM_RD_LATENCY-1].complete) begin
         pos <= pos + 1'b1;
-        if (token_pipe[READ_LATENCY-1].finish) begin
+        if (token_pipe[SYM_RD_LATENCY-1].finish) begin
           active      <= 1'b0;
           readout_end <= 1'b1;
         end

@@ -67,7 +67,7 @@ package bxb_host_pkg;
   localparam int unsigned OFFSET_NM_MAX = 32;
 
   localparam logic [31:0] ID_VALUE = 32'h4E42_4C44;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
 
   // Register fields
   localparam int unsigned CTRL_RING0_EN = 0;
@@ -132,8 +132,12 @@ package bxb_host_pkg;
   localparam int unsigned DESC_BYTES = 64;
   localparam int unsigned DESC_BEATS = DESC_BYTES / (AXI_DATA_W / 8);
 
+  // Entries per symbol record with SYM_OUT
+  localparam int unsigned DESC_SYM_K_MIN = 1;
+  localparam int unsigned DESC_SYM_K_MAX = 32;
+
   typedef struct packed {
-    logic [63:0] reserved_38;
+    logic [63:0] sym_addr;
     logic [15:0] short_len;
     logic [15:0] short_start;
     logic [15:0] punct_len;
@@ -144,8 +148,10 @@ package bxb_host_pkg;
     logic [63:0] llr_addr;
     logic [31:0] llr_len;
     logic [31:0] tag;
-    logic [23:0] reserved_05;
-    logic [2:0]  flags_spare;
+    logic [15:0] reserved_06;
+    logic [7:0]  sym_k;
+    logic [1:0]  flags_spare;
+    logic        sym_out;
     logic        min_max;
     logic        harq_out;
     logic        harq_in;

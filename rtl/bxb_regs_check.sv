@@ -61,6 +61,7 @@ module bxb_regs_check
   logic                 v1_step1_dec;
   logic                 v1_step1_enc;
   logic                 v1_step1;
+  logic                 v1_sym_ok;
   logic                 v1_hold;
   logic    [SPAN_W-1:0] v1_punct_end;
   logic    [SPAN_W-1:0] v1_short_end;
@@ -69,6 +70,8 @@ module bxb_regs_check
   offset_t              v1_offset;
 
   assign v1_idx = idx_t'(in_seq);
+  assign v1_sym_ok = (in_desc.sym_addr[3:0] == '0)
+                  && (in_desc.sym_k >= 8'(DESC_SYM_K_MIN)) && (in_desc.sym_k <= 8'(DESC_SYM_K_MAX));
   assign lookup_code = CODE_W'(in_desc.code);
   assign v1_encode = (in_desc.job_type == DESC_TYPE_ENCODE);
   assign v1_step1_dec = (in_desc.job_type == DESC_TYPE_DECODE)
@@ -78,7 +81,8 @@ module bxb_regs_check
                     && (in_desc.llr_addr[3:0] == '0)
                     && (in_desc.dec_addr[3:0] == '0)
                     && (!in_desc.harq_in || (in_desc.soft_in_addr[3:0] == '0))
-                    && (!in_desc.harq_out || (in_desc.soft_out_addr[3:0] == '0));
+                    && (!in_desc.harq_out || (in_desc.soft_out_addr[3:0] == '0))
+                    && (!in_desc.sym_out || v1_sym_ok);
 
   // An encode descriptor keeps its buffer addresses where llr_addr and dec_addr lie
   assign v1_step1_enc = v1_encode && (in_desc.code[7:CODE_W] == '0)
@@ -189,6 +193,7 @@ module bxb_regs_check
   logic [  SPAN_W:0] v2_tx_syms;
   logic [SPAN_W+3:0] v2_tx_bits;
   logic              v2_llr_ok;
+  logic              v2_sym_ok;
   logic              v2_step3_dec;
   logic              v2_step3_enc;
   logic              v2_step3;
@@ -211,7 +216,9 @@ module bxb_regs_check
   end
 
   assign v2_llr_ok = !v2_tx_syms[SPAN_W] && (32'(v2_tx_bits) == v2_desc.llr_len);
-  assign v2_step3_dec = v2_nm_ok && v2_punct_ok && v2_short_ok && !v2_overlap && v2_llr_ok;
+  assign v2_sym_ok = !v2_desc.sym_out || (v2_desc.sym_k <= v2_desc.nm);
+  assign v2_step3_dec = v2_nm_ok && v2_punct_ok && v2_short_ok && !v2_overlap && v2_llr_ok
+                     && v2_sym_ok;
   assign v2_step3_enc = (v2_desc.llr_len == 32'(v2_lookup.k_sym));
   assign v2_step3 = v2_encode ? v2_step3_enc : v2_step3_dec;
 
@@ -251,8 +258,12 @@ module bxb_regs_check
           crc_check: v2_desc.crc_en,
           harq_in: v2_desc.harq_in,
           harq_out: v2_desc.harq_out,
-          sym_out: 1'b0
+          sym_out: v2_desc.sym_out
       };
+      if (v2_desc.sym_out) begin
+        out_job.sym_k    = NM_W'(v2_desc.sym_k);
+        out_job.sym_addr = v2_desc.sym_addr;
+      end
     end
     out_job.llr_addr = v2_desc.llr_addr;
     out_job.soft_in_addr = v2_desc.soft_in_addr;
@@ -292,6 +303,13 @@ module bxb_regs_check
   assert property (@(posedge clk) disable iff (!rst_n)
                    (out_valid && out_to_engine && out_encode) |-> v2_lookup.info.encodable)
   else $error("bxb_regs_check: encode job sent on for a code that is not encodable");
+
+  a_sym_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (out_valid && out_to_engine && out_job.flags.sym_out) |->
+                   ((out_job.sym_addr[3:0] == '0) && (out_job.sym_k != '0)
+                    && (out_job.sym_k <= out_job.nm)))
+  else $error("bxb_regs_check: symbol output fields out of range on a job sent on");
 
   a_encode_ems :
   assert property (@(posedge clk) disable iff (!rst_n) (out_valid && out_encode) |-> !out_job.minmax)

@@ -705,6 +705,9 @@ module tb_regs;
     desc.harq_in      = $urandom_range(0, 1);
     desc.harq_out     = $urandom_range(0, 1);
     desc.min_max      = $urandom_range(0, 1);
+    desc.sym_out      = $urandom_range(0, 1);
+    desc.sym_k        = 8'($urandom_range(0, 255));
+    desc.sym_addr     = {$urandom(), $urandom()};
     desc.soft_in_addr = 64'($urandom());
     desc.punct_len    = 16'($urandom_range(0, 1000));
     desc.tag          = 32'(tag) ^ 32'h5E5E_0000;
@@ -752,6 +755,50 @@ module tb_regs;
     desc.soft_in_addr  = 64'h6_0000_0000 + 64'(tag * 4096);
     desc.soft_out_addr = 64'h7_0000_0000 + 64'(tag * 4096);
     desc.dec_addr      = 64'h8_0000_0000 + 64'(tag * 1024);
+    desc.sym_out       = $urandom_range(0, 1);
+    if (desc.sym_out) begin
+      desc.sym_k    = 8'($urandom_range(1, int'(desc.nm)));
+      desc.sym_addr = 64'hB_0000_0000 + 64'(tag * 32768);
+    end else begin
+      desc.sym_k    = 8'($urandom_range(0, 255));
+      desc.sym_addr = {$urandom(), $urandom()};
+    end
+    return desc;
+  endfunction
+
+  // Status of a decode descriptor that is valid apart from its symbol output
+  // fields and perhaps its code, by the descriptor validation table: step 1
+  // checks the fields alone, step 2 the code and step 3 sym_k against nm.
+  function automatic status_e sym_model_status(input desc_t desc, input bit code_valid);
+    bit step1;
+    step1 = !desc.sym_out || ((desc.sym_addr % 16 == 0) && (desc.sym_k >= 1) && (desc.sym_k <= 32));
+    if (!step1) return ST_INVALID;
+    if (!code_valid) return ST_BAD_CODE;
+    if (desc.sym_out && (desc.sym_k > desc.nm)) return ST_INVALID;
+    return ST_OK;
+  endfunction
+
+  // One symbol output variant of a valid descriptor
+  function automatic desc_t sym_variant(input desc_t desc, input int pick);
+    desc.sym_out  = 1'b1;
+    desc.sym_k    = 8'($urandom_range(1, int'(desc.nm)));
+    desc.sym_addr = {$urandom(), $urandom()} & ~64'hF;
+    case (pick)
+      1: desc.sym_addr[3:0] = 4'($urandom_range(1, 15));
+      2: desc.sym_k = 8'd0;
+      3: desc.sym_k = 8'($urandom_range(33, 255));
+      4: begin
+        desc.nm    = 8'($urandom_range(4, 31));
+        desc.sym_k = 8'($urandom_range(int'(desc.nm) + 1, 32));
+      end
+      5: begin
+        desc.sym_out  = 1'b0;
+        desc.sym_k    = 8'($urandom_range(0, 255));
+        desc.sym_addr = {$urandom(), $urandom()};
+      end
+      6: desc.sym_k = desc.nm;
+      default: ;
+    endcase
     return desc;
   endfunction
 
@@ -847,6 +894,7 @@ module tb_regs;
   // entry was written in the cycle of step 2 or the cycle after it is counted.
   int unsigned written_at_step2;
   int unsigned written_after_step2;
+  int unsigned sym_jobs_checked;
 
   task automatic check_dec_job(input logic [SEQ_W-1:0] seq, input expect_t e);
     job_t       job_found;
@@ -872,6 +920,15 @@ module tb_regs;
     check(job_found.nm == NM_W'(e.desc.nm), $sformatf("decode job %0d nm", seq));
     check(job_found.minmax == e.desc.min_max, $sformatf(
           "decode job %0d minmax %0b want %0b", seq, job_found.minmax, e.desc.min_max));
+    check(job_found.flags.sym_out == e.desc.sym_out, $sformatf(
+          "decode job %0d sym_out %0b want %0b", seq, job_found.flags.sym_out, e.desc.sym_out));
+    if (e.desc.sym_out) begin
+      check(int'(job_found.sym_k) == int'(e.desc.sym_k), $sformatf(
+            "decode job %0d sym_k %0d want %0d", seq, job_found.sym_k, e.desc.sym_k));
+      check(job_found.sym_addr == e.desc.sym_addr, $sformatf(
+            "decode job %0d sym_addr %h want %h", seq, job_found.sym_addr, e.desc.sym_addr));
+      sym_jobs_checked++;
+    end
     check(job_found.offset == want, $sformatf(
           "decode job %0d offset %0d want %0d (min-max %0b)",
           seq,
@@ -1028,7 +1085,7 @@ module tb_regs;
     check(data == 32'h4E42_4C44 && resp == OKAY, "ID right after reset");
 
     // Reset values
-    expect_reg(REG_VERSION, 32'h0001_0001, "version");
+    expect_reg(REG_VERSION, 32'h0001_0002, "version");
     expect_reg(REG_CTRL, 0, "ctrl reset");
     expect_reg(REG_STATUS, 32'h6, "status reset");
     expect_reg(REG_IRQ_COUNT, 1, "irq count reset");
@@ -1366,6 +1423,7 @@ module tb_regs;
           desc         = good_desc(1000 + rounds * 7 + slot, 2);
           desc.nm      = 8'(nm);
           desc.min_max = 1'(bank);
+          if (desc.sym_out) desc.sym_k = 8'($urandom_range(1, nm));
           submit(0, slot, desc, 0, ST_OK);
         end
         wr(REG_R0_PROD, 7);
@@ -1379,6 +1437,54 @@ module tb_regs;
       check(written_after_step2 > 0, "no job had its entry written in the cycle after step 2");
       rewind();
       wr(REG_CQ_SIZE, 6);
+    end
+
+    // Symbol output fields: every variant in each round, with the code
+    // invalid in odd rounds for the variants that separate steps 1 and 3
+    begin
+      int sym_step1_fail;
+      int sym_step3_fail;
+      int sym_code_first;
+      int sym_ok;
+      sym_step1_fail = 0;
+      sym_step3_fail = 0;
+      sym_code_first = 0;
+      sym_ok         = 0;
+      for (int round = 0; round < 4; round++) begin
+        for (int slot = 0; slot < 7; slot++) begin
+          desc_t   desc;
+          status_e want;
+          bit      code_valid;
+          desc       = sym_variant(good_desc(1500 + round * 7 + slot, 2), slot);
+          code_valid = !((round % 2 == 1) && (slot inside {3, 4}));
+          if (!code_valid) desc.code = 8'd7;
+          want = sym_model_status(desc, code_valid);
+          if (want == ST_OK) begin
+            submit(0, slot, desc, 0, ST_OK);
+            if (desc.sym_out) sym_ok++;
+          end else begin
+            submit(0, slot, desc, 1, want);
+          end
+          if (want == ST_INVALID && code_valid && desc.sym_k <= 32 && desc.sym_k > desc.nm) begin
+            sym_step3_fail++;
+          end else if (want == ST_INVALID) begin
+            sym_step1_fail++;
+          end
+          if (want == ST_BAD_CODE && desc.sym_k > desc.nm) sym_code_first++;
+        end
+        wr(REG_R0_PROD, 7);
+        wr(REG_CTRL, 32'h1);
+        drain_and_check(7, "symbol output fields");
+        rewind();
+        wr(REG_CQ_SIZE, 6);
+      end
+      check(sym_step1_fail > 0 && sym_step3_fail > 0 && sym_code_first > 0 && sym_ok > 0, $sformatf(
+            "symbol output cases: %0d step 1, %0d step 3, %0d code first, %0d passed",
+            sym_step1_fail,
+            sym_step3_fail,
+            sym_code_first,
+            sym_ok
+            ));
     end
 
     // Encode jobs aborted in each place
@@ -1563,6 +1669,7 @@ module tb_regs;
 
     check(encode_min_max > 0, "no encode descriptor with MIN_MAX set was submitted");
     check(encode_checked > 0, "no encode job left validation");
+    check(sym_jobs_checked > 0, "no decode job with SYM_OUT reached the decoder");
     $display(
         "regs: %0d encode descriptors with MIN_MAX, %0d jobs with their entry written at step 2, %0d after it",
         encode_min_max, written_at_step2, written_after_step2);

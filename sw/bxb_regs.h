@@ -5,6 +5,7 @@
 #ifndef BXB_REGS_H
 #define BXB_REGS_H
 
+#include <stddef.h>
 #include <stdint.h>
 
 /* Register offsets */
@@ -49,7 +50,7 @@
 #define BXB_OFFSET_MM(f, nm)    (0x180u + 0x20u * (f) + 4u * ((nm) / 8u))
 
 #define BXB_ID_VALUE            0x4E424C44u
-#define BXB_VERSION_VALUE       0x00010001u
+#define BXB_VERSION_VALUE       0x00010002u
 
 /* Register fields */
 #define BXB_CTRL_RING0_EN       (1u << 0)
@@ -83,6 +84,13 @@
 #define BXB_FLAG_HARQ_IN        (1u << 2)
 #define BXB_FLAG_HARQ_OUT       (1u << 3)
 #define BXB_FLAG_MIN_MAX        (1u << 4)
+#define BXB_FLAG_SYM_OUT        (1u << 5)
+
+/* Descriptor byte offsets of the symbol output fields */
+#define BXB_DESC_SYM_K          0x05u
+#define BXB_DESC_SYM_ADDR       0x38u
+#define BXB_SYM_K_MIN           1u
+#define BXB_SYM_K_MAX           32u
 
 struct bxb_desc {
   uint8_t  type;
@@ -90,7 +98,8 @@ struct bxb_desc {
   uint8_t  nm;
   uint8_t  iter_max;
   uint8_t  flags;
-  uint8_t  reserved_05[3];
+  uint8_t  sym_k;
+  uint8_t  reserved_06[2];
   uint32_t tag;
   uint32_t llr_len;
   uint64_t llr_addr;
@@ -101,7 +110,7 @@ struct bxb_desc {
   uint16_t punct_len;
   uint16_t short_start;
   uint16_t short_len;
-  uint64_t reserved_38;
+  uint64_t sym_addr;
 };
 
 /* Encode descriptor, the same 64 bytes with the encode fields named */
@@ -116,6 +125,14 @@ struct bxb_enc_desc {
   uint64_t cw_addr;
   uint64_t reserved_30[2];
 };
+
+/* Symbol output record of one symbol, k entries, 16-byte stride */
+#define BXB_SYM_STRIDE(k)       (16u * ((2u + 2u * (uint32_t)(k) + 15u) / 16u))
+#define BXB_SYM_OUT_BYTES(n, k) ((uint32_t)(n) * BXB_SYM_STRIDE(k))
+#define BXB_SYM_COUNT           0u
+#define BXB_SYM_GAMMA           1u
+#define BXB_SYM_ENTRY(i)        (2u + 2u * (uint32_t)(i))
+#define BXB_SYM_ENTRY_LDR(i)    (3u + 2u * (uint32_t)(i))
 
 /* Completion record, 16 bytes */
 #define BXB_CPL_CRC_CHECKED     (1u << 0)
@@ -147,6 +164,10 @@ enum bxb_status {
 };
 
 _Static_assert(sizeof(struct bxb_desc) == 64, "descriptor is 64 bytes");
+_Static_assert(offsetof(struct bxb_desc, sym_k) == BXB_DESC_SYM_K, "sym_k at byte 0x05");
+_Static_assert(offsetof(struct bxb_desc, sym_addr) == BXB_DESC_SYM_ADDR, "sym_addr at byte 0x38");
+_Static_assert(BXB_SYM_STRIDE(7) == 16u && BXB_SYM_STRIDE(8) == 32u && BXB_SYM_STRIDE(32) == 80u,
+               "symbol record stride");
 _Static_assert(sizeof(struct bxb_enc_desc) == 64, "encode descriptor is 64 bytes");
 _Static_assert(sizeof(struct bxb_cpl) == 16, "completion record is 16 bytes");
 

@@ -45,21 +45,28 @@ module bxb_load
     input  logic             rm_soft_written_full,
     input  logic             rm_soft_write_err,
 
-    // Intrinsic unit
+    // Intrinsic unit and symbol gate
     output mode_t intr_mode,
     input  logic  intr_idle,
+    input  logic  sym_valid,
+    input  logic  sym_ready,
+    output logic  sym_open,
 
     // Decoder
-    input  logic                load_free,
-    output logic                load_done,
-    output logic                dec_job_valid,
-    input  logic                dec_job_ready,
-    output job_t                dec_job,
-    output logic                dec_abort_valid,
-    output logic    [SEQ_W-1:0] dec_abort_seq,
-    input  logic                dec_result_valid,
-    output logic                dec_result_ready,
-    input  result_t             dec_result
+    input  logic                 load_free,
+    input  logic                 load_free_idle,
+    input  logic    [SYMIDX_W:0] load_limit,
+    output logic                 load_claim,
+    output logic                 load_release,
+    output logic                 load_done,
+    output logic                 dec_job_valid,
+    input  logic                 dec_job_ready,
+    output job_t                 dec_job,
+    output logic                 dec_abort_valid,
+    output logic    [ SEQ_W-1:0] dec_abort_seq,
+    input  logic                 dec_result_valid,
+    output logic                 dec_result_ready,
+    input  result_t              dec_result
 );
 
   localparam int unsigned PORT_DEC = 0;
@@ -93,9 +100,14 @@ module bxb_load
   // ==========================================================================
   // A job starts only on a free load half with the intrinsic pipeline empty,
   // so the beats of the last job never mix with those of the next.
+  // A job with HARQ_OUT also waits until no readout trails on that half,
+  // because its soft output bursts could otherwise hold the W channel while
+  // their data waits on the readout.
   logic                    start_ok;
+  logic                    half_ok;
 
-  assign start_ok      = (state == LD_IDLE) && load_free && intr_idle;
+  assign half_ok       = job.flags.harq_out ? load_free_idle : load_free;
+  assign start_ok      = (state == LD_IDLE) && half_ok && intr_idle;
   assign rm_job_valid  = job_valid && start_ok;
   assign job_ready     = rm_job_ready && start_ok;
   assign rm_job        = job;
@@ -129,10 +141,14 @@ module bxb_load
       held_aborted  <= 1'b0;
       held_read_err <= 1'b0;
       offer_aborted <= 1'b0;
+      load_claim    <= 1'b0;
+      load_release  <= 1'b0;
       load_done     <= 1'b0;
       reissue_valid <= 1'b0;
       reissue_seq   <= '0;
     end else begin
+      load_claim    <= take;
+      load_release  <= 1'b0;
       load_done     <= 1'b0;
       reissue_valid <= 1'b0;
       if (abort_hit) begin
@@ -168,7 +184,8 @@ module bxb_load
         LD_FLUSH: begin
           if (flush_done) begin
             if (load_failed) begin
-              state <= LD_REPORT;
+              load_release <= 1'b1;
+              state        <= LD_REPORT;
             end else begin
               load_done <= 1'b1;
               state     <= LD_HANDOFF;
@@ -200,6 +217,37 @@ module bxb_load
   // dispatcher abort in the same cycle cannot be meant for the decoder.
   assign dec_abort_valid = reissue_valid || abort_valid;
   assign dec_abort_seq   = reissue_valid ? reissue_seq : abort_seq;
+
+  // ==========================================================================
+  // Symbol gate
+  // ==========================================================================
+  // Symbol n enters the load half only below the limit, which trails the
+  // readout of that half. Both compare inputs are registered. An offer
+  // already shown stays open, so a limit that dips for a cycle cannot
+  // withdraw it.
+  logic [SYMIDX_W:0] sym_passed;
+  logic [SYMIDX_W:0] limit_q;
+  logic              sym_shown;
+  logic              sym_pass;
+
+  assign sym_open = sym_shown || (sym_passed < limit_q);
+  assign sym_pass = sym_valid && sym_ready && sym_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_passed <= '0;
+      limit_q    <= '0;
+      sym_shown  <= 1'b0;
+    end else begin
+      limit_q   <= load_limit;
+      sym_shown <= sym_valid && sym_open && !sym_ready;
+      if (take) begin
+        sym_passed <= '0;
+      end else if (sym_pass) begin
+        sym_passed <= sym_passed + 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Soft output outcomes, one entry per job in flight
@@ -304,9 +352,19 @@ module bxb_load
                    (take && (offer_aborted || offer_hit)) |=> ((state == LD_RUN) && rm_job_abort))
   else $error("bxb_load: job aborted before its load started the rate matcher without the abort");
 
-  a_load_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (state == LD_RUN) |-> load_free)
-  else $error("bxb_load: load half taken while a job loads");
+  a_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   take |-> (load_free && (!job.flags.harq_out || load_free_idle)))
+  else $error("bxb_load: job taken into a load half that is not free");
+
+  a_sym_in_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sym_pass |-> ((state == LD_RUN) || (state == LD_FLUSH)))
+  else $error("bxb_load: symbol passed with no load in the stage");
+
+  a_claim_release :
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_release && (load_claim || load_done)))
+  else $error("bxb_load: load half claimed or filled in the cycle it is released");
 
   a_dec_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

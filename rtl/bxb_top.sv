@@ -81,11 +81,12 @@ module bxb_top
   localparam int unsigned RD_LLR = 1;
   localparam int unsigned RD_SOFT_IN = 2;
   localparam int unsigned RD_ENC = 3;
-  localparam int unsigned WR_CLIENTS = 4;
+  localparam int unsigned WR_CLIENTS = 5;
   localparam int unsigned WR_SOFT_OUT = 0;
   localparam int unsigned WR_DEC = 1;
   localparam int unsigned WR_ENC = 2;
   localparam int unsigned WR_CPL = 3;
+  localparam int unsigned WR_SYM = 4;
 
   // ==========================================================================
   // Reset
@@ -233,32 +234,39 @@ module bxb_top
   // ==========================================================================
   // Load stage control
   // ==========================================================================
-  logic                rm_job_valid;
-  logic                rm_job_ready;
-  job_t                rm_job;
-  logic                rm_job_abort;
-  logic                rm_done_valid;
-  logic                rm_done_ready;
-  logic    [SEQ_W-1:0] rm_done_seq;
-  logic                rm_done_read_err;
-  logic                rm_done_aborted;
-  logic                rm_soft_valid;
-  logic                rm_soft_ready;
-  logic    [SEQ_W-1:0] rm_soft_seq;
-  logic                rm_soft_written_full;
-  logic                rm_soft_write_err;
-  mode_t               intr_mode;
-  logic                intr_idle;
-  logic                load_free;
-  logic                load_done;
-  logic                dec_job_valid;
-  logic                dec_job_ready;
-  job_t                dec_job;
-  logic                dec_abort_valid;
-  logic    [SEQ_W-1:0] dec_abort_seq;
-  logic                dec_result_valid;
-  logic                dec_result_ready;
-  result_t             dec_result;
+  logic                 rm_job_valid;
+  logic                 rm_job_ready;
+  job_t                 rm_job;
+  logic                 rm_job_abort;
+  logic                 rm_done_valid;
+  logic                 rm_done_ready;
+  logic    [ SEQ_W-1:0] rm_done_seq;
+  logic                 rm_done_read_err;
+  logic                 rm_done_aborted;
+  logic                 rm_soft_valid;
+  logic                 rm_soft_ready;
+  logic    [ SEQ_W-1:0] rm_soft_seq;
+  logic                 rm_soft_written_full;
+  logic                 rm_soft_write_err;
+  mode_t                intr_mode;
+  logic                 intr_idle;
+  logic                 load_free;
+  logic                 load_free_idle;
+  logic    [SYMIDX_W:0] load_limit;
+  logic                 load_claim;
+  logic                 load_release;
+  logic                 load_done;
+  logic                 sym_valid;
+  logic                 sym_ready;
+  logic                 sym_open;
+  logic                 dec_job_valid;
+  logic                 dec_job_ready;
+  job_t                 dec_job;
+  logic                 dec_abort_valid;
+  logic    [ SEQ_W-1:0] dec_abort_seq;
+  logic                 dec_result_valid;
+  logic                 dec_result_ready;
+  result_t              dec_result;
 
   bxb_load #(
       .CFG         (CFG),
@@ -291,7 +299,14 @@ module bxb_top
       .rm_soft_write_err   (rm_soft_write_err),
       .intr_mode           (intr_mode),
       .intr_idle           (intr_idle),
+      .sym_valid           (sym_valid),
+      .sym_ready           (sym_ready),
+      .sym_open            (sym_open),
       .load_free           (load_free),
+      .load_free_idle      (load_free_idle),
+      .load_limit          (load_limit),
+      .load_claim          (load_claim),
+      .load_release        (load_release),
       .load_done           (load_done),
       .dec_job_valid       (dec_job_valid),
       .dec_job_ready       (dec_job_ready),
@@ -387,6 +402,7 @@ module bxb_top
   sym_entry_t intr_sym;
   logic       intr_sym_valid;
   logic       intr_sym_ready;
+  logic       intr_sym_offer;
   logic       intr_unit_idle;
   logic       load_valid     [LANES];
   load_beat_t load_beat      [LANES];
@@ -407,6 +423,11 @@ module bxb_top
       .out_data (intr_sym)
   );
 
+  // Load trails the readout of the same half
+  assign sym_valid      = intr_sym_valid;
+  assign intr_sym_offer = intr_sym_valid && sym_open;
+  assign intr_sym_ready = sym_ready && sym_open;
+
   bxb_intrinsic #(
       .CFG        (CFG),
       .chan_t     (chan_t),
@@ -415,8 +436,8 @@ module bxb_top
       .clk       (clk),
       .rst_n     (rst_core_n),
       .mode      (intr_mode),
-      .sym_valid (intr_sym_valid),
-      .sym_ready (intr_sym_ready),
+      .sym_valid (intr_sym_offer),
+      .sym_ready (sym_ready),
       .sym_index (intr_sym.index),
       .sym_chan  (intr_sym.chan),
       .load_valid(load_valid),
@@ -440,36 +461,51 @@ module bxb_top
       .dma_wdata_t(dma_wdata_t),
       .dma_wrsp_t (dma_wrsp_t)
   ) u_dec (
-      .clk            (clk),
-      .rst_n          (rst_core_n),
-      .job_valid      (dec_job_valid),
-      .job_ready      (dec_job_ready),
-      .job            (dec_job),
-      .result_valid   (dec_result_valid),
-      .result_ready   (dec_result_ready),
-      .result         (dec_result),
-      .abort_valid    (dec_abort_valid),
-      .abort_seq      (dec_abort_seq),
-      .load_valid     (load_valid),
-      .load_beat      (load_beat),
-      .load_done      (load_done),
-      .load_free      (load_free),
-      .ct_req_valid   (ct_req_valid),
-      .ct_req         (ct_req),
-      .ct_rsp_valid   (ct_rsp_valid),
-      .ct_rsp         (ct_rsp),
-      .dma_cmd_valid  (wr_cmd_valid[WR_DEC]),
-      .dma_cmd_ready  (wr_cmd_ready[WR_DEC]),
-      .dma_cmd        (wr_cmd[WR_DEC]),
-      .dma_wdata_valid(wr_data_valid[WR_DEC]),
-      .dma_wdata_ready(wr_data_ready[WR_DEC]),
-      .dma_wdata      (wr_data[WR_DEC]),
-      .dma_wrsp_valid (wr_rsp_valid[WR_DEC]),
-      .dma_wrsp_ready (wr_rsp_ready[WR_DEC]),
-      .dma_wrsp       (wr_rsp[WR_DEC])
+      .clk                (clk),
+      .rst_n              (rst_core_n),
+      .job_valid          (dec_job_valid),
+      .job_ready          (dec_job_ready),
+      .job                (dec_job),
+      .result_valid       (dec_result_valid),
+      .result_ready       (dec_result_ready),
+      .result             (dec_result),
+      .abort_valid        (dec_abort_valid),
+      .abort_seq          (dec_abort_seq),
+      .load_valid         (load_valid),
+      .load_beat          (load_beat),
+      .load_done          (load_done),
+      .load_free          (load_free),
+      .load_free_idle     (load_free_idle),
+      .load_claim         (load_claim),
+      .load_release       (load_release),
+      .load_limit         (load_limit),
+      .ct_req_valid       (ct_req_valid),
+      .ct_req             (ct_req),
+      .ct_rsp_valid       (ct_rsp_valid),
+      .ct_rsp             (ct_rsp),
+      .dma_cmd_valid      (wr_cmd_valid[WR_DEC]),
+      .dma_cmd_ready      (wr_cmd_ready[WR_DEC]),
+      .dma_cmd            (wr_cmd[WR_DEC]),
+      .dma_wdata_valid    (wr_data_valid[WR_DEC]),
+      .dma_wdata_ready    (wr_data_ready[WR_DEC]),
+      .dma_wdata          (wr_data[WR_DEC]),
+      .dma_wrsp_valid     (wr_rsp_valid[WR_DEC]),
+      .dma_wrsp_ready     (wr_rsp_ready[WR_DEC]),
+      .dma_wrsp           (wr_rsp[WR_DEC]),
+      .sym_dma_cmd_valid  (wr_cmd_valid[WR_SYM]),
+      .sym_dma_cmd_ready  (wr_cmd_ready[WR_SYM]),
+      .sym_dma_cmd        (wr_cmd[WR_SYM]),
+      .sym_dma_wdata_valid(wr_data_valid[WR_SYM]),
+      .sym_dma_wdata_ready(wr_data_ready[WR_SYM]),
+      .sym_dma_wdata      (wr_data[WR_SYM]),
+      .sym_dma_wrsp_valid (wr_rsp_valid[WR_SYM]),
+      .sym_dma_wrsp_ready (wr_rsp_ready[WR_SYM]),
+      .sym_dma_wrsp       (wr_rsp[WR_SYM])
   );
 
+  // The decoder streams every beat of its writes, so neither client is aborted
   assign wr_abort[WR_DEC] = 1'b0;
+  assign wr_abort[WR_SYM] = 1'b0;
 
   // ==========================================================================
   // Encoder
@@ -603,6 +639,11 @@ module bxb_top
       !(s_axil_awready || s_axil_wready || s_axil_arready ||
         m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || irq))
   else $error("bxb_top: port active in reset");
+
+  a_load_limit :
+  assert property (@(posedge clk) disable iff (!rst_core_n)
+                   (intr_sym_offer && sym_ready) |-> ((SYMIDX_W + 1)'(intr_sym.index) < load_limit))
+  else $error("bxb_top: symbol entered the load half at or above the load limit");
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -311,6 +311,8 @@ def all_codes():
     codes.append(generic_code("gf64_dv3_z16_n192", 64, 16, 6, 12, [3] * 6, 3,
                               seed=6416, tries=100))
     codes.append(generic_code("gf16_z16_n64", 16, 16, 2, 4, [2] * 2, 2, seed=1616))
+    codes.append(generic_code("gf16_dv3_z16_n64", 16, 16, 3, 4, [3] * 4, 3,
+                              seed=161664, dual_diagonal=False, tries=100))
 
     # Encoder cases: a dense inverse first-parity circulant, an invertible C
     # of three terms that the solve rule leaves out, and a singular C

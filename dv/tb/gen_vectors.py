@@ -33,6 +33,7 @@ FLAG_CRC_EN = 2
 FLAG_HARQ_IN = 4
 FLAG_HARQ_OUT = 8
 FLAG_MIN_MAX = 16
+FLAG_SYM_OUT = 32
 
 STATUS_OK = 0
 STATUS_DECODE_FAIL = 1
@@ -68,6 +69,7 @@ class Frame:
     encode: bool = False     # an encode job of random information
     from_encode: int = -1    # encode vector whose codeword the testbench sends
     offset: int = -1         # table value the test writes, -1 for the reset value
+    sym_k: int = 0           # entries per symbol record, 0 without SYM_OUT
 
     @property
     def min_max(self):
@@ -403,6 +405,90 @@ def plan_regs():
                     for k in range(4)]
 
 
+# ----------------------------------------------------------------------------
+# Symbol soft output
+# ----------------------------------------------------------------------------
+SMALL16 = "gf16_z16_n64"
+SMALL_DV3 = "gf16_dv3_z16_n64"
+MIXED64 = "gf64_dv3_z16_n192"
+SMALL256 = "gf256_z16_n128"
+LARGE256 = "gf256_z48_n576"
+
+
+def plan_sym_out():
+    """Records of every field, both modes, both column weights and all five strides."""
+    es, mm = FLAG_EARLY_STOP, FLAG_MIN_MAX
+    frames = [
+        Frame(SMALL16, 16, 8, es, 3.0, 3000, sym_k=16, want="ok"),
+        Frame(SMALL16, 8, 6, mm | es, 3.0, 3001, sym_k=1),
+        Frame(MIXED64, 20, 6, es, 3.0, 3002, sym_k=7, short=(16, 16), punct=(180, 12)),
+        Frame(MIXED64, 12, 4, mm, 3.0, 3003, sym_k=12, short=(0, 16), punct=(176, 16)),
+        Frame(SMALL256, 32, 6, es, 3.0, 3004, sym_k=32),
+        Frame(SMALL256, 24, 6, mm | es, 3.0, 3005, sym_k=23),
+        Frame(SMALL_DV3, 16, 6, es, 3.0, 3006, sym_k=15),
+        Frame(SMALL_DV3, 6, 3, mm, 2.5, 3007, sym_k=6),
+        Frame(MIXED64, 16, 8, es, 8.0, 3008, sym_k=16, want="early1"),
+        Frame(SMALL256, 12, 1, 0, 3.0, 3009, sym_k=8),
+        Frame(SMALL16, 4, 3, es, 0.5, 3010, sym_k=4, want="limit"),
+    ]
+    return [SMALL16, MIXED64, SMALL256, SMALL_DV3], frames
+
+
+def plan_sym_small():
+    """Short frames of GF(16) at N = 64 whose soft pass is shorter than the
+    output stage's start, with dv = 2 and with dv = 3 in every column."""
+    es, mm = FLAG_EARLY_STOP, FLAG_MIN_MAX
+    frames = [Frame(SMALL16, 4, 4, es, 3.5, 3100 + k, sym_k=(4, 1, 3, 4)[k]) for k in range(4)]
+    frames += [Frame(SMALL16, 4, 2, mm, 3.0, 3104, sym_k=4)]
+    frames += [Frame(SMALL_DV3, 4, 4, es, 3.5, 3105 + k, sym_k=(4, 2, 4)[k]) for k in range(3)]
+    frames += [Frame(SMALL_DV3, 4, 1, mm, 3.0, 3108, sym_k=4)]
+    return [SMALL16, SMALL_DV3], frames
+
+
+def plan_sym_abort():
+    """Flagged and plain frames of GF(16) at N = 64 without early stop, so a
+    decode lasts six iterations, and one flagged frame of N = 576 at nm 32,
+    whose soft pass is the longest."""
+    frames = [Frame(SMALL16, 8, 6, 0, 4.0, 3200 + k, sym_k=8) for k in range(4)]
+    frames += [Frame(SMALL16, 8, 6, FLAG_EARLY_STOP, 4.0, 3204 + k) for k in range(4)]
+    frames += [Frame(LARGE256, 32, 1, 0, 3.0, 3208, sym_k=32)]
+    return [SMALL16, LARGE256], frames
+
+
+def plan_sym_mix():
+    """Reference frames with and without the flag, early stops at iteration
+    2, then frames of N = 576 at K = nm = 32."""
+    es = FLAG_EARLY_STOP
+    frames = [
+        Frame(REFERENCE, 16, 10, es, 2.5, 3300, sym_k=16),
+        Frame(REFERENCE, 16, 10, es, 4.0, 3301, want="stop2"),
+        Frame(REFERENCE, 16, 10, es, 3.0, 3302),
+        Frame(REFERENCE, 16, 10, 0, 3.0, 3303, sym_k=16),
+        Frame(REFERENCE, 16, 10, es, 3.5, 3304, sym_k=5),
+        Frame(REFERENCE, 16, 10, es, 4.0, 3305, want="stop2"),
+    ]
+    frames += [Frame(LARGE256, 32, 4, 0, 3.0, 3306 + k, sym_k=32) for k in range(4)]
+    return [REFERENCE, LARGE256], frames
+
+
+def plan_sym_throughput():
+    """The frames of the throughput test with symbol output at K = 16."""
+    return [REFERENCE], [Frame(REFERENCE, 16, 10, 0, 4.0, 400 + k, sym_k=16) for k in range(8)]
+
+
+def plan_sym_fields():
+    es = FLAG_EARLY_STOP
+    frames = [Frame(SMALL16, 8, 4, es, 4.0, 3400 + k, sym_k=8) for k in range(4)]
+    frames += [Frame(SMALL16, 16, 4, es, 4.0, 3404, sym_k=16)]
+    return [SMALL16], frames
+
+
+# Tests whose decode vectors carry the lists E(n), so the testbench can draw
+# K and the flag per job
+SYM_LIST_PLANS = {"random", "sym_out", "sym_small", "sym_abort", "sym_mix", "sym_throughput",
+                  "sym_fields"}
+
+
 PLANS = {
     "ref_ebn0": plan_ref_ebn0,
     "fields": plan_fields,
@@ -428,6 +514,12 @@ PLANS = {
     "regs": plan_regs,
     "minmax": plan_minmax,
     "mode_switch": plan_mode_switch,
+    "sym_out": plan_sym_out,
+    "sym_small": plan_sym_small,
+    "sym_abort": plan_sym_abort,
+    "sym_mix": plan_sym_mix,
+    "sym_throughput": plan_sym_throughput,
+    "sym_fields": plan_sym_fields,
 }
 
 # Plans of tests outside CI, written only when named
@@ -486,7 +578,27 @@ def parse_trace(text):
     return u, v
 
 
-def run_frame(code, frame, offset, soft_in, rng, words):
+def model_job(frame, offset, rate_match, lists):
+    """The model's job. With lists the model also forms E(n) and packs the
+    records, at the frame's K or at K = nm where the frame has no flag."""
+    if not lists:
+        return Job(frame.nm, frame.iter_max, frame.flags, offset, rate_match)
+    return Job(frame.nm, frame.iter_max, frame.flags | FLAG_SYM_OUT, offset, rate_match,
+               sym_k=frame.sym_k or frame.nm)
+
+
+def symbol_lists(outcome, n, nm):
+    """count, gamma and nm entries (symbol times 32 plus LDR) of E(n) for
+    every symbol, as the model gives them."""
+    sym, ldr, count, gamma = (np.asarray(part, dtype=np.int64) for part in outcome.extrinsic)
+    if count.shape != (n,) or gamma.shape != (n,) or sym.shape != (n, nm) or ldr.shape != (n, nm):
+        raise RuntimeError(f"model lists of shape {count.shape} {gamma.shape} {sym.shape} "
+                           f"{ldr.shape}, expected N = {n} and nm = {nm}")
+    live = np.arange(nm)[None, :] < count[:, None]
+    return count, gamma, np.where(live, (sym << 5) | ldr, 0)
+
+
+def run_frame(code, frame, offset, soft_in, rng, words, lists=False):
     m = code.bits_per_symbol
     rate_match = channel.RateMatch(frame.punct[0], frame.punct[1], frame.short[0],
                                    frame.short[1])
@@ -503,7 +615,7 @@ def run_frame(code, frame, offset, soft_in, rng, words):
     _, quant = channel.awgn_llrs(rng, word[None, :], m, frame.ebn0,
                                  channel.code_rate(code, rate_match))
     llr = channel.transmitted_stream(quant, code, rate_match)[0]
-    job = Job(frame.nm, frame.iter_max, frame.flags, offset, rate_match)
+    job = model_job(frame, offset, rate_match, lists)
     handle = io.StringIO()
     outcome = run_jobs(code, job, llr[None, :], None if soft_in is None else soft_in[None, :],
                        trace=Trace(handle))[0]
@@ -529,6 +641,8 @@ def reached(frame, outcome, u, v, q, offset):
         "crc_fail": outcome.status == STATUS_CRC_FAIL,
         "limit": outcome.status == STATUS_DECODE_FAIL,
         "early": outcome.status == STATUS_OK and 1 < outcome.iterations < frame.iter_max,
+        "early1": outcome.status == STATUS_OK and outcome.iterations == 1 < frame.iter_max,
+        "stop2": outcome.status == STATUS_OK and outcome.iterations == 2,
         "short": shorts > 0,
     }[frame.want]
 
@@ -583,6 +697,20 @@ def relative_llrs(code, frame, llr, word):
     return np.asarray(llr) * (1 - 2 * bits)
 
 
+def symbol_records(code, frame, outcome):
+    """K, the lists E(n) and, for a flagged frame, the model's record bytes."""
+    count, gamma, entries = symbol_lists(outcome, code.n, frame.nm)
+    lines = [f"symk {frame.sym_k}", f"symlist {code.n}"]
+    for n in range(code.n):
+        lines.append(f"{count[n]} {gamma[n]} " + " ".join(f"{e:04x}" for e in entries[n]))
+    packed = [] if not frame.sym_k else np.asarray(outcome.symbols, dtype=np.int64)
+    stride = 16 * ((2 + 2 * frame.sym_k + 15) // 16)
+    if frame.sym_k and len(packed) != code.n * stride:
+        raise RuntimeError(f"model wrote {len(packed)} record bytes, expected {code.n * stride}")
+    lines.append("symout " + hex_bytes(packed))
+    return lines
+
+
 def make_test(name, out_dir, offsets):
     code_names, frames = {**PLANS, **EXTRA_PLANS}[name]()
     directory = os.path.join(out_dir, name)
@@ -625,7 +753,8 @@ def make_test(name, out_dir, offsets):
                 soft_in = soft_out[frame.chain]
             elif frame.flags & FLAG_HARQ_IN:
                 soft_in = rng.integers(-40, 41, size=n_bits)
-            word, llr, outcome, u, v = run_frame(code, frame, offset, soft_in, rng, words)
+            word, llr, outcome, u, v = run_frame(code, frame, offset, soft_in, rng, words,
+                                                 lists=name in SYM_LIST_PLANS)
             if reached(frame, outcome, u, v, code.q, offset):
                 break
         else:
@@ -637,7 +766,8 @@ def make_test(name, out_dir, offsets):
             soft_out[vid] = np.asarray(outcome.soft_out)
 
         v_short = sum(1 for msg in v.values() if msg.count < frame.nm)
-        out.append(f"job {vid} {index[frame.code]} {frame.nm} {frame.iter_max} {frame.flags} "
+        flags = frame.flags | (FLAG_SYM_OUT if frame.sym_k else 0)
+        out.append(f"job {vid} {index[frame.code]} {frame.nm} {frame.iter_max} {flags} "
                    f"{frame.punct[0]} {frame.punct[1]} {frame.short[0]} {frame.short[1]} "
                    f"{offset}")
         out.append("llr " + hex_bytes(llr_bytes(llr, rng)))
@@ -647,6 +777,8 @@ def make_test(name, out_dir, offsets):
                    f"{outcome.cpl_flags & CPL_CRC_OK and 1} {len(u)} {len(v)} {v_short}")
         out.append("dec " + hex_bytes(outcome.decisions))
         out.append("softout " + hex_bytes(soft_out[vid] if vid in soft_out else []))
+        if name in SYM_LIST_PLANS:
+            out += symbol_records(code, frame, outcome)
         if frame.from_encode >= 0:
             out.append(f"llrrel {frame.from_encode} "
                        + hex_bytes(relative_llrs(code, frame, llr, words[frame.from_encode])))
@@ -656,7 +788,7 @@ def make_test(name, out_dir, offsets):
         print(f"{name:15s} vector {vid:2d}: {frame.code:20s} nm {frame.nm:2d} "
               f"{('EMS', 'min-max')[frame.min_max]:7s} offset {offset:2d} "
               f"Eb/N0 {frame.ebn0:3.1f} status {outcome.status} iterations {outcome.iterations} "
-              f"short {v_short}")
+              f"short {v_short}" + (f" K {frame.sym_k}" if frame.sym_k else ""))
     with open(os.path.join(directory, "vectors.txt"), "w") as handle:
         handle.write("\n".join(out) + "\n")
 

@@ -188,6 +188,7 @@ module bxb_tb_axi_mem
     burst.id      = 32'(awid);
     burst.region  = region_of("AW", awaddr, burst.beats, 1);
     burst.error   = !ok;
+    check_write_client(burst);
     if (burst.region != null) begin
       if (burst.region.writes_issued == 0) burst.region.first_write_cycle = tb_cycle();
       burst.region.write_cycles.push_back(tb_cycle());
@@ -200,6 +201,35 @@ module bxb_tb_axi_mem
     end
     writes.push_back(burst);
   endtask
+
+  // The symbol output is written by its own client, as one stream in symbol
+  // order with at most SYM_BURSTS_MAX bursts in flight. Completion record
+  // addresses keep the cycle of their last AW for the ordering check.
+  function automatic void check_write_client(burst_t burst);
+    bit sym_region = burst.region != null && burst.region.kind == KIND_SYM;
+    tb_memory.writes_open[burst.id]++;
+    if (sym_region != (burst.id == SYM_AXI_ID)) begin
+      tb_memory.fail($sformatf("AW ID %0d at %h into %s", burst.id, burst.address,
+                               (burst.region != null) ? burst.region.name : "no buffer"));
+    end
+    if (burst.id == SYM_AXI_ID) begin
+      if (tb_memory.writes_open[burst.id] > tb_memory.sym_open_max)
+        tb_memory.sym_open_max = tb_memory.writes_open[burst.id];
+      if (tb_memory.writes_open[burst.id] > SYM_BURSTS_MAX) begin
+        tb_memory.fail($sformatf("%0d symbol output bursts in flight", tb_memory.writes_open[burst.id]));
+      end
+    end
+    if (sym_region) begin
+      if (burst.address != burst.region.next_write) begin
+        tb_memory.fail($sformatf("%s burst at %h, the stream is at %h", burst.region.name,
+                                 burst.address, burst.region.next_write));
+      end
+      burst.region.next_write = burst.address + 64'(burst.beats * 16);
+    end
+    if (burst.region != null && burst.region.kind == KIND_CPL) begin
+      tb_memory.cpl_aw_cycle[burst.address] = tb_cycle();
+    end
+  endfunction
 
   // Write beats pair with bursts in address order; the data lands in memory
   // with the last beat, before the response is sent.
@@ -215,6 +245,9 @@ module bxb_tb_axi_mem
                        writes[0].beats,
                        writes[0].address
                        ));
+      end
+      if (writes[0].region != null && writes[0].region.kind == KIND_SYM && beat.strb !== '1) begin
+        tb_memory.fail($sformatf("%s beat with strobes %h", writes[0].region.name, beat.strb));
       end
       if (!writes[0].error && writes[0].region != null) begin
         for (int i = 0; i < 16; i++) begin
@@ -321,6 +354,8 @@ module bxb_tb_axi_mem
         end
         if (bvalid && bready) begin
           b_accepted = 1;
+          if (tb_memory.writes_open[bq[pick_bresp_sent].id] > 0)
+            tb_memory.writes_open[bq[pick_bresp_sent].id]--;
           if (bq[pick_bresp_sent].region != null) begin
             bq[pick_bresp_sent].region.writes_done++;
             bq[pick_bresp_sent].region.write_done_cycles.push_back(tb_cycle());
@@ -340,6 +375,7 @@ module bxb_tb_axi_mem
       now++;
       #1;
       if (!rst_n) begin
+        foreach (tb_memory.writes_open[i]) tb_memory.writes_open[i] = 0;
         reads.delete();
         writes.delete();
         wbuf.delete();

@@ -217,7 +217,25 @@ class bxb_tb_env;
                                $sformatf("job %0d soft output", job.id));
       mem.fill(job.soft_out.base, code.n() * code.bits(), SOFT_CANARY);
     end
+    if ((job.flags & FLAG_SYM_OUT) != 0) set_sym(job, job.vec.sym_k);
     return job;
+  endfunction
+
+  // SYM_OUT with K entries per record, into a new buffer of canary bytes
+  // between guards
+  function void set_sym(bxb_tb_job job, int unsigned k);
+    job.flags |= FLAG_SYM_OUT;
+    job.sym_k = k;
+    job.sym = mem.alloc_guarded(KIND_SYM, job.code.n() * sym_stride(k),
+                                $sformatf("job %0d symbol output", job.id), SYM_GUARD);
+    mem.fill(job.sym.base, job.sym.length, SYM_CANARY);
+    job.sym_address = job.sym.base;
+  endfunction
+
+  // The flag cleared, with K and the buffer address left in the
+  // descriptor, which must then leave the buffer untouched
+  function void drop_sym(bxb_tb_job job);
+    job.flags &= ~FLAG_SYM_OUT;
   endfunction
 
   // An encode job for encode vector id. The bits above m of every
@@ -351,7 +369,7 @@ class bxb_tb_env;
              "completion record %0d has phase %b, expected %b", cq_cons, rec.phase, cq_phase));
       end
       sb.take_descriptor_reads(ring_base, ring_log2);
-      sb.complete(rec, cycle);
+      sb.complete(rec, cycle, cq_base + 64'(16 * cq_cons));
       cq_cons = (cq_cons + 1) % (1 << cq_log2);
       if (cq_cons == 0) cq_phase = !cq_phase;
     end
@@ -460,6 +478,9 @@ class bxb_tb_env;
     $display("%s: min-max jobs matching the model by field %p", test_name, sb.min_max_matched);
     $display("%s: min-max lane messages, %0d vnu_out and %0d wr_msg", test_name,
              sb.min_max_u_messages, sb.min_max_v_messages);
+    $display("%s: symbol outputs matching the model by field and mode %p, %0d left untouched, %0d partial, %0d bursts, at most %0d in flight",
+             test_name, sb.sym_matched, sb.sym_untouched, sb.sym_partial, sb.sym_bursts,
+             mem.sym_open_max);
   endfunction
 endclass
 

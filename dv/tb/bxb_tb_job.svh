@@ -14,7 +14,8 @@ typedef enum int {
   EXPECT_INVALID_CODE,
   EXPECT_LOST,
   EXPECT_INFO_READ_ERROR,
-  EXPECT_CW_WRITE_ERROR
+  EXPECT_CW_WRITE_ERROR,
+  EXPECT_SYM_WRITE_ERROR
 } bxb_tb_expect_e;
 
 // Status codes of the completion record
@@ -41,6 +42,7 @@ localparam int unsigned FLAG_CRC_EN = 2;
 localparam int unsigned FLAG_HARQ_IN = 4;
 localparam int unsigned FLAG_HARQ_OUT = 8;
 localparam int unsigned FLAG_MIN_MAX = 16;
+localparam int unsigned FLAG_SYM_OUT = 32;
 
 // Completion record as read from memory
 typedef struct {
@@ -80,6 +82,13 @@ class bxb_tb_job;
   bxb_tb_region           dec;
   longint unsigned        desc_address;
 
+  // symbol output: K as written, the buffer and the address written, which
+  // a validation test may move off the buffer
+  int unsigned            sym_k;
+  bxb_tb_region           sym;
+  longint unsigned        sym_address;
+  bit                     reserved_junk;
+
   // encode jobs, and the encode job whose codeword a decode job carries
   bit                     encode;
   bxb_tb_job              source;
@@ -95,6 +104,7 @@ class bxb_tb_job;
   bit                     frame_seen;
   bit                     done;
   bxb_tb_record_t         record;
+  longint unsigned        record_address;
   longint unsigned        submit_cycle;
   longint unsigned        start_cycle;
   longint unsigned        done_cycle;
@@ -110,6 +120,7 @@ class bxb_tb_job;
   int unsigned            msg_mismatches;
   int unsigned            mismatches;
   int unsigned            short_seen;
+  int unsigned            soft_messages;
   string                  first_mismatch;
 
   function string name();
@@ -119,6 +130,10 @@ class bxb_tb_job;
 
   function bit min_max();
     return !encode && (flags & FLAG_MIN_MAX) != 0;
+  endfunction
+
+  function bit sym_out();
+    return !encode && (flags & FLAG_SYM_OUT) != 0;
   endfunction
 
   function bit decoded(int unsigned status);
@@ -159,6 +174,11 @@ class bxb_tb_job;
     bytes[2] = 8'(nm);
     bytes[3] = 8'(iter_max);
     bytes[4] = 8'(flags);
+    bytes[5] = 8'(sym_k);
+    if (reserved_junk) begin
+      bytes[6] = 8'h9e;
+      bytes[7] = 8'h61;
+    end
     for (int i = 0; i < 4; i++) begin
       bytes[8+i]  = tag[8*i+:8];
       bytes[12+i] = 8'(llr_len >> (8 * i));
@@ -177,5 +197,6 @@ class bxb_tb_job;
     bytes[53] = 8'(vec.short_start >> 8);
     bytes[54] = 8'(vec.short_len);
     bytes[55] = 8'(vec.short_len >> 8);
+    for (int i = 0; i < 8; i++) bytes[56+i] = 8'(sym_address >> (8 * i));
   endfunction
 endclass

@@ -11,8 +11,18 @@ typedef enum int {
   KIND_CPL,
   KIND_INFO,
   KIND_CW,
-  KIND_INPLACE
+  KIND_INPLACE,
+  KIND_SYM
 } bxb_tb_kind_e;
+
+// AXI ID of the symbol output client and its write bursts in flight
+localparam int unsigned SYM_AXI_ID = 4;
+localparam int unsigned SYM_BURSTS_MAX = 8;
+
+// Symbol output buffers start as canary between guard bytes
+localparam byte unsigned SYM_CANARY = 8'hc3;
+localparam byte unsigned SYM_GUARD = 8'h3c;
+localparam int unsigned SYM_GUARD_BYTES = 64;
 
 // ============================================================================
 // Buffer in memory
@@ -50,6 +60,9 @@ class bxb_tb_region;
   bit              hold_reads;
   bit              hold_writes;
   int unsigned     hold_from;  // first burst that hold_reads holds
+
+  // next address of a buffer written as one stream in address order
+  longint unsigned next_write;
 
   function bit contains(longint unsigned address);
     return address >= base && address < base + 64'(size);
@@ -93,6 +106,13 @@ class bxb_tb_memory;
   time             desc_read_time          [$];
   time             cpl_ok_time             [$];
   time             cpl_err_time            [$];
+
+  // cycle of the last AW of a completion record, by its address
+  longint unsigned cpl_aw_cycle            [longint unsigned];
+
+  // write bursts in flight by AXI ID, and the most seen on the symbol output
+  int unsigned     writes_open             [16];
+  int unsigned     sym_open_max;
 
   int unsigned     errors;
   string           error_log               [$];
@@ -177,10 +197,25 @@ class bxb_tb_memory;
     region.length   = length;
     region.size     = (length + 15) & ~32'd15;
     region.readable = kind inside {KIND_DESC, KIND_LLR, KIND_SOFT_IN, KIND_INFO, KIND_INPLACE};
-    region.writable = kind inside {KIND_SOFT_OUT, KIND_DEC, KIND_CPL, KIND_CW, KIND_INPLACE};
+    region.writable = kind inside {KIND_SOFT_OUT, KIND_DEC, KIND_CPL, KIND_CW, KIND_INPLACE,
+                                   KIND_SYM};
+    region.next_write = base;
     region.ring     = -1;
     next_free       = base + 64'(region.size);
     regions.push_back(region);
+    return region;
+  endfunction
+
+  // A buffer with guard bytes on both sides that lie in no buffer, so any
+  // burst into them fails and any byte written there is seen
+  function bxb_tb_region alloc_guarded(bxb_tb_kind_e kind, int unsigned length, string name,
+                                       byte unsigned guard);
+    bxb_tb_region region;
+    next_free += 64'(SYM_GUARD_BYTES);
+    region = alloc(kind, length, name);
+    fill(region.base - 64'(SYM_GUARD_BYTES), SYM_GUARD_BYTES, guard);
+    fill(region.base + 64'(region.size), SYM_GUARD_BYTES, guard);
+    next_free = region.base + 64'(region.size + SYM_GUARD_BYTES);
     return region;
   endfunction
 

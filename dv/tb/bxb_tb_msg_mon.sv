@@ -17,6 +17,7 @@ module bxb_tb_msg_mon
   logic                     frame_start;
   logic        [ SEQ_W-1:0] frame_seq;
   logic                     vnu_valid;
+  logic                     vnu_soft;
   msg_beat_t                vnu_beat      [LANES];
   logic                     wr_valid;
   logic                     wr_ready;
@@ -35,6 +36,7 @@ module bxb_tb_msg_mon
   assign frame_start = `BXB_TB_FRAME_START;
   assign frame_seq   = `BXB_TB_FRAME_SEQ;
   assign vnu_valid   = `BXB_TB_VNU_OUT_VALID;
+  assign vnu_soft    = `BXB_TB_VNU_OUT_SOFT;
   assign vnu_beat    = `BXB_TB_VNU_OUT_BEAT;
   assign wr_valid    = `BXB_TB_WR_MSG_VALID;
   assign wr_ready    = `BXB_TB_WR_MSG_READY;
@@ -78,7 +80,9 @@ module bxb_tb_msg_mon
       tb_env.sb.wr_rotated = `BXB_TB_WR_MSG_ROTATED;
       if (frame_start === 1'b1) tb_env.frame_start(32'(frame_seq));
 
-      if (vnu_valid === 1'b1) begin
+      if (vnu_valid === 1'b1 && vnu_soft === 1'b1) begin
+        if (vnu_beat[0].last) tb_env.sb.soft_message();
+      end else if (vnu_valid === 1'b1) begin
         for (int lane = 0; lane < LANES; lane++) begin
           count[lane]    = vnu_beat[lane].count;
           entries[lane]  = vnu_beat[lane].entries;

@@ -16,6 +16,10 @@
 `define BXB_TB_VNU_OUT_VALID `BXB_TB_DEC.u_vnu.out_valid
 `define BXB_TB_VNU_OUT_BEAT `BXB_TB_DEC.u_vnu.out_msg
 
+// Soft-pass beats of the VNU, which carry E(n) lists instead of messages of
+// the model trace. A decoder without the soft pass drives none.
+`define BXB_TB_VNU_OUT_SOFT 1'b0
+
 // wr_msg: one cnp_beat_t per lane after the divide by h, no backpressure,
 // and the port of the message from the tag. The divide output of the
 // permutation unit is already rotated into bank order, so the scoreboard

@@ -44,6 +44,14 @@ class bxb_tb_scoreboard;
   int unsigned     encodes_ok;
   int unsigned     information_checked;
 
+  // symbol output: jobs whose records matched, by field and mode, those
+  // whose buffer had to stay untouched, and partial outputs after an error
+  int unsigned     sym_matched          [3] [2];
+  int unsigned     sym_untouched;
+  int unsigned     sym_partial;
+  int unsigned     sym_bursts;
+  int unsigned     soft_messages;
+
   function new(bxb_tb_memory mem, int unsigned lanes);
     this.mem        = mem;
     this.lanes      = lanes;
@@ -138,7 +146,8 @@ class bxb_tb_scoreboard;
   // ==========================================================================
   // Completion record
   // ==========================================================================
-  function void complete(bxb_tb_record_t record, longint unsigned cycle);
+  function void complete(bxb_tb_record_t record, longint unsigned cycle,
+                         longint unsigned address = 0);
     bxb_tb_job job;
     records++;
     record_cycles.push_back(cycle);
@@ -155,6 +164,7 @@ class bxb_tb_scoreboard;
     job.done       = 1;
     job.record     = record;
     job.done_cycle = cycle;
+    job.record_address = address;
     if (record.status < STATUS_CODES) status_count[record.status]++;
 
     if (!job.fetched) mismatch(job, "completed without a descriptor read");
@@ -201,6 +211,11 @@ class bxb_tb_scoreboard;
         check_model(job, 0, 1);
         if (soft_full) mismatch(job, "SOFT_OUT_FULL 1 after a soft output write error");
       end
+      EXPECT_SYM_WRITE_ERROR: begin
+        if (rec.status != STATUS_DATA_BUS_ERR)
+          mismatch(job, status_text(rec.status, "DATA_BUS_ERR"));
+        check_model(job, 0, 1);
+      end
       EXPECT_ABORTED, EXPECT_ABORTED_OR_MODEL: begin
         if (rec.status == STATUS_ABORTED) begin
           check_untouched(job.dec, DEC_CANARY, job, "decision buffer written by an aborted job");
@@ -232,6 +247,7 @@ class bxb_tb_scoreboard;
 
     if (job.soft_in != null) check_soft_in(job);
     if (job.source != null && rec.status == STATUS_OK) check_information(job);
+    if (job.sym != null) check_sym(job);
 
     if (job.min_max() && job.expect_kind == EXPECT_MODEL && job.decoded(rec.status) &&
         job.mismatches == 0) begin
@@ -421,6 +437,117 @@ class bxb_tb_scoreboard;
         mismatch(job, what);
         return;
       end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Symbol output
+  // ==========================================================================
+  function string record_field(int unsigned offset, int unsigned k);
+    if (offset == 0) return "count";
+    if (offset == 1) return "gamma";
+    if (offset < 2 + 2 * k) return $sformatf("entry %0d %s", (offset - 2) / 2,
+                                            (offset % 2 == 0) ? "symbol" : "LDR");
+    return "padding";
+  endfunction
+
+  // The records are written in full by a job that decoded, also after a
+  // decision or soft output write error; in part, with the failed burst
+  // missing, after a symbol output write error; and not at all by a job
+  // without the flag or one that ended before its soft pass finished.
+  local function void check_sym(bxb_tb_job job);
+    bxb_tb_record_t  rec = job.record;
+    bxb_tb_region    region = job.sym;
+    byte unsigned    want[];
+    byte unsigned    got[];
+    int unsigned     stride = sym_stride(job.sym_k);
+    int unsigned     differ = 0;
+    int unsigned     missing = 0;
+    int unsigned     symbols_wrong = 0;
+    int              last_symbol = -1;
+    longint unsigned last_b = 0;
+    bit              full = 0;
+    bit              partial = 0;
+
+    for (int unsigned i = 0; i < SYM_GUARD_BYTES; i++) begin
+      if (mem.read_byte(region.base - 64'(i + 1)) != SYM_GUARD ||
+          mem.read_byte(region.base + 64'(region.size + i)) != SYM_GUARD) begin
+        mismatch(job, $sformatf("byte written within %0d bytes outside the symbol output",
+                                SYM_GUARD_BYTES));
+        break;
+      end
+    end
+
+    if (job.sym_out()) begin
+      case (job.expect_kind)
+        EXPECT_MODEL, EXPECT_DEC_WRITE_ERROR, EXPECT_SOFT_WRITE_ERROR: full = 1;
+        EXPECT_ABORTED_OR_MODEL: full = rec.status != STATUS_ABORTED;
+        EXPECT_SYM_WRITE_ERROR: partial = 1;
+        default: ;
+      endcase
+    end
+    if (!full && !partial) begin
+      sym_untouched++;
+      if (region.writes_issued != 0) begin
+        mismatch(job, $sformatf("%0d symbol output bursts from a job that %s", region.writes_issued,
+                                job.sym_out() ? "must not write them" : "has no SYM_OUT"));
+      end
+      check_untouched(region, SYM_CANARY, job, "symbol output buffer written");
+      return;
+    end
+    if (!job.vec.has_lists()) begin
+      mismatch(job, "the vector has no lists E(n) to check the symbol output against");
+      return;
+    end
+
+    job.vec.expected_records(job.sym_k, want);
+    if (want.size() != region.length) begin
+      mismatch(job, $sformatf("%0d expected record bytes for a buffer of %0d", want.size(),
+                              region.length));
+      return;
+    end
+    mem.dump(region.base, region.length, got);
+    foreach (got[i]) begin
+      if (got[i] == want[i]) continue;
+      if (partial && got[i] == SYM_CANARY) begin
+        missing++;
+        continue;
+      end
+      if (differ == 0) begin
+        mismatch(job, $sformatf("symbol %0d record byte %0d (%s) is %h, model %h", i / stride,
+                                i % stride, record_field(i % stride, job.sym_k), got[i], want[i]));
+      end
+      differ++;
+      if (int'(i / stride) != last_symbol) symbols_wrong++;
+      last_symbol = i / stride;
+    end
+    if (differ > 1) begin
+      mismatch(job, $sformatf("%0d record bytes of %0d symbols differ from the model", differ,
+                              symbols_wrong));
+    end
+    if (partial) begin
+      sym_partial++;
+      if (region.write_errors_given == 0) mismatch(job, "the symbol output error never met a burst");
+      if (missing > 256) mismatch(job, $sformatf("%0d record bytes never written", missing));
+    end else if (differ == 0) begin
+      sym_matched[job.code.field_code()][job.min_max()]++;
+    end
+    sym_bursts += region.writes_done;
+
+    // every response of the data writes came before the completion record
+    if (region.writes_done != region.writes_issued || region.writes_issued == 0) begin
+      mismatch(job, $sformatf("%0d of %0d symbol output bursts answered at the completion",
+                              region.writes_done, region.writes_issued));
+    end
+    foreach (region.write_done_cycles[i]) last_b = region.write_done_cycles[i] > last_b ?
+        region.write_done_cycles[i] : last_b;
+    foreach (job.dec.write_done_cycles[i]) last_b = job.dec.write_done_cycles[i] > last_b ?
+        job.dec.write_done_cycles[i] : last_b;
+    if (!mem.cpl_aw_cycle.exists(job.record_address)) begin
+      mismatch(job, $sformatf("no AW seen for the completion record at %h", job.record_address));
+    end else if (mem.cpl_aw_cycle[job.record_address] <= last_b) begin
+      mismatch(job, $sformatf("completion record AW in cycle %0d, last data B response in cycle %0d",
+                              mem.cpl_aw_cycle[job.record_address], last_b));
     end
   endfunction
 
@@ -644,6 +771,12 @@ class bxb_tb_scoreboard;
       if (job.u_extra == per_iteration + 1)
         mismatch(job, "more than one iteration of messages after the stop");
     end
+  endfunction
+
+  // Soft-pass messages, counted per frame
+  function void soft_message();
+    soft_messages++;
+    if (frame != null) frame.soft_messages++;
   endfunction
 
   // One port of one group: lane messages in lane order

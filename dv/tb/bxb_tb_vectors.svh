@@ -14,6 +14,11 @@ typedef struct {
   bit [12:0]   entry[32];
 } bxb_tb_msg_t;
 
+// Symbol record stride in bytes for K entries
+function automatic int unsigned sym_stride(int unsigned k);
+  return 16 * ((2 + 2 * k + 15) / 16);
+endfunction
+
 // ============================================================================
 // One frame vector
 // ============================================================================
@@ -42,6 +47,14 @@ class bxb_tb_vec;
   byte unsigned decisions    [];
   byte unsigned soft_out     [];
 
+  // lists E(n) from the model: count, gamma and nm entries per symbol, and
+  // the model's record bytes at the vector's K (none without the flag)
+  int unsigned  sym_k;
+  int unsigned  sym_count    [];
+  int unsigned  sym_gamma    [];
+  bit [12:0]    sym_entry    [];
+  byte unsigned sym_out      [];
+
   // encode jobs: information, model status and codeword
   bit           encode;
   byte unsigned info         [];
@@ -63,6 +76,35 @@ class bxb_tb_vec;
 
   function bit min_max();
     return !encode && flags[4];
+  endfunction
+
+  function bit has_lists();
+    return sym_count.size() > 0;
+  endfunction
+
+  // Records of every symbol at K entries, packed as the interface
+  // specification gives them
+  function void pack_records(int unsigned k, ref byte unsigned bytes[]);
+    int unsigned stride = sym_stride(k);
+    bytes = new[sym_count.size() * stride];
+    foreach (bytes[i]) bytes[i] = 0;
+    foreach (sym_count[n]) begin
+      int unsigned base = n * stride;
+      bytes[base]   = 8'(sym_count[n]);
+      bytes[base+1] = 8'(sym_gamma[n]);
+      for (int unsigned i = 0; i < k && i < sym_count[n]; i++) begin
+        bit [12:0] entry = sym_entry[n*nm+i];
+        bytes[base+2+2*i] = entry[12:5];
+        bytes[base+3+2*i] = 8'(entry[4:0]);
+      end
+    end
+  endfunction
+
+  // Expected record bytes at K: the model's where it packed this K, else
+  // the packing of the model's lists
+  function void expected_records(int unsigned k, ref byte unsigned bytes[]);
+    if (k == sym_k && sym_out.size() > 0) bytes = sym_out;
+    else pack_records(k, bytes);
   endfunction
 
   // Message trace, read on the first frame start of the vector. The model
@@ -239,6 +281,23 @@ class bxb_tb_vectors;
         read_bytes(fd, vecs[last_id].decisions);
       end else if (kind == "softout") begin
         read_bytes(fd, vecs[last_id].soft_out);
+      end else if (kind == "symk") begin
+        void'($fscanf(fd, "%d", vecs[last_id].sym_k));
+      end else if (kind == "symlist") begin
+        bxb_tb_vec vec = vecs[last_id];
+        int unsigned count;
+        void'($fscanf(fd, "%d", count));
+        vec.sym_count = new[count];
+        vec.sym_gamma = new[count];
+        vec.sym_entry = new[count * vec.nm];
+        for (int unsigned n = 0; n < count; n++) begin
+          void'($fscanf(fd, "%d %d", vec.sym_count[n], vec.sym_gamma[n]));
+          for (int unsigned i = 0; i < vec.nm; i++) begin
+            void'($fscanf(fd, "%h", vec.sym_entry[n*vec.nm+i]));
+          end
+        end
+      end else if (kind == "symout") begin
+        read_bytes(fd, vecs[last_id].sym_out);
       end else begin
         $fclose(fd);
         return {"unknown record '", kind, "' in ", path, "/vectors.txt"};
@@ -248,6 +307,27 @@ class bxb_tb_vectors;
     if (vecs.size() == 0) return {"no job in ", path, "/vectors.txt"};
     foreach (vecs[i]) begin
       if (!codes.exists(vecs[i].code_def)) return $sformatf("vector %0d names a missing code", i);
+      if (vecs[i].has_lists() && vecs[i].sym_count.size() != codes[vecs[i].code_def].n()) begin
+        return $sformatf("vector %0d has lists of %0d symbols", i, vecs[i].sym_count.size());
+      end
+      if (vecs[i].sym_k > 0 && !vecs[i].has_lists()) begin
+        return $sformatf("vector %0d has K %0d but no lists", i, vecs[i].sym_k);
+      end
+      // The model's own packing must agree with the interface specification
+      if (vecs[i].sym_out.size() > 0) begin
+        byte unsigned packed_bytes[];
+        vecs[i].pack_records(vecs[i].sym_k, packed_bytes);
+        if (packed_bytes.size() != vecs[i].sym_out.size()) begin
+          return $sformatf("vector %0d: the model wrote %0d record bytes, K %0d gives %0d", i,
+                           vecs[i].sym_out.size(), vecs[i].sym_k, packed_bytes.size());
+        end
+        foreach (packed_bytes[b]) begin
+          if (packed_bytes[b] != vecs[i].sym_out[b]) begin
+            return $sformatf("vector %0d: model record byte %0d is %h, its lists give %h", i, b,
+                             vecs[i].sym_out[b], packed_bytes[b]);
+          end
+        end
+      end
     end
     return "";
   endfunction

@@ -5,7 +5,7 @@
 TOP_TESTS := ref_ebn0 fields throughput bus_errors reset dr1_early_stop dr3_short \
              abort code_swap harq_chain abort_wrap abort_late abort_queued short_column \
              random irq priority encode enc_rate regs minmax mode_switch abort_enc \
-             abort_bus_error
+             abort_bus_error sym_out sym_small sym_fields sym_abort sym_mix sym_throughput
 
 # Stimulus seeds per test; protocol-heavy tests run two
 TOP_SEEDS_DEFAULT    := 1

@@ -27,6 +27,10 @@
 `include "test_mode_switch.svh"
 `include "test_abort_enc.svh"
 `include "test_abort_bus_error.svh"
+`include "test_sym_out.svh"
+`include "test_sym_fields.svh"
+`include "test_sym_abort.svh"
+`include "test_sym_mix.svh"
 
 function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
   case (name)
@@ -128,6 +132,30 @@ function automatic bxb_tb_test make_test(string name, bxb_tb_env env);
     end
     "abort_bus_error": begin
       test_abort_bus_error t = new(env);
+      return t;
+    end
+    "sym_out": begin
+      test_sym_out t = new(env);
+      return t;
+    end
+    "sym_small": begin
+      test_sym_small t = new(env);
+      return t;
+    end
+    "sym_fields": begin
+      test_sym_fields t = new(env);
+      return t;
+    end
+    "sym_abort": begin
+      test_sym_abort t = new(env);
+      return t;
+    end
+    "sym_mix": begin
+      test_sym_mix t = new(env);
+      return t;
+    end
+    "sym_throughput": begin
+      test_sym_throughput t = new(env);
       return t;
     end
     default: return null;

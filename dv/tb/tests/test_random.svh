@@ -70,6 +70,13 @@ class test_random extends bxb_tb_test;
   int unsigned encode_late_aborts;
   int unsigned rewrites_with_encodes;
 
+  // SYM_OUT and K are drawn per decode job by a generator of their own, so
+  // the job mix of a seed is unchanged
+  localparam int unsigned SYM_OUT_PCT = 35;
+  bxb_tb_rng   sym_rng;
+  int unsigned sym_jobs;
+  int unsigned sym_errors;
+
   function new(bxb_tb_env env);
     super.new(env);
   endfunction
@@ -273,6 +280,20 @@ class test_random extends bxb_tb_test;
     job.expect_kind = EXPECT_DESC_ERROR;
   endtask
 
+  // The first flagged job of a plain mix, and about one in ten after it,
+  // gets SLVERR on a symbol output write
+  function void draw_sym(bxb_tb_job job, mix_e mix);
+    if (!job.vec.has_lists() || !sym_rng.chance(SYM_OUT_PCT)) return;
+    env.set_sym(job, sym_rng.range(1, job.vec.nm));
+    sym_jobs++;
+    if (mix == MIX_NORMAL && (sym_errors == 0 || sym_rng.chance(10))) begin
+      job.sym.write_errors = 1;
+      job.expect_kind      = EXPECT_SYM_WRITE_ERROR;
+      armed.push_back(job);
+      sym_errors++;
+    end
+  endfunction
+
   task add_job(mix_e mix, int forced_vector, bit ring1_stopped);
     bxb_tb_job   job;
     int          id;
@@ -299,6 +320,7 @@ class test_random extends bxb_tb_test;
     else job = env.make_job(id, ring, entry);
     entry_jobs[entry].push_back(job);
     mix_count[int'(mix)]++;
+    if (!is_encode_mix(mix)) draw_sym(job, mix);
 
     case (mix)
       MIX_ABORT_LOADING: begin
@@ -584,11 +606,13 @@ class test_random extends bxb_tb_test;
     int unsigned refused = 0;
     int unsigned info_errors = 0;
     int unsigned cw_errors = 0;
+    int unsigned sym_matched = 0;
     foreach (armed[i]) begin
       bxb_tb_job job = armed[i];
       if (job.llr.read_errors + job.dec.write_errors != 0 ||
           (job.soft_in != null && job.soft_in.read_errors != 0) ||
           (job.soft_out != null && job.soft_out.write_errors != 0) ||
+          (job.sym != null && job.sym.write_errors != 0) ||
           (job.encode && job.info.read_errors + job.cw.write_errors != 0)) begin
         env.fail({job.name(), ": injected error never met a transfer"});
       end
@@ -653,6 +677,11 @@ class test_random extends bxb_tb_test;
     check(env.sb.status_count[STATUS_CRC_FAIL] > 0, "no CRC failure");
     check(limits_seen[1] && limits_seen[32], "limits 1 and 32 not both decoded");
     check(full_short > 0, "no decoded job with a fully shortened block column");
+    $display("random: %0d jobs with SYM_OUT, %p matching by field and mode, %0d partial after %0d armed errors",
+             sym_jobs, env.sb.sym_matched, env.sb.sym_partial, sym_errors);
+    foreach (env.sb.sym_matched[f, m]) sym_matched += env.sb.sym_matched[f][m];
+    check(sym_matched > 0, "no symbol output matched the model");
+    check(env.sb.sym_partial > 0, "no symbol output write error met");
 
     // encode jobs
     $display(
@@ -688,6 +717,7 @@ class test_random extends bxb_tb_test;
                          env.vectors.codes.size(), encodable_ids.size()));
       return;
     end
+    sym_rng = new(env.seed ^ 32'h7379_6d00);
     if (!$value$plusargs("random_jobs=%d", job_count)) job_count = 64;
     if (!$value$plusargs("random_batches=%d", batch_count)) batch_count = 4;
     foreach (entry_def[e]) entry_def[e] = -1;

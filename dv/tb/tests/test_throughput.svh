@@ -37,9 +37,24 @@ class test_throughput extends bxb_tb_test;
     last     = env.mem.cpl_cycles[frames-1];
     interval = real'(last - first) / real'(frames - 2);
     $display(
-        "%s: frame interval %0.1f cycles over %0d frames (target %0d), measured by make test-top_throughput",
-        env.test_name, interval, frames - 2, FRAME_INTERVAL_TARGET);
+        "%s: frame interval %0.1f cycles over %0d frames (target %0d), measured by make test-top_%s",
+        env.test_name, interval, frames - 2, FRAME_INTERVAL_TARGET, env.test_name);
     check(interval <= real'(FRAME_INTERVAL_TARGET), $sformatf(
           "frame interval %0.1f cycles above %0d", interval, FRAME_INTERVAL_TARGET));
+  endtask
+endclass
+
+// The same frames with symbol output at K = 16, against the same target
+class test_sym_throughput extends test_throughput;
+  function new(bxb_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    super.run();
+    foreach (env.sb.jobs[i]) begin
+      check(env.sb.jobs[i].sym_out() && env.sb.jobs[i].sym_k == 16,
+            {env.sb.jobs[i].name(), " without symbol output at K = 16"});
+    end
   endtask
 endclass

@@ -142,9 +142,25 @@ reached fails the test instead of passing it silently.
      - Equals the limit without early stop and with ``DECODE_FAIL``
    * - Soft output and ``SOFT_OUT_FULL``
      - Fixed-point model; the soft input buffer is unchanged after every job
+   * - Symbol output
+     - Every record byte (count, gamma, the first K entries, zeros past the
+       count and padding) against the model's lists E(n), packed at the
+       job's K. Where the model packed the vector's K itself, its bytes must
+       equal that packing when the vectors are read. Written in full by a
+       decoded job, also after a decision or soft output write error, and
+       with only the failed burst missing after a symbol output write error.
+       The 64 bytes on each side of the buffer keep their guard value
+   * - Symbol output traffic
+     - AXI ID 4 for symbol output bursts and for nothing else, at most 8 of
+       them in flight, one stream in address order, every strobe set. The
+       completion record's AW comes after the last B response of the
+       job's decisions and symbol output
    * - Untouched buffers
      - Decision buffers keep their canary after an abort or a read error;
-       invalid and failed descriptors cause no data traffic
+       symbol output buffers keep theirs, with no burst issued, for a job
+       without ``SYM_OUT`` and after an abort before the end of the soft
+       pass, a read error or a refused descriptor; invalid and failed
+       descriptors cause no data traffic
    * - Completion order
      - Every submitted job completes once, in order within its ring; the
        record carries its ring, slot and tag, its ``seq`` equals the order
@@ -172,7 +188,9 @@ reached fails the test instead of passing it silently.
        of the port that the tag names at the divide output; each port of a
        group is written once, in any order
    * - Extra messages
-     - Allowed only after an early stop or an abort, at most one iteration
+     - Allowed only after an early stop or an abort, at most one iteration.
+       Soft-pass beats of the VNU are counted apart and not compared with
+       the trace
    * - Message invariants
      - Count 1 to nm (nm on ``vnu_out``), first LDR 0, LDRs sorted, symbols
        distinct and inside the field
@@ -333,7 +351,8 @@ lists are a decimal count followed by that many hexadecimal bytes.
      - field, nm, reset value of the min-max offset table, for every field
        and nm of the test's min-max jobs
    * - ``job``
-     - vector, definition, nm, iteration limit, flags (bit 4 ``MIN_MAX``),
+     - vector, definition, nm, iteration limit, flags (bit 4 ``MIN_MAX``,
+       bit 5 ``SYM_OUT``),
        punctured start and length, shortened start and length, offset of
        the job's mode that the model used
    * - ``llr``
@@ -348,6 +367,16 @@ lists are a decimal count followed by that many hexadecimal bytes.
      - N decision bytes
    * - ``softout``
      - soft output bytes (count 0 without ``HARQ_OUT``)
+   * - ``symk``
+     - K of the vector, 0 without ``SYM_OUT``. Written with ``symlist`` and
+       ``symout`` for the decode vectors of ``random`` and of the ``sym_``
+       tests only
+   * - ``symlist``
+     - N, then one line per symbol with the count and gamma of E(n) in
+       decimal and nm entries in hexadecimal as symbol times 32 plus LDR,
+       0 past the count
+   * - ``symout``
+     - the model's symbol output bytes at K (count 0 without ``SYM_OUT``)
    * - ``codename``
      - definition, name of the code file, 1 when the model's rule finds the
        code encodable
@@ -494,7 +523,11 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
        soft output writes and on a descriptor read, invalid descriptors, an
        unprogrammed code, ring and completion ring sizes of 4 to 16, a
        memory profile drawn per batch, and a rewrite and commit of a code
-       entry per batch while jobs of its old contents run. Encode jobs: two
+       entry per batch while jobs of its old contents run. Each decode job
+       has ``SYM_OUT`` with probability 0.35 and K drawn from 1 to nm, by a
+       generator of its own, and the first flagged job of a plain mix and
+       about one in ten after it get SLVERR on a symbol output write.
+       Encode jobs: two
        of each of the eight codes and of ``gf64_w3_z48_n480`` (weight-3
        first parity column of three shifts) and ``gf64_singular_z16_n64``,
        which are not encodable, and drawn among the decode jobs about one
@@ -508,12 +541,76 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
        limit failure, CRC failure, limits 1 and 32 and
        a fully shortened column all reached, every armed error met, no
        decision write and no ``SOFT_OUT_FULL`` after a load abort, no LLR
-       read for a job aborted before its fetch. Every codeword equal to the
+       read for a job aborted before its fetch; a symbol output matching
+       the model and a symbol output write error met. Every codeword equal to the
        model's and galois H·c = 0 of each; an encoded codeword in every
        field and of a weight-3 first parity column, ``NOT_ENCODABLE``
        records, an information read error and a codeword write error met, an
        encode aborted with its reads outstanding and no codeword written by
        it, and a rewrite with encode jobs of the old code in flight
+   * - ``sym_out``
+     - Eleven flagged jobs on both rings: GF(16) at nm = q = 16 and K = 16,
+       GF(16) min-max at K = 1, GF(64) of mixed column weights at K 7 with
+       shortening and puncturing and at K = nm = 12 in min-max with a fully
+       shortened column, GF(256) at K = nm = 32 and in min-max at K 23, the
+       GF(16) code of weight 3 in every column at K 15 and in min-max at
+       K = nm = 6, an early stop in iteration 1, an iteration limit of 1 and
+       a limit failure
+     - Every record byte against the model; a matching job in every field,
+       mode and column-weight kind, at nm = q, K = 1, K < nm, K = nm, with
+       puncturing and shortening, stopping in iteration 1, at a limit of 1
+       and with ``DECODE_FAIL``; the guard bytes around each buffer
+   * - ``sym_small``
+     - Nine flagged jobs at nm 4, back to back on one ring with a fast
+       memory and no host gaps: GF(16) at N = 64 with weight 2 in every
+       column (K 1 to 4, one min-max) and with weight 3 in every column
+       (K 2 and 4, one min-max, one at one iteration)
+     - A matching symbol output for each column weight, so the output stage
+       waited for the last soft write (DR-SO-2)
+   * - ``sym_fields``
+     - ``VERSION`` as 0x00010002. Flagged GF(16) jobs with ``sym_addr`` 1
+       and 8 bytes off alignment, K of 0, 33 and 255 (step 1), K above nm at
+       nm 8 and nm = q = 16 (step 3), K 0 and a misaligned address on an
+       unprogrammed entry, K above nm on an unprogrammed entry; valid jobs
+       at K = nm, K = 1 and K = nm = q with the reserved bytes 0x06 and
+       0x07 written; jobs without the flag carrying K 0, K 40 and a
+       misaligned address
+     - ``INVALID_DESC`` for steps 1 and 3, ``INVALID_CODE`` where step 2
+       fails first, no data traffic and an untouched buffer for each
+       refused job, the model's records for the valid ones, and no symbol
+       output without the flag
+   * - ``sym_abort``
+     - Nine cases on flagged GF(16) jobs at N = 64: an abort before the
+       fetch, while offered behind a job whose LLR reads are held, while
+       loading with its LLR reads held, in the third iteration, right after
+       the last check message of a flagged N = 576 frame at nm 32 (in its
+       soft pass) and with its symbol output under way and its responses
+       held; SLVERR on an LLR read, on a decision write and on a symbol
+       output write. Each case is followed at once by a flagged job and a
+       job without the flag
+     - ``ABORTED`` with an untouched symbol output buffer for every abort
+       up to the soft pass, the abort during the readout ignored and the
+       records written, the records written after a decision write error,
+       partial after a symbol output write error; both jobs behind each
+       case match the model and no watchdog fires; every case reached
+       (DR-SO-1)
+   * - ``sym_mix``
+     - Reference frames: a flagged job (K 16) then two jobs without the
+       flag that stop after two iterations, run once with the flag
+       dropped and once with it, on a fixed-latency memory; twelve flagged
+       (K 16 and 5) and plain jobs back to back on the random profile,
+       among them plain jobs two places behind flagged ones; four flagged
+       frames of N = 576 at K = nm = 32 and four fixed iterations with a
+       fast memory
+     - Every record and message against the model under random write
+       response latency. Printed: the wait of the job whose load trails a
+       readout (its frame start after the job ahead, flagged against
+       plain), the readout rate in beats a cycle, and the frame interval at
+       K = nm = 32 and N = 576 (DR-SO-3, DR-SO-4)
+   * - ``sym_throughput``
+     - The eight frames of ``throughput`` with ``SYM_OUT`` at K = 16
+     - Frame interval between completion record writes at most 4,500
+       cycles, printed with the make target
    * - ``irq``
      - Nine batches of short GF(16) frames over both rings, in a seeded
        order, with ``IRQ_COUNT`` of 0, 1, 2, 3, 4, 5, 8 and 255,

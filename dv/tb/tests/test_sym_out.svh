@@ -74,7 +74,8 @@ class test_sym_out extends bxb_tb_test;
     foreach (list[i]) tally(list[i]);
     $display("%s: matching jobs per case %p", env.test_name, met);
     for (int c = 0; c < int'(CASES); c++) begin
-      check(met[c] > 0, $sformatf("no job with matching records in case %s", case_e'(c)));
+      case_e kind = case_e'(c);
+      check(met[c] > 0, $sformatf("no job with matching records in case %s", kind.name()));
     end
   endtask
 endclass

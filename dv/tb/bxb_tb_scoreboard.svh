@@ -526,8 +526,8 @@ class bxb_tb_scoreboard;
                               symbols_wrong));
     end
     if (partial) begin
-      sym_partial++;
       if (region.write_errors_given == 0) mismatch(job, "the symbol output error never met a burst");
+      else sym_partial++;
       if (missing > 256) mismatch(job, $sformatf("%0d record bytes never written", missing));
     end else if (differ == 0) begin
       sym_matched[job.code.field_code()][job.min_max()]++;

@@ -36,6 +36,9 @@ module tb_vnu;
     vnu_req_t    beats[2];
     ref_entry_t  expected[$];
     int unsigned nm;
+    bit          soft_pass;
+    int unsigned count;
+    int unsigned gamma;
   } lane_job_t;
 
   typedef struct {
@@ -62,6 +65,7 @@ module tb_vnu;
     int unsigned step_max;
     int unsigned mag_kind;
     int unsigned near_pct;
+    int unsigned soft_pct;
   } phase_t;
 
   logic        clk;
@@ -73,6 +77,7 @@ module tb_vnu;
   logic        out_valid;
   tag_t        out_tag;
   msg_beat_t   out_msg      [LANES];
+  ldr_t        out_gamma    [LANES];
 
   int unsigned errors;
   int unsigned edges;
@@ -84,6 +89,17 @@ module tb_vnu;
   lane_job_t   jobs         [int unsigned][LANES];
   due_t        pending      [    $];
   int unsigned slot_next;
+  int unsigned soft_checked;
+  int unsigned soft_short;
+  int unsigned soft_full;
+  int unsigned soft_gammas;
+  int unsigned soft_gamma_mm;
+  int unsigned soft_two_beats;
+  // Gamma of each lane, due at the edge after a soft output beat
+  bit          gamma_due;
+  int unsigned gamma_slot;
+  int unsigned gamma_beat;
+  int unsigned gamma_expected [LANES];
 
   bxb_vnu #(
       .CFG    (CFG),
@@ -98,7 +114,8 @@ module tb_vnu;
       .in_req   (in_req),
       .out_valid(out_valid),
       .out_tag  (out_tag),
-      .out_msg  (out_msg)
+      .out_msg  (out_msg),
+      .out_gamma(out_gamma)
   );
 
   // ==========================================================================
@@ -266,6 +283,54 @@ module tb_vnu;
     end
   endfunction
 
+  // Extrinsic list of the soft output: V1 merged with V2 without the channel
+  // and intrinsic list, min(nm, |V1 u V2|) entries renormalized and
+  // saturated, and the gamma of that list by the mode's rule
+  function automatic void reference_soft(input int unsigned m, input int unsigned nm,
+                                         input int unsigned offset, input bit minmax,
+                                         input ref_msg_t v1, input ref_msg_t v2,
+                                         output ref_entry_t result[$], output int unsigned count,
+                                         output int unsigned gamma);
+    int unsigned q;
+    int unsigned g1;
+    int unsigned g2;
+    int unsigned ldr;
+    int unsigned diff;
+    int unsigned syms    [$];
+    int unsigned values  [$];
+    int unsigned k_syms  [$];
+    int unsigned k_values[$];
+    ref_msg_t    list;
+
+    q  = 1 << m;
+    g1 = gamma_of(v1, q, offset, minmax);
+    g2 = gamma_of(v2, q, offset, minmax);
+    for (int unsigned sym = 0; sym < q; sym++) begin
+      bit          in1;
+      bit          in2;
+      int unsigned ldr1;
+      int unsigned ldr2;
+      in1 = lookup(v1, sym, ldr1);
+      in2 = lookup(v2, sym, ldr2);
+      if (in1 || in2) begin
+        syms.push_back(sym);
+        values.push_back((in1 ? ldr1 : g1) + (in2 ? ldr2 : g2));
+      end
+    end
+    keep_smallest(syms, values, nm, k_syms, k_values);
+    result.delete();
+    foreach (k_syms[k]) begin
+      diff = k_values[k] - k_values[0];
+      result.push_back('{sym: k_syms[k], ldr: (diff > 31) ? 31 : diff});
+    end
+    count = result.size();
+    list.absent = 1'b0;
+    list.count = count;
+    list.entries = result;
+    gamma = gamma_of(list, q, offset, minmax);
+    soft_gamma_mm += minmax;
+  endfunction
+
   // ==========================================================================
   // Stimulus generation
   // ==========================================================================
@@ -355,7 +420,7 @@ module tb_vnu;
     return packed_beat;
   endfunction
 
-  function automatic lane_job_t make_job(input phase_t phase);
+  function automatic lane_job_t make_job(input phase_t phase, input bit soft_pass);
     lane_job_t   job;
     int unsigned m;
     int unsigned dv;
@@ -374,8 +439,26 @@ module tb_vnu;
     intrinsic_list(m, phase.nm, chan.hard, chan.mag, intr);
     v1 = random_msg(m, phase.nm, chan.hard, phase);
     v2 = random_msg(m, phase.nm, chan.hard, phase);
-    reference_update(m, phase.nm, phase.offset, phase.minmax, dv, v1, v2, intr, chan, job.expected);
-    job.nm = phase.nm;
+    job.nm        = phase.nm;
+    job.soft_pass = soft_pass;
+    if (job.soft_pass) begin
+      // Both messages present and a zero record, with the intrinsic beat
+      // left as whatever word the read returned, junk here
+      dv        = 3;
+      chan      = '0;
+      v1.absent = 1'b0;
+      v2.absent = 1'b0;
+      if ($urandom_range(1) == 0) begin
+        intr.delete();
+      end
+      reference_soft(m, phase.nm, phase.offset, phase.minmax, v1, v2, job.expected, job.count,
+                     job.gamma);
+    end else begin
+      reference_update(m, phase.nm, phase.offset, phase.minmax, dv, v1, v2, intr, chan,
+                       job.expected);
+      job.count = phase.nm;
+      job.gamma = 0;
+    end
 
     for (int unsigned beat = 0; beat < 2; beat++) begin
       job.beats[beat].first   = (beat == 0);
@@ -387,8 +470,9 @@ module tb_vnu;
       job.beats[beat].count2  = v2.absent ? count_t'($urandom) : count_t'(v2.count);
       job.beats[beat].v1      = pack_beat(v1.entries, v1.absent ? 0 : v1.count, beat);
       job.beats[beat].v2      = pack_beat(v2.entries, v2.absent ? 0 : v2.count, beat);
-      job.beats[beat].intr    = pack_beat(intr, phase.nm, beat);
+      job.beats[beat].intr    = pack_beat(intr, intr.size(), beat);
       job.beats[beat].chan    = chan;
+      job.beats[beat].soft_pass = job.soft_pass;
     end
     return job;
   endfunction
@@ -411,6 +495,7 @@ module tb_vnu;
   task automatic run_phase(input phase_t phase);
     int unsigned beats;
     int unsigned slot;
+    bit          soft_pass;
 
     // The mode may change only with the pipeline empty. A back-to-back phase
     // changes it right after the last output beat and sends its first beat
@@ -432,8 +517,10 @@ module tb_vnu;
 
     for (int unsigned message = 0; message < phase.messages; message++) begin
       slot = slot_next++;
+      // The soft flag is common to every lane of a message
+      soft_pass = ($urandom_range(99) < phase.soft_pct);
       for (int lane = 0; lane < LANES; lane++) begin
-        jobs[slot][lane] = make_job(phase);
+        jobs[slot][lane] = make_job(phase, soft_pass);
       end
       while ($urandom_range(
           99
@@ -476,6 +563,16 @@ module tb_vnu;
   // ==========================================================================
   always @(posedge clk) begin
     edges++;
+    if (rst_n && gamma_due) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (out_gamma[lane] !== 5'(gamma_expected[lane])) begin
+          fail($sformatf("lane %0d slot %0d beat %0d: gamma %0d, expected %0d", lane, gamma_slot,
+                         gamma_beat, out_gamma[lane], gamma_expected[lane]));
+        end
+        soft_gammas++;
+      end
+    end
+    gamma_due = 1'b0;
     if (rst_n) begin
       if (pending.size() != 0 && pending[0].due < edges) begin
         fail($sformatf("output beat of tag %0h missing at edge %0d", pending[0].tag, pending[0].due
@@ -502,8 +599,19 @@ module tb_vnu;
     for (int lane = 0; lane < LANES; lane++) begin
       job  = jobs[item.slot][lane];
       last = (item.beat == 1) || (job.nm <= BEAT_ENTRIES);
+      if (job.soft_pass) begin
+        gamma_due            = 1'b1;
+        gamma_slot           = item.slot;
+        gamma_beat           = item.beat;
+        gamma_expected[lane] = job.gamma;
+        if (item.beat == 0) begin
+          soft_short += (job.count < job.nm);
+          soft_full += (job.count == (1 << field_m(mode.field)));
+          soft_two_beats += (job.nm > BEAT_ENTRIES);
+        end
+      end
       if (out_msg[lane].first !== (item.beat == 0) || out_msg[lane].last !== last ||
-          out_msg[lane].count !== count_t'(job.nm)) begin
+          out_msg[lane].count !== count_t'(job.count)) begin
         fail($sformatf(
              "lane %0d slot %0d beat %0d: flags first %b last %b count %0d",
              lane,
@@ -516,7 +624,7 @@ module tb_vnu;
       end
       for (int unsigned k = 0; k < BEAT_ENTRIES; k++) begin
         index = item.beat * BEAT_ENTRIES + k;
-        if (index < job.nm) begin
+        if (index < job.count) begin
           if (out_msg[lane].entries[k].sym !== 8'(job.expected[index].sym) ||
               out_msg[lane].entries[k].ldr !== 5'(job.expected[index].ldr)) begin
             fail($sformatf(
@@ -531,6 +639,7 @@ module tb_vnu;
                  ));
           end
           checked++;
+          soft_checked += job.soft_pass;
         end
       end
     end
@@ -560,6 +669,7 @@ module tb_vnu;
     phase.step_max     = 4;
     phase.mag_kind     = 0;
     phase.near_pct     = 60;
+    phase.soft_pct     = 0;
     return phase;
   endfunction
 
@@ -574,6 +684,13 @@ module tb_vnu;
     mm_saturated = 0;
     mm_full      = 0;
     slot_next    = 0;
+    soft_checked = 0;
+    soft_short   = 0;
+    soft_full    = 0;
+    soft_gammas  = 0;
+    soft_gamma_mm = 0;
+    soft_two_beats = 0;
+    gamma_due    = 1'b0;
     rst_n        = 1'b1;
     mode         = '{field: GF64, nm: NM_W'(16), offset: '0, minmax: 1'b0};
     idle_inputs();
@@ -693,7 +810,58 @@ module tb_vnu;
       run_phase(phase);
     end
 
+    // Soft messages: two full lists as at dv = 2, a stored list against
+    // slot 2 as in pass 2, small unions below nm, and nm = q
+    phase = make_phase("soft full lists", GF64, 16, 60);
+    phase.soft_pct = 100;
+    phase.short_pct = 0;
+    run_mode_pair(phase);
+
+    phase = make_phase("soft pass 2", GF256, 32, 50);
+    phase.soft_pct = 100;
+    phase.short_pct = 60;
+    phase.step_max = 12;
+    run_mode_pair(phase);
+
+    phase = make_phase("soft small unions", GF16, 8, 40);
+    phase.soft_pct = 100;
+    phase.short_pct = 100;
+    phase.near_pct = 95;
+    run_mode_pair(phase);
+
+    phase = make_phase("soft small unions two beats", GF64, 24, 30);
+    phase.soft_pct = 100;
+    phase.short_pct = 100;
+    phase.near_pct = 95;
+    phase.step_max = 2;
+    run_mode_pair(phase);
+
+    phase = make_phase("soft nm = q", GF16, 16, 40);
+    phase.soft_pct = 100;
+    phase.short_pct = 30;
+    phase.near_pct = 0;
+    run_mode_pair(phase);
+
+    // Soft and decode messages mixed back to back, with and without gaps
+    for (int unsigned nm = 4; nm <= 32; nm += 7) begin
+      field = (nm > 16) ? GF256 : GF64;
+      phase = make_phase($sformatf("soft mixed nm %0d", nm), field, nm, 40);
+      phase.soft_pct = 50;
+      phase.gap_pct = (nm % 2) * 30;
+      phase.short_pct = 50;
+      phase.absent_pct = 0;
+      phase.forced_pct = 0;
+      phase.minmax = 1'($urandom_range(1));
+      run_phase(phase);
+    end
+
     repeat (LATENCY + 4) @(posedge clk);
+    if (soft_checked < 20000 || soft_short < 100 || soft_full < 20 || soft_two_beats < 100 ||
+        soft_gammas < 2000 || soft_gamma_mm < 300) begin
+      fail($sformatf(
+           "soft: %0d entries, %0d short, %0d full, %0d two-beat, %0d gammas, %0d min-max",
+           soft_checked, soft_short, soft_full, soft_two_beats, soft_gammas, soft_gamma_mm));
+    end
     if (pending.size() != 0) begin
       fail($sformatf("%0d output beats never came", pending.size()));
     end
@@ -707,6 +875,8 @@ module tb_vnu;
     if (errors == 0) begin
       $display("PASS vnu (%0d beats in, %0d entries checked, min-max gamma %0d, saturated %0d)",
                beats_in, checked, mm_gammas, mm_saturated);
+      $display("PASS vnu soft (%0d entries, %0d gammas, %0d with c < nm, %0d with c = q)",
+               soft_checked, soft_gammas, soft_short, soft_full);
       $finish;
     end else begin
       $display("FAIL vnu: %0d errors (%0d beats in, %0d entries checked)", errors, beats_in,

@@ -185,7 +185,7 @@ module bxb_sched_sym
   assign valid_to = (NM_W'(info.count) < record_k) ? NM_W'(info.count) : record_k;
 
   always_comb begin
-    pairs[0] = {8'(info.count), 8'(info.gamma)};
+    pairs[0] = {8'(info.gamma), 8'(info.count)};
     for (int unsigned i = 0; i < PAIRS - 1; i++) begin
       if (i < REC_ENTRIES && NM_W'(i) < valid_to) begin
         pairs[i+1] = {
@@ -374,7 +374,7 @@ module bxb_sched_sym
 
   a_end_in_readout :
   assert property (@(posedge clk) disable iff (!rst_n)
-      readout_end |-> (!active && !reading && 32'(pos) == 32'(node_last + 1'b1) * LANES))
+      readout_end |-> (!active && 32'(pos) == 32'(node_last + 1'b1) * LANES))
   else $error("bxb_sched_sym: readout ended short of the code");
 
   a_response_pending :

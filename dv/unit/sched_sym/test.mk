@@ -1,0 +1,3 @@
+UNIT_TESTS += sched_sym
+sched_sym_TOP   := tb_sched_sym
+sched_sym_SEEDS := 1 2

@@ -1,0 +1,8 @@
+rtl/bxb_pkg.sv
+rtl/bxb_sched_pkg.sv
+rtl/bxb_ram_pkg.sv
+rtl/bxb_clk_gate.sv
+rtl/bxb_fifo.sv
+rtl/bxb_sched_sym.sv
+rtl/bxb_sched_out.sv
+dv/unit/sched_out/tb_sched_out.sv

@@ -1,0 +1,3 @@
+UNIT_TESTS += sched_out
+sched_out_TOP   := tb_sched_out
+sched_out_SEEDS := 1 2

@@ -10,22 +10,26 @@ module bxb_sched_table
     parameter type  ct_req_t = bxb_pkg::ct_req_t,
     parameter type  ct_rsp_t = bxb_pkg::ct_rsp_t
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   start,
-    input  logic      [CODE_W-1:0] code,
-    input  logic                   slot,
-    input  logic      [   ROW_W:0] mb,
-    output logic                   done,
-    output logic                   ct_req_valid,
-    output ct_req_t                ct_req,
-    input  logic                   ct_rsp_valid,
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     start,
+    input  logic      [  CODE_W-1:0] code,
+    input  logic                     slot,
+    input  logic      [     ROW_W:0] mb,
+    output logic                     done,
+    output logic                     ct_req_valid,
+    output ct_req_t                  ct_req,
+    input  logic                     ct_rsp_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // The code fields arrive with the job
-    input  ct_rsp_t                ct_rsp,
+    input  ct_rsp_t                  ct_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
-    output row_info_t              row_table   [CFG.mb_max],
-    output col_slot_t              col_table   [CFG.nb_max][3]
+    output row_info_t                row_table    [CFG.mb_max],
+    output col_slot_t                col_table    [CFG.nb_max][3],
+    // Weight and bases of every column, for the soft pass
+    output logic      [         1:0] col_dv       [CFG.nb_max],
+    output logic      [SYMIDX_W-1:0] col_node_base[CFG.nb_max],
+    output logic      [SYMIDX_W-1:0] col_edge_base[CFG.nb_max]
 );
 
   // ==========================================================================
@@ -119,6 +123,37 @@ module bxb_sched_table
         if (ct_rsp_valid && hit) begin
           col_table[col][x] <= entry;
         end
+      end
+    end
+  end
+
+  // Column weight and bases, the same in every block of the column
+  for (genvar col = 0; col < CFG.nb_max; col++) begin : g_col_info
+    logic                hit;
+    logic [         1:0] dv;
+    logic [SYMIDX_W-1:0] node_base;
+    logic [SYMIDX_W-1:0] edge_base;
+
+    always_comb begin
+      hit       = 1'b0;
+      dv        = '0;
+      node_base = '0;
+      edge_base = '0;
+      for (int unsigned p = 0; p < CFG.ports; p++) begin
+        if (32'(p) < 32'(ct_rsp.row.dc) && 32'(ct_rsp.row.port[p].col) == col) begin
+          hit       = 1'b1;
+          dv        = ct_rsp.row.port[p].dv;
+          node_base = ct_rsp.row.port[p].node_base;
+          edge_base = ct_rsp.row.port[p].edge_base;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (ct_rsp_valid && hit) begin
+        col_dv[col]        <= dv;
+        col_node_base[col] <= node_base;
+        col_edge_base[col] <= edge_base;
       end
     end
   end

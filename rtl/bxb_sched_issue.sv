@@ -372,13 +372,15 @@ module bxb_sched_issue
       mem_rd_req[b].v2_en <= r2_three;
       mem_rd_req[b].v2    <= slot_step(base, r2_other2);
     end
-    r3_ctl.first   <= !r2_beat;
-    r3_ctl.last    <= r2_beat || (cfg.nm <= NM_W'(BEAT_ENTRIES));
-    r3_ctl.dv      <= r2_dv;
-    r3_ctl.absent1 <= r2_first_iter && (r2_other1 > r2_slot);
-    r3_ctl.absent2 <= r2_first_iter && r2_three && (r2_other2 > r2_slot);
-    r3_tag         <= r2_tag;
-    r3_rot         <= LANE_W'(r2_addr.wrap);
+    r3_ctl.first     <= !r2_beat;
+    r3_ctl.last      <= r2_beat || (cfg.nm <= NM_W'(BEAT_ENTRIES));
+    r3_ctl.dv        <= r2_dv;
+    r3_ctl.absent1   <= r2_first_iter && (r2_other1 > r2_slot);
+    r3_ctl.absent2   <= r2_first_iter && r2_three && (r2_other2 > r2_slot);
+    r3_ctl.soft_pass <= 1'b0;
+    r3_ctl.pass2     <= 1'b0;
+    r3_tag           <= r2_tag;
+    r3_rot           <= LANE_W'(r2_addr.wrap);
   end
 
   logic rd_clk;

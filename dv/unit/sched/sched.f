@@ -11,6 +11,7 @@ rtl/bxb_perm.sv
 rtl/bxb_msgmem.sv
 rtl/bxb_sched_table.sv
 rtl/bxb_sched_hazard.sv
+rtl/bxb_sched_soft.sv
 rtl/bxb_sched_issue.sv
 rtl/bxb_sched_write.sv
 rtl/bxb_sched_synd.sv

@@ -29,10 +29,14 @@ module bxb_dec_path
     input  logic                    abort_valid,
     input  logic       [ SEQ_W-1:0] abort_seq,
     // Load half
-    input  logic                    load_valid     [LANES],
-    input  load_beat_t              load_beat      [LANES],
+    input  logic                    load_valid         [LANES],
+    input  load_beat_t              load_beat          [LANES],
     input  logic                    load_done,
     output logic                    load_free,
+    input  logic                    load_claim,
+    input  logic                    load_release,
+    output logic       [SYMIDX_W:0] load_limit,
+    output logic                    load_free_idle,
     // Code table
     output logic                    ct_req_valid,
     output ct_req_t                 ct_req,
@@ -48,24 +52,35 @@ module bxb_dec_path
     input  logic                    dma_wrsp_valid,
     output logic                    dma_wrsp_ready,
     input  dma_wrsp_t               dma_wrsp,
+    // Symbol output writes
+    output logic                    sym_dma_cmd_valid,
+    input  logic                    sym_dma_cmd_ready,
+    output dma_cmd_t                sym_dma_cmd,
+    output logic                    sym_dma_wdata_valid,
+    input  logic                    sym_dma_wdata_ready,
+    output dma_wdata_t              sym_dma_wdata,
+    input  logic                    sym_dma_wrsp_valid,
+    output logic                    sym_dma_wrsp_ready,
+    input  dma_wrsp_t               sym_dma_wrsp,
     // Processors
     output mode_t                   mode,
     output logic                    vnu_in_valid,
     output dec_tag_t                vnu_in_tag,
-    output vnu_req_t                vnu_in_req     [LANES],
+    output vnu_req_t                vnu_in_req         [LANES],
     input  logic                    vnu_out_valid,
     input  dec_tag_t                vnu_out_tag,
-    input  msg_beat_t               vnu_out_msg    [LANES],
+    input  msg_beat_t               vnu_out_msg        [LANES],
+    input  ldr_t                    vnu_out_gamma      [LANES],
     output logic                    cnp_in_valid,
     output check_ctl_t              cnp_in_ctl,
     output dec_tag_t                cnp_in_tag,
-    output msg_beat_t               cnp_in_msg     [LANES],
+    output msg_beat_t               cnp_in_msg         [LANES],
     input  logic                    cnp_credit,
     input  logic                    cnp_out_valid,
     output logic                    cnp_out_ready,
     input  logic       [PORT_W-1:0] cnp_out_port,
     input  dec_tag_t                cnp_out_tag,
-    input  cnp_beat_t               cnp_out_msg    [LANES]
+    input  cnp_beat_t               cnp_out_msg        [LANES]
 );
 
   localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
@@ -77,25 +92,32 @@ module bxb_dec_path
   // ==========================================================================
   // Scheduler
   // ==========================================================================
-  logic                         half;
-  logic                         out_half;
-  logic                         dec_clear;
-  logic                         mem_rd_valid;
-  mem_rd_req_t                  mem_rd_req   [   LANES];
-  logic                         rd_valid;
-  logic        [    LANE_W-1:0] rd_rot;
-  rd_ctl_t                      rd_ctl;
-  tag_t                         rd_tag;
-  logic                         div_valid;
-  sym_t                         div_h;
-  logic        [    LANE_W-1:0] div_rot;
-  logic                         mem_wr_valid;
-  mem_wr_req_t                  mem_wr_req   [   LANES];
-  logic                         delta_valid;
-  sym_t                         delta        [   LANES];
-  logic                         out_rd_valid;
-  logic        [OUT_WORD_W-1:0] out_rd_word;
-  sym_t                         out_rd_sym   [OUT_SYMS];
+  logic                          half;
+  logic                          out_half;
+  logic                          dec_clear;
+  logic                          mem_rd_valid;
+  mem_rd_req_t                   mem_rd_req     [   LANES];
+  logic                          rd_valid;
+  logic         [    LANE_W-1:0] rd_rot;
+  rd_ctl_t                       rd_ctl;
+  tag_t                          rd_tag;
+  logic                          div_valid;
+  sym_t                          div_h;
+  logic         [    LANE_W-1:0] div_rot;
+  logic                          mem_wr_valid;
+  mem_wr_req_t                   mem_wr_req     [   LANES];
+  logic                          delta_valid;
+  sym_t                          delta          [   LANES];
+  logic                          out_rd_valid;
+  logic         [OUT_WORD_W-1:0] out_rd_word;
+  sym_t                          out_rd_sym     [OUT_SYMS];
+  logic                          soft_busy;
+  logic                          soft_wr_valid;
+  soft_wr_req_t                  soft_wr_req;
+  logic                          sym_rd_valid;
+  sym_rd_req_t                   sym_rd_req;
+  beat_t                         sym_rd_entries;
+  soft_rec_t                     sym_rd_rec;
 
   bxb_sched #(
       .CFG        (CFG),
@@ -110,72 +132,94 @@ module bxb_dec_path
       .wr_req_t   (mem_wr_req_t),
       .tag_t      (tag_t)
   ) u_sched (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .job_valid      (job_valid),
-      .job_ready      (job_ready),
-      .job            (job),
-      .result_valid   (result_valid),
-      .result_ready   (result_ready),
-      .result         (result),
-      .abort_valid    (abort_valid),
-      .abort_seq      (abort_seq),
-      .load_done      (load_done),
-      .load_free      (load_free),
-      .ct_req_valid   (ct_req_valid),
-      .ct_req         (ct_req),
-      .ct_rsp_valid   (ct_rsp_valid),
-      .ct_rsp         (ct_rsp),
-      .mode           (mode),
-      .half           (half),
-      .out_half       (out_half),
-      .dec_clear      (dec_clear),
-      .mem_rd_valid   (mem_rd_valid),
-      .mem_rd_req     (mem_rd_req),
-      .rd_valid       (rd_valid),
-      .rd_rot         (rd_rot),
-      .rd_ctl         (rd_ctl),
-      .rd_tag         (rd_tag),
-      .cnp_credit     (cnp_credit),
-      .cnp_out_valid  (cnp_out_valid),
-      .cnp_out_ready  (cnp_out_ready),
-      .cnp_out_port   (cnp_out_port),
-      .cnp_out_tag    (cnp_out_tag),
-      .cnp_out_first  (cnp_out_msg[0].first),
-      .cnp_out_last   (cnp_out_msg[0].last),
-      .div_valid      (div_valid),
-      .div_h          (div_h),
-      .div_rot        (div_rot),
-      .mem_wr_valid   (mem_wr_valid),
-      .mem_wr_req     (mem_wr_req),
-      .delta_valid    (delta_valid),
-      .delta          (delta),
-      .out_rd_valid   (out_rd_valid),
-      .out_rd_word    (out_rd_word),
-      .out_rd_sym     (out_rd_sym),
-      .dma_cmd_valid  (dma_cmd_valid),
-      .dma_cmd_ready  (dma_cmd_ready),
-      .dma_cmd        (dma_cmd),
-      .dma_wdata_valid(dma_wdata_valid),
-      .dma_wdata_ready(dma_wdata_ready),
-      .dma_wdata      (dma_wdata),
-      .dma_wrsp_valid (dma_wrsp_valid),
-      .dma_wrsp_ready (dma_wrsp_ready),
-      .dma_wrsp       (dma_wrsp)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .job_valid          (job_valid),
+      .job_ready          (job_ready),
+      .job                (job),
+      .result_valid       (result_valid),
+      .result_ready       (result_ready),
+      .result             (result),
+      .abort_valid        (abort_valid),
+      .abort_seq          (abort_seq),
+      .load_done          (load_done),
+      .load_free          (load_free),
+      .load_claim         (load_claim),
+      .load_release       (load_release),
+      .load_limit         (load_limit),
+      .load_free_idle     (load_free_idle),
+      .ct_req_valid       (ct_req_valid),
+      .ct_req             (ct_req),
+      .ct_rsp_valid       (ct_rsp_valid),
+      .ct_rsp             (ct_rsp),
+      .mode               (mode),
+      .half               (half),
+      .out_half           (out_half),
+      .dec_clear          (dec_clear),
+      .mem_rd_valid       (mem_rd_valid),
+      .mem_rd_req         (mem_rd_req),
+      .rd_valid           (rd_valid),
+      .rd_rot             (rd_rot),
+      .rd_ctl             (rd_ctl),
+      .rd_tag             (rd_tag),
+      .soft_busy          (soft_busy),
+      .soft_wr_valid      (soft_wr_valid),
+      .soft_wr_req        (soft_wr_req),
+      .cnp_credit         (cnp_credit),
+      .cnp_out_valid      (cnp_out_valid),
+      .cnp_out_ready      (cnp_out_ready),
+      .cnp_out_port       (cnp_out_port),
+      .cnp_out_tag        (cnp_out_tag),
+      .cnp_out_first      (cnp_out_msg[0].first),
+      .cnp_out_last       (cnp_out_msg[0].last),
+      .div_valid          (div_valid),
+      .div_h              (div_h),
+      .div_rot            (div_rot),
+      .mem_wr_valid       (mem_wr_valid),
+      .mem_wr_req         (mem_wr_req),
+      .delta_valid        (delta_valid),
+      .delta              (delta),
+      .out_rd_valid       (out_rd_valid),
+      .out_rd_word        (out_rd_word),
+      .out_rd_sym         (out_rd_sym),
+      .dma_cmd_valid      (dma_cmd_valid),
+      .dma_cmd_ready      (dma_cmd_ready),
+      .dma_cmd            (dma_cmd),
+      .dma_wdata_valid    (dma_wdata_valid),
+      .dma_wdata_ready    (dma_wdata_ready),
+      .dma_wdata          (dma_wdata),
+      .dma_wrsp_valid     (dma_wrsp_valid),
+      .dma_wrsp_ready     (dma_wrsp_ready),
+      .dma_wrsp           (dma_wrsp),
+      .sym_rd_valid       (sym_rd_valid),
+      .sym_rd_req         (sym_rd_req),
+      .sym_rd_entries     (sym_rd_entries),
+      .sym_rd_rec         (sym_rd_rec),
+      .sym_dma_cmd_valid  (sym_dma_cmd_valid),
+      .sym_dma_cmd_ready  (sym_dma_cmd_ready),
+      .sym_dma_cmd        (sym_dma_cmd),
+      .sym_dma_wdata_valid(sym_dma_wdata_valid),
+      .sym_dma_wdata_ready(sym_dma_wdata_ready),
+      .sym_dma_wdata      (sym_dma_wdata),
+      .sym_dma_wrsp_valid (sym_dma_wrsp_valid),
+      .sym_dma_wrsp_ready (sym_dma_wrsp_ready),
+      .sym_dma_wrsp       (sym_dma_wrsp)
   );
 
   // ==========================================================================
   // Message memory
   // ==========================================================================
-  beat_t     rd_v1         [LANES];
-  beat_t     rd_v2         [LANES];
-  count_t    rd_count1     [LANES];
-  count_t    rd_count2     [LANES];
-  beat_t     rd_intr       [LANES];
-  chan_t     rd_chan       [LANES];
+  beat_t     rd_v1          [LANES];
+  beat_t     rd_v2          [LANES];
+  count_t    rd_count1      [LANES];
+  count_t    rd_count2      [LANES];
+  beat_t     rd_intr        [LANES];
+  chan_t     rd_chan        [LANES];
   logic      div_out_valid;
   tag_t      div_out_tag;
-  cnp_beat_t div_out_msg   [LANES];
+  cnp_beat_t div_out_msg    [LANES];
+  beat_t     soft_wr_entries[LANES];
+  soft_rec_t soft_wr_rec    [LANES];
 
   bxb_msgmem #(
       .CFG        (CFG),
@@ -184,29 +228,37 @@ module bxb_dec_path
       .cnp_beat_t (cnp_beat_t),
       .load_beat_t(load_beat_t)
   ) u_msgmem (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .half        (half),
-      .out_half    (out_half),
-      .dec_clear   (dec_clear),
-      .rd_valid    (mem_rd_valid),
-      .rd_req      (mem_rd_req),
-      .rd_v1       (rd_v1),
-      .rd_v2       (rd_v2),
-      .rd_count1   (rd_count1),
-      .rd_count2   (rd_count2),
-      .rd_intr     (rd_intr),
-      .rd_chan     (rd_chan),
-      .wr_valid    (mem_wr_valid),
-      .wr_req      (mem_wr_req),
-      .wr_msg      (div_out_msg),
-      .delta_valid (delta_valid),
-      .delta       (delta),
-      .load_valid  (load_valid),
-      .load_beat   (load_beat),
-      .out_rd_valid(out_rd_valid),
-      .out_rd_word (out_rd_word),
-      .out_rd_sym  (out_rd_sym)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .half           (half),
+      .out_half       (out_half),
+      .dec_clear      (dec_clear),
+      .rd_valid       (mem_rd_valid),
+      .rd_req         (mem_rd_req),
+      .rd_v1          (rd_v1),
+      .rd_v2          (rd_v2),
+      .rd_count1      (rd_count1),
+      .rd_count2      (rd_count2),
+      .rd_intr        (rd_intr),
+      .rd_chan        (rd_chan),
+      .wr_valid       (mem_wr_valid),
+      .wr_req         (mem_wr_req),
+      .wr_msg         (div_out_msg),
+      .delta_valid    (delta_valid),
+      .delta          (delta),
+      .load_valid     (load_valid),
+      .load_beat      (load_beat),
+      .out_rd_valid   (out_rd_valid),
+      .out_rd_word    (out_rd_word),
+      .out_rd_sym     (out_rd_sym),
+      .soft_wr_valid  (soft_wr_valid),
+      .soft_wr_req    (soft_wr_req),
+      .soft_wr_entries(soft_wr_entries),
+      .soft_wr_rec    (soft_wr_rec),
+      .sym_rd_valid   (sym_rd_valid),
+      .sym_rd_req     (sym_rd_req),
+      .sym_rd_entries (sym_rd_entries),
+      .sym_rd_rec     (sym_rd_rec)
   );
 
   // ==========================================================================
@@ -214,21 +266,77 @@ module bxb_dec_path
   // ==========================================================================
   // Absent and unused slots are driven as empty messages, so stale RAM words
   // never reach the VNU.
-  vnu_req_t bank_req[LANES];
+  //
+  // A soft beat merges two lists and nothing else. In pass 2 V1 is the
+  // pass-1 list that the intrinsic word now holds, with its count in the low
+  // bits of the channel record. The channel record is driven 0, so every
+  // intrinsic-only candidate sorts after the merged list.
+  localparam int unsigned SOFT_REC_W = $bits(soft_rec_t);
+
+  vnu_req_t  bank_req[LANES];
+  soft_rec_t rd_rec  [LANES];
 
   always_comb begin
     for (int unsigned b = 0; b < LANES; b++) begin
-      bank_req[b].first   = rd_ctl.first;
-      bank_req[b].last    = rd_ctl.last;
-      bank_req[b].dv      = rd_ctl.dv;
-      bank_req[b].absent1 = rd_ctl.absent1;
-      bank_req[b].absent2 = rd_ctl.absent2;
-      bank_req[b].count1  = rd_ctl.absent1 ? '0 : rd_count1[b];
-      bank_req[b].count2  = (rd_ctl.absent2 || rd_ctl.dv != 2'd3) ? '0 : rd_count2[b];
-      bank_req[b].v1      = rd_ctl.absent1 ? '0 : rd_v1[b];
-      bank_req[b].v2      = (rd_ctl.absent2 || rd_ctl.dv != 2'd3) ? '0 : rd_v2[b];
-      bank_req[b].intr    = rd_intr[b];
-      bank_req[b].chan    = rd_chan[b];
+      rd_rec[b]             = soft_rec_t'(rd_chan[b][SOFT_REC_W-1:0]);
+      bank_req[b].first     = rd_ctl.first;
+      bank_req[b].last      = rd_ctl.last;
+      bank_req[b].dv        = rd_ctl.dv;
+      bank_req[b].absent1   = rd_ctl.absent1;
+      bank_req[b].absent2   = rd_ctl.absent2;
+      bank_req[b].count1    = rd_ctl.absent1 ? '0 : rd_count1[b];
+      bank_req[b].count2    = (rd_ctl.absent2 || rd_ctl.dv != 2'd3) ? '0 : rd_count2[b];
+      bank_req[b].v1        = rd_ctl.absent1 ? '0 : rd_v1[b];
+      bank_req[b].v2        = (rd_ctl.absent2 || rd_ctl.dv != 2'd3) ? '0 : rd_v2[b];
+      bank_req[b].intr      = rd_intr[b];
+      bank_req[b].chan      = rd_ctl.soft_pass ? '0 : rd_chan[b];
+      bank_req[b].soft_pass = rd_ctl.soft_pass;
+      if (rd_ctl.pass2) begin
+        bank_req[b].count1 = rd_rec[b].count;
+        bank_req[b].v1     = rd_intr[b];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Soft writes
+  // ==========================================================================
+  // Each soft beat is held one cycle to meet its gamma, and never goes on to
+  // the multiply. Rotation 0 leaves lane k on bank k.
+  logic      vnu_soft;
+  logic      soft_valid;
+  msg_beat_t soft_msg   [LANES];
+  logic      mul_valid;
+
+  assign vnu_soft  = vnu_out_valid && soft_busy;
+  assign mul_valid = vnu_out_valid && !soft_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_valid <= 1'b0;
+    end else begin
+      soft_valid <= vnu_soft;
+    end
+  end
+
+  logic soft_clk;
+
+  bxb_clk_gate u_soft_gate (
+      .clk        (clk),
+      .enable     (vnu_soft),
+      .test_enable(1'b0),
+      .clk_gated  (soft_clk)
+  );
+
+  always_ff @(posedge soft_clk) begin
+    soft_msg <= vnu_out_msg;
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < LANES; b++) begin
+      soft_wr_entries[b]   = soft_msg[b].entries;
+      soft_wr_rec[b].count = soft_msg[b].count;
+      soft_wr_rec[b].gamma = vnu_out_gamma[b];
     end
   end
 
@@ -264,7 +372,7 @@ module bxb_dec_path
       .rd_out_valid (vnu_in_valid),
       .rd_out_tag   (vnu_in_tag),
       .rd_out_req   (vnu_in_req),
-      .mul_in_valid (vnu_out_valid),
+      .mul_in_valid (mul_valid),
       .mul_in_h     (vnu_out_tag.h),
       .mul_in_tag   (vnu_out_tag),
       .mul_in_msg   (vnu_out_msg),
@@ -309,6 +417,29 @@ module bxb_dec_path
   assert property (@(posedge clk) disable iff (!rst_n)
                    div_out_valid |-> ({1'b0, div_out_tag.port} < div_out_tag.dc))
   else $error("bxb_dec_path: divided beat names a port outside its check");
+
+  a_soft_write_meets_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_wr_valid == soft_valid)
+  else
+    $error(
+        "bxb_dec_path: soft write %0b without its VNU beat %0b",
+        $sampled(
+            soft_wr_valid
+        ),
+        $sampled(
+            soft_valid
+        )
+    );
+
+  a_soft_write_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      soft_wr_valid |-> (soft_msg[0].first == !soft_wr_req.beat))
+  else $error("bxb_dec_path: soft write of the wrong beat");
+
+  a_soft_apart_from_cnp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (vnu_soft || soft_valid) |-> !(cnp_in_valid || cnp_out_valid || div_out_valid))
+  else $error("bxb_dec_path: soft beat in the cycle of a CNP beat");
 
   a_read_meets_vnu :
   assert property (@(posedge clk) disable iff (!rst_n) vnu_in_valid |-> (vnu_in_tag.h != '0))

@@ -22,66 +22,88 @@ module bxb_sched
     localparam int unsigned OUT_SYMS    = BEAT_ENTRIES,
     localparam int unsigned OUT_WORD_W  = $clog2(CFG.n_max / OUT_SYMS)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                          clk,
+    input  logic                          rst_n,
     // Jobs, results and abort
-    input  logic                        job_valid,
-    output logic                        job_ready,
-    input  job_t                        job,
-    output logic                        result_valid,
-    input  logic                        result_ready,
-    output result_t                     result,
-    input  logic                        abort_valid,
-    input  logic       [     SEQ_W-1:0] abort_seq,
+    input  logic                          job_valid,
+    output logic                          job_ready,
+    input  job_t                          job,
+    output logic                          result_valid,
+    input  logic                          result_ready,
+    output result_t                       result,
+    input  logic                          abort_valid,
+    input  logic         [     SEQ_W-1:0] abort_seq,
     // Load half
-    input  logic                        load_done,
-    output logic                        load_free,
+    input  logic                          load_done,
+    output logic                          load_free,
+    input  logic                          load_claim,
+    input  logic                          load_release,
+    output logic         [    SYMIDX_W:0] load_limit,
+    output logic                          load_free_idle,
     // Code table
-    output logic                        ct_req_valid,
-    output ct_req_t                     ct_req,
-    input  logic                        ct_rsp_valid,
-    input  ct_rsp_t                     ct_rsp,
+    output logic                          ct_req_valid,
+    output ct_req_t                       ct_req,
+    input  logic                          ct_rsp_valid,
+    input  ct_rsp_t                       ct_rsp,
     // Datapath mode and memory halves
-    output mode_t                       mode,
-    output logic                        half,
-    output logic                        out_half,
-    output logic                        dec_clear,
+    output mode_t                         mode,
+    output logic                          half,
+    output logic                          out_half,
+    output logic                          dec_clear,
     // Read path
-    output logic                        mem_rd_valid,
-    output rd_req_t                     mem_rd_req     [   LANES],
-    output logic                        rd_valid,
-    output logic       [    LANE_W-1:0] rd_rot,
-    output rd_ctl_t                     rd_ctl,
-    output tag_t                        rd_tag,
+    output logic                          mem_rd_valid,
+    output rd_req_t                       mem_rd_req         [   LANES],
+    output logic                          rd_valid,
+    output logic         [    LANE_W-1:0] rd_rot,
+    output rd_ctl_t                       rd_ctl,
+    output tag_t                          rd_tag,
+    // Soft pass
+    output logic                          soft_busy,
+    output logic                          soft_wr_valid,
+    output soft_wr_req_t                  soft_wr_req,
     // CNP credits and output
-    input  logic                        cnp_credit,
-    input  logic                        cnp_out_valid,
-    output logic                        cnp_out_ready,
-    input  logic       [    PORT_W-1:0] cnp_out_port,
-    input  tag_t                        cnp_out_tag,
-    input  logic                        cnp_out_first,
-    input  logic                        cnp_out_last,
+    input  logic                          cnp_credit,
+    input  logic                          cnp_out_valid,
+    output logic                          cnp_out_ready,
+    input  logic         [    PORT_W-1:0] cnp_out_port,
+    input  tag_t                          cnp_out_tag,
+    input  logic                          cnp_out_first,
+    input  logic                          cnp_out_last,
     // Write path
-    output logic                        div_valid,
-    output sym_t                        div_h,
-    output logic       [    LANE_W-1:0] div_rot,
-    output logic                        mem_wr_valid,
-    output wr_req_t                     mem_wr_req     [   LANES],
-    input  logic                        delta_valid,
-    input  sym_t                        delta          [   LANES],
+    output logic                          div_valid,
+    output sym_t                          div_h,
+    output logic         [    LANE_W-1:0] div_rot,
+    output logic                          mem_wr_valid,
+    output wr_req_t                       mem_wr_req         [   LANES],
+    input  logic                          delta_valid,
+    input  sym_t                          delta              [   LANES],
     // Output stage
-    output logic                        out_rd_valid,
-    output logic       [OUT_WORD_W-1:0] out_rd_word,
-    input  sym_t                        out_rd_sym     [OUT_SYMS],
-    output logic                        dma_cmd_valid,
-    input  logic                        dma_cmd_ready,
-    output dma_cmd_t                    dma_cmd,
-    output logic                        dma_wdata_valid,
-    input  logic                        dma_wdata_ready,
-    output dma_wdata_t                  dma_wdata,
-    input  logic                        dma_wrsp_valid,
-    output logic                        dma_wrsp_ready,
-    input  dma_wrsp_t                   dma_wrsp
+    output logic                          out_rd_valid,
+    output logic         [OUT_WORD_W-1:0] out_rd_word,
+    input  sym_t                          out_rd_sym         [OUT_SYMS],
+    output logic                          dma_cmd_valid,
+    input  logic                          dma_cmd_ready,
+    output dma_cmd_t                      dma_cmd,
+    output logic                          dma_wdata_valid,
+    input  logic                          dma_wdata_ready,
+    output dma_wdata_t                    dma_wdata,
+    input  logic                          dma_wrsp_valid,
+    output logic                          dma_wrsp_ready,
+    input  dma_wrsp_t                     dma_wrsp,
+    // Symbol output
+    output logic                          sym_rd_valid,
+    output sym_rd_req_t                   sym_rd_req,
+    input  beat_t                         sym_rd_entries,
+    input  soft_rec_t                     sym_rd_rec,
+    output logic                          sym_dma_cmd_valid,
+    input  logic                          sym_dma_cmd_ready,
+    output dma_cmd_t                      sym_dma_cmd,
+    output logic                          sym_dma_wdata_valid,
+    input  logic                          sym_dma_wdata_ready,
+    output dma_wdata_t                    sym_dma_wdata,
+    input  logic                          sym_dma_wrsp_valid,
+    output logic                          sym_dma_wrsp_ready,
+    input  dma_wrsp_t                     sym_dma_wrsp
 );
 
   // ==========================================================================
@@ -108,41 +130,59 @@ module bxb_sched
   logic                    rec_ready;
   frame_rec_t              rec;
   logic       [       1:0] out_half_busy;
+  logic                    soft_start;
+  logic                    soft_abort;
+  logic                    soft_done;
+  logic                    readout_end;
+  logic                    sym_active;
+  logic                    sym_half;
+  logic       [SYMIDX_W:0] sym_pos;
 
   bxb_sched_frame #(
       .CFG  (CFG),
       .job_t(job_t)
   ) u_frame (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .job_valid    (job_valid),
-      .job_ready    (job_ready),
-      .job          (job),
-      .load_done    (load_done),
-      .load_free    (load_free),
-      .abort_valid  (abort_valid),
-      .abort_seq    (abort_seq),
-      .cfg          (cfg),
-      .half         (half),
-      .frame_start  (frame_start),
-      .frame_clear  (frame_clear),
-      .run          (run),
-      .stop         (stop),
-      .table_start  (table_start),
-      .table_code   (table_code),
-      .table_slot   (table_slot),
-      .table_done   (table_done),
-      .issue        (issue),
-      .group_done   (group_done),
-      .zero_valid   (zero_valid),
-      .zero_all     (zero_all),
-      .zero_wait    (zero_wait),
-      .synd_busy    (synd_busy),
-      .tracker_empty(tracker_empty),
-      .rec_valid    (rec_valid),
-      .rec_ready    (rec_ready),
-      .rec          (rec),
-      .out_half_busy(out_half_busy)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job_valid     (job_valid),
+      .job_ready     (job_ready),
+      .job           (job),
+      .load_done     (load_done),
+      .load_free     (load_free),
+      .load_claim    (load_claim),
+      .load_release  (load_release),
+      .load_limit    (load_limit),
+      .load_free_idle(load_free_idle),
+      .abort_valid   (abort_valid),
+      .abort_seq     (abort_seq),
+      .cfg           (cfg),
+      .half          (half),
+      .frame_start   (frame_start),
+      .frame_clear   (frame_clear),
+      .run           (run),
+      .stop          (stop),
+      .table_start   (table_start),
+      .table_code    (table_code),
+      .table_slot    (table_slot),
+      .table_done    (table_done),
+      .issue         (issue),
+      .group_done    (group_done),
+      .zero_valid    (zero_valid),
+      .zero_all      (zero_all),
+      .zero_wait     (zero_wait),
+      .synd_busy     (synd_busy),
+      .tracker_empty (tracker_empty),
+      .rec_valid     (rec_valid),
+      .rec_ready     (rec_ready),
+      .rec           (rec),
+      .out_half_busy (out_half_busy),
+      .soft_start    (soft_start),
+      .soft_abort    (soft_abort),
+      .soft_done     (soft_done),
+      .readout_end   (readout_end),
+      .sym_active    (sym_active),
+      .sym_half      (sym_half),
+      .sym_pos       (sym_pos)
   );
 
   assign dec_clear   = frame_clear;
@@ -154,38 +194,55 @@ module bxb_sched
   // ==========================================================================
   // Code tables
   // ==========================================================================
-  row_info_t row_table[CFG.mb_max];
-  col_slot_t col_table[CFG.nb_max] [3];
+  row_info_t                row_table    [CFG.mb_max];
+  col_slot_t                col_table    [CFG.nb_max] [3];
+  logic      [         1:0] col_dv       [CFG.nb_max];
+  logic      [SYMIDX_W-1:0] col_node_base[CFG.nb_max];
+  logic      [SYMIDX_W-1:0] col_edge_base[CFG.nb_max];
 
   bxb_sched_table #(
       .CFG     (CFG),
       .ct_req_t(ct_req_t),
       .ct_rsp_t(ct_rsp_t)
   ) u_table (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (table_start),
-      .code        (table_code),
-      .slot        (table_slot),
-      .mb          (job.info.mb),
-      .done        (table_done),
-      .ct_req_valid(ct_req_valid),
-      .ct_req      (ct_req),
-      .ct_rsp_valid(ct_rsp_valid),
-      .ct_rsp      (ct_rsp),
-      .row_table   (row_table),
-      .col_table   (col_table)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (table_start),
+      .code         (table_code),
+      .slot         (table_slot),
+      .mb           (job.info.mb),
+      .done         (table_done),
+      .ct_req_valid (ct_req_valid),
+      .ct_req       (ct_req),
+      .ct_rsp_valid (ct_rsp_valid),
+      .ct_rsp       (ct_rsp),
+      .row_table    (row_table),
+      .col_table    (col_table),
+      .col_dv       (col_dv),
+      .col_node_base(col_node_base),
+      .col_edge_base(col_edge_base)
   );
 
   // ==========================================================================
   // Issue and hazards
   // ==========================================================================
-  logic                  need_load;
-  port_addr_t            need_addr   [CFG.ports];
-  logic       [DC_W-1:0] need_dc;
-  logic                  conflict;
-  logic                  clear_valid;
-  port_addr_t            clear_addr;
+  logic                    need_load;
+  port_addr_t              need_addr          [CFG.ports];
+  logic       [  DC_W-1:0] need_dc;
+  logic                    conflict;
+  logic                    clear_valid;
+  port_addr_t              clear_addr;
+  logic                    group_need_load;
+  port_addr_t              group_need_addr    [CFG.ports];
+  logic       [  DC_W-1:0] group_need_dc;
+  logic                    group_mem_rd_valid;
+  rd_req_t                 group_mem_rd_req   [    LANES];
+  logic                    group_rd_valid;
+  logic       [LANE_W-1:0] group_rd_rot;
+  rd_ctl_t                 group_rd_ctl;
+  tag_t                    group_rd_tag;
+  logic                    write_clear_valid;
+  port_addr_t              write_clear_addr;
 
   bxb_sched_issue #(
       .CFG     (CFG),
@@ -202,17 +259,84 @@ module bxb_sched
       .cnp_credit  (cnp_credit),
       .issue       (issue),
       .all_issued  (all_issued),
-      .need_load   (need_load),
-      .need_addr   (need_addr),
-      .need_dc     (need_dc),
+      .need_load   (group_need_load),
+      .need_addr   (group_need_addr),
+      .need_dc     (group_need_dc),
       .conflict    (conflict),
-      .mem_rd_valid(mem_rd_valid),
-      .mem_rd_req  (mem_rd_req),
-      .rd_valid    (rd_valid),
-      .rd_rot      (rd_rot),
-      .rd_ctl      (rd_ctl),
-      .rd_tag      (rd_tag)
+      .mem_rd_valid(group_mem_rd_valid),
+      .mem_rd_req  (group_mem_rd_req),
+      .rd_valid    (group_rd_valid),
+      .rd_rot      (group_rd_rot),
+      .rd_ctl      (group_rd_ctl),
+      .rd_tag      (group_rd_tag)
   );
+
+  // ==========================================================================
+  // Soft pass
+  // ==========================================================================
+  logic       soft_need_load;
+  port_addr_t soft_need_addr;
+  logic       soft_issue;
+  logic       soft_clear_valid;
+  port_addr_t soft_clear_addr;
+  logic       soft_mem_rd_valid;
+  rd_req_t    soft_mem_rd_req   [LANES];
+  logic       soft_rd_valid;
+  rd_ctl_t    soft_rd_ctl;
+  tag_t       soft_rd_tag;
+
+  bxb_sched_soft #(
+      .CFG     (CFG),
+      .rd_req_t(rd_req_t),
+      .tag_t   (tag_t)
+  ) u_soft (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .soft_start   (soft_start),
+      .soft_abort   (soft_abort),
+      .soft_done    (soft_done),
+      .busy         (soft_busy),
+      .cfg          (cfg),
+      .col_dv       (col_dv),
+      .col_node_base(col_node_base),
+      .col_edge_base(col_edge_base),
+      .need_load    (soft_need_load),
+      .need_addr    (soft_need_addr),
+      .conflict     (conflict),
+      .issue        (soft_issue),
+      .clear_valid  (soft_clear_valid),
+      .clear_addr   (soft_clear_addr),
+      .tracker_empty(tracker_empty),
+      .mem_rd_valid (soft_mem_rd_valid),
+      .mem_rd_req   (soft_mem_rd_req),
+      .rd_valid     (soft_rd_valid),
+      .rd_ctl       (soft_rd_ctl),
+      .rd_tag       (soft_rd_tag),
+      .soft_wr_valid(soft_wr_valid),
+      .soft_wr_req  (soft_wr_req)
+  );
+
+  // The soft pass starts after the frame has drained, so the group issue is
+  // idle for its whole length and the two share the tracker and the reads.
+  assign need_load = group_need_load || soft_need_load;
+  assign need_dc   = soft_busy ? DC_W'(1) : group_need_dc;
+
+  always_comb begin
+    need_addr = group_need_addr;
+    if (soft_busy) begin
+      need_addr[0] = soft_need_addr;
+    end
+  end
+
+  assign clear_valid  = write_clear_valid || soft_clear_valid;
+  assign clear_addr   = soft_clear_valid ? soft_clear_addr : write_clear_addr;
+
+  assign mem_rd_valid = group_mem_rd_valid || soft_mem_rd_valid;
+  assign mem_rd_req   = soft_busy ? soft_mem_rd_req : group_mem_rd_req;
+  assign rd_valid     = group_rd_valid || soft_rd_valid;
+  assign rd_rot       = soft_busy ? '0 : group_rd_rot;
+  assign rd_ctl       = soft_busy ? soft_rd_ctl : group_rd_ctl;
+  assign rd_tag       = soft_busy ? soft_rd_tag : group_rd_tag;
 
   bxb_sched_hazard #(
       .CFG(CFG)
@@ -223,7 +347,7 @@ module bxb_sched
       .need_addr  (need_addr),
       .need_dc    (need_dc),
       .conflict   (conflict),
-      .set        (issue),
+      .set        (issue || soft_issue),
       .clear_valid(clear_valid),
       .clear_addr (clear_addr),
       .empty      (tracker_empty)
@@ -259,8 +383,8 @@ module bxb_sched
       .div_rot     (div_rot),
       .mem_wr_valid(mem_wr_valid),
       .mem_wr_req  (mem_wr_req),
-      .clear_valid (clear_valid),
-      .clear_addr  (clear_addr),
+      .clear_valid (write_clear_valid),
+      .clear_addr  (write_clear_addr),
       .group_done  (group_done),
       .upd_valid   (upd_valid),
       .upd_addr    (upd_addr),
@@ -304,28 +428,45 @@ module bxb_sched
       .dma_wdata_t(dma_wdata_t),
       .dma_wrsp_t (dma_wrsp_t)
   ) u_out (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .rec_valid      (rec_valid),
-      .rec_ready      (rec_ready),
-      .rec            (rec),
-      .half_busy      (out_half_busy),
-      .out_half       (out_half),
-      .out_rd_valid   (out_rd_valid),
-      .out_rd_word    (out_rd_word),
-      .out_rd_sym     (out_rd_sym),
-      .dma_cmd_valid  (dma_cmd_valid),
-      .dma_cmd_ready  (dma_cmd_ready),
-      .dma_cmd        (dma_cmd),
-      .dma_wdata_valid(dma_wdata_valid),
-      .dma_wdata_ready(dma_wdata_ready),
-      .dma_wdata      (dma_wdata),
-      .dma_wrsp_valid (dma_wrsp_valid),
-      .dma_wrsp_ready (dma_wrsp_ready),
-      .dma_wrsp       (dma_wrsp),
-      .result_valid   (result_valid),
-      .result_ready   (result_ready),
-      .result         (result)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rec_valid          (rec_valid),
+      .rec_ready          (rec_ready),
+      .rec                (rec),
+      .half_busy          (out_half_busy),
+      .out_half           (out_half),
+      .out_rd_valid       (out_rd_valid),
+      .out_rd_word        (out_rd_word),
+      .out_rd_sym         (out_rd_sym),
+      .dma_cmd_valid      (dma_cmd_valid),
+      .dma_cmd_ready      (dma_cmd_ready),
+      .dma_cmd            (dma_cmd),
+      .dma_wdata_valid    (dma_wdata_valid),
+      .dma_wdata_ready    (dma_wdata_ready),
+      .dma_wdata          (dma_wdata),
+      .dma_wrsp_valid     (dma_wrsp_valid),
+      .dma_wrsp_ready     (dma_wrsp_ready),
+      .dma_wrsp           (dma_wrsp),
+      .readout_end        (readout_end),
+      .sym_active         (sym_active),
+      .sym_half           (sym_half),
+      .sym_pos            (sym_pos),
+      .sym_rd_valid       (sym_rd_valid),
+      .sym_rd_req         (sym_rd_req),
+      .sym_rd_entries     (sym_rd_entries),
+      .sym_rd_rec         (sym_rd_rec),
+      .sym_dma_cmd_valid  (sym_dma_cmd_valid),
+      .sym_dma_cmd_ready  (sym_dma_cmd_ready),
+      .sym_dma_cmd        (sym_dma_cmd),
+      .sym_dma_wdata_valid(sym_dma_wdata_valid),
+      .sym_dma_wdata_ready(sym_dma_wdata_ready),
+      .sym_dma_wdata      (sym_dma_wdata),
+      .sym_dma_wrsp_valid (sym_dma_wrsp_valid),
+      .sym_dma_wrsp_ready (sym_dma_wrsp_ready),
+      .sym_dma_wrsp       (sym_dma_wrsp),
+      .result_valid       (result_valid),
+      .result_ready       (result_ready),
+      .result             (result)
   );
 
   // ==========================================================================
@@ -357,12 +498,16 @@ module bxb_sched
   localparam int unsigned OWED_W = 2;
 
   for (genvar bank = 0; bank < LANES; bank++) begin : g_owner
-    logic [OWED_W-1:0] owed   [NODES];
+    logic [OWED_W-1:0] owed     [NODES];
     logic [NODE_W-1:0] rd_node;
     logic [NODE_W-1:0] wr_node;
 
-    assign rd_node = NODE_W'(mem_rd_req[bank].node);
-    assign wr_node = NODE_W'(mem_wr_req[bank].node);
+    logic              wr_valid;
+
+    // A soft write pays for the read of its beat as a decode write does
+    assign wr_valid = mem_wr_valid || soft_wr_valid;
+    assign rd_node  = NODE_W'(mem_rd_req[bank].node);
+    assign wr_node  = NODE_W'(soft_wr_valid ? soft_wr_req.node : mem_wr_req[bank].node);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -373,10 +518,10 @@ module bxb_sched
         if (mem_rd_valid) begin
           owed[rd_node] <= owed[rd_node] + 1'b1;
         end
-        if (mem_wr_valid) begin
+        if (wr_valid) begin
           owed[wr_node] <= owed[wr_node] - 1'b1;
         end
-        if (mem_rd_valid && mem_wr_valid && rd_node == wr_node) begin
+        if (mem_rd_valid && wr_valid && rd_node == wr_node) begin
           owed[rd_node] <= owed[rd_node];
         end
       end
@@ -391,7 +536,7 @@ module bxb_sched
       $error("bxb_sched: bank %0d reads node %0d before its last write", bank, $sampled(rd_node));
 
     a_write_owed :
-    assert property (@(posedge clk) disable iff (!rst_n) mem_wr_valid |-> (owed[wr_node] != '0))
+    assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> (owed[wr_node] != '0))
     else $error("bxb_sched: bank %0d writes node %0d that was not read", bank, $sampled(wr_node));
     /* verilator lint_on SYNCASYNCNET */
   end
@@ -410,6 +555,16 @@ module bxb_sched
   assert property (@(posedge clk) disable iff (!rst_n)
       (all_issued && !frame_start) |-> (issued == frame_groups))
   else $error("bxb_sched: iteration limit reached after %0d groups", $sampled(issued));
+
+  a_soft_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      soft_busy |-> !(issue || group_need_load || group_mem_rd_valid || group_rd_valid ||
+      write_clear_valid || mem_wr_valid))
+  else $error("bxb_sched: group traffic during the soft pass");
+
+  a_soft_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_wr_valid |-> !mem_wr_valid)
+  else $error("bxb_sched: soft write and decode write in one cycle");
 
   a_result_handshake :
   assert property (@(posedge clk) disable iff (!rst_n)

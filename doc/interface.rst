@@ -178,6 +178,46 @@ above 4 KB aliases into the register window (a read at 0x1000 returns
 ``ID``). Read responses on the AXI4 master may interleave between IDs, and
 arrive in order within one ID, as AXI4 allows.
 
+Every DMA client of the AXI4 master issues its bursts with its own fixed ID,
+as listed below. Each write client keeps at most eight bursts in flight, from
+the address handshake to the write response. A burst is at most 16 beats and
+never crosses a 4 KB boundary.
+
+.. list-table:: AXI IDs
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - Channel
+     - ID
+     - Traffic
+   * - Read
+     - 0
+     - Descriptors
+   * - Read
+     - 1
+     - LLR buffers
+   * - Read
+     - 2
+     - Soft input buffers
+   * - Read
+     - 3
+     - Information buffers of encode jobs
+   * - Write
+     - 0
+     - Soft output buffers
+   * - Write
+     - 1
+     - Decisions
+   * - Write
+     - 2
+     - Codewords
+   * - Write
+     - 3
+     - Completion records
+   * - Write
+     - 4
+     - Symbol output (section 4.5)
+
 2 Registers
 ===========
 
@@ -203,9 +243,10 @@ read 0 and ignore writes. Every register resets to the value given.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010001
+     - 0x00010002
      - [31:16] major, [15:0] minor. Minor 1 adds min-max check nodes
-       (``flags.MIN_MAX`` and the ``OFFSET_MM`` table)
+       (``flags.MIN_MAX`` and the ``OFFSET_MM`` table), minor 2 the symbol
+       output (``flags.SYM_OUT``)
    * - 0x008
      - ``CTRL``
      - RW
@@ -500,9 +541,15 @@ Reserved bytes are ignored and should be written as 0.
      - [0] ``EARLY_STOP``: stop at a zero syndrome. [1] ``CRC_EN``: check
        the CRC-32. [2] ``HARQ_IN``: add the soft input buffer.
        [3] ``HARQ_OUT``: write the soft output buffer. [4] ``MIN_MAX``:
-       decode with min-max check nodes instead of EMS. [7:5] ignored
+       decode with min-max check nodes instead of EMS. [5] ``SYM_OUT``:
+       write the symbol output. [7:6] ignored
    * - 0x05
-     - 3
+     - 1
+     - ``sym_k``
+     - Entries per symbol record, 1 to 32 and at most ``nm``, used when
+       ``SYM_OUT``
+   * - 0x06
+     - 2
      - reserved
      -
    * - 0x08
@@ -548,8 +595,8 @@ Reserved bytes are ignored and should be written as 0.
      - Shortened symbols, 0 for none
    * - 0x38
      - 8
-     - reserved
-     -
+     - ``sym_addr``
+     - Symbol output address, 16-byte aligned, written when ``SYM_OUT``
 
 A descriptor is valid when every rule below holds. A range of length 0 is
 empty and its start is not checked. N, K and q are those of the code's slot
@@ -566,7 +613,8 @@ that is active in the cycle of step 2, and m = log2 q.
      - ``type`` = 0, ``code`` < 16, 4 <= ``nm`` <= 32,
        1 <= ``iter_max`` <= 32, ``llr_addr`` and ``dec_addr`` 16-byte
        aligned, ``soft_in_addr`` aligned when ``HARQ_IN``,
-       ``soft_out_addr`` aligned when ``HARQ_OUT``
+       ``soft_out_addr`` aligned when ``HARQ_OUT``, ``sym_addr`` aligned
+       and 1 <= ``sym_k`` <= 32 when ``SYM_OUT``
      - ``INVALID_DESC``
    * - 2
      - the active slot of ``code`` is valid
@@ -574,14 +622,16 @@ that is active in the cycle of step 2, and m = log2 q.
    * - 3
      - ``nm`` <= q, ``punct_start + punct_len`` <= N,
        ``short_start + short_len`` <= K, the two ranges do not overlap,
-       ``llr_len`` = (N - ``punct_len`` - ``short_len``) * m
+       ``llr_len`` = (N - ``punct_len`` - ``short_len``) * m,
+       ``sym_k`` <= ``nm`` when ``SYM_OUT``
      - ``INVALID_DESC``
 
-The first step that fails decides the status.
+The first step that fails decides the status. Without ``SYM_OUT`` the
+fields ``sym_k`` and ``sym_addr`` are ignored.
 
 An encode descriptor (``type`` = 1) uses the fields below and ignores every
 other byte, including ``nm``, ``iter_max``, ``flags``, the soft buffer
-addresses and the two symbol ranges.
+addresses, the two symbol ranges, ``sym_k`` and ``sym_addr``.
 
 .. list-table:: Encode descriptor fields
    :header-rows: 1
@@ -731,8 +781,9 @@ The status codes are listed below.
      - A data read or write of the job got SLVERR or DECERR
    * - 7
      - ``ABORTED``
-     - Job aborted before its decode finished, or an encode job aborted
-       before its codeword write started
+     - Job aborted before its decode finished (with ``SYM_OUT``, before its
+       symbol output was formed), or an encode job aborted before its
+       codeword write started
    * - 8
      - ``NOT_ENCODABLE``
      - Encode job on a code whose active slot is valid but not encodable
@@ -801,6 +852,67 @@ only ones for which every check of the code is met (the parity part of an
 encodable code is invertible). The codeword is written only after every
 information beat has arrived, so the two buffers may overlap, and
 ``cw_addr`` = ``info_addr`` encodes in place.
+
+4.5 Symbol output
+-----------------
+
+A decode job with ``SYM_OUT`` writes the extrinsic list of every symbol n
+after its decode has stopped, as one record per symbol at
+``sym_addr`` + n * S. The list holds up to ``nm`` entries in ascending LDR,
+and is defined in the Bixbyite-NBLDPC Fixed-Point Algorithm, section 10.4.
+A record of K = ``sym_k`` entries has the bytes below.
+
+.. list-table:: Symbol record
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Byte
+     - Field
+     - Meaning
+   * - 0
+     - count
+     - Entries c of the list, 1 to ``nm``
+   * - 1
+     - gamma
+     - LDR of every symbol not in the list, 0 to 31
+   * - 2 + 2i
+     - symbol
+     - Symbol of entry i, for i < K, in bits [m-1:0] with the bits above
+       it 0
+   * - 3 + 2i
+     - LDR
+     - LDR of entry i, for i < K, 0 to 31
+
+Entries i >= c and the bytes from 2 + 2K to the end of the record are
+written as 0. The stride is S = 16 * ceil((2 + 2K) / 16) bytes, which gives
+the values below.
+
+.. list-table:: Symbol record stride
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - K
+     - S (bytes)
+     - Beats per record
+   * - 1 to 7
+     - 16
+     - 1
+   * - 8 to 15
+     - 32
+     - 2
+   * - 16 to 23
+     - 48
+     - 3
+   * - 24 to 31
+     - 64
+     - 4
+   * - 32
+     - 80
+     - 5
+
+The symbol output covers N * S bytes, from symbol 0 to symbol N - 1, and is
+written as one stream of N * S / 16 beats with every strobe set. Shortened
+and punctured symbols have records like every other symbol.
 
 5 Code table
 ============
@@ -1060,12 +1172,15 @@ one record, in dispatch order, and its ring's consumer index advances.
      - Every codeword beat still written
    * - Read error on the LLR or soft input buffer
      - ``DATA_BUS_ERR``
-     - Decode skipped, ``iterations`` 0, decisions not written, soft input
-       untouched, ``SOFT_OUT_FULL`` 0
+     - Decode skipped, ``iterations`` 0, decisions and symbol output not
+       written, soft input untouched, ``SOFT_OUT_FULL`` 0
    * - Write error on decisions or soft output
      - ``DATA_BUS_ERR``
      - Remaining writes of the job still issued, ``SOFT_OUT_FULL`` 0 if the
-       error hit the soft output
+       error hit the soft output, symbol output written in full
+   * - Write error on the symbol output
+     - ``DATA_BUS_ERR``
+     - Every symbol output beat still written, decisions written
    * - Write error on a completion record
      - none
      - ``STATUS.GLOBAL_ERR`` and ``IRQ_STATUS.ERR`` set, the completion ring
@@ -1076,10 +1191,10 @@ one record, in dispatch order, and its ring's consumer index advances.
      - Records wait, then dispatch stalls once four jobs are in flight
    * - Iteration limit without zero syndrome
      - ``DECODE_FAIL``
-     - Decisions written
+     - Decisions written, and the symbol output with ``SYM_OUT``
    * - CRC-32 mismatch with zero syndrome
      - ``CRC_FAIL``
-     - Decisions written
+     - Decisions written, and the symbol output with ``SYM_OUT``
    * - Abort
      - ``ABORTED``
      - See 9.5
@@ -1149,6 +1264,15 @@ with ``HARQ_OUT`` has reported its result, and a result is reported only after
 every data write of its job has received its write response. A job chained on
 the soft output of an earlier job therefore never reads stale data.
 
+The decoder loads one job while it decodes the previous one. A job can start
+its load while the symbol output of an earlier job is still being read out
+for writing, and then loads symbol n only after the record of symbol n of
+that job has been read, so every record is written as the earlier job
+formed it. A job with ``HARQ_OUT`` starts its load only after that readout
+has ended, because its soft output bursts could otherwise hold the write
+channel while their data waits for the readout. Neither rule changes the
+order of results.
+
 9.4 Completion
 --------------
 
@@ -1156,7 +1280,8 @@ Completion records are written strictly in sequence order, one at a time,
 each after the previous record's write response. If two results become ready
 in the same cycle, the record of the job dispatched first is written first.
 A job's record is written only after every data write of the job has
-received its write response. The interrupt logic counts a completion only
+received its write response, which includes every burst of the decisions
+and of the symbol output. The interrupt logic counts a completion only
 after the record's own write response. An encode job and a decode job
 therefore complete in sequence order, whichever engine finishes first.
 
@@ -1189,11 +1314,15 @@ depends on where the job is when the abort reaches it, as listed below.
      - Completes ``ABORTED`` with no data traffic
    * - Loading (LLR and soft buffer reads)
      - Outstanding bursts finish and are discarded, completes ``ABORTED``,
-       decisions not written, soft output possibly partial
-       (``SOFT_OUT_FULL`` 0)
+       decisions and symbol output not written, soft output possibly
+       partial (``SOFT_OUT_FULL`` 0)
    * - Decoding
-     - Decode stops, completes ``ABORTED``, decisions not written
-   * - Decode finished (result pending or decisions being written)
+     - Decode stops, completes ``ABORTED``, decisions and symbol output not
+       written
+   * - Decode stopped, symbol output of a ``SYM_OUT`` job being formed
+     - Completes ``ABORTED``, decisions and symbol output not written
+   * - Decode finished, and with ``SYM_OUT`` the symbol output formed
+       (result pending, decisions or symbol output being written)
      - Ignored, the job completes with its own status
    * - Encode job reading its information or encoding, codeword write not
        started

@@ -11,9 +11,11 @@ rtl/bxb_perm.sv
 rtl/bxb_msgmem.sv
 rtl/bxb_sched_table.sv
 rtl/bxb_sched_hazard.sv
+rtl/bxb_sched_soft.sv
 rtl/bxb_sched_issue.sv
 rtl/bxb_sched_write.sv
 rtl/bxb_sched_synd.sv
+rtl/bxb_sched_sym.sv
 rtl/bxb_sched_out.sv
 rtl/bxb_sched_frame.sv
 rtl/bxb_sched.sv

@@ -33,7 +33,7 @@ localparam bit [31:0] REG_OFFSET_MM = 'h180;
 
 // Identification registers as the interface specification gives them
 localparam bit [31:0] ID_EXPECTED = 32'h4e42_4c44;
-localparam bit [31:0] VERSION_EXPECTED = 32'h0001_0001;
+localparam bit [31:0] VERSION_EXPECTED = 32'h0001_0002;
 
 localparam bit [1:0] AXI_OKAY = 2'b00;
 localparam bit [1:0] AXI_SLVERR = 2'b10;

@@ -17,8 +17,8 @@
 `define BXB_TB_VNU_OUT_BEAT `BXB_TB_DEC.u_vnu.out_msg
 
 // Soft-pass beats of the VNU, which carry E(n) lists instead of messages of
-// the model trace. A decoder without the soft pass drives none.
-`define BXB_TB_VNU_OUT_SOFT 1'b0
+// the model trace.
+`define BXB_TB_VNU_OUT_SOFT `BXB_TB_DEC.u_path.vnu_soft
 
 // wr_msg: one cnp_beat_t per lane after the divide by h, no backpressure,
 // and the port of the message from the tag. The divide output of the

@@ -492,7 +492,7 @@ module bxb_sched
   // Node owners, from the memory traffic alone
   // Each read beat of a node is owed a write beat. A first beat that reads a
   // node still owed by an earlier group reads a message before its update.
-  // Squashed writes never come, so every frame starts clear.
+  // Squashed writes never come, so every frame and its soft pass start clear.
   localparam int unsigned NODES = CFG.n_max / LANES;
   localparam int unsigned NODE_W = $clog2(NODES);
   localparam int unsigned OWED_W = 2;
@@ -512,7 +512,7 @@ module bxb_sched
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         owed <= '{default: '0};
-      end else if (frame_start) begin
+      end else if (frame_start || soft_start) begin
         owed <= '{default: '0};
       end else begin
         if (mem_rd_valid) begin

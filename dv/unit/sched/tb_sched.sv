@@ -334,6 +334,20 @@ module tb_sched;
   load_beat_t              load_beat       [LANES];
   logic                    load_done;
   logic                    load_free;
+  logic                    load_claim;
+  logic                    load_release;
+  logic       [SYMIDX_W:0] load_limit;
+  logic                    load_free_idle;
+  logic                    sym_dma_cmd_valid;
+  logic                    sym_dma_cmd_ready;
+  dma_cmd_t                sym_dma_cmd;
+  logic                    sym_dma_wdata_valid;
+  logic                    sym_dma_wdata_ready;
+  dma_wdata_t              sym_dma_wdata;
+  logic                    sym_dma_wrsp_valid;
+  logic                    sym_dma_wrsp_ready;
+  dma_wrsp_t               sym_dma_wrsp;
+  ldr_t                    vnu_out_gamma   [LANES];
   logic                    ct_req_valid;
   ct_req_t                 ct_req;
   logic                    ct_rsp_valid;
@@ -382,6 +396,10 @@ module tb_sched;
       .load_beat      (load_beat),
       .load_done      (load_done),
       .load_free      (load_free),
+      .load_claim     (load_claim),
+      .load_release   (load_release),
+      .load_limit     (load_limit),
+      .load_free_idle (load_free_idle),
       .ct_req_valid   (ct_req_valid),
       .ct_req         (ct_req),
       .ct_rsp_valid   (ct_rsp_valid),
@@ -395,6 +413,15 @@ module tb_sched;
       .dma_wrsp_valid (dma_wrsp_valid),
       .dma_wrsp_ready (dma_wrsp_ready),
       .dma_wrsp       (dma_wrsp),
+      .sym_dma_cmd_valid  (sym_dma_cmd_valid),
+      .sym_dma_cmd_ready  (sym_dma_cmd_ready),
+      .sym_dma_cmd        (sym_dma_cmd),
+      .sym_dma_wdata_valid(sym_dma_wdata_valid),
+      .sym_dma_wdata_ready(sym_dma_wdata_ready),
+      .sym_dma_wdata      (sym_dma_wdata),
+      .sym_dma_wrsp_valid (sym_dma_wrsp_valid),
+      .sym_dma_wrsp_ready (sym_dma_wrsp_ready),
+      .sym_dma_wrsp       (sym_dma_wrsp),
       .mode           (mode),
       .vnu_in_valid   (vnu_in_valid),
       .vnu_in_tag     (vnu_in_tag),
@@ -402,6 +429,7 @@ module tb_sched;
       .vnu_out_valid  (vnu_out_valid),
       .vnu_out_tag    (vnu_out_tag),
       .vnu_out_msg    (vnu_out_msg),
+      .vnu_out_gamma  (vnu_out_gamma),
       .cnp_in_valid   (cnp_in_valid),
       .cnp_in_ctl     (cnp_in_ctl),
       .cnp_in_tag     (cnp_in_tag),
@@ -506,6 +534,8 @@ module tb_sched;
     job_valid = 1'b0;
     job       = '0;
     load_done = 1'b0;
+    load_claim = 1'b0;
+    load_release = 1'b0;
     for (int b = 0; b < LANES; b++) begin
       load_valid[b] = 1'b0;
       load_beat[b]  = '0;
@@ -518,9 +548,18 @@ module tb_sched;
       f = frames[fi];
       @(posedge clk);
       while (load_free !== 1'b1) @(posedge clk);
+      #1;
+      load_claim = 1'b1;
+      @(posedge clk);
+      #1;
+      load_claim = 1'b0;
       for (int a = 0; a < f.code.n() / LANES; a++) begin
         for (int bt = 0; bt < f.beats(); bt++) begin
           #1;
+          if (32'(load_limit) < (a + 1) * LANES) begin
+            $error("tb_sched: load limit %0d below node %0d", load_limit, (a + 1) * LANES - 1);
+            errors++;
+          end
           for (int b = 0; b < LANES; b++) begin
             int n;
             n                    = a * LANES + b;
@@ -667,6 +706,20 @@ module tb_sched;
   assign vnu_out_valid = vnu_pipe_valid[VNU_LATENCY-1];
   assign vnu_out_tag   = vnu_pipe_tag[VNU_LATENCY-1];
   assign vnu_out_msg   = vnu_pipe_msg[VNU_LATENCY-1];
+
+  // No frame of this test asks for the symbol output
+  assign vnu_out_gamma       = '{default: '0};
+  assign sym_dma_cmd_ready   = 1'b1;
+  assign sym_dma_wdata_ready = 1'b1;
+  assign sym_dma_wrsp_valid  = 1'b0;
+  assign sym_dma_wrsp        = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && (sym_dma_cmd_valid || sym_dma_wdata_valid || dut.soft_busy)) begin
+      $error("tb_sched: symbol output or soft pass of an unflagged frame");
+      errors++;
+    end
+  end
 
   task automatic check_vnu_beat();
     frame_c f;

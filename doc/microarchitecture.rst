@@ -1219,6 +1219,59 @@ after the stop are squashed, no further group is issued, and the frame ends
 once every issued group has passed its write slot and the syndrome pipeline is
 empty. The iteration count of the result is the number of answered tests.
 
+5.5 Soft pass
+-------------
+
+``bxb_sched_soft`` forms the extrinsic list E(n) of every node of a frame with
+the symbol output flag, after the frame has drained. It uses the VNU merge
+alone and writes each result over the intrinsic word of the node in the decode
+half. Pass 1 reads slots 0 and 1 of node index a = 0 to N/16 - 1 in order.
+Pass 2 then reads, for the nodes of weight-3 columns, the pass-1 list from the
+intrinsic word as V1 and slot 2 as V2. A soft group is one node index read in
+every bank with rotation 0, in B beats of one cycle each. The read control
+marks the beat with ``soft_pass`` and ``pass2``, and ``bxb_dec_path`` then
+builds the VNU request with dv = 3, no absent slot, the channel record driven
+0 and, in pass 2, the count of V1 taken from the count field stored in the low
+channel bits.
+
+A column walker supplies the node and edge index of slot 0 without a divide.
+It starts each column at its node and edge bases, which the code table sweep
+keeps per column beside the column table, and then steps the node index by 1
+and the edge index by the column weight. In pass 2 it jumps to the next
+weight-3 column with a priority search over the column weights. The edge index
+is split into RAM and row with the reciprocal multiply of section 3.1.
+
+Pass 2 of a node must read after pass 1 of it has written. The soft group is
+therefore placed in the hazard tracker as a one-port group naming node index a
+in every bank. Its issue sets the bits, and the soft write of its last beat
+clears them. The group issue of the frame is idle for the whole pass, so the
+two share the tracker and the read path through a multiplexer selected by the
+pass. A soft beat carries a tag with h = 1 and no check.
+
+The soft write is timed by a delay line of 13 cycles from the memory read
+(read 1, read shifter 1, VNU 10 and one output register in ``bxb_dec_path``),
+so the tag is not used for it. ``bxb_dec_path`` registers each VNU beat of the
+pass once, which aligns it with ``out_gamma`` of the VNU, writes the entries,
+the count and gamma, and keeps the beat away from the multiply, so a soft beat
+never reaches the CNP. An abort during the pass stops further issue, and
+``soft_done`` still waits until every issued group has written.
+
+The length of the pass from ``soft_start`` to ``soft_done`` is G·B + 17
+cycles without a hazard stall, where G is the number of soft groups (N/16,
+plus N/16 times the share of weight-3 columns). Pass 2 of a node stalls only
+when fewer than about 16 cycles of pass-1 reads follow it. The figures below
+are computed from the pipeline depths and were not measured by a test.
+
+.. table:: Soft pass length, computed
+
+   ================================  =====  ===  ========
+   Code                              G      B    Cycles
+   ================================  =====  ===  ========
+   N = 384, nm 16, every dv 2        24     1    41
+   N = 576, nm 32, every dv 3        72     2    161
+   GF(16), Z 16, N = 64, every dv 3  8      1    37
+   ================================  =====  ===  ========
+
 6 Frame control
 ===============
 

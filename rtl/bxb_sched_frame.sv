@@ -101,6 +101,7 @@ module bxb_sched_frame
   logic                          abort_match;
   logic                          abort_hit;
   logic                          soft_abort_hit;
+  logic                          drain_abort_hit;
   logic                          soft_end;
   logic                          soft_kept;
   logic                          last_test;
@@ -134,7 +135,10 @@ module bxb_sched_frame
   // already idle, but it still lands in the record. The aborted bit and the
   // readout claim below come from the same decision, so the half is never
   // left marked for a readout that will not run.
-  assign soft_start = (state == FR_DRAIN) && drained && sym_out && !aborted;
+  // A frame with symbol output still takes an abort between its stop and
+  // its soft pass, because its output has not been formed yet.
+  assign drain_abort_hit = abort_match && (state == FR_DRAIN) && sym_out && !aborted;
+  assign soft_start = (state == FR_DRAIN) && drained && sym_out && !aborted && !drain_abort_hit;
   assign soft_abort_hit = abort_match && (state == FR_SOFT) && !aborted;
   assign soft_abort = soft_abort_hit && !soft_done;
   assign soft_end = (state == FR_SOFT) && soft_done;
@@ -292,6 +296,9 @@ module bxb_sched_frame
           end
         end
         FR_DRAIN: begin
+          if (drain_abort_hit) begin
+            aborted <= 1'b1;
+          end
           if (soft_start) begin
             state <= FR_SOFT;
           end else if (drained) begin

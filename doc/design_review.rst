@@ -21,6 +21,9 @@ come from a review of four changes to the microarchitecture (the CNP credit
 loop, the registered paths across the CNP control, one more state of the
 code-table solve and the split of the CNP lane into leaf modules) before
 their RTL was written. DR-58 carries the fix of DR-41 over to encode jobs.
+DR-SO-1 to DR-SO-4 come from the review of the symbol soft output in the
+architecture, and DR-SO-5 to DR-SO-10 from a review of its microarchitecture
+(section 9) before its RTL was written.
 Each row below gives the failing case, its severity, the fix now in the
 design, and the test or run that covers it. A row whose test does not exist
 yet says so.
@@ -466,3 +469,53 @@ The findings and their coverage are listed below.
      - medium
      - The job table offers the job's aborted bit with the encode job (``enc_job_aborted``), together with the abort compare of the current cycle, so that a job taken in the cycle of the compare is also handed over aborted. The encoder starts the job aborted and passes it through the read stage without a command once every earlier beat has arrived. The job writes no codeword and completes ``ABORTED`` in its order.
      - ``make test-enc`` (an aborted job offered to full sets, then a normal job), ``make test-regs`` (the offered encode job is handed over aborted), assertions ``a_abort_before_take``, ``a_no_read_aborted`` and ``a_skip_no_beat`` in the encoder, ``a_enc_abort_offered`` and ``a_enc_abort_kept`` in the job table, top-level test ``abort_enc`` (``make test-top_abort_enc``, ``make vtest-top_abort_enc``), which aborts encode jobs in every stage, the cycle of the take included.
+   * - DR-SO-1
+     - A flagged job A is aborted in its soft pass, so no readout runs. Job C, two places behind, waits to load A's half until a readout that never comes, and every later completion waits behind C. The same hang follows an abort during decode, a decode skipped after an LLR read error and a decision write error.
+     - high
+     - Each intrinsic half carries owner flags (load owner, readout busy) and the frame control owns the decode half, so a load claims only a half with no load owner and every end of a job releases what it holds, each end listed in microarchitecture section 9.2.
+     - ``make test-top_sym_abort`` aborts a flagged job queued, offered, loading, decoding, in its soft pass and in its readout, and gives one an LLR read error, a decision write error and a symbol output write error, each followed by a flagged and an unflagged job that must complete. ``make test-sched_frame`` checks the releases of the owner flags directly.
+   * - DR-SO-2
+     - GF(16), Z = 16, N = 64, dv = 2, nm 4: the decode drains at cycle 0, the output stage starts then and reads index 0 near cycle 5, but the soft pass writes group 0 near cycle 11, so symbols 0 to 15 go out with their intrinsic lists and channel bits. A code with every column of weight 3 races pass 2 the same way.
+     - medium
+     - The frame record reaches the output stage only when the last soft write of its frame has landed, so the decisions and the symbol output both start after it.
+     - ``make test-top_sym_small`` runs GF(16), Z = 16, N = 64 codes with every column of weight 2 and of weight 3 at nm 4 against the model, and the assertion ``a_node_owner`` in ``bxb_sched`` fires on a pass-2 read before its pass-1 write.
+   * - DR-SO-3
+     - Reference code, K = 16: flagged job 0, job 1 without the flag stops after 2 iterations, job 2 without the flag must wait for job 0's readout of about 840 cycles before its load, so it loses about 690 cycles, against jobs without the flag losing no cycle.
+     - medium
+     - The load trails the readout symbol by symbol instead of waiting for its end, the write bursts in flight are stated in the interface specification, and the wait and the readout rate are measured.
+     - ``make test-top_sym_mix`` mixes flagged and unflagged jobs with early stops under random B latency and reports the wait of a load that trails a readout, and ``make test-top_sym_throughput`` measures the reference interval with K = 16 against its 4,500 cycles.
+   * - DR-SO-4
+     - The plan's memory table keeps channel records apart from the intrinsic RAM, so count and gamma of a soft write would meet a channel-record write of the next frame's load in the same lane.
+     - low
+     - As built, the channel record shares the intrinsic word, and both split per half with the RAM.
+     - ``make test-msgmem`` writes soft lists into one half while load beats enter the other in the same cycles, and ``make test-top_sym_mix`` loads the next frame during each soft pass.
+   * - DR-SO-5
+     - The trailing limit took the readout position of the output stage whatever frame it was on. Z flagged (N 576, K 32) is read out from one half while A flagged stops early in the other and leaves its soft pass. B, trailing Z, starts, and C claims A's half while the position still reads Z's 576, so C overwrites A's unread lists.
+     - high
+     - The output stage reports the half it reads and whether a readout runs. The limit is the position only for a readout of the load half, 0 while the stage is on an earlier frame, and all ones when the half is not read out.
+     - ``make test-sched_frame`` (a stale position of the other half gives a limit of 0), ``make test-sched_sym`` (no word is read below the position) and the assertion ``a_load_limit`` in ``bxb_top``.
+   * - DR-SO-6
+     - Codes are chosen per job, so a short load (GF(16), N 64) trailing a long readout (N 576, K 32) completes about 2,500 beats before the readout ends. A plan that takes the half as loaded only at the readout end loses the done, and the job never starts.
+     - high
+     - The load owner of a half becomes full at the load done whatever the readout does, and a frame starts only on a half that is full and no longer read out.
+     - ``make test-sched_frame`` (a short load completes during a readout, waits, and starts after the readout end).
+   * - DR-SO-7
+     - Events on one half meet in one cycle: a claim and the readout end, a release and the readout end, an abort in the cycle of the last soft write. A single state written by all of them gives FREE under a new load, LOADING with no load, or a readout state with no readout, each a hang.
+     - high
+     - The state is split into flags that each have one writer (load owner, readout busy, frame state), and the record's aborted bit and the readout flag come from one registered decision.
+     - ``make test-sched_frame`` forces each of the three meetings in one cycle.
+   * - DR-SO-8
+     - The DMA issues a write burst once its client offers the first beat, and W beats follow AW order. A job with HARQ_OUT trailing a readout offers a soft output burst whose later beats wait on the trailing gate, which waits on readout beats queued behind that burst, so both stop.
+     - high
+     - A job with HARQ_OUT is taken only when the load half is not read out.
+     - The assertion ``a_take_free`` in ``bxb_load``. The random test (``make test-top_random``) draws HARQ_OUT and SYM_OUT per job. No directed test places a HARQ_OUT job behind a readout.
+   * - DR-SO-9
+     - The plan's budget took nm 12 for the reference code, counted a second pass for a code of weight-2 columns and kept about 13 KB a frame, where the stride gives 18,432 bytes.
+     - low
+     - The budget is restated with nm 16, no second pass and 1,152 beats a frame, and each figure names the target that measures it.
+     - ``make test-top_sym_throughput`` measures the reference interval with K = 16.
+   * - DR-SO-10
+     - A job without the flag after a flagged one starts only after that job's soft pass, and its decisions and completion wait behind the readout in the one-frame output stage, so its timing is not that of today.
+     - low
+     - The claim is restated as measured figures: the start delay and the output wait behind a readout.
+     - ``make test-top_sym_mix`` and ``make test-top_throughput`` (the interval of jobs without the flag).

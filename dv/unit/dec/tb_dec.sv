@@ -18,64 +18,90 @@ module tb_dec;
   // ==========================================================================
   // Design under test
   // ==========================================================================
-  logic                   clk;
-  logic                   rst_n;
-  logic                   job_valid;
-  logic                   job_ready;
-  job_t                   job;
-  logic                   result_valid;
-  logic                   result_ready;
-  result_t                result;
-  logic                   abort_valid;
-  logic       [SEQ_W-1:0] abort_seq;
-  logic                   load_valid      [LANES];
-  load_beat_t             load_beat       [LANES];
-  logic                   load_done;
-  logic                   load_free;
-  logic                   ct_req_valid;
-  ct_req_t                ct_req;
-  logic                   ct_rsp_valid;
-  ct_rsp_t                ct_rsp;
-  logic                   dma_cmd_valid;
-  logic                   dma_cmd_ready;
-  dma_cmd_t               dma_cmd;
-  logic                   dma_wdata_valid;
-  logic                   dma_wdata_ready;
-  dma_wdata_t             dma_wdata;
-  logic                   dma_wrsp_valid;
-  logic                   dma_wrsp_ready;
-  dma_wrsp_t              dma_wrsp;
+  logic                    clk;
+  logic                    rst_n;
+  logic                    job_valid;
+  logic                    job_ready;
+  job_t                    job;
+  logic                    result_valid;
+  logic                    result_ready;
+  result_t                 result;
+  logic                    abort_valid;
+  logic       [ SEQ_W-1:0] abort_seq;
+  logic                    load_valid          [LANES];
+  load_beat_t              load_beat           [LANES];
+  logic                    load_done;
+  logic                    load_free;
+  logic                    load_claim;
+  logic                    load_release;
+  logic       [SYMIDX_W:0] load_limit;
+  logic                    load_free_idle;
+  logic                    sym_dma_cmd_valid;
+  logic                    sym_dma_cmd_ready;
+  dma_cmd_t                sym_dma_cmd;
+  logic                    sym_dma_wdata_valid;
+  logic                    sym_dma_wdata_ready;
+  dma_wdata_t              sym_dma_wdata;
+  logic                    sym_dma_wrsp_valid;
+  logic                    sym_dma_wrsp_ready;
+  dma_wrsp_t               sym_dma_wrsp;
+  logic                    ct_req_valid;
+  ct_req_t                 ct_req;
+  logic                    ct_rsp_valid;
+  ct_rsp_t                 ct_rsp;
+  logic                    dma_cmd_valid;
+  logic                    dma_cmd_ready;
+  dma_cmd_t                dma_cmd;
+  logic                    dma_wdata_valid;
+  logic                    dma_wdata_ready;
+  dma_wdata_t              dma_wdata;
+  logic                    dma_wrsp_valid;
+  logic                    dma_wrsp_ready;
+  dma_wrsp_t               dma_wrsp;
 
   bxb_dec #(
       .CFG(CFG)
   ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .job_valid      (job_valid),
-      .job_ready      (job_ready),
-      .job            (job),
-      .result_valid   (result_valid),
-      .result_ready   (result_ready),
-      .result         (result),
-      .abort_valid    (abort_valid),
-      .abort_seq      (abort_seq),
-      .load_valid     (load_valid),
-      .load_beat      (load_beat),
-      .load_done      (load_done),
-      .load_free      (load_free),
-      .ct_req_valid   (ct_req_valid),
-      .ct_req         (ct_req),
-      .ct_rsp_valid   (ct_rsp_valid),
-      .ct_rsp         (ct_rsp),
-      .dma_cmd_valid  (dma_cmd_valid),
-      .dma_cmd_ready  (dma_cmd_ready),
-      .dma_cmd        (dma_cmd),
-      .dma_wdata_valid(dma_wdata_valid),
-      .dma_wdata_ready(dma_wdata_ready),
-      .dma_wdata      (dma_wdata),
-      .dma_wrsp_valid (dma_wrsp_valid),
-      .dma_wrsp_ready (dma_wrsp_ready),
-      .dma_wrsp       (dma_wrsp)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .job_valid          (job_valid),
+      .job_ready          (job_ready),
+      .job                (job),
+      .result_valid       (result_valid),
+      .result_ready       (result_ready),
+      .result             (result),
+      .abort_valid        (abort_valid),
+      .abort_seq          (abort_seq),
+      .load_valid         (load_valid),
+      .load_beat          (load_beat),
+      .load_done          (load_done),
+      .load_free          (load_free),
+      .load_claim         (load_claim),
+      .load_release       (load_release),
+      .load_limit         (load_limit),
+      .load_free_idle     (load_free_idle),
+      .ct_req_valid       (ct_req_valid),
+      .ct_req             (ct_req),
+      .ct_rsp_valid       (ct_rsp_valid),
+      .ct_rsp             (ct_rsp),
+      .dma_cmd_valid      (dma_cmd_valid),
+      .dma_cmd_ready      (dma_cmd_ready),
+      .dma_cmd            (dma_cmd),
+      .dma_wdata_valid    (dma_wdata_valid),
+      .dma_wdata_ready    (dma_wdata_ready),
+      .dma_wdata          (dma_wdata),
+      .dma_wrsp_valid     (dma_wrsp_valid),
+      .dma_wrsp_ready     (dma_wrsp_ready),
+      .dma_wrsp           (dma_wrsp),
+      .sym_dma_cmd_valid  (sym_dma_cmd_valid),
+      .sym_dma_cmd_ready  (sym_dma_cmd_ready),
+      .sym_dma_cmd        (sym_dma_cmd),
+      .sym_dma_wdata_valid(sym_dma_wdata_valid),
+      .sym_dma_wdata_ready(sym_dma_wdata_ready),
+      .sym_dma_wdata      (sym_dma_wdata),
+      .sym_dma_wrsp_valid (sym_dma_wrsp_valid),
+      .sym_dma_wrsp_ready (sym_dma_wrsp_ready),
+      .sym_dma_wrsp       (sym_dma_wrsp)
   );
 
   // ==========================================================================
@@ -181,17 +207,18 @@ module tb_dec;
     nodes     = code.n() / LANES;
     remaining = LANES;
     foreach (step[b]) step[b] = 0;
+    load_claim <= 1'b1;
+    @(posedge clk);
+    load_claim <= 1'b0;
     while (remaining != 0) begin
       @(posedge clk);
-      if (load_free !== 1'b1) begin
-        mismatch(int'(frame.id), "load_free fell during the load");
-      end
       remaining = 0;
       for (int b = 0; b < LANES; b++) begin
         load_valid[b] <= 1'b0;
         if (step[b] < nodes * beats) begin
           remaining++;
-          if ($urandom_range(3) != 0) begin
+          // A symbol enters the load half only below the load limit
+          if ($urandom_range(3) != 0 && (step[b] / beats) * LANES + b < 32'(load_limit)) begin
             int unsigned a;
             int unsigned bt;
             int unsigned n;
@@ -228,16 +255,20 @@ module tb_dec;
   endtask
 
   initial begin
-    started     = 0;
-    job_valid   = 1'b0;
-    job         = '0;
-    load_done   = 1'b0;
-    abort_valid = 1'b0;
-    abort_seq   = '0;
+    started      = 0;
+    job_valid    = 1'b0;
+    job          = '0;
+    load_done    = 1'b0;
+    load_claim   = 1'b0;
+    load_release = 1'b0;
+    abort_valid  = 1'b0;
+    abort_seq    = '0;
     for (int b = 0; b < LANES; b++) begin
       load_valid[b] = 1'b0;
       load_beat[b]  = '0;
     end
+    // Reset is high for the first nanosecond, so wait for its release
+    #2;
     wait (rst_n === 1'b1);
     // The vector file is read at time zero, before reset ends
     for (int f = 0; f < frames.size(); f++) begin
@@ -1136,6 +1167,22 @@ module tb_dec;
     end
     return count;
   endfunction
+
+  // ==========================================================================
+  // Symbol output client
+  // ==========================================================================
+  // The frames of this test leave SYM_OUT clear, so the client must stay idle
+  assign sym_dma_cmd_ready   = 1'b1;
+  assign sym_dma_wdata_ready = 1'b1;
+  assign sym_dma_wrsp_valid  = 1'b0;
+  assign sym_dma_wrsp        = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && (sym_dma_cmd_valid === 1'b1 || sym_dma_wdata_valid === 1'b1)) begin
+      $display("ERROR tb_dec: symbol output of an unflagged frame");
+      errors++;
+    end
+  end
 
   // ==========================================================================
   // Decision writes

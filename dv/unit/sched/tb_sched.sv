@@ -330,8 +330,8 @@ module tb_sched;
   result_t                 result;
   logic                    abort_valid;
   logic       [ SEQ_W-1:0] abort_seq;
-  logic                    load_valid      [LANES];
-  load_beat_t              load_beat       [LANES];
+  logic                    load_valid          [LANES];
+  load_beat_t              load_beat           [LANES];
   logic                    load_done;
   logic                    load_free;
   logic                    load_claim;
@@ -347,7 +347,7 @@ module tb_sched;
   logic                    sym_dma_wrsp_valid;
   logic                    sym_dma_wrsp_ready;
   dma_wrsp_t               sym_dma_wrsp;
-  ldr_t                    vnu_out_gamma   [LANES];
+  ldr_t                    vnu_out_gamma       [LANES];
   logic                    ct_req_valid;
   ct_req_t                 ct_req;
   logic                    ct_rsp_valid;
@@ -364,55 +364,55 @@ module tb_sched;
   mode_t                   mode;
   logic                    vnu_in_valid;
   dec_tag_t                vnu_in_tag;
-  vnu_req_t                vnu_in_req      [LANES];
+  vnu_req_t                vnu_in_req          [LANES];
   logic                    vnu_out_valid;
   dec_tag_t                vnu_out_tag;
-  msg_beat_t               vnu_out_msg     [LANES];
+  msg_beat_t               vnu_out_msg         [LANES];
   logic                    cnp_in_valid;
   check_ctl_t              cnp_in_ctl;
   dec_tag_t                cnp_in_tag;
-  msg_beat_t               cnp_in_msg      [LANES];
+  msg_beat_t               cnp_in_msg          [LANES];
   logic                    cnp_credit;
   logic                    cnp_out_valid;
   logic                    cnp_out_ready;
   logic       [PORT_W-1:0] cnp_out_port;
   dec_tag_t                cnp_out_tag;
-  cnp_beat_t               cnp_out_msg     [LANES];
+  cnp_beat_t               cnp_out_msg         [LANES];
 
   bxb_dec_path #(
       .CFG(CFG)
   ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .job_valid      (job_valid),
-      .job_ready      (job_ready),
-      .job            (job),
-      .result_valid   (result_valid),
-      .result_ready   (result_ready),
-      .result         (result),
-      .abort_valid    (abort_valid),
-      .abort_seq      (abort_seq),
-      .load_valid     (load_valid),
-      .load_beat      (load_beat),
-      .load_done      (load_done),
-      .load_free      (load_free),
-      .load_claim     (load_claim),
-      .load_release   (load_release),
-      .load_limit     (load_limit),
-      .load_free_idle (load_free_idle),
-      .ct_req_valid   (ct_req_valid),
-      .ct_req         (ct_req),
-      .ct_rsp_valid   (ct_rsp_valid),
-      .ct_rsp         (ct_rsp),
-      .dma_cmd_valid  (dma_cmd_valid),
-      .dma_cmd_ready  (dma_cmd_ready),
-      .dma_cmd        (dma_cmd),
-      .dma_wdata_valid(dma_wdata_valid),
-      .dma_wdata_ready(dma_wdata_ready),
-      .dma_wdata      (dma_wdata),
-      .dma_wrsp_valid (dma_wrsp_valid),
-      .dma_wrsp_ready (dma_wrsp_ready),
-      .dma_wrsp       (dma_wrsp),
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .job_valid          (job_valid),
+      .job_ready          (job_ready),
+      .job                (job),
+      .result_valid       (result_valid),
+      .result_ready       (result_ready),
+      .result             (result),
+      .abort_valid        (abort_valid),
+      .abort_seq          (abort_seq),
+      .load_valid         (load_valid),
+      .load_beat          (load_beat),
+      .load_done          (load_done),
+      .load_free          (load_free),
+      .load_claim         (load_claim),
+      .load_release       (load_release),
+      .load_limit         (load_limit),
+      .load_free_idle     (load_free_idle),
+      .ct_req_valid       (ct_req_valid),
+      .ct_req             (ct_req),
+      .ct_rsp_valid       (ct_rsp_valid),
+      .ct_rsp             (ct_rsp),
+      .dma_cmd_valid      (dma_cmd_valid),
+      .dma_cmd_ready      (dma_cmd_ready),
+      .dma_cmd            (dma_cmd),
+      .dma_wdata_valid    (dma_wdata_valid),
+      .dma_wdata_ready    (dma_wdata_ready),
+      .dma_wdata          (dma_wdata),
+      .dma_wrsp_valid     (dma_wrsp_valid),
+      .dma_wrsp_ready     (dma_wrsp_ready),
+      .dma_wrsp           (dma_wrsp),
       .sym_dma_cmd_valid  (sym_dma_cmd_valid),
       .sym_dma_cmd_ready  (sym_dma_cmd_ready),
       .sym_dma_cmd        (sym_dma_cmd),
@@ -422,24 +422,24 @@ module tb_sched;
       .sym_dma_wrsp_valid (sym_dma_wrsp_valid),
       .sym_dma_wrsp_ready (sym_dma_wrsp_ready),
       .sym_dma_wrsp       (sym_dma_wrsp),
-      .mode           (mode),
-      .vnu_in_valid   (vnu_in_valid),
-      .vnu_in_tag     (vnu_in_tag),
-      .vnu_in_req     (vnu_in_req),
-      .vnu_out_valid  (vnu_out_valid),
-      .vnu_out_tag    (vnu_out_tag),
-      .vnu_out_msg    (vnu_out_msg),
-      .vnu_out_gamma  (vnu_out_gamma),
-      .cnp_in_valid   (cnp_in_valid),
-      .cnp_in_ctl     (cnp_in_ctl),
-      .cnp_in_tag     (cnp_in_tag),
-      .cnp_in_msg     (cnp_in_msg),
-      .cnp_credit     (cnp_credit),
-      .cnp_out_valid  (cnp_out_valid),
-      .cnp_out_ready  (cnp_out_ready),
-      .cnp_out_port   (cnp_out_port),
-      .cnp_out_tag    (cnp_out_tag),
-      .cnp_out_msg    (cnp_out_msg)
+      .mode               (mode),
+      .vnu_in_valid       (vnu_in_valid),
+      .vnu_in_tag         (vnu_in_tag),
+      .vnu_in_req         (vnu_in_req),
+      .vnu_out_valid      (vnu_out_valid),
+      .vnu_out_tag        (vnu_out_tag),
+      .vnu_out_msg        (vnu_out_msg),
+      .vnu_out_gamma      (vnu_out_gamma),
+      .cnp_in_valid       (cnp_in_valid),
+      .cnp_in_ctl         (cnp_in_ctl),
+      .cnp_in_tag         (cnp_in_tag),
+      .cnp_in_msg         (cnp_in_msg),
+      .cnp_credit         (cnp_credit),
+      .cnp_out_valid      (cnp_out_valid),
+      .cnp_out_ready      (cnp_out_ready),
+      .cnp_out_port       (cnp_out_port),
+      .cnp_out_tag        (cnp_out_tag),
+      .cnp_out_msg        (cnp_out_msg)
   );
 
   // Syndromes and zero tests seen from inside
@@ -530,11 +530,11 @@ module tb_sched;
   int started;
 
   initial begin
-    loaded    = 0;
-    job_valid = 1'b0;
-    job       = '0;
-    load_done = 1'b0;
-    load_claim = 1'b0;
+    loaded       = 0;
+    job_valid    = 1'b0;
+    job          = '0;
+    load_done    = 1'b0;
+    load_claim   = 1'b0;
     load_release = 1'b0;
     for (int b = 0; b < LANES; b++) begin
       load_valid[b] = 1'b0;
@@ -703,9 +703,9 @@ module tb_sched;
     end
   end
 
-  assign vnu_out_valid = vnu_pipe_valid[VNU_LATENCY-1];
-  assign vnu_out_tag   = vnu_pipe_tag[VNU_LATENCY-1];
-  assign vnu_out_msg   = vnu_pipe_msg[VNU_LATENCY-1];
+  assign vnu_out_valid       = vnu_pipe_valid[VNU_LATENCY-1];
+  assign vnu_out_tag         = vnu_pipe_tag[VNU_LATENCY-1];
+  assign vnu_out_msg         = vnu_pipe_msg[VNU_LATENCY-1];
 
   // No frame of this test asks for the symbol output
   assign vnu_out_gamma       = '{default: '0};

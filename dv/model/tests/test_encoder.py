@@ -15,7 +15,7 @@ ENCODABLE = ["ref_gf64_n384", "gf16_z16_n64", "gf16_z32_n384", "gf256_z16_n128",
 NOT_ENCODABLE = ["gf16_dv3_z48_n384", "gf64_w3_z48_n480", "gf64_singular_z16_n64",
                  "rate_gf16_z32_n512", "rate_gf64_z32_n512", "rate_gf256_z32_n512",
                  "full_gf64_z16_n560", "full_gf256_z16_n560", "full_gf64_z16_n576",
-                 "full_gf256_z16_n576"]
+                 "full_gf256_z16_n576", "gf16_dv3_z16_n64"]
 
 
 def circulant_times(field, first_row, vector):

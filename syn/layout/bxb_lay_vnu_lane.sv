@@ -11,7 +11,8 @@ module bxb_lay_vnu_lane
     input  logic      in_valid,
     input  vnu_req_t  in_req,
     output logic      out_valid,
-    output msg_beat_t out_msg
+    output msg_beat_t out_msg,
+    output ldr_t      out_gamma
 );
 
   bxb_vnu_lane #(
@@ -23,7 +24,8 @@ module bxb_lay_vnu_lane
       .in_valid (in_valid),
       .in_req   (in_req),
       .out_valid(out_valid),
-      .out_msg  (out_msg)
+      .out_msg  (out_msg),
+      .out_gamma(out_gamma)
   );
 
 endmodule

@@ -166,6 +166,16 @@ PNR_RUNS                  += sched_synd
 sched_synd.top             = bxb_sched_synd
 sched_synd.files           = rtl/bxb_dec.f
 
+# Soft pass walk, whose 1,571 ports are mostly the column table
+PNR_RUNS                  += sched_soft
+sched_soft.top             = bxb_sched_soft
+sched_soft.files           = rtl/bxb_dec.f
+sched_soft.CORE_UTILIZATION = 7
+
+PNR_RUNS                  += sched_sym
+sched_sym.top              = bxb_sched_sym
+sched_sym.files            = rtl/bxb_dec.f
+
 # ----------------------------------------------------------------------------
 # Decoder units at the layout configuration (4 lanes, nm up to 16)
 # ----------------------------------------------------------------------------

@@ -281,12 +281,15 @@ class test_random extends bxb_tb_test;
   endtask
 
   // The first flagged job of a plain mix, and about one in ten after it,
-  // gets SLVERR on a symbol output write
+  // gets SLVERR on a symbol output write. A job whose CRC fails keeps its
+  // status, because the test must see a CRC failure and the bus error
+  // takes precedence.
   function void draw_sym(bxb_tb_job job, mix_e mix);
     if (!job.vec.has_lists() || !sym_rng.chance(SYM_OUT_PCT)) return;
     env.set_sym(job, sym_rng.range(1, job.vec.nm));
     sym_jobs++;
-    if (mix == MIX_NORMAL && (sym_errors == 0 || sym_rng.chance(10))) begin
+    if (mix == MIX_NORMAL && job.vec.status != STATUS_CRC_FAIL &&
+        (sym_errors == 0 || sym_rng.chance(10))) begin
       job.sym.write_errors = 1;
       job.expect_kind      = EXPECT_SYM_WRITE_ERROR;
       armed.push_back(job);

@@ -40,6 +40,12 @@ core clock with one active-low asynchronous reset.
   circulant has one term, or two invertible terms, at one circulant row per
   cycle back to back. The encodable flag and the solve constants are derived
   in hardware at commit.
+- Symbol soft output for iterative demapping (descriptor flag `SYM_OUT`):
+  after its last iteration a decode job writes, per symbol, the count, gamma
+  and first K entries of its extrinsic list E(n), the merge of its final
+  check-to-variable messages without the intrinsic, in both modes. The lists
+  are read out while the next frame decodes, and the load after it trails the
+  readout symbol by symbol.
 - Two priority submission rings shared by decode and encode jobs, a
   completion ring in dispatch order, interrupt coalescing and per-job abort.
 
@@ -116,7 +122,11 @@ beside each. doc/implementation.rst, section 7, gives each in full.
 | CNP interval, min-max, rate and stall cases | nm+4 | nm+4 in every case, met; worst credit loop 106 against 126 (GF(64), nm 17) | `make test-cnp`, `make vtest-cnp`, `make vrun-cnp-2` |
 | CNP credit loop, GF(64), dc 8, nm 17, per mode | at most 126 cycles | 112 (EMS) and 108 (min-max), met | `make prun-cnp_nm17-1` |
 | Issue interval at the scheduler, min-max | nm+4 | nm+4 in every interval, met; issue to credit up to 143 against 216 | `make test-dec_rate_mm` |
-| Reference frame interval, 10 iterations | at most 4,500 cycles | 2,458.3 cycles | `make test-top_throughput` |
+| Reference frame interval, 10 iterations | at most 4,500 cycles | 2,479.8 cycles, 2,480.2 with the RTL before the symbol output on the same testbench and vectors | `make test-top_throughput` |
+| Symbol output against the model, all fields, both modes | every entry, count and gamma | no mismatch in `top_sym_out` (11 jobs), `top_sym_small`, `top_sym_abort`, `top_sym_mix` and `top_random` | `make test-top_sym_out`, `make test-top_sym_small` |
+| Reference frame interval with symbol output, K = 16, 10 iterations | at most 4,500 cycles | 2,520.5 cycles, met | `make test-top_sym_throughput` |
+| Load trailing a readout (reference code, K = 16) | measured | 576 cycles later start than behind a job without the flag; readout 0.98 beats a cycle | `make test-top_sym_mix` |
+| Interval at K = nm = 32, N = 576, four iterations | measured | 2,928.5 cycles; readout 0.99 beats a cycle | `make test-top_sym_mix` |
 | Fixed-point EMS FER at float FER 1e-2 | at most 2e-2 | 1.33e-2 at 1.802 dB (float EMS 1.07e-2), met | `make model-fer` |
 | Encoder codeword interval, reference code | at most mb·Z = 192 cycles | 68.0 cycles | `make enc-rate` |
 | CNP interval, dc = 8, stall case, mean and worst | nm+4 = 36 | 36, 36 | `make test-cnp` |
@@ -133,7 +143,7 @@ beside each. doc/implementation.rst, section 7, gives each in full.
 | Elementary step alone | slack ≥ 0 | +517.2 ps, met | `make synth-ecn` |
 | Flops behind a clock gate | | 1,112,839 of 1,265,179 (88.0%) on 3487533 | `make synth` |
 | One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 62,450, reason in the microarchitecture, section 2.3.8 | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
-| Mutants, 51 rows | every row killed or proved equivalent, at most two waived | not met: 43 killed, 5 proved equivalent, 2 waived, 1 survived (M52) | `make mutants`, `make mutant-M50` to `make mutant-M61`, `make mutant-proof-M49`, `make mutant-proof-M53`, `make mutant-proof-M60` |
+| Mutants, 64 rows | every row killed or proved equivalent, at most two waived | not met: 56 killed, 5 proved equivalent, 2 waived, 1 survived (M52) | `make mutants`, `make mutant-M50` to `make mutant-M74`, `make mutant-proof-M49`, `make mutant-proof-M53`, `make mutant-proof-M60` |
 | Ring proofs | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
 | Elementary step proof, both modes, with the lag bound of each entry | proved | proved, unbounded, with the step's clock gates | `make formal-ecn-prove` |
 | Line and branch coverage, cover points | 90% in every RTL file, every point hit | met on 3e6edf4: 99.0% of lines, 98.9% of branches, every cover point hit | `make coverage` |
@@ -152,8 +162,15 @@ corners with no negative slack, `make equiv` proves every routed netlist,
 and `make gls-top` and `make gls-enc` pass from X. CI passed in 56 min 33 s
 on two CPUs and 14 min 56 s on eight cores. The steps and their figures
 are listed in doc/implementation.rst, section 9. The release has every
-feature listed above, and no data corruption or hang is known. The
-`VERSION` register reads 0x00010001 (minor version 1 for the min-max mode).
+feature listed above but the symbol soft output, and no data corruption or
+hang is known.
+
+The symbol soft output follows release 1.0 and raises `VERSION` to
+0x00010002 (minor version 2). It passes every top-level and unit test and
+its mutant rows, every changed unit meets 2.5 ns alone, and the layout runs
+of its changed modules route clean at both corners with their netlists
+proved (doc/implementation.rst, sections 1.2 and 2.8). The whole block was
+not synthesized again, and the gate-level tests were not run on it.
 
 ## Known issues
 
@@ -197,6 +214,10 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - The interrupt test learns the edge at which a register write is performed from `irq`, instead of taking it from the interface specification.
 - A `random` run can exceed the 20-minute run limit of the make target on a heavily loaded machine (one run took 22 minutes).
 - The register block writes one completion record at a time.
+- A job without `SYM_OUT` whose load trails the readout of a flagged job starts 576 cycles later than behind a job without the flag (reference code, K = 16).
+- A job with `HARQ_OUT` does not trail a readout and waits for its end, and no directed test places one behind a readout.
+- An abort of a flagged job between its stop and its soft pass gives `ABORTED`, while one of an unflagged job after its stop is ignored.
+- The decoder-core test (`dec`) checks no soft pass against the model; the soft pass is checked at the top level only.
 - An abort in the cycle in which its job changes place cannot be aimed from the ports for decode jobs. `abort_enc` covers encode jobs.
 - The credits do not cover the credit loop on every input. The hunt exceeds the budget in 28 of 32 cases, and both of its runs are known failures.
 - The lane's `in_base` (the control's `beat_base`) is read only by the lanes' assertions, so synthesis removes it.

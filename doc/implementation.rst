@@ -156,20 +156,20 @@ registers and the registered output choice (commit 9ad9760).
      - Gated flops
      - Netlist slack (ps)
    * - bxb_regs (with bxb_codetab)
-     - 46,816
-     - 11,020
-     - 3,725 (33.8%)
-     - +268.3
+     - 49,388
+     - 11,841
+     - 4,146 (35.0%)
+     - +262.0
    * - bxb_codetab
      - 30,341
      - 6,315
      - 2,528 (40.0%)
      - +162.8
    * - bxb_load
-     - 1,595
-     - 374
+     - 1,993
+     - 472
      - 0
-     - +746.9
+     - +727.1
    * - bxb_ratemat
      - 8,420
      - 1,432
@@ -186,20 +186,20 @@ registers and the registered output choice (commit 9ad9760).
      - 741 (19.0%)
      - +346.9
    * - bxb_dec (lanes boxed)
-     - 352,722
-     - 64,439
-     - 53,456 (83.0%)
-     - +197.5
+     - 396,932
+     - 70,742
+     - 56,993 (80.6%)
+     - +189.4
    * - bxb_sched
-     - 116,511
-     - 17,548
-     - 8,736 (49.8%)
-     - +319.2
+     - 129,741
+     - 20,236
+     - 8,770 (43.3%)
+     - +300.1
    * - bxb_msgmem
-     - 66,213
-     - 18,049
-     - 16,128 (89.4%)
-     - +382.8
+     - 87,210
+     - 18,318
+     - 16,128 (88.0%)
+     - +256.0
    * - bxb_perm
      - 166,690
      - 28,868
@@ -220,6 +220,48 @@ registers and the registered output choice (commit 9ad9760).
      - 9,439
      - 0
      - +266.4
+
+The rows of bxb_regs, bxb_load, bxb_dec, bxb_sched, bxb_msgmem and bxb_vnu
+were measured again on the RTL of 5bf757c, which adds the symbol soft
+output, with ``make synth-unit-NAME SYN_THREADS=2`` for each. Every one of
+them meets 2.5 ns alone. Their figures before that change are given below,
+with the area of both.
+
+.. list-table:: Units changed by the symbol soft output
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Unit
+     - Before (cells, flops, slack)
+     - On 5bf757c (area µm²)
+     - Worst path on 5bf757c
+   * - bxb_regs
+     - 46,816, 11,020, +268.3 ps
+     - 19,375.0
+     - ``u_jobs.u_fetch.fetch_idx`` to ``desc_cmd``
+   * - bxb_load
+     - 1,595, 374, +746.9 ps
+     - 299.6
+     - input ``dec_result`` to output ``result``
+   * - bxb_dec (lanes boxed)
+     - 352,722, 64,439, +197.5 ps
+     - 145,515.6
+     - input ``ct_rsp`` to the column table of the scheduler
+   * - bxb_sched
+     - 116,511, 17,548, +319.2 ps
+     - 18,881.2
+     - input ``ct_rsp`` to ``u_table.col_table``
+   * - bxb_msgmem
+     - 66,213, 18,049, +382.8 ps
+     - 101,621.3
+     - input ``half`` to the read data of a decision RAM
+   * - bxb_vnu (lanes boxed)
+     - 68, 20, +1,607.7 ps
+     - 10.3
+     - ``u_tags.valid_line`` to ``out_valid``
+
+The message memory lost 127 ps on the path it had before, from the decode
+half through the decode select to the read of a decision RAM.
 
 The bxb_codetab row was measured again on f823861 with ``make
 synth-unit-bxb_codetab``, after its solve gained a state. The same run on the

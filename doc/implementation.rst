@@ -368,7 +368,7 @@ run, and a unit that holds a CNP lane is far past 40,000 cells at any
 configuration, because the lane's 192-entry input rings are set by the credit
 loop and do not shrink with the lanes or nm. The CNP lane holds instances and
 wiring only and is laid out as its modules (decision unit, ring, port,
-elementary step, step front end and beat leaf), the scheduler as its seven
+elementary step, step front end and beat leaf), the scheduler as its nine
 submodules (it holds 101,481 cells even at ``CFG_LAYOUT``), and the
 intrinsic, permutation, message-memory and VNU-lane units at ``CFG_LAYOUT``.
 
@@ -814,11 +814,12 @@ comes first.
    * - bxb_rst_sync
      - rst_sync
    * - bxb_clk_gate
-     - 18 runs, among them vnu_tags and cnp_ring
+     - 18 runs of the sign-off and sched_soft, among them vnu_tags and
+       cnp_ring
    * - bxb_ram_1r1w
      - dma, codetab, regs, enc, msgmem
    * - bxb_fifo
-     - ratemat, dma, regs, enc, sched_out, intrinsic
+     - ratemat, dma, regs, enc, sched_out, sched_sym, intrinsic
    * - bxb_skid
      - ratemat, dma, intrinsic
    * - bxb_dma, bxb_dma_arb, bxb_dma_split, bxb_dma_issue, bxb_dma_rd,
@@ -861,7 +862,8 @@ comes first.
    * - bxb_msgmem
      - msgmem
    * - bxb_sched_table, bxb_sched_hazard, bxb_sched_issue, bxb_sched_write,
-       bxb_sched_synd, bxb_sched_frame, bxb_sched_out
+       bxb_sched_synd, bxb_sched_frame, bxb_sched_out, bxb_sched_soft,
+       bxb_sched_sym
      - the run of the same name
    * - bxb_load
      - load
@@ -1437,7 +1439,8 @@ the rows that name a later commit were made again as this section describes.
 2.7 State of the runs
 ---------------------
 
-Every run of the list was made on 3487533, the sign-off commit, and every
+Every run of the list was made on 3487533, the sign-off commit, and the
+ten runs of the symbol soft output again on 5bf757c (section 2.8). Every
 run meets setup and hold at both corners with every net routed, no router
 DRC violation and a proved routed netlist. Every module with logic lies in a
 layout run, and the routed CNP lane is signed off module by module. The
@@ -1455,6 +1458,180 @@ were made again on 4919bdd, 2fed4f0 and a03f6c5, and the closure changes of
 section 2.6 were laid out again only where the change was made for the
 layout. The ``VERSION`` register reads 0x00010001, minor version 1 for the
 min-max mode.
+
+2.8 Runs of the symbol soft output
+----------------------------------
+
+The symbol soft output changed the load stage, the register check, the
+message memory, the VNU lane and the scheduler with its frame, output, issue
+and table submodules, and added two scheduler submodules, the soft pass walk
+(``bxb_sched_soft``) and the symbol output (``bxb_sched_sym``). The eight
+runs that hold the changed modules were made again on the RTL of 5bf757c,
+after the wrappers of the message memory and the VNU lane were given their
+new ports, and the runs sched_soft and sched_sym were added to the list. The
+soft pass walk is laid out at 7% utilization, because its 1,571 ports, most
+of them the column table, set its die. The symbol output (636 ports) keeps
+the default of 40%.
+
+The ten runs were made with the command below, three at a time on six cores
+of the shared machine at a load average of 14 to 28, and took 16 min in
+all::
+
+   make -j3 -k pnr-load pnr-sched_frame pnr-sched_soft pnr-sched_sym \
+        pnr-sched_out pnr-msgmem pnr-sched_issue pnr-regs pnr-vnu_lane \
+        pnr-sched_table PNR_CORES=2 SYN_THREADS=2 EQUIV_THREADS=2 \
+        EQUIV_RSS_GB=7
+
+Every one of them routed every net with no router DRC violation and met
+setup and hold at both corners, and every routed netlist was proved equal to
+its RTL inside its run. Their rows, in the form of section 2.3, are given
+below.
+
+.. list-table:: Layout runs on 5bf757c
+   :header-rows: 1
+
+   * - Run
+     - Top
+     - Commit
+     - Configuration
+     - Cells
+     - Macros
+     - Die (µm)
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - Router DRC
+     - Routed netlist equal to RTL
+     - Synthesis / flow / proof (s)
+   * - load
+     - bxb_load
+     - 5bf757c
+     - full, 15%
+     - 3,408
+     - 0
+     - 48.69 × 48.69
+     - +731.3 / +72.9
+     - +841.1 / +23.8
+     - 0
+     - proved
+     - 1 / 79 / 3
+   * - sched_frame
+     - bxb_sched_frame
+     - 5bf757c
+     - full, 15%
+     - 1,490
+     - 0
+     - 32.86 × 32.86
+     - +698.2 / +73.0
+     - +826.4 / +23.9
+     - 0
+     - proved
+     - 1 / 75 / 3
+   * - sched_out
+     - bxb_sched_out
+     - 5bf757c
+     - full, 40%
+     - 13,126
+     - 0
+     - 68.48 × 68.48
+     - +916.9 / +42.6
+     - +1333.9 / +9.4
+     - 0
+     - proved
+     - 4 / 119 / 12
+   * - sched_issue
+     - bxb_sched_issue
+     - 5bf757c
+     - full, 3%
+     - 21,712
+     - 0
+     - 224.22 × 224.22
+     - +473.4 / +46.3
+     - +747.7 / +9.7
+     - 0
+     - proved
+     - 7 / 169 / 50
+   * - sched_table
+     - bxb_sched_table
+     - 5bf757c
+     - full, 4%
+     - 58,655
+     - 0
+     - 347.91 × 347.91
+     - +985.6 / +57.5
+     - +1351.0 / +15.8
+     - 0
+     - proved
+     - 18 / 240 / 13
+   * - sched_soft
+     - bxb_sched_soft
+     - 5bf757c
+     - full, 7%
+     - 3,957
+     - 0
+     - 68.10 × 68.10
+     - +711.5 / +41.8
+     - +838.7 / +8.1
+     - 0
+     - proved
+     - 2 / 84 / 9
+   * - sched_sym
+     - bxb_sched_sym
+     - 5bf757c
+     - full, 40%
+     - 6,390
+     - 0
+     - 48.08 × 48.08
+     - +902.2 / +42.3
+     - +1315.8 / +8.5
+     - 0
+     - proved
+     - 1 / 93 / 5
+   * - regs
+     - bxb_regs with bxb_codetab
+     - 5bf757c
+     - full, 25%, halo 8 × 4 µm
+     - 74,369
+     - 42 fakeregfile_128x64
+     - 284.11 × 284.11
+     - +672.5 / +37.6
+     - +855.0 / +7.4
+     - 0
+     - proved
+     - 22 / 399 / 58
+   * - vnu_lane
+     - bxb_lay_vnu_lane
+     - 5bf757c
+     - CFG_LAYOUT, 40%
+     - 46,829
+     - 0
+     - 117.28 × 117.28
+     - +396.4 / +33.8
+     - +1093.3 / +5.4
+     - 0
+     - proved
+     - 21 / 253 / 64
+   * - msgmem
+     - bxb_lay_msgmem
+     - 5bf757c
+     - CFG_LAYOUT, 40%
+     - 107,847
+     - 128 fakeregfile_128x64
+     - 341.53 × 341.53
+     - +551.6 / +64.9
+     - +1095.1 / +21.5
+     - 0
+     - proved
+     - 21 / 727 / 67
+
+The message memory now holds 128 register-file macros against 108, and the
+flow took 12.1 min. The worst BC hold of these runs is +5.4 ps in vnu_lane,
+against +1.1 ps at the sign-off of release 1.0.
+
+The packages changed as well (``bxb_pkg``, ``bxb_sched_pkg`` and
+``bxb_host_pkg``), and the job record and the VNU request grew. The other
+runs of section 2.3 were not made again, and whether their netlists change
+with the packages was not checked. ``make elab-layout``, ``make
+elab-bxb_dec`` and ``make elab-bxb_top`` are clean on the same RTL.
 
 3 Equivalence
 =============
@@ -1501,7 +1678,9 @@ equivalent. They were not run again on dfd3655.
 
 Every routed netlist of the 29 runs of section 2.3 is proved on 3487533,
 inside each run and again by the routed half of ``make equiv`` (250 s for
-the 29 proofs, two at a time), with the proof times given there. The routed whole lane (run cnp_lane, no longer in the
+the 29 proofs, two at a time), with the proof times given there. The
+routed netlists of the ten runs of section 2.8 are proved on 5bf757c inside
+their runs. The routed whole lane (run cnp_lane, no longer in the
 list) gave no answer in 1,182 s, twice (section 2.5).
 
 3.3 Synthesized parts
@@ -2655,6 +2834,9 @@ below.
   ``col_table`` read of ``bxb_sched_synd.sv``, the ``crc_after`` read of
   ``bxb_sched_out.sv`` and the ``rd_edge``, ``count_mem`` and ``written``
   reads of ``bxb_msgmem.sv`` now stay inside their arrays in every cycle.
+  On 5bf757c the check also flags the reads of the 36-entry column table
+  (``col_node_base``, ``col_edge_base`` and ``col_dv``) at the entered
+  column of ``bxb_sched_soft.sv``, which no assertion of its range covers.
 - Mutant M52, drawn over the lines of the closure changes, survives its
   test, and both waivers are taken. It looks equivalent, because every
   output ring and V ring of a step has exactly two readers at the default

@@ -186,15 +186,15 @@ registers and the registered output choice (commit 9ad9760).
      - 741 (19.0%)
      - +346.9
    * - bxb_dec (lanes boxed)
-     - 396,932
+     - 395,647
      - 70,742
      - 56,993 (80.6%)
-     - +189.4
+     - +64.3
    * - bxb_sched
-     - 129,741
+     - 130,187
      - 20,236
      - 8,770 (43.3%)
-     - +300.1
+     - +217.7
    * - bxb_msgmem
      - 87,210
      - 18,318
@@ -245,11 +245,11 @@ with the area of both.
      - input ``dec_result`` to output ``result``
    * - bxb_dec (lanes boxed)
      - 352,722, 64,439, +197.5 ps
-     - 145,515.6
-     - input ``ct_rsp`` to the column table of the scheduler
+     - 145,429.2 (c596571)
+     - input ``ct_rsp`` to ``col_dv`` of the scheduler's table
    * - bxb_sched
      - 116,511, 17,548, +319.2 ps
-     - 18,881.2
+     - 18,914.6 (c596571)
      - input ``ct_rsp`` to ``u_table.col_table``
    * - bxb_msgmem
      - 66,213, 18,049, +382.8 ps
@@ -259,6 +259,14 @@ with the area of both.
      - 68, 20, +1,607.7 ps
      - 10.3
      - ``u_tags.valid_line`` to ``out_valid``
+
+The frame control then took an abort between the stop of a frame with
+symbol output and its soft pass, and bxb_sched and bxb_dec were synthesized
+again on c596571, which holds that change. On 5bf757c they had given 129,741
+cells at +300.1 ps and 396,932 cells at +189.4 ps, with the same flops and
+worst paths from ``ct_rsp`` into the column table of the scheduler. The
+change does not lie on those paths, and the cause of the 82 and 125 ps lost
+was not looked into. Both still meet the period.
 
 The message memory lost 127 ps on the path it had before, from the decode
 half through the decode select to the read of a decision RAM.
@@ -1484,10 +1492,14 @@ all::
 
 Every one of them routed every net with no router DRC violation and met
 setup and hold at both corners, and every routed netlist was proved equal to
-its RTL inside its run. Their rows, in the form of section 2.3, are given
-below.
+its RTL inside its run. The frame control then took an abort between the
+stop of a frame with symbol output and its soft pass, and sched_frame was
+made again on c596571, which holds that change, with ``make pnr-sched_frame``
+and the same settings. On 5bf757c it had given 1,490 cells, +698.2 / +73.0
+ps at WC and +826.4 / +23.9 ps at BC, proved. The rows, in the form of
+section 2.3, are given below.
 
-.. list-table:: Layout runs on 5bf757c
+.. list-table:: Layout runs of the symbol soft output
    :header-rows: 1
 
    * - Run
@@ -1516,16 +1528,16 @@ below.
      - 1 / 79 / 3
    * - sched_frame
      - bxb_sched_frame
-     - 5bf757c
+     - c596571
      - full, 15%
-     - 1,490
+     - 1,494
      - 0
-     - 32.86 × 32.86
-     - +698.2 / +73.0
-     - +826.4 / +23.9
+     - 32.87 × 32.87
+     - +722.5 / +72.9
+     - +839.5 / +23.9
      - 0
      - proved
-     - 1 / 75 / 3
+     - 1 / 68 / 2
    * - sched_out
      - bxb_sched_out
      - 5bf757c
@@ -1679,8 +1691,8 @@ equivalent. They were not run again on dfd3655.
 Every routed netlist of the 29 runs of section 2.3 is proved on 3487533,
 inside each run and again by the routed half of ``make equiv`` (250 s for
 the 29 proofs, two at a time), with the proof times given there. The
-routed netlists of the ten runs of section 2.8 are proved on 5bf757c inside
-their runs. The routed whole lane (run cnp_lane, no longer in the
+routed netlists of the ten runs of section 2.8 are proved inside their
+runs, on 5bf757c and for sched_frame on c596571. The routed whole lane (run cnp_lane, no longer in the
 list) gave no answer in 1,182 s, twice (section 2.5).
 
 3.3 Synthesized parts

@@ -1464,7 +1464,7 @@ DR-41), and their runs and the gate-level test of the block were made again
 on the RTL of 95f499b. The min-max mode then changed 14 layout runs, which
 were made again on 4919bdd, 2fed4f0 and a03f6c5, and the closure changes of
 section 2.6 were laid out again only where the change was made for the
-layout. The ``VERSION`` register reads 0x00010001, minor version 1 for the
+layout. The ``VERSION`` register read 0x00010001 there, minor version 1 for the
 min-max mode.
 
 2.8 Runs of the symbol soft output
@@ -3046,4 +3046,4 @@ min-max check-node mode, and no data corruption or hang is known. The known
 issues of section 8 remain. The loop of the CNP credits can exceed its budget
 on inputs with many duplicates (the hunt of the CNP unit test), which lowers
 the check rate but loses no data, because the scheduler issues a check only
-against a free credit. The ``VERSION`` register reads 0x00010001.
+against a free credit. The ``VERSION`` register read 0x00010001 at the release.

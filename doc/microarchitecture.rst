@@ -2282,7 +2282,11 @@ latency, so the group tag is not widened.
 The soft pass ends when every issued soft group has written. Only then does
 the frame record reach the output stage and may the next frame start. An
 abort of the job during the soft pass stops further soft issue, and the
-frame ends with the aborted status once the issued groups have written.
+frame ends with the aborted status once the issued groups have written. An
+abort between the stop of a flagged frame and its soft pass skips the soft
+pass and also ends the frame aborted, because its output has not been
+formed yet. A frame without the flag ignores an abort after its stop, as
+before.
 
 9.2 Owner flags of the intrinsic halves
 ---------------------------------------

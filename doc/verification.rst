@@ -667,7 +667,7 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
      - Codeword interval between completion record writes at most
        mb·Z = 192 cycles, printed by ``make enc-rate`` (DR-10)
    * - ``regs``
-     - Every register read after reset, ``VERSION`` as 0x00010001 and the
+     - Every register read after reset, ``VERSION`` as 0x00010002 and the
        offset tables against ``OFFSET_RESET`` and ``OFFSET_MM_RESET``.
        Every word below 0x200 that the map does not name, among them the
        34 words that interface section 6 leaves out of the offset tables,

@@ -2442,6 +2442,16 @@ targets, four proofs and 29 killed mutants, and its processes peaked at about
 (``abort_late``, ``abort_queued`` and ``regs``) and the register and load
 fixes, and its two-CPU time was not measured.
 
+The symbol soft output added six top-level tests, three unit tests and 13
+mutant rows, five of them on top-level tests. ``.ci/run`` on a fresh clone
+of 5ed40d1 with an empty HOME, held to two CPUs by ``taskset -c 0,1`` while
+the other cores were idle for most of the run, had finished 150 of its 174
+test runs and every mutant after 92 minutes, with no failure beyond the
+listed ones. The run was stopped there, because the session ended, so its
+total was not measured. At the rate of its last runs it would have taken
+about 120 minutes, above the limit of 100 minutes, and a cut is still to be
+made.
+
 The later eight-core times, which include the min-max tests, are given in
 section 7. CI took 39 min 25 s on eight cores before the cuts.
 

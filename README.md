@@ -148,7 +148,7 @@ beside each. doc/implementation.rst, section 7, gives each in full.
 | Elementary step proof, both modes, with the lag bound of each entry | proved | proved, unbounded, with the step's clock gates | `make formal-ecn-prove` |
 | Line and branch coverage, cover points | 90% in every RTL file, every point hit | met on 3e6edf4: 99.0% of lines, 98.9% of branches, every cover point hit | `make coverage` |
 | CI time, 8 cores | at most 30 minutes | 14 min 56 s on 3e6edf4, met, passed, nothing else running | `.ci/run` |
-| CI time, two CPUs | at most 100 minutes | 56 min 33 s on 3e6edf4, met, passed, nothing else running | `.ci/run` under `taskset -c 0,1` |
+| CI time, two CPUs | at most 100 minutes | not met with the symbol output: on 5ed40d1 150 of 174 runs were done after 92 min with no new failure, about 120 min projected; 56 min 33 s on 3e6edf4 before it | `.ci/run` under `taskset -c 0,1` |
 | Layout at both corners | no negative setup or hold slack, every net routed, no router DRC | met in all 29 runs on 3487533 in one command; worst +192.0 ps WC setup, +1.1 ps BC hold | `make -j2 pnr` (command above), `make pnr-table` |
 | Equivalence of the routed netlists | proved | met: all 29 proved on 3487533 | `make equiv`, `make equiv-NAME` |
 | Equivalence of the synthesized parts (outside the release) | proved | not met: 12 of 15 jobs proved; CNP unit, boxed top and CNP lane part no answer | `make equiv-synth` |
@@ -214,6 +214,7 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - The interrupt test learns the edge at which a register write is performed from `irq`, instead of taking it from the interface specification.
 - A `random` run can exceed the 20-minute run limit of the make target on a heavily loaded machine (one run took 22 minutes).
 - The register block writes one completion record at a time.
+- CI on two CPUs no longer fits its 100 minutes: the tests and mutants of the symbol output brought the run on 5ed40d1 to 150 of 174 runs after 92 minutes, so a cut is still to be made and measured.
 - A job without `SYM_OUT` whose load trails the readout of a flagged job starts 576 cycles later than behind a job without the flag (reference code, K = 16).
 - A job with `HARQ_OUT` does not trail a readout and waits for its end, and no directed test places one behind a readout.
 - An abort of a flagged job between its stop and its soft pass gives `ABORTED`, while one of an unflagged job after its stop is ignored.

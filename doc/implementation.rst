@@ -2913,7 +2913,8 @@ below.
   ``make test-dec_rate_mm`` ran with ``RUN_TIMEOUT=3600`` on a machine at a
   load of about 30, where the first ``dec_rate`` run stopped at the 1,200 s
   limit after 18 of 22 frames, and ``top_fields`` took 23 min.
-- Mutants M05 and M06 are waived. M06 is equivalent by construction (every
+- Mutant M05 is waived, and M06 was waived until the soft pass rewrote its
+  line and it left the table. M06 is equivalent by construction (every
   CNP lane reads the one last flag of bxb_cnp), but
   ``make mutant-proof-M06`` proves 148 of its 149 partitions and the
   message-memory partition runs out of memory. The M05 proof no longer

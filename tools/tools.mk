@@ -31,8 +31,12 @@ sim_status  = --status $(1)
 # $(call sim_refused,FILE): true when the run was refused at the build
 sim_refused = grep -qx refused $(1)
 
-# $(call sim_ran,FILE): true when the run was built and started
-sim_ran     = grep -q '^ran ' $(1)
+# $(call sim_ran,FILE): true when the run was built and started, and ended
+# by itself or by its error limit (a signal leaves "stopped 0")
+sim_ran     = grep -qxE '(ran [0-9]+|stopped [1-9][0-9]*)' $(1)
+
+# $(call sim_error_limit,N): option that ends a run at its Nth error
+sim_error_limit = --stop-after-errors $(1)
 
 # ----------------------------------------------------------------------------
 # Synthesis and elaboration check (gatesyn)

@@ -5,6 +5,10 @@
 MUTANT_TABLE   := dv/mutants/mutants.tsv
 MUTANT_DIR     := $(BUILD)/mutants
 MUTANT_TIMEOUT ?= 900
+# A run ends at its tenth assertion error, and a top-level run at its first
+# mismatch, so that a mutant that floods the log stops in seconds
+MUTANT_ERROR_LIMIT ?= 10
+MUTANT_PLUSARGS    ?= +stop_after_errors=1
 EQY            ?= eqy
 EQY_JOBS       ?= 2
 SBY            ?= sby
@@ -25,7 +29,7 @@ MUTANT_CI_IDS := $(foreach row,$(MUTANT_RUN), \
                    $(if $(filter $(call mutant_field,$(row),2),$(MUTANT_UNITS)),$(call mutant_field,$(row),1)))
 
 # A row is killed by the first seed whose run fails, the testbench's cycle
-# watchdog included. A refused build, a wall-clock time-out or a run that
+# watchdog and the error limit included. A refused build, a wall-clock time-out or a run that
 # did not start is never a kill.
 # $(call mutant_rules,ID,TEST)
 define mutant_rules
@@ -35,7 +39,7 @@ mutant-$(1): $($(2)_PRE)
 	@outcome=survived; \
 	for seed in $($(2)_SEEDS); do \
 	  log=$(MUTANT_DIR)/$(1)/sim-$$$$seed.log; status=$(MUTANT_DIR)/$(1)/sim-$$$$seed.status; rc=0; \
-	  timeout $(MUTANT_TIMEOUT) $(call sim_run,$(MUTANT_DIR)/$(1)/files.f,$($(2)_TOP),$$$$seed,$(call unit_scope,$(2)),$($(2)_PLUSARGS) $(call sim_status,$$$$status)) \
+	  timeout $(MUTANT_TIMEOUT) $(call sim_run,$(MUTANT_DIR)/$(1)/files.f,$($(2)_TOP),$$$$seed,$(call unit_scope,$(2)),$($(2)_PLUSARGS) $(MUTANT_PLUSARGS) $(call sim_error_limit,$(MUTANT_ERROR_LIMIT)) $(call sim_status,$$$$status)) \
 	    > $$$$log 2>&1 || rc=$$$$?; \
 	  if [[ $$$$rc -eq 124 ]]; then outcome="timed out"; break; \
 	  elif $(call sim_refused,$$$$status); then outcome="not built"; break; \

@@ -173,6 +173,7 @@ module tb_top;
   logic            rst_q;
   logic            reset_seen;
   int unsigned     port_errors;
+  int unsigned     stop_after_errors;
 
   initial begin
     clk = 1'b0;
@@ -185,6 +186,12 @@ module tb_top;
       if (tb_env != null) tb_env.report();
       $display("FAIL top_%s: watchdog after %0d cycles", test_name, cycles);
       $fatal(1, "watchdog");
+    end
+    if (stop_after_errors != 0 && tb_env != null &&
+        tb_env.error_count() + port_errors >= stop_after_errors) begin
+      tb_env.report();
+      $display("FAIL top_%s: stopped at %0d errors", test_name, tb_env.error_count() + port_errors);
+      $fatal(1, "errors");
     end
   end
 
@@ -323,6 +330,7 @@ module tb_top;
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
     if (!$value$plusargs("vectors=%s", vector_dir)) vector_dir = {"build/tb/vectors/", test_name};
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = WATCHDOG_DEFAULT;
+    if (!$value$plusargs("stop_after_errors=%d", stop_after_errors)) stop_after_errors = 0;
 
     tb_env    = new(axil, seed, test_name, vector_dir, CFG.lanes);
     tb_memory = tb_env.mem;

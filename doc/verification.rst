@@ -1402,6 +1402,9 @@ build does not wait for the vectors. The plusargs are listed below.
      - Vector folder, ``build/tb/vectors/NAME`` by default
    * - ``+watchdog=N``
      - Cycle limit
+   * - ``+stop_after_errors=N``
+     - Ends the run with a failure once N errors are counted (0, the
+       default, runs to the end). The mutant runs set 1
    * - ``+random_jobs=N``
      - Jobs of the ``random`` test, at least 49 (64 by default)
    * - ``+random_batches=N``
@@ -1884,11 +1887,18 @@ runs the test's seeds in the simulator against the copy. The outcome is
 decided as follows:
 
 - killed: the run was built and started, and it failed or printed no
-  ``PASS`` (the testbench's cycle watchdog counts);
+  ``PASS`` (the testbench's cycle watchdog counts, and so does the error
+  limit below);
 - survived: every seed passed;
 - not built: the simulator refused the copy, which is never a kill;
 - timed out: the wall clock limit ``MUTANT_TIMEOUT`` (900 s) ran out, which
   is never a kill.
+
+A mutant run ends at its tenth assertion error (``MUTANT_ERROR_LIMIT``), and
+a top-level run at its first mismatch (``+stop_after_errors=1``), because a
+mutant that breaks a handshake can raise errors on every lane in every cycle.
+Such a run stops in seconds with a failure rather than filling the disk until
+the wall clock limit. The test runs of ``make test`` keep no such limit.
 
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS`` and
 fails unless each is killed. Rows proved equivalent or waived in the table are

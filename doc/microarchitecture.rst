@@ -2338,10 +2338,12 @@ Every end of a job releases what it holds, as listed below.
 9.3 Readout
 -----------
 
-The output stage writes the decisions of a flagged frame first and then the
-symbol output as one command of N·S/16 beats at ``sym_addr`` on write client
-4, with S = 16·ceil((2 + 2K)/16) bytes per record. It reads the records in
-symbol order, word 0 of every symbol and word 1 when K > 16, from the
+The output stage issues the symbol output of a flagged frame as one command
+of N·S/16 beats at ``sym_addr`` on write client 4 once its decision command
+has been accepted, with S = 16·ceil((2 + 2K)/16) bytes per record. The two
+commands then stream side by side, and the DMA issues bursts of both, each
+burst's W beats whole and in AW order. The stage reads the records in symbol
+order, word 0 of every symbol and word 1 when K > 16, from the
 readout port of the message memory, and forms each beat from the count, the
 gamma and the first K entries, with the entries beyond the count and the
 padding written as 0. Reads are issued only with room in the output FIFO, so

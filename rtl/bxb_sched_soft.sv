@@ -143,6 +143,7 @@ module bxb_sched_soft
     end
   end
 
+  // In range, because pass 1 stops at column nb - 1 (nb <= 36) and the search spans the table
   assign enter_node = col_node_base[enter_col] << BASE_SHIFT;
   assign enter_edge = EDGE_IDX_W'(col_edge_base[enter_col]) << BASE_SHIFT;
 
@@ -395,6 +396,11 @@ module bxb_sched_soft
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) soft_start |-> !busy)
   else $error("bxb_sched_soft: soft pass started while one runs");
+
+  a_enter_col_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (soft_start || (walk_take && block_last)) |-> (32'(enter_col) < COLS))
+  else $error("bxb_sched_soft: column %0d entered past the table", $sampled(enter_col));
 
   a_walk_edge :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -673,6 +673,19 @@ module tb_vnu;
     return phase;
   endfunction
 
+  // Every message soft, with the list lengths and spacing given
+  function automatic phase_t soft_phase(
+      input string name, input field_e field, input int unsigned nm, input int unsigned messages,
+      input int unsigned short_pct, input int unsigned near_pct, input int unsigned step_max);
+    phase_t phase;
+    phase           = make_phase(name, field, nm, messages);
+    phase.soft_pct  = 100;
+    phase.short_pct = short_pct;
+    phase.near_pct  = near_pct;
+    phase.step_max  = step_max;
+    return phase;
+  endfunction
+
   initial begin
     phase_t phase;
     field_e field;
@@ -812,35 +825,11 @@ module tb_vnu;
 
     // Soft messages: two full lists as at dv = 2, a stored list against
     // slot 2 as in pass 2, small unions below nm, and nm = q
-    phase = make_phase("soft full lists", GF64, 16, 60);
-    phase.soft_pct = 100;
-    phase.short_pct = 0;
-    run_mode_pair(phase);
-
-    phase = make_phase("soft pass 2", GF256, 32, 50);
-    phase.soft_pct = 100;
-    phase.short_pct = 60;
-    phase.step_max = 12;
-    run_mode_pair(phase);
-
-    phase = make_phase("soft small unions", GF16, 8, 40);
-    phase.soft_pct = 100;
-    phase.short_pct = 100;
-    phase.near_pct = 95;
-    run_mode_pair(phase);
-
-    phase = make_phase("soft small unions two beats", GF64, 24, 30);
-    phase.soft_pct = 100;
-    phase.short_pct = 100;
-    phase.near_pct = 95;
-    phase.step_max = 2;
-    run_mode_pair(phase);
-
-    phase = make_phase("soft nm = q", GF16, 16, 40);
-    phase.soft_pct = 100;
-    phase.short_pct = 30;
-    phase.near_pct = 0;
-    run_mode_pair(phase);
+    run_mode_pair(soft_phase("soft full lists", GF64, 16, 60, 0, 60, 4));
+    run_mode_pair(soft_phase("soft pass 2", GF256, 32, 50, 60, 60, 12));
+    run_mode_pair(soft_phase("soft small unions", GF16, 8, 40, 100, 95, 4));
+    run_mode_pair(soft_phase("soft small unions two beats", GF64, 24, 30, 100, 95, 2));
+    run_mode_pair(soft_phase("soft nm = q", GF16, 16, 40, 30, 0, 4));
 
     // Soft and decode messages mixed back to back, with and without gaps
     for (int unsigned nm = 4; nm <= 32; nm += 7) begin

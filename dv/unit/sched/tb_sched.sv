@@ -156,35 +156,17 @@ module tb_sched;
     return code;
   endfunction
 
-  // Two rows of eight columns: Z = 16 and dc = 8, every node in both rows
-  function automatic code_c dense_code(int field);
+  // Z = 16 and dc = 8, each pair of rows on eight columns of its own. Two
+  // rows put every node in both layers. With six, the first layer of an
+  // iteration shares no node with the layers in flight.
+  function automatic code_c paired_code(int field, int mb);
     code_c code;
     code       = new();
     code.field = field;
     code.z     = 16;
-    code.mb    = 2;
-    code.nb    = 8;
-    for (int r = 0; r < 2; r++) begin
-      for (int j = 0; j < 8; j++) begin
-        code.present[r][j] = 1'b1;
-        code.shift[r][j]   = $urandom_range(0, 15);
-        code.h[r][j]       = $urandom_range(1, (1 << field_m(field)) - 1);
-      end
-    end
-    code.derive();
-    return code;
-  endfunction
-
-  // Six rows of eight columns, each pair of rows on its own columns, so the
-  // first layer of an iteration shares no node with the layers in flight
-  function automatic code_c split_code(int field);
-    code_c code;
-    code       = new();
-    code.field = field;
-    code.z     = 16;
-    code.mb    = 6;
-    code.nb    = 24;
-    for (int r = 0; r < 6; r++) begin
+    code.mb    = mb;
+    code.nb    = 4 * mb;
+    for (int r = 0; r < mb; r++) begin
       for (int j = 8 * (r / 2); j < 8 * (r / 2) + 8; j++) begin
         code.present[r][j] = 1'b1;
         code.shift[r][j]   = $urandom_range(0, 15);
@@ -231,6 +213,16 @@ module tb_sched;
 
   frame_c frames[FRAMES];
 
+  // Bits in order, the first in the low bit of the first byte
+  function automatic void to_bytes(input bit bits[$], input int count, output bit [7:0] bytes[$]);
+    bytes.delete();
+    for (int i = 0; i < count; i++) begin
+      bit [7:0] value;
+      for (int b = 0; b < 8; b++) value[b] = bits[i*8+b];
+      bytes.push_back(value);
+    end
+  endfunction
+
   // Random information with its CRC-32 in the last four bytes
   function automatic void plant_crc(frame_c f, int t);
     int m;
@@ -243,11 +235,7 @@ module tb_sched;
     kbits  = f.code.k() * m;
     kbytes = kbits / 8;
     for (int b = 0; b < kbits; b++) bits.push_back(1'($urandom()));
-    for (int i = 0; i < kbytes; i++) begin
-      bit [7:0] value;
-      for (int b = 0; b < 8; b++) value[b] = bits[i*8+b];
-      bytes.push_back(value);
-    end
+    to_bytes(bits, kbytes, bytes);
     crc = crc32(bytes, kbytes - 4);
     for (int b = 0; b < 32; b++) bits[(kbytes-4)*8+b] = crc[b];
     for (int n = 0; n < f.code.k(); n++) begin
@@ -266,8 +254,8 @@ module tb_sched;
     f.index = index;
     field   = (kind == 5) ? $urandom_range(1, 2) : $urandom_range(0, 2);
     case (kind)
-      0, 7: f.code = split_code(field);
-      6: f.code = dense_code(field);
+      0, 7: f.code = paired_code(field, 6);
+      6: f.code = paired_code(field, 2);
       3, 4:
       f.code = (previous != null && kind == 4) ? previous :
           random_code(field, 16 * $urandom_range(1, 4), 3);
@@ -620,6 +608,20 @@ module tb_sched;
   count_t ref_edge_count   [576][3];
   int     ref_edge_frame   [576][3];
 
+  // One-cycle abort request, driven away from the clock edge
+  task automatic send_abort(int index);
+    abort_sent = 1;
+    fork
+      begin
+        #1;
+        abort_valid = 1'b1;
+        abort_seq   = SEQ_W'(index);
+        @(posedge clk);
+        #1 abort_valid = 1'b0;
+      end
+    join_none
+  endtask
+
   always @(posedge clk) begin
     if (rst_n && job_valid && job_ready) begin
       dec_index = started;
@@ -635,17 +637,8 @@ module tb_sched;
       // and keep the output stage busy with the previous frame's result, so
       // that the stopped frame's record has to wait
       if (dec_frame.abort_sweep) begin
-        abort_sent  = 1;
         result_hold = cycles + 64;
-        fork
-          begin
-            #1;
-            abort_valid = 1'b1;
-            abort_seq   = SEQ_W'(dec_frame.index);
-            @(posedge clk);
-            #1 abort_valid = 1'b0;
-          end
-        join_none
+        send_abort(dec_frame.index);
       end
     end
   end
@@ -844,18 +837,7 @@ module tb_sched;
     end
 
     // Abort part way through the frame
-    if (f.abort && !abort_sent && vnu_group_index == f.abort_group) begin
-      abort_sent = 1;
-      fork
-        begin
-          #1;
-          abort_valid = 1'b1;
-          abort_seq   = SEQ_W'(f.index);
-          @(posedge clk);
-          #1 abort_valid = 1'b0;
-        end
-      join_none
-    end
+    if (f.abort && !abort_sent && vnu_group_index == f.abort_group) send_abort(f.index);
   endtask
 
   // ==========================================================================
@@ -1238,11 +1220,7 @@ module tb_sched;
     for (int n = 0; n < f.code.k(); n++) begin
       for (int b = 0; b < m; b++) bits.push_back(1'((f.ref_dec[n] >> b) & 1));
     end
-    for (int i = 0; i < kbytes; i++) begin
-      bit [7:0] value;
-      for (int b = 0; b < 8; b++) value[b] = bits[i*8+b];
-      bytes.push_back(value);
-    end
+    to_bytes(bits, kbytes, bytes);
     rx = {bytes[kbytes-1], bytes[kbytes-2], bytes[kbytes-3], bytes[kbytes-4]};
     return crc32(bytes, kbytes - 4) == rx;
   endfunction

@@ -120,17 +120,19 @@ module bxb_dec_path
   soft_rec_t                     sym_rd_rec;
 
   bxb_sched #(
-      .CFG        (CFG),
-      .job_t      (job_t),
-      .result_t   (result_t),
-      .ct_req_t   (ct_req_t),
-      .ct_rsp_t   (ct_rsp_t),
-      .dma_cmd_t  (dma_cmd_t),
-      .dma_wdata_t(dma_wdata_t),
-      .dma_wrsp_t (dma_wrsp_t),
-      .rd_req_t   (mem_rd_req_t),
-      .wr_req_t   (mem_wr_req_t),
-      .tag_t      (tag_t)
+      .CFG          (CFG),
+      .job_t        (job_t),
+      .result_t     (result_t),
+      .ct_req_t     (ct_req_t),
+      .ct_rsp_t     (ct_rsp_t),
+      .dma_cmd_t    (dma_cmd_t),
+      .dma_wdata_t  (dma_wdata_t),
+      .dma_wrsp_t   (dma_wrsp_t),
+      .rd_req_t     (mem_rd_req_t),
+      .wr_req_t     (mem_wr_req_t),
+      .soft_wr_req_t(soft_wr_req_t),
+      .sym_rd_req_t (sym_rd_req_t),
+      .tag_t        (tag_t)
   ) u_sched (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -222,11 +224,13 @@ module bxb_dec_path
   soft_rec_t soft_wr_rec    [LANES];
 
   bxb_msgmem #(
-      .CFG        (CFG),
-      .rd_req_t   (mem_rd_req_t),
-      .wr_req_t   (mem_wr_req_t),
-      .cnp_beat_t (cnp_beat_t),
-      .load_beat_t(load_beat_t)
+      .CFG          (CFG),
+      .rd_req_t     (mem_rd_req_t),
+      .wr_req_t     (mem_wr_req_t),
+      .soft_wr_req_t(soft_wr_req_t),
+      .sym_rd_req_t (sym_rd_req_t),
+      .cnp_beat_t   (cnp_beat_t),
+      .load_beat_t  (load_beat_t)
   ) u_msgmem (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -6,15 +6,17 @@ module bxb_msgmem
   import bxb_pkg::*;
   import bxb_sched_pkg::*;
 #(
-    parameter  cfg_t        CFG         = CFG_DEFAULT,
-    parameter  type         rd_req_t    = bxb_sched_pkg::mem_rd_req_t,
-    parameter  type         wr_req_t    = bxb_sched_pkg::mem_wr_req_t,
-    parameter  type         cnp_beat_t  = bxb_pkg::cnp_beat_t,
-    parameter  type         load_beat_t = bxb_pkg::load_beat_t,
-    localparam int unsigned LANES       = CFG.lanes,
-    localparam int unsigned OUT_SYMS    = BEAT_ENTRIES,
-    localparam int unsigned OUT_WORDS   = CFG.n_max / OUT_SYMS,
-    localparam int unsigned OUT_WORD_W  = $clog2(OUT_WORDS)
+    parameter  cfg_t        CFG           = CFG_DEFAULT,
+    parameter  type         rd_req_t      = bxb_sched_pkg::mem_rd_req_t,
+    parameter  type         wr_req_t      = bxb_sched_pkg::mem_wr_req_t,
+    parameter  type         soft_wr_req_t = bxb_sched_pkg::soft_wr_req_t,
+    parameter  type         sym_rd_req_t  = bxb_sched_pkg::sym_rd_req_t,
+    parameter  type         cnp_beat_t    = bxb_pkg::cnp_beat_t,
+    parameter  type         load_beat_t   = bxb_pkg::load_beat_t,
+    localparam int unsigned LANES         = CFG.lanes,
+    localparam int unsigned OUT_SYMS      = BEAT_ENTRIES,
+    localparam int unsigned OUT_WORDS     = CFG.n_max / OUT_SYMS,
+    localparam int unsigned OUT_WORD_W    = $clog2(OUT_WORDS)
 ) (
     input logic clk,
     input logic rst_n,

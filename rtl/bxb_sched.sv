@@ -6,21 +6,23 @@ module bxb_sched
   import bxb_pkg::*;
   import bxb_sched_pkg::*;
 #(
-    parameter  cfg_t        CFG         = CFG_DEFAULT,
-    parameter  type         job_t       = bxb_pkg::job_t,
-    parameter  type         result_t    = bxb_pkg::result_t,
-    parameter  type         ct_req_t    = bxb_pkg::ct_req_t,
-    parameter  type         ct_rsp_t    = bxb_pkg::ct_rsp_t,
-    parameter  type         dma_cmd_t   = bxb_pkg::dma_cmd_t,
-    parameter  type         dma_wdata_t = bxb_pkg::dma_wdata_t,
-    parameter  type         dma_wrsp_t  = bxb_pkg::dma_wrsp_t,
-    parameter  type         rd_req_t    = bxb_sched_pkg::mem_rd_req_t,
-    parameter  type         wr_req_t    = bxb_sched_pkg::mem_wr_req_t,
-    parameter  type         tag_t       = bxb_sched_pkg::dec_tag_t,
-    localparam int unsigned LANES       = CFG.lanes,
-    localparam int unsigned LANE_W      = (LANES > 1) ? $clog2(LANES) : 1,
-    localparam int unsigned OUT_SYMS    = BEAT_ENTRIES,
-    localparam int unsigned OUT_WORD_W  = $clog2(CFG.n_max / OUT_SYMS)
+    parameter  cfg_t        CFG           = CFG_DEFAULT,
+    parameter  type         job_t         = bxb_pkg::job_t,
+    parameter  type         result_t      = bxb_pkg::result_t,
+    parameter  type         ct_req_t      = bxb_pkg::ct_req_t,
+    parameter  type         ct_rsp_t      = bxb_pkg::ct_rsp_t,
+    parameter  type         dma_cmd_t     = bxb_pkg::dma_cmd_t,
+    parameter  type         dma_wdata_t   = bxb_pkg::dma_wdata_t,
+    parameter  type         dma_wrsp_t    = bxb_pkg::dma_wrsp_t,
+    parameter  type         rd_req_t      = bxb_sched_pkg::mem_rd_req_t,
+    parameter  type         wr_req_t      = bxb_sched_pkg::mem_wr_req_t,
+    parameter  type         soft_wr_req_t = bxb_sched_pkg::soft_wr_req_t,
+    parameter  type         sym_rd_req_t  = bxb_sched_pkg::sym_rd_req_t,
+    parameter  type         tag_t         = bxb_sched_pkg::dec_tag_t,
+    localparam int unsigned LANES         = CFG.lanes,
+    localparam int unsigned LANE_W        = (LANES > 1) ? $clog2(LANES) : 1,
+    localparam int unsigned OUT_SYMS      = BEAT_ENTRIES,
+    localparam int unsigned OUT_WORD_W    = $clog2(CFG.n_max / OUT_SYMS)
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -286,9 +288,10 @@ module bxb_sched
   tag_t       soft_rd_tag;
 
   bxb_sched_soft #(
-      .CFG     (CFG),
-      .rd_req_t(rd_req_t),
-      .tag_t   (tag_t)
+      .CFG          (CFG),
+      .rd_req_t     (rd_req_t),
+      .soft_wr_req_t(soft_wr_req_t),
+      .tag_t        (tag_t)
   ) u_soft (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -422,11 +425,12 @@ module bxb_sched
   // Output stage
   // ==========================================================================
   bxb_sched_out #(
-      .CFG        (CFG),
-      .result_t   (result_t),
-      .dma_cmd_t  (dma_cmd_t),
-      .dma_wdata_t(dma_wdata_t),
-      .dma_wrsp_t (dma_wrsp_t)
+      .CFG         (CFG),
+      .result_t    (result_t),
+      .dma_cmd_t   (dma_cmd_t),
+      .dma_wdata_t (dma_wdata_t),
+      .dma_wrsp_t  (dma_wrsp_t),
+      .sym_rd_req_t(sym_rd_req_t)
   ) u_out (
       .clk                (clk),
       .rst_n              (rst_n),

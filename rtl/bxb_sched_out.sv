@@ -6,14 +6,15 @@ module bxb_sched_out
   import bxb_pkg::*;
   import bxb_sched_pkg::*;
 #(
-    parameter  cfg_t        CFG         = CFG_DEFAULT,
-    parameter  type         result_t    = bxb_pkg::result_t,
-    parameter  type         dma_cmd_t   = bxb_pkg::dma_cmd_t,
-    parameter  type         dma_wdata_t = bxb_pkg::dma_wdata_t,
-    parameter  type         dma_wrsp_t  = bxb_pkg::dma_wrsp_t,
-    localparam int unsigned OUT_SYMS    = BEAT_ENTRIES,
-    localparam int unsigned OUT_WORDS   = CFG.n_max / OUT_SYMS,
-    localparam int unsigned OUT_WORD_W  = $clog2(OUT_WORDS)
+    parameter  cfg_t        CFG          = CFG_DEFAULT,
+    parameter  type         result_t     = bxb_pkg::result_t,
+    parameter  type         dma_cmd_t    = bxb_pkg::dma_cmd_t,
+    parameter  type         dma_wdata_t  = bxb_pkg::dma_wdata_t,
+    parameter  type         dma_wrsp_t   = bxb_pkg::dma_wrsp_t,
+    parameter  type         sym_rd_req_t = bxb_sched_pkg::sym_rd_req_t,
+    localparam int unsigned OUT_SYMS     = BEAT_ENTRIES,
+    localparam int unsigned OUT_WORDS    = CFG.n_max / OUT_SYMS,
+    localparam int unsigned OUT_WORD_W   = $clog2(OUT_WORDS)
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -400,10 +401,11 @@ module bxb_sched_out
   assign sym_start = dma_cmd_valid && dma_cmd_ready && cur.sym_out;
 
   bxb_sched_sym #(
-      .CFG        (CFG),
-      .dma_cmd_t  (dma_cmd_t),
-      .dma_wdata_t(dma_wdata_t),
-      .dma_wrsp_t (dma_wrsp_t)
+      .CFG         (CFG),
+      .dma_cmd_t   (dma_cmd_t),
+      .dma_wdata_t (dma_wdata_t),
+      .dma_wrsp_t  (dma_wrsp_t),
+      .sym_rd_req_t(sym_rd_req_t)
   ) u_sym (
       .clk            (clk),
       .rst_n          (rst_n),

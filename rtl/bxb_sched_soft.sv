@@ -6,11 +6,12 @@ module bxb_sched_soft
   import bxb_pkg::*;
   import bxb_sched_pkg::*;
 #(
-    parameter  cfg_t        CFG      = CFG_DEFAULT,
-    parameter  type         rd_req_t = bxb_sched_pkg::mem_rd_req_t,
-    parameter  type         tag_t    = bxb_sched_pkg::dec_tag_t,
-    localparam int unsigned LANES    = CFG.lanes,
-    localparam int unsigned LANE_W   = (LANES > 1) ? $clog2(LANES) : 1
+    parameter  cfg_t        CFG           = CFG_DEFAULT,
+    parameter  type         rd_req_t      = bxb_sched_pkg::mem_rd_req_t,
+    parameter  type         soft_wr_req_t = bxb_sched_pkg::soft_wr_req_t,
+    parameter  type         tag_t         = bxb_sched_pkg::dec_tag_t,
+    localparam int unsigned LANES         = CFG.lanes,
+    localparam int unsigned LANE_W        = (LANES > 1) ? $clog2(LANES) : 1
 ) (
     input  logic                        clk,
     input  logic                        rst_n,

@@ -6,12 +6,13 @@ module bxb_sched_sym
   import bxb_pkg::*;
   import bxb_sched_pkg::*;
 #(
-    parameter  cfg_t        CFG         = CFG_DEFAULT,
-    parameter  type         dma_cmd_t   = bxb_pkg::dma_cmd_t,
-    parameter  type         dma_wdata_t = bxb_pkg::dma_wdata_t,
-    parameter  type         dma_wrsp_t  = bxb_pkg::dma_wrsp_t,
-    localparam int unsigned LANES       = CFG.lanes,
-    localparam int unsigned LANE_W      = (LANES > 1) ? $clog2(LANES) : 1
+    parameter  cfg_t        CFG          = CFG_DEFAULT,
+    parameter  type         dma_cmd_t    = bxb_pkg::dma_cmd_t,
+    parameter  type         dma_wdata_t  = bxb_pkg::dma_wdata_t,
+    parameter  type         dma_wrsp_t   = bxb_pkg::dma_wrsp_t,
+    parameter  type         sym_rd_req_t = bxb_sched_pkg::sym_rd_req_t,
+    localparam int unsigned LANES        = CFG.lanes,
+    localparam int unsigned LANE_W       = (LANES > 1) ? $clog2(LANES) : 1
 ) (
     input  logic                     clk,
     input  logic                     rst_n,

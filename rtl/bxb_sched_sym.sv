@@ -51,6 +51,8 @@ module bxb_sched_sym
   localparam int unsigned HALF_ENTRIES = BEAT_ENTRIES;
   localparam int unsigned REC_ENTRIES = 2 * BEAT_ENTRIES;
   localparam int unsigned PAIRS_PER_BEAT = DMA_BEAT_BYTES / 2;
+  localparam int unsigned PAIR_SHIFT = $clog2(PAIRS_PER_BEAT);
+  localparam int unsigned SUM_W = $clog2((1 << NM_W) + PAIRS_PER_BEAT);
   localparam int unsigned REC_BEATS_MAX = 5;
   localparam int unsigned PAIRS = REC_BEATS_MAX * PAIRS_PER_BEAT;
   localparam int unsigned NODE_SHIFT = LANE_W_MAX - LANE_W;
@@ -87,9 +89,9 @@ module bxb_sched_sym
   logic [SYMIDX_W-1:0] start_nodes;
   logic [SYMIDX_W-1:0] start_syms;
 
-  // Records of K entries take (K + 8) / 8 beats, and symbols sit LANES to a
-  // node index
-  assign start_beats = SLOT_W'((7'(rec.sym_k) + 7'd8) >> 3);
+  // Records of K entries take K + 1 pairs, rounded up to whole beats, and
+  // symbols sit LANES to a node index
+  assign start_beats = SLOT_W'((SUM_W'(rec.sym_k) + SUM_W'(PAIRS_PER_BEAT)) >> PAIR_SHIFT);
   assign start_nodes = SYMIDX_W'(rec.nb) * SYMIDX_W'(int'(rec.zsel) + 1) << NODE_SHIFT;
   assign start_syms  = SYMIDX_W'(rec.nb) * SYMIDX_W'(int'(rec.zsel) + 1) << LANE_W_MAX;
 
@@ -314,6 +316,13 @@ module bxb_sched_sym
 
   assign dma_cmd_valid  = cmd_pending;
   assign dma_wrsp_ready = rsp_pending && !cmd_pending;
+
+  // ==========================================================================
+  // Parameter checks
+  // ==========================================================================
+  if (PAIRS_PER_BEAT != (1 << PAIR_SHIFT)) begin : g_bad_pairs
+    $fatal(1, "bxb_sched_sym: byte pairs per beat must be a power of two");
+  end
 
   // ==========================================================================
   // Assertions

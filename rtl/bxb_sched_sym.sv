@@ -341,6 +341,41 @@ module bxb_sched_sym
     end
   end
 
+  // Readout from its start to readout_end, and its field
+  logic   readout_open;
+  logic   readout_closed;
+  field_e readout_field;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      readout_open   <= 1'b0;
+      readout_closed <= 1'b0;
+      readout_field  <= GF16;
+    end else if (start) begin
+      readout_open   <= 1'b1;
+      readout_closed <= 1'b0;
+      readout_field  <= rec.field;
+    end else if (readout_end) begin
+      readout_open   <= 1'b0;
+      readout_closed <= 1'b1;
+    end
+  end
+
+  // Symbol bytes of the pushed beat with bits above m, all but the count
+  sym_t above_m;
+  logic sym_over;
+
+  assign above_m = ~field_mask(readout_field);
+
+  always_comb begin
+    sym_over = 1'b0;
+    for (int unsigned pair = 0; pair < PAIRS_PER_BEAT; pair++) begin
+      if ((token_fmt.slot != '0 || pair != 0) && ((fifo_in.data[pair*16+:SYM_W] & above_m) != '0)) begin
+        sym_over = 1'b1;
+      end
+    end
+  end
+
   // Sampling the reset in disable iff is not a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   a_ctrl_known :
@@ -385,6 +420,29 @@ module bxb_sched_sym
   assert property (@(posedge clk) disable iff (!rst_n)
       readout_end |-> (!active && 32'(pos) == 32'(node_last + 1'b1) * LANES))
   else $error("bxb_sched_sym: readout ended short of the code");
+
+  a_start_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !readout_open)
+  else $error("bxb_sched_sym: readout started before the last one ended");
+
+  a_end_once :
+  assert property (@(posedge clk) disable iff (!rst_n) readout_end |-> readout_open)
+  else $error("bxb_sched_sym: readout end without a readout in progress");
+
+  a_end_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> readout_closed)
+  else $error("bxb_sched_sym: done before the readout ended");
+
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dma_cmd_valid && !dma_cmd_ready) |=> (dma_cmd_valid && $stable(
+      dma_cmd
+  )))
+  else $error("bxb_sched_sym: DMA command changed or dropped while waiting");
+
+  a_sym_in_field :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !sym_over)
+  else $error("bxb_sched_sym: record symbol with bits above the field width");
 
   a_response_pending :
   assert property (@(posedge clk) disable iff (!rst_n) dma_wrsp_valid |-> rsp_pending)

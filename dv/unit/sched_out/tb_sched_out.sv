@@ -10,6 +10,7 @@ module tb_sched_out;
   localparam int unsigned OUT_SYMS = BEAT_ENTRIES;
   localparam int unsigned OUT_WORD_W = $clog2(CFG_DEFAULT.n_max / OUT_SYMS);
   localparam int unsigned CYCLES_MAX = 200000;
+  localparam int unsigned FIELD_Q = 64;  // every frame is in GF(64)
 
   logic                         clk;
   logic                         rst_n;
@@ -141,7 +142,8 @@ module tb_sched_out;
       out_rd_sym[i] <= sym_t'($urandom);
     end
     for (int unsigned i = 0; i < BEAT_ENTRIES; i++) begin
-      sym_rd_entries[i] <= entry_t'($urandom);
+      sym_rd_entries[i].sym <= sym_t'($urandom_range(0, FIELD_Q - 1));
+      sym_rd_entries[i].ldr <= ldr_t'($urandom);
     end
     sym_rd_rec.count <= count_t'($urandom_range(1, 32));
     sym_rd_rec.gamma <= ldr_t'($urandom);

@@ -38,6 +38,7 @@ module tb_sched_sym;
   // Intrinsic words of both halves, entries and the record of word beat 0
   beat_t words[2][LANES][NODES][2];
   soft_rec_t infos[2][LANES][NODES];
+  field_e half_field[2];
 
   int unsigned errors;
   int unsigned checks;
@@ -218,12 +219,22 @@ module tb_sched_sym;
   // ==========================================================================
   // Expected records, from the record format
   // ==========================================================================
-  task automatic fill_half(input logic which, input int unsigned count_mode);
+  // Symbols of a half are elements of its field, below q
+  function automatic int unsigned field_q(input field_e field);
+    case (field)
+      GF16:    return 16;
+      GF64:    return 64;
+      default: return 256;
+    endcase
+  endfunction
+
+  task automatic fill_half(input logic which, input int unsigned count_mode, input field_e field);
+    half_field[which] = field;
     for (int unsigned bank = 0; bank < LANES; bank++) begin
       for (int unsigned node = 0; node < NODES; node++) begin
         for (int unsigned beat = 0; beat < 2; beat++) begin
           for (int unsigned entry = 0; entry < BEAT_ENTRIES; entry++) begin
-            words[which][bank][node][beat][entry].sym = 8'($urandom);
+            words[which][bank][node][beat][entry].sym = 8'($urandom_range(0, field_q(field) - 1));
             words[which][bank][node][beat][entry].ldr = 5'($urandom);
           end
         end
@@ -288,6 +299,7 @@ module tb_sched_sym;
     #2;
     rec          = '0;
     rec.half     = which;
+    rec.field    = half_field[which];
     rec.nb       = 7'(nb);
     rec.zsel     = zsel;
     rec.sym_out  = 1'b1;
@@ -344,8 +356,8 @@ module tb_sched_sym;
     cycles         = 0;
     ready_pct      = 100;
     cmd_ready_pct  = 100;
-    fill_half(1'b0, 0);
-    fill_half(1'b1, 1);
+    fill_half(1'b0, 0, GF256);
+    fill_half(1'b1, 1, GF64);
     repeat (3) @(posedge clk);
     #2;
     rst_n = 1'b1;
@@ -357,7 +369,7 @@ module tb_sched_sym;
     run_frame(1'b0, 32, 36, Z16, 100, 1'b0, 1'b1);
 
     // Every stride, short counts, both halves, stalls and errors
-    fill_half(1'b1, 2);
+    fill_half(1'b1, 2, GF16);
     foreach (k_list[i]) begin
       run_frame(1'(i), k_list[i], 2 + i % 3, zsel_e'(i % 4), 30 + 10 * (i % 7), (i % 4) == 3, 1'b0);
     end

@@ -349,6 +349,20 @@ module bxb_sched_frame
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // Load owner and limit of the cycle before
+  logic              was_loading;
+  logic [SYMIDX_W:0] limit_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      was_loading <= 1'b0;
+      limit_last  <= '1;
+    end else begin
+      was_loading <= (load_owner[load_half] == LOAD_LOADING);
+      limit_last  <= load_limit;
+    end
+  end
+
   // Sampling the reset in disable iff is not a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   a_ctrl_known :
@@ -390,7 +404,8 @@ module bxb_sched_frame
 
   a_owner_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (load_owner[0] != 2'd3) && (load_owner[1] != 2'd3))
+      (load_owner[0] inside {LOAD_NONE, LOAD_LOADING, LOAD_FULL}) &&
+      (load_owner[1] inside {LOAD_NONE, LOAD_LOADING, LOAD_FULL}))
   else $error("bxb_sched_frame: load owner out of range");
 
   // The decode half has no load, and a load half is never read out by the
@@ -428,6 +443,13 @@ module bxb_sched_frame
       (sym_active && sym_half == load_half && load_limit <= sym_pos) ||
       (readout_end && sym_half == load_half))
   else $error("bxb_sched_frame: load limit past the readout of its half");
+
+  // The load trails a readout that only moves forward, so the limit of a
+  // load in progress never falls
+  a_limit_rising :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (was_loading && load_owner[load_half] == LOAD_LOADING) |-> (load_limit >= limit_last))
+  else $error("bxb_sched_frame: load limit fell during a load");
 
   // Soft pass
   a_soft_done_in_soft :

@@ -46,11 +46,13 @@ module bxb_load
     input  logic             rm_soft_write_err,
 
     // Intrinsic unit and symbol gate
-    output mode_t intr_mode,
-    input  logic  intr_idle,
-    input  logic  sym_valid,
-    input  logic  sym_ready,
-    output logic  sym_open,
+    output mode_t                intr_mode,
+    input  logic                 intr_idle,
+    input  logic                 sym_valid,
+    input  logic                 sym_ready,
+    // Index of the assertions only
+    input  logic  [SYMIDX_W-1:0] sym_index,
+    output logic                 sym_open,
 
     // Decoder
     input  logic                 load_free,
@@ -361,6 +363,13 @@ module bxb_load
   assert property (@(posedge clk) disable iff (!rst_n)
                    sym_pass |-> ((state == LD_RUN) || (state == LD_FLUSH)))
   else $error("bxb_load: symbol passed with no load in the stage");
+
+  // The gate counts passed symbols, which holds only for a rate matcher that
+  // sends the symbols of a codeword in order
+  a_sym_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sym_pass |-> (sym_passed == (SYMIDX_W + 1)'(sym_index)))
+  else $error("bxb_load: symbol passed out of codeword order");
 
   a_claim_release :
   assert property (@(posedge clk) disable iff (!rst_n) !(load_release && (load_claim || load_done)))

@@ -234,39 +234,40 @@ module bxb_top
   // ==========================================================================
   // Load stage control
   // ==========================================================================
-  logic                 rm_job_valid;
-  logic                 rm_job_ready;
-  job_t                 rm_job;
-  logic                 rm_job_abort;
-  logic                 rm_done_valid;
-  logic                 rm_done_ready;
-  logic    [ SEQ_W-1:0] rm_done_seq;
-  logic                 rm_done_read_err;
-  logic                 rm_done_aborted;
-  logic                 rm_soft_valid;
-  logic                 rm_soft_ready;
-  logic    [ SEQ_W-1:0] rm_soft_seq;
-  logic                 rm_soft_written_full;
-  logic                 rm_soft_write_err;
-  mode_t                intr_mode;
-  logic                 intr_idle;
-  logic                 load_free;
-  logic                 load_free_idle;
-  logic    [SYMIDX_W:0] load_limit;
-  logic                 load_claim;
-  logic                 load_release;
-  logic                 load_done;
-  logic                 sym_valid;
-  logic                 sym_ready;
-  logic                 sym_open;
-  logic                 dec_job_valid;
-  logic                 dec_job_ready;
-  job_t                 dec_job;
-  logic                 dec_abort_valid;
-  logic    [ SEQ_W-1:0] dec_abort_seq;
-  logic                 dec_result_valid;
-  logic                 dec_result_ready;
-  result_t              dec_result;
+  logic                   rm_job_valid;
+  logic                   rm_job_ready;
+  job_t                   rm_job;
+  logic                   rm_job_abort;
+  logic                   rm_done_valid;
+  logic                   rm_done_ready;
+  logic    [   SEQ_W-1:0] rm_done_seq;
+  logic                   rm_done_read_err;
+  logic                   rm_done_aborted;
+  logic                   rm_soft_valid;
+  logic                   rm_soft_ready;
+  logic    [   SEQ_W-1:0] rm_soft_seq;
+  logic                   rm_soft_written_full;
+  logic                   rm_soft_write_err;
+  mode_t                  intr_mode;
+  logic                   intr_idle;
+  logic                   load_free;
+  logic                   load_free_idle;
+  logic    [  SYMIDX_W:0] load_limit;
+  logic                   load_claim;
+  logic                   load_release;
+  logic                   load_done;
+  logic                   sym_valid;
+  logic                   sym_ready;
+  logic    [SYMIDX_W-1:0] sym_index;
+  logic                   sym_open;
+  logic                   dec_job_valid;
+  logic                   dec_job_ready;
+  job_t                   dec_job;
+  logic                   dec_abort_valid;
+  logic    [   SEQ_W-1:0] dec_abort_seq;
+  logic                   dec_result_valid;
+  logic                   dec_result_ready;
+  result_t                dec_result;
 
   bxb_load #(
       .CFG         (CFG),
@@ -301,6 +302,7 @@ module bxb_top
       .intr_idle           (intr_idle),
       .sym_valid           (sym_valid),
       .sym_ready           (sym_ready),
+      .sym_index           (sym_index),
       .sym_open            (sym_open),
       .load_free           (load_free),
       .load_free_idle      (load_free_idle),
@@ -425,6 +427,7 @@ module bxb_top
 
   // Load trails the readout of the same half
   assign sym_valid      = intr_sym_valid;
+  assign sym_index      = intr_sym.index;
   assign intr_sym_offer = intr_sym_valid && sym_open;
   assign intr_sym_ready = sym_ready && sym_open;
 

@@ -52,6 +52,8 @@ module bxb_sched_sym
   localparam int unsigned HALF_ENTRIES = BEAT_ENTRIES;
   localparam int unsigned REC_ENTRIES = 2 * BEAT_ENTRIES;
   localparam int unsigned PAIRS_PER_BEAT = DMA_BEAT_BYTES / 2;
+  localparam int unsigned PAIR_SHIFT = $clog2(PAIRS_PER_BEAT);
+  localparam int unsigned SUM_W = $clog2((1 << NM_W) + PAIRS_PER_BEAT);
   localparam int unsigned REC_BEATS_MAX = 5;
   localparam int unsigned PAIRS = REC_BEATS_MAX * PAIRS_PER_BEAT;
   localparam int unsigned NODE_SHIFT = LANE_W_MAX - LANE_W;
@@ -88,9 +90,9 @@ module bxb_sched_sym
   logic [SYMIDX_W-1:0] start_nodes;
   logic [SYMIDX_W-1:0] start_syms;
 
-  // Records of K entries take (K + 8) / 8 beats, and symbols sit LANES to a
-  // node index
-  assign start_beats = SLOT_W'((7'(rec.sym_k) + 7'd8) >> 3);
+  // Records of K entries take K + 1 pairs, rounded up to whole beats, and
+  // symbols sit LANES to a node index
+  assign start_beats = SLOT_W'((SUM_W'(rec.sym_k) + SUM_W'(PAIRS_PER_BEAT)) >> PAIR_SHIFT);
   assign start_nodes = SYMIDX_W'(rec.nb) * SYMIDX_W'(int'(rec.zsel) + 1) << NODE_SHIFT;
   assign start_syms  = SYMIDX_W'(rec.nb) * SYMIDX_W'(int'(rec.zsel) + 1) << LANE_W_MAX;
 
@@ -317,6 +319,13 @@ module bxb_sched_sym
   assign dma_wrsp_ready = rsp_pending && !cmd_pending;
 
   // ==========================================================================
+  // Parameter checks
+  // ==========================================================================
+  if (PAIRS_PER_BEAT != (1 << PAIR_SHIFT)) begin : g_bad_pairs
+    $fatal(1, "bxb_sched_sym: byte pairs per beat must be a power of two");
+  end
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
@@ -330,6 +339,41 @@ module bxb_sched_sym
       pushed <= 0;
     end else if (push) begin
       pushed <= pushed + 1;
+    end
+  end
+
+  // Readout from its start to readout_end, and its field
+  logic   readout_open;
+  logic   readout_closed;
+  field_e readout_field;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      readout_open   <= 1'b0;
+      readout_closed <= 1'b0;
+      readout_field  <= GF16;
+    end else if (start) begin
+      readout_open   <= 1'b1;
+      readout_closed <= 1'b0;
+      readout_field  <= rec.field;
+    end else if (readout_end) begin
+      readout_open   <= 1'b0;
+      readout_closed <= 1'b1;
+    end
+  end
+
+  // Symbol bytes of the pushed beat with bits above m, all but the count
+  sym_t above_m;
+  logic sym_over;
+
+  assign above_m = ~field_mask(readout_field);
+
+  always_comb begin
+    sym_over = 1'b0;
+    for (int unsigned pair = 0; pair < PAIRS_PER_BEAT; pair++) begin
+      if ((token_fmt.slot != '0 || pair != 0) && ((fifo_in.data[pair*16+:SYM_W] & above_m) != '0)) begin
+        sym_over = 1'b1;
+      end
     end
   end
 
@@ -377,6 +421,29 @@ module bxb_sched_sym
   assert property (@(posedge clk) disable iff (!rst_n)
       readout_end |-> (!active && 32'(pos) == 32'(node_last + 1'b1) * LANES))
   else $error("bxb_sched_sym: readout ended short of the code");
+
+  a_start_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !readout_open)
+  else $error("bxb_sched_sym: readout started before the last one ended");
+
+  a_end_once :
+  assert property (@(posedge clk) disable iff (!rst_n) readout_end |-> readout_open)
+  else $error("bxb_sched_sym: readout end without a readout in progress");
+
+  a_end_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> readout_closed)
+  else $error("bxb_sched_sym: done before the readout ended");
+
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dma_cmd_valid && !dma_cmd_ready) |=> (dma_cmd_valid && $stable(
+      dma_cmd
+  )))
+  else $error("bxb_sched_sym: DMA command changed or dropped while waiting");
+
+  a_sym_in_field :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !sym_over)
+  else $error("bxb_sched_sym: record symbol with bits above the field width");
 
   a_response_pending :
   assert property (@(posedge clk) disable iff (!rst_n) dma_wrsp_valid |-> rsp_pending)

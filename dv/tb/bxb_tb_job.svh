@@ -121,6 +121,8 @@ class bxb_tb_job;
   int unsigned            mismatches;
   int unsigned            short_seen;
   int unsigned            soft_messages;
+  longint unsigned        soft_first_cycle;
+  longint unsigned        soft_last_cycle;
   string                  first_mismatch;
 
   function string name();

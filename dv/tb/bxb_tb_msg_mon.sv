@@ -81,7 +81,7 @@ module bxb_tb_msg_mon
       if (frame_start === 1'b1) tb_env.frame_start(32'(frame_seq));
 
       if (vnu_valid === 1'b1 && vnu_soft === 1'b1) begin
-        if (vnu_beat[0].last) tb_env.sb.soft_message();
+        if (vnu_beat[0].last) tb_env.sb.soft_message(tb_env.cycle);
       end else if (vnu_valid === 1'b1) begin
         for (int lane = 0; lane < LANES; lane++) begin
           count[lane]    = vnu_beat[lane].count;

@@ -773,10 +773,14 @@ class bxb_tb_scoreboard;
     end
   endfunction
 
-  // Soft-pass messages, counted per frame
-  function void soft_message();
+  // Soft-pass messages, counted per frame with the cycles of the first and
+  // the last
+  function void soft_message(longint unsigned cycle);
     soft_messages++;
-    if (frame != null) frame.soft_messages++;
+    if (frame == null) return;
+    if (frame.soft_messages == 0) frame.soft_first_cycle = cycle;
+    frame.soft_last_cycle = cycle;
+    frame.soft_messages++;
   endfunction
 
   // One port of one group: lane messages in lane order

@@ -135,9 +135,9 @@ class test_sym_abort extends bxb_tb_test;
   endtask
 
   // A aborted as soon as the last check message of its only iteration has
-  // been written. Its soft pass then runs for about 80 cycles, so the abort
-  // lands in it; an outcome other than ABORTED means that it did not.
-  task soft_pass();
+  // been written. The abort lands between the stop and the soft pass, which
+  // is then skipped, so no soft-pass message may be seen.
+  task before_soft_pass();
     bxb_tb_job a = env.make_job(LARGE, 0, 1);
     bit ok;
     a.expect_kind = EXPECT_ABORTED_OR_MODEL;
@@ -150,10 +150,32 @@ class test_sym_abort extends bxb_tb_test;
     end
     env.abort(0, a.slot);
     env.host.delay_pct = 30;
+    follow(a, "before_soft_pass");
+    case_done("before_soft_pass", ok && a.record.status == STATUS_ABORTED && a.soft_messages == 0);
+    $display("%s: abort before the soft pass: %0d soft-pass messages seen, status %0d",
+             env.test_name, a.soft_messages, a.record.status);
+  endtask
+
+  // A aborted once its first soft-pass message has been seen. ABORTED then
+  // shows that the abort was taken before the soft pass ended, because a
+  // later one meets the readout and is ignored.
+  task soft_pass();
+    bxb_tb_job a = env.make_job(LARGE, 0, 1);
+    int unsigned seen;
+    a.expect_kind = EXPECT_ABORTED_OR_MODEL;
+    env.host.delay_pct = 0;
+    env.submit(a);
+    for (int unsigned waited = 0; a.soft_messages == 0 && !a.done && waited < 4 * WAIT_MAX;
+         waited++) begin
+      env.wait_cycles(1);
+    end
+    seen = a.soft_messages;
+    env.abort(0, a.slot);
+    env.host.delay_pct = 30;
     follow(a, "soft_pass");
-    case_done("soft_pass", ok && a.record.status == STATUS_ABORTED);
-    $display("%s: soft pass abort: %0d soft-pass messages seen, status %0d", env.test_name,
-             a.soft_messages, a.record.status);
+    case_done("soft_pass", seen > 0 && a.record.status == STATUS_ABORTED);
+    $display("%s: abort in the soft pass: %0d soft-pass messages seen at the abort and %0d in all, status %0d",
+             env.test_name, seen, a.soft_messages, a.record.status);
   endtask
 
   // A's symbol output under way, its responses held: the abort is ignored
@@ -211,6 +233,7 @@ class test_sym_abort extends bxb_tb_test;
     offered();
     loading();
     decoding();
+    before_soft_pass();
     soft_pass();
     readout();
     read_error();

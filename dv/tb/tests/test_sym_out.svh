@@ -81,7 +81,9 @@ class test_sym_out extends bxb_tb_test;
 endclass
 
 // Short GF(16) frames submitted back to back on one ring with a fast
-// memory, so the output stage is free the moment each decode drains
+// memory, so the output stage is free the moment each decode drains. Two
+// jobs without the flag that stop early sit two places behind flagged ones,
+// so their loads trail a soft pass or a readout.
 class test_sym_small extends test_sym_out;
   function new(bxb_tb_env env);
     super.new(env);
@@ -92,22 +94,77 @@ class test_sym_small extends test_sym_out;
     env.host.delay_pct = 0;
   endfunction
 
+  function bit matched(bxb_tb_job job);
+    return job.done && job.mismatches == 0 && job.decoded(job.record.status);
+  endfunction
+
+  function bit stopped_early(bxb_tb_job job);
+    return matched(job) && job.record.status == STATUS_OK && job.record.iterations < job.iter_max;
+  endfunction
+
+  // First LLR read between the first soft-pass message of a flagged job
+  // ahead and its completion
+  function bit trails(bxb_tb_job list[$], int unsigned index);
+    bxb_tb_job job = list[index];
+    if (job.llr.reads_issued == 0) return 0;
+    for (int unsigned ahead = 0; ahead < index; ahead++) begin
+      bxb_tb_job flagged = list[ahead];
+      if (!flagged.sym_out() || flagged.soft_messages == 0) continue;
+      if (job.llr.first_read_cycle >= flagged.soft_first_cycle &&
+          job.llr.first_read_cycle <= flagged.done_cycle)
+        return 1;
+    end
+    return 0;
+  endfunction
+
   virtual task run();
-    bxb_tb_job   list   [$];
-    int unsigned matched[2];
+    bxb_tb_job       list        [$];
+    int unsigned     order       [] = '{0, 1, 0, 2, 3, 3, 4, 5, 6, 7, 8};
+    bit              plain       [] = '{0, 0, 1, 0, 0, 1, 0, 0, 0, 0, 0};
+    int unsigned     flagged_ok  [2];
+    int unsigned     idle_ok     [2];
+    int unsigned     early       [2];
+    int unsigned     trailing    [2];
+    longint unsigned ahead_done  = 0;
+    longint          slack_min   = -1;
     configure();
     env.setup(4, 4, 4, 1, 0);
     foreach (env.vectors.codes[d]) env.program_code(d, d);
-    foreach (env.vectors.vecs[id]) list.push_back(env.make_job(id, 0, env.vec(id).code_def));
+    foreach (order[i]) begin
+      bxb_tb_job job = env.make_job(order[i], 0, env.vec(order[i]).code_def);
+      if (plain[i]) env.drop_sym(job);
+      list.push_back(job);
+    end
     run_jobs(list);
     env.check_quiet();
+
+    // output stage idle when a flagged job drained: every job ahead of it
+    // completed before its first soft-pass message
     foreach (list[i]) begin
-      bxb_tb_code code = list[i].code;
-      if (list[i].mismatches == 0 && list[i].decoded(list[i].record.status))
-        matched[code.column_weight(0) == 3]++;
+      bxb_tb_job job = list[i];
+      bit        weight3 = job.code.column_weight(0) == 3;
+      if (stopped_early(job)) early[job.sym_out()]++;
+      if (trails(list, i)) trailing[job.sym_out()]++;
+      if (job.sym_out() && matched(job)) begin
+        flagged_ok[weight3]++;
+        if (job.soft_messages > 0 && ahead_done < job.soft_first_cycle) begin
+          idle_ok[weight3]++;
+          if (slack_min < 0 || longint'(job.soft_first_cycle - ahead_done) < slack_min)
+            slack_min = longint'(job.soft_first_cycle - ahead_done);
+        end
+      end
+      if (job.done_cycle > ahead_done) ahead_done = job.done_cycle;
     end
     $display("%s: matching symbol outputs, %0d of weight-2 columns and %0d of weight-3", env.test_name,
-             matched[0], matched[1]);
-    check(matched[0] > 0 && matched[1] > 0, "a column weight has no matching symbol output");
+             flagged_ok[0], flagged_ok[1]);
+    $display("%s: of them with the output stage idle at the soft pass, %0d of weight 2 and %0d of weight 3, at least %0d cycles idle",
+             env.test_name, idle_ok[0], idle_ok[1], slack_min);
+    $display("%s: early stops %0d without the flag and %0d with it; loads trailing a soft pass or readout, %0d without the flag and %0d with it",
+             env.test_name, early[0], early[1], trailing[0], trailing[1]);
+    check(flagged_ok[0] > 0 && flagged_ok[1] > 0, "a column weight has no matching symbol output");
+    check(idle_ok[0] > 0 && idle_ok[1] > 0,
+          "a column weight has no matching symbol output with the output stage idle at its soft pass");
+    check(early[0] > 0 && early[1] > 0, "no early stop of a job with and of one without the flag");
+    check(trailing[0] > 0, "no job without the flag loaded behind a soft pass or readout");
   endtask
 endclass

@@ -564,9 +564,15 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
      - Nine flagged jobs at nm 4, back to back on one ring with a fast
        memory and no host gaps: GF(16) at N = 64 with weight 2 in every
        column (K 1 to 4, one min-max) and with weight 3 in every column
-       (K 2 and 4, one min-max, one at one iteration)
-     - A matching symbol output for each column weight, so the output stage
-       waited for the last soft write (DR-SO-2)
+       (K 2 and 4, one min-max, one at one iteration). Two jobs without the
+       flag that stop in iteration 2 are placed two places behind flagged
+       ones
+     - A matching symbol output for each column weight whose job found the
+       output stage idle, with every job ahead completed before its first
+       soft-pass message, so the output stage waited for the last soft write
+       (DR-SO-2). An early stop with and without the flag, and a job without
+       the flag whose first LLR read came between the first soft-pass
+       message of a flagged job ahead and that job's completion
    * - ``sym_fields``
      - ``VERSION`` as 0x00010002. Flagged GF(16) jobs with ``sym_addr`` 1
        and 8 bytes off alignment, K of 0, 33 and 255 (step 1), K above nm at
@@ -580,14 +586,16 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
        refused job, the model's records for the valid ones, and no symbol
        output without the flag
    * - ``sym_abort``
-     - Nine cases on flagged GF(16) jobs at N = 64: an abort before the
+     - Ten cases on flagged GF(16) jobs at N = 64: an abort before the
        fetch, while offered behind a job whose LLR reads are held, while
        loading with its LLR reads held, in the third iteration, right after
-       the last check message of a flagged N = 576 frame at nm 32 (in its
-       soft pass) and with its symbol output under way and its responses
-       held; SLVERR on an LLR read, on a decision write and on a symbol
-       output write. Each case is followed at once by a flagged job and a
-       job without the flag
+       the last check message of a flagged N = 576 frame at nm 32 (between
+       its stop and its soft pass, with no soft-pass message seen), once the
+       first soft-pass message of the same frame is seen (in its soft pass)
+       and with its symbol output under way and its responses held; SLVERR
+       on an LLR read, on a decision write and on a symbol output write.
+       Each case is followed at once by a flagged job and a job without the
+       flag
      - ``ABORTED`` with an untouched symbol output buffer for every abort
        up to the soft pass, the abort during the readout ignored and the
        records written, the records written after a decision write error,

@@ -12,6 +12,9 @@
 `define DEC_VNU_OUT_MSG `DEC_CORE.vnu_out_msg
 `define DEC_VNU_OUT_TAG `DEC_CORE.vnu_out_tag
 
+// Soft pass of a flagged frame, whose VNU beats are no decoding messages
+`define DEC_SOFT_BUSY `DEC_CORE.u_path.soft_busy
+
 // wr_msg, the output of the divide by h, no backpressure
 `define DEC_WR_MSG_VALID `DEC_CORE.u_path.div_out_valid
 `define DEC_WR_MSG_MSG `DEC_CORE.u_path.div_out_msg

@@ -18,7 +18,8 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 from bxbmodel import channel, encoder  # noqa: E402
 from bxbmodel.code import Block, Code, read_code  # noqa: E402
 from bxbmodel.decoder import Decoder  # noqa: E402
-from bxbmodel.job import FLAG_CRC_EN, FLAG_EARLY_STOP, FLAG_MIN_MAX, Job, run_jobs  # noqa: E402
+from bxbmodel.job import (FLAG_CRC_EN, FLAG_EARLY_STOP, FLAG_MIN_MAX,  # noqa: E402
+                          FLAG_SYM_OUT, Job, run_jobs)
 from bxbmodel.rtl_tables import reset_offsets  # noqa: E402
 from bxbmodel.trace import (KIND_CNP_IN, KIND_CNP_OUT, KIND_DECISION,  # noqa: E402
                             KIND_ITERATION, KIND_VNU_OUT, KIND_WR_MSG, Trace)
@@ -44,9 +45,11 @@ class Step:
     need_fail: bool = False    # keep drawing until a frame fails at the limit
     dma_err: tuple = ()        # frame positions whose decision write gets SLVERR
     layers: tuple = ()         # block rows of the code in decoding order
+    sym_k: int = 0             # entries per symbol record, with FLAG_SYM_OUT
 
 
 ES = FLAG_EARLY_STOP
+SO = FLAG_SYM_OUT
 
 # Block rows 0 and 1 of the rate codes share no column, and neither do rows
 # 0 to 5 of the full-credit code of N = 576. These orders end every iteration
@@ -60,9 +63,9 @@ HELD_FULL_LAYERS = (5, 6, 7, 8, 9, 10, 11, 0, 1, 2, 3, 4)
 CI_STEPS = [
     Step(1, "ref_gf64_n384", 16, 10, ES, 3.0, 6401, frames=2),
     Step(1, "ref_gf64_n384", 16, 10, ES, 1.0, 6402, need_fail=True),
-    Step(2, "gf16_z16_n64", 16, 8, ES, 2.5, 1601, frames=2, dma_err=(1,)),
-    Step(6, "gf256_z16_n128", 32, 6, ES, 3.0, 25601),
-    Step(3, "gf64_dv3_z16_n192", 32, 6, ES, 3.0, 6403),
+    Step(2, "gf16_z16_n64", 16, 8, ES | SO, 2.5, 1601, frames=2, dma_err=(1,), sym_k=16),
+    Step(6, "gf256_z16_n128", 32, 6, ES | SO, 3.0, 25601, sym_k=23),
+    Step(3, "gf64_dv3_z16_n192", 32, 6, ES | SO, 3.0, 6403, sym_k=32),
     Step(4, "gf64_mixed_z32_n384", 16, 8, ES, 3.0, 6404),
     Step(5, "ref_gf64_n384", 16, 8, ES | FLAG_CRC_EN, 2.5, 6405,
          rate_match=channel.RateMatch(short_start=64, short_len=64)),
@@ -272,7 +275,8 @@ def write_frame(out, frame):
     out.write(hexline((frame["id"], frame["code_index"], frame["test"], job.nm, job.iter_max,
                        job.flags, job.offset, rm.punct_start, rm.punct_len, rm.short_start,
                        rm.short_len, int(frame["dma_err"]), outcome.iterations,
-                       outcome.status, outcome.cpl_flags, int(outcome.success))))
+                       outcome.status, outcome.cpl_flags, int(outcome.success),
+                       job.sym_k if job.sym_out else 0)))
     hard, mags, forced, i_sym, i_ldr = frame["front"]
     m = code.bits_per_symbol
     for n in range(code.n):
@@ -285,6 +289,13 @@ def write_frame(out, frame):
         out.write(hexline(pairs))
     for start in range(0, code.n, 16):
         out.write(hexline(outcome.decisions[start:start + 16]))
+    if job.sym_out:
+        sym, ldr, count, gamma = outcome.extrinsic
+        for n in range(code.n):
+            pairs = []
+            for i in range(job.nm):
+                pairs += [sym[n, i], ldr[n, i]]
+            out.write(hexline([count[n], gamma[n]] + pairs))
     records = frame["records"]
     out.write(hexline((len(records),)))
     for record in records:
@@ -302,7 +313,7 @@ def build(steps, path, quiet=False):
             codes.append(load_code(step))
         code = codes[code_index[key]]
         offset = offsets[bool(step.flags & FLAG_MIN_MAX)][code.q][step.nm]
-        job = Job(step.nm, step.iter_max, step.flags, offset, step.rate_match)
+        job = Job(step.nm, step.iter_max, step.flags, offset, step.rate_match, step.sym_k)
         pool = 24 if step.need_fail else step.frames
         streams = draw_frames(code, step, pool)
         chosen = range(step.frames)

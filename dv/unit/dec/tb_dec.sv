@@ -14,6 +14,7 @@ module tb_dec;
   localparam int unsigned LANES = CFG.lanes;
   localparam int unsigned DETAIL_MAX = 12;
   localparam logic [AXI_ADDR_W-1:0] DEC_BASE = 64'h0000_0040_0000_0000;
+  localparam logic [AXI_ADDR_W-1:0] SYM_BASE = 64'h0000_0050_0000_0000;
 
   // ==========================================================================
   // Design under test
@@ -109,6 +110,7 @@ module tb_dec;
   // ==========================================================================
   vector_code  codes        [$];
   dec_frame    frames       [$];
+  int          soft_frames  [$];  // frames with SYM_OUT, in order
   string       vector_path;
   int unsigned cycles_max;
   int unsigned errors;
@@ -124,6 +126,7 @@ module tb_dec;
       $display("FAIL tb_dec: cannot read vectors from %s", vector_path);
       $fatal(1, "vectors");
     end
+    foreach (frames[f]) if (frames[f].sym_out()) soft_frames.push_back(f);
     $display("tb_dec: %0d frames of %0d codes from %s", frames.size(), codes.size(), vector_path);
   end
 
@@ -170,6 +173,10 @@ module tb_dec;
   // ==========================================================================
   int started;  // frames whose job handshake has happened
 
+  function automatic logic [AXI_ADDR_W-1:0] sym_address(input dec_frame frame);
+    return SYM_BASE + AXI_ADDR_W'(frame.id) * 64'h10_0000;
+  endfunction
+
   function automatic job_t make_job(input dec_frame frame);
     job_t    value;
     vector_code code;
@@ -187,11 +194,14 @@ module tb_dec;
     value.flags.crc_check  = frame.flags[1];
     value.flags.harq_in    = 1'b0;
     value.flags.harq_out   = 1'b0;
+    value.flags.sym_out    = frame.sym_out();
     value.dec_addr         = DEC_BASE + AXI_ADDR_W'(frame.id) * 64'h1_0000;
     value.punct_start      = SYMIDX_W'(frame.punct_start);
     value.punct_len        = SYMIDX_W'(frame.punct_len);
     value.short_start      = SYMIDX_W'(frame.short_start);
     value.short_len        = SYMIDX_W'(frame.short_len);
+    value.sym_k            = NM_W'(frame.sym_k);
+    value.sym_addr         = frame.sym_out() ? sym_address(frame) : '0;
     return value;
   endfunction
 
@@ -1039,7 +1049,7 @@ module tb_dec;
       end
       if (rate_check && started > 0) rate_sample();
 
-      if (`DEC_VNU_OUT_VALID === 1'b1) begin
+      if (`DEC_VNU_OUT_VALID === 1'b1 && `DEC_SOFT_BUSY !== 1'b1) begin
         if (started == 0) begin
           mismatch(-1, "vnu_out before the first frame");
         end else begin
@@ -1169,22 +1179,6 @@ module tb_dec;
   endfunction
 
   // ==========================================================================
-  // Symbol output client
-  // ==========================================================================
-  // The frames of this test leave SYM_OUT clear, so the client must stay idle
-  assign sym_dma_cmd_ready   = 1'b1;
-  assign sym_dma_wdata_ready = 1'b1;
-  assign sym_dma_wrsp_valid  = 1'b0;
-  assign sym_dma_wrsp        = '0;
-
-  always @(posedge clk) begin
-    if (rst_n && (sym_dma_cmd_valid === 1'b1 || sym_dma_wdata_valid === 1'b1)) begin
-      $display("ERROR tb_dec: symbol output of an unflagged frame");
-      errors++;
-    end
-  end
-
-  // ==========================================================================
   // Decision writes
   // ==========================================================================
   int unsigned       cmd_frames;  // commands accepted
@@ -1272,6 +1266,184 @@ module tb_dec;
   end
 
   // ==========================================================================
+  // Symbol output writes
+  // ==========================================================================
+  int unsigned       sym_cmd_frames;
+  int unsigned       sym_data_frames;
+  int unsigned       sym_data_beat;
+  int unsigned       sym_rsp_frames;
+  int unsigned       sym_rsp_wait;
+  int unsigned       soft_checked;  // symbol records compared
+  logic        [7:0] sym_written                              [$][];
+
+  initial begin
+    sym_cmd_frames  = 0;
+    sym_data_frames = 0;
+    sym_data_beat   = 0;
+    sym_rsp_frames  = 0;
+    sym_rsp_wait    = 0;
+    soft_checked    = 0;
+  end
+
+  function automatic int unsigned sym_beats(input dec_frame frame);
+    return codes[frame.code_index].n() * frame.sym_stride() / 16;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sym_dma_cmd_ready   <= 1'b0;
+      sym_dma_wdata_ready <= 1'b0;
+      sym_dma_wrsp_valid  <= 1'b0;
+      sym_dma_wrsp        <= '0;
+    end else begin
+      sym_dma_cmd_ready   <= $urandom_range(2) != 0;
+      sym_dma_wdata_ready <= $urandom_range(3) != 0;
+
+      // The decisions of a flagged frame are written ahead of its symbol output
+      if (sym_dma_cmd_valid === 1'b1 && sym_dma_cmd_ready) begin
+        if (sym_cmd_frames >= soft_frames.size()) begin
+          mismatch(-1, "symbol output command of an unflagged frame");
+        end else begin
+          int                           frame_index;
+          logic        [AXI_ADDR_W-1:0] address;
+          int unsigned                  beats;
+          frame_index = soft_frames[sym_cmd_frames];
+          address     = sym_address(frames[frame_index]);
+          beats       = sym_beats(frames[frame_index]);
+          if (sym_dma_cmd.addr !== address || int'(sym_dma_cmd.beats) != int'(beats)) begin
+            mismatch(frame_index, $sformatf(
+                     "symbol output command addr %h beats %0d, expected %h and %0d",
+                     sym_dma_cmd.addr,
+                     sym_dma_cmd.beats,
+                     address,
+                     beats
+                     ));
+          end
+          if (cmd_frames <= frame_index) begin
+            mismatch(frame_index, "symbol output command ahead of the decision command");
+          end
+        end
+        sym_cmd_frames++;
+      end
+
+      if (sym_dma_wdata_valid === 1'b1 && sym_dma_wdata_ready) begin
+        if (sym_data_frames >= soft_frames.size()) begin
+          mismatch(-1, "symbol output data of an unflagged frame");
+        end else begin
+          int          frame_index;
+          int unsigned beats;
+          frame_index = soft_frames[sym_data_frames];
+          beats       = sym_beats(frames[frame_index]);
+          if (sym_data_beat == 0) begin
+            logic [7:0] fresh[];
+            fresh = new[beats * 16];
+            sym_written.push_back(fresh);
+          end
+          for (int i = 0; i < 16; i++) begin
+            sym_written[sym_data_frames][sym_data_beat*16+i] = sym_dma_wdata.data[8*i+:8];
+          end
+          if (sym_dma_wdata.last !== (sym_data_beat == beats - 1)) begin
+            mismatch(frame_index, $sformatf(
+                     "symbol output beat %0d of %0d has last %b",
+                     sym_data_beat,
+                     beats,
+                     sym_dma_wdata.last
+                     ));
+          end
+          sym_data_beat++;
+          if (sym_data_beat == beats) begin
+            sym_data_beat = 0;
+            sym_data_frames++;
+          end
+        end
+      end
+
+      // One response per command, after its data
+      if (sym_dma_wrsp_valid && sym_dma_wrsp_ready === 1'b1) begin
+        sym_dma_wrsp_valid <= 1'b0;
+        sym_rsp_frames++;
+        sym_rsp_wait = $urandom_range(12);
+      end else if (!sym_dma_wrsp_valid && sym_rsp_frames < sym_data_frames &&
+                   sym_rsp_frames < sym_cmd_frames) begin
+        if (sym_rsp_wait == 0) begin
+          sym_dma_wrsp_valid <= 1'b1;
+          sym_dma_wrsp.err   <= 1'b0;
+        end else begin
+          sym_rsp_wait--;
+        end
+      end
+    end
+  end
+
+  // Every record against E(n) of the model: count, gamma, sym_k entries with
+  // those past the count 0, and 0 padding
+  function automatic void check_soft(input int frame_index, input int unsigned position);
+    dec_frame    frame;
+    vector_code  code;
+    int unsigned stride;
+    frame  = frames[frame_index];
+    code   = codes[frame.code_index];
+    stride = frame.sym_stride();
+    for (int unsigned s = 0; s < code.n(); s++) begin
+      logic        [      7:0] record  [];
+      logic        [      7:0] expected[];
+      logic        [SYM_W-1:0] got_sym [ENTRY_COUNT];
+      logic        [LDR_W-1:0] got_ldr [ENTRY_COUNT];
+      int unsigned             count;
+      int unsigned             kept;
+      bit                      wrong;
+      string                   fault;
+      record   = new[stride];
+      expected = new[stride];
+      foreach (record[b]) begin
+        record[b]   = sym_written[position][s*stride+b];
+        expected[b] = 8'd0;
+      end
+      count       = frame.soft_count[s];
+      expected[0] = 8'(count);
+      expected[1] = 8'(frame.soft_gamma[s]);
+      for (int unsigned i = 0; i < frame.sym_k && i < count; i++) begin
+        expected[2+2*i] = frame.soft_sym[s*frame.nm+i];
+        expected[3+2*i] = 8'(frame.soft_ldr[s*frame.nm+i]);
+      end
+      soft_checked++;
+      wrong = 1'b0;
+      foreach (record[b]) if (record[b] !== expected[b]) wrong = 1'b1;
+      if (wrong) begin
+        string got_text;
+        string exp_text;
+        got_text = "";
+        exp_text = "";
+        for (int unsigned b = 0; b < 2 + 2 * frame.sym_k; b++) begin
+          got_text = {got_text, $sformatf(" %0h", record[b])};
+          exp_text = {exp_text, $sformatf(" %0h", expected[b])};
+        end
+        for (int unsigned b = 2 + 2 * frame.sym_k; b < stride; b++) begin
+          if (record[b] !== 8'd0) got_text = {got_text, $sformatf(" pad %0d:%0h", b, record[b])};
+        end
+        mismatch(frame_index, $sformatf("symbol record %0d:%s, expected%s", s, got_text, exp_text));
+        continue;
+      end
+
+      // Independent of the model: a list of 1 to nm entries, sorted and distinct
+      kept = count < frame.sym_k ? count : frame.sym_k;
+      foreach (got_sym[i]) begin
+        got_sym[i] = '0;
+        got_ldr[i] = '0;
+      end
+      for (int unsigned i = 0; i < kept; i++) begin
+        got_sym[i] = SYM_W'(record[2+2*i]);
+        got_ldr[i] = LDR_W'(record[3+2*i]);
+      end
+      fault = message_fault(kept, got_sym, got_ldr, code.q);
+      if (count == 0 || count > frame.nm || count > code.q || record[1] > 8'd31) begin
+        fault = $sformatf("count %0d gamma %0d", count, record[1]);
+      end
+      if (fault != "") mismatch(frame_index, $sformatf("symbol record %0d: %s", s, fault));
+    end
+  endfunction
+
+  // ==========================================================================
   // Results
   // ==========================================================================
   // soft_written belongs to the load stage and is not judged here
@@ -1300,6 +1472,16 @@ module tb_dec;
     end
     if (!frame.dma_err && value.crc_ok !== (frame.flags[1] && frame.exp_cpl[1])) begin
       mismatch(frame_index, $sformatf("result crc_ok %b", value.crc_ok));
+    end
+
+    if (frame.sym_out()) begin
+      int position[$];
+      position = soft_frames.find_first_index(x) with (x == frame_index);
+      if (position.size() == 0 || position[0] >= sym_rsp_frames) begin
+        mismatch(frame_index, "result before the response to its symbol output");
+      end else begin
+        check_soft(frame_index, position[0]);
+      end
     end
 
     if (frame_index >= written.size()) begin
@@ -1387,6 +1569,17 @@ module tb_dec;
                ));
     end
     if (messages_checked == 0) mismatch(-1, "no message was compared");
+    if (sym_cmd_frames != soft_frames.size() || sym_data_frames != soft_frames.size() ||
+        sym_rsp_frames != soft_frames.size()) begin
+      mismatch(-1, $sformatf(
+               "symbol output of %0d flagged frames: %0d commands, %0d data, %0d responses",
+               soft_frames.size(),
+               sym_cmd_frames,
+               sym_data_frames,
+               sym_rsp_frames
+               ));
+    end
+    if (soft_frames.size() != 0 && soft_checked == 0) mismatch(-1, "no symbol record was compared");
 
     // Early stops with a held CNP beat, required whenever the vectors stop early
     $display(
@@ -1412,6 +1605,8 @@ module tb_dec;
     end
     $display("tb_dec: %0d lane messages compared in %0d cycles, %0d of them after a stop",
              messages_checked, cycles, after_stop);
+    $display("tb_dec: %0d symbol records compared in %0d flagged frames", soft_checked,
+             soft_frames.size());
     if (errors == 0) begin
       $display("PASS tb_dec");
     end else begin

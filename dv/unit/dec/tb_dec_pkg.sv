@@ -72,10 +72,15 @@ package tb_dec_pkg;
     int unsigned       exp_status;
     int unsigned       exp_cpl;
     bit                exp_success;
+    int unsigned       sym_k;
     chan_t             chan        [];
     logic        [7:0] list_sym    [];
     logic        [4:0] list_ldr    [];
     logic        [7:0] decisions   [];
+    int unsigned       soft_count  [];
+    logic        [4:0] soft_gamma  [];
+    logic        [7:0] soft_sym    [];
+    logic        [4:0] soft_ldr    [];
     dec_group          groups      [$ ];
     int unsigned       mandatory;
     int unsigned       errors;
@@ -100,6 +105,7 @@ package tb_dec_pkg;
       exp_status  = file.next();
       exp_cpl     = file.next();
       exp_success = file.next() != 0;
+      sym_k       = file.next();
       errors      = 0;
       if (code_index >= codes.size()) begin
         file.broken = 1'b1;
@@ -121,6 +127,26 @@ package tb_dec_pkg;
         list_ldr[s] = 5'(file.next());
       end
       for (int unsigned s = 0; s < n; s++) decisions[s] = 8'(file.next());
+
+      // Extrinsic list E(n) of every symbol, count, gamma and nm entries
+      if (flags[5]) begin
+        if (sym_k == 0 || sym_k > nm) begin
+          file.broken = 1'b1;
+          return;
+        end
+        soft_count = new[n];
+        soft_gamma = new[n];
+        soft_sym   = new[n * nm];
+        soft_ldr   = new[n * nm];
+        for (int unsigned s = 0; s < n; s++) begin
+          soft_count[s] = file.next();
+          soft_gamma[s] = 5'(file.next());
+          for (int unsigned i = 0; i < nm; i++) begin
+            soft_sym[s*nm+i] = 8'(file.next());
+            soft_ldr[s*nm+i] = 5'(file.next());
+          end
+        end
+      end
 
       records = file.next();
       current = null;
@@ -175,6 +201,15 @@ package tb_dec_pkg;
       end
       mandatory = 0;
       foreach (groups[g]) if (!groups[g].optional) mandatory++;
+    endfunction
+
+    function bit sym_out();
+      return flags[5];
+    endfunction
+
+    // Bytes per symbol record, count and gamma and sym_k entries in 16-byte beats
+    function int unsigned sym_stride();
+      return 16 * ((2 + 2 * sym_k + 15) / 16);
     endfunction
 
     function bit shortened(int unsigned symbol);

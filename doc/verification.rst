@@ -1638,7 +1638,10 @@ The decoder-core test of ``dv/unit/dec`` compares the same interfaces at 16
 lanes in the simulator. ``make test-dec`` also requires every group that
 left the VNU to be written in full, past an early stop too, and an early stop
 whose zero-test stall holds a beat at the CNP output, which its test 8 gives
-(``dv/unit/dec/README.rst``, section 1.3). ``make test-dec_rate`` runs it on
+(``dv/unit/dec/README.rst``, section 1.3). Four of its frames set ``SYM_OUT``,
+and the testbench takes their symbol output from the decoder's symbol output
+write client and compares the count, gamma and first K entries of E(n) of
+every symbol with the model's extrinsic lists. ``make test-dec_rate`` runs it on
 14 frames of dc = 8 codes and 8 frames of the full-credit codes, and also measures the interval between checks at the scheduler's issue
 pulse and at the CNP input, the issue-to-credit time and the checks in flight
 (microarchitecture, section 2.3.6). ``make test-dec_rate_mm`` runs the same

@@ -23,7 +23,8 @@ code-table solve and the split of the CNP lane into leaf modules) before
 their RTL was written. DR-58 carries the fix of DR-41 over to encode jobs.
 DR-SO-1 to DR-SO-4 come from the review of the symbol soft output in the
 architecture, and DR-SO-5 to DR-SO-10 from a review of its microarchitecture
-(section 9) before its RTL was written.
+(section 9) before its RTL was written. DR-SO-11 to DR-SO-17 come from a
+reading of its RTL for tape-out by a reviewer who took no part in it.
 Each row below gives the failing case, its severity, the fix now in the
 design, and the test or run that covers it. A row whose test does not exist
 yet says so.
@@ -488,7 +489,7 @@ The findings and their coverage are listed below.
      - The plan's memory table keeps channel records apart from the intrinsic RAM, so count and gamma of a soft write would meet a channel-record write of the next frame's load in the same lane.
      - low
      - As built, the channel record shares the intrinsic word, and both split per half with the RAM.
-     - ``make test-msgmem`` writes soft lists into one half while load beats enter the other in the same cycles, and ``make test-top_sym_mix`` loads the next frame during each soft pass.
+     - ``make test-msgmem`` writes soft lists into one half while load beats enter the other in the same cycles, and ``make test-top_sym_small`` counts the loads that trail a soft pass or a readout and fails without them.
    * - DR-SO-5
      - The trailing limit took the readout position of the output stage whatever frame it was on. Z flagged (N 576, K 32) is read out from one half while A flagged stops early in the other and leaves its soft pass. B, trailing Z, starts, and C claims A's half while the position still reads Z's 576, so C overwrites A's unread lists.
      - high
@@ -519,3 +520,38 @@ The findings and their coverage are listed below.
      - low
      - The claim is restated as measured figures: the start delay and the output wait behind a readout.
      - ``make test-top_sym_mix`` and ``make test-top_throughput`` (the interval of jobs without the flag).
+   * - DR-SO-11
+     - Section 9.3 of the microarchitecture had the decisions of a flagged frame written first and then the symbol output. The RTL issues the symbol command once the decision command is accepted, and both stream side by side.
+     - low
+     - Section 9.3 states the RTL's order. Only the text changed.
+     - Read against ``bxb_sched_out`` (``sym_start``). ``make test-dec`` checks that the symbol command follows the frame's decision command.
+   * - DR-SO-12
+     - The readout request of ``bxb_sched_sym`` reaches the read enables and address multiplexers of the 2·16 intrinsic RAMs in ``bxb_msgmem`` without a register, through three levels of hierarchy. The layout run of ``bxb_sched_sym`` does not hold the RAM pins, so this path is timed only in the whole block.
+     - medium
+     - Not changed. A register on the request in ``bxb_msgmem`` (read latency 3, one more credit) is the fix if the whole-block synthesis misses on it.
+     - Not yet run: the whole block was not synthesized again after the symbol output (README, known issues).
+   * - DR-SO-13
+     - The load gate of ``bxb_load`` compares a count of passed symbols with the load limit, which is right only while the rate matcher passes symbols in codeword order. Only ``a_load_limit`` in ``bxb_top`` would see a rate matcher that passed a symbol out of order.
+     - medium
+     - ``bxb_load`` takes the index of each passed symbol for its assertions, and ``a_sym_in_order`` checks that it equals the count.
+     - ``make test-top_sym_out`` and ``make test-top_sym_mix``. With the assertion inverted on a copy, ``top_sym_out`` failed with 1,280 errors.
+   * - DR-SO-14
+     - The column index of the soft pass walker can hold 36 to 63 between frames (a pass aborted at column 35 of a 36-column code, then a 12-column code), and the elaboration check reports that its table reads can pass the end.
+     - low
+     - The index is read into registers only at ``soft_start`` and at the last block of a column, where it lies inside the table for every valid code (nb at most 36, refused at validation otherwise). ``a_enter_col_range`` asserts it. A clamp would lie on the unit's worst path.
+     - ``make test-top_sym_out``, ``make test-top_sym_small`` and ``make test-top_sym_abort``. On a copy with ``col_last`` forced to 0 the assertion fired.
+   * - DR-SO-15
+     - Symbol bytes of a record are not masked to m bits, which interface section 4.5 requires, and the unit testbenches of the output stage fed random 8-bit symbols.
+     - low
+     - ``a_sym_in_field`` in ``bxb_sched_sym`` checks every symbol byte pushed into a record against the field of its frame. The ``sched_sym`` and ``sched_out`` testbenches now draw symbols below q.
+     - ``make test-sched_sym``, ``make test-sched_out`` and the top-level symbol output tests.
+   * - DR-SO-16
+     - ``readout_end`` of ``bxb_sched_sym``, the stability of its DMA command and the rising load limit of ``bxb_sched_frame`` had no assertion, although the owner flags depend on them.
+     - low
+     - ``a_end_once``, ``a_end_before_done``, ``a_start_closed``, ``a_cmd_stable`` and ``a_limit_rising``.
+     - ``make test-sched_sym``, ``make test-sched_frame`` and the top-level symbol output tests. ``a_limit_rising`` fired in ``sched_frame`` with its condition inverted on a copy.
+   * - DR-SO-17
+     - The soft write and symbol readout requests were fixed package types in the ports of ``bxb_sched_soft``, ``bxb_sched_sym``, ``bxb_sched_out``, ``bxb_sched`` and ``bxb_msgmem``, against the house style of request structs as type parameters.
+     - low
+     - Both are type parameters of every module whose ports carry them, with the package types as defaults, and ``bxb_dec_path`` passes them down.
+     - ``make lint`` of ``bxb_dec`` and ``bxb_top``, ``make elab-bxb_dec`` and the unit tests of the changed modules.

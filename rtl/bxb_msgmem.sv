@@ -110,9 +110,9 @@ module bxb_msgmem
   logic [EDGE_SEL_W-1:0] rd_v1_bank_q[LANES];
   logic [EDGE_SEL_W-1:0] rd_v2_bank_q[LANES];
   sym_t                  out_sym     [LANES] [OUT_PER_LANE];
-  logic [  SYM_RD_W-1:0] sym_word    [LANES] [2];
+  logic [  SYM_RD_W-1:0] sym_word    [LANES] [           2];
   logic                  rd_half_q;
-  logic [     LANES-1:0] sym_bank_q  [2];
+  logic [     LANES-1:0] sym_bank_q  [    2];
 
   // Read half of the decode data and bank select of the readout data
   always_ff @(posedge clk) begin
@@ -201,8 +201,7 @@ module bxb_msgmem
 
       assign decode    = (half == 1'(h));
       assign decode_rd = rd_valid && decode;
-      assign sym_rd    = sym_rd_valid && (sym_rd_req.half == 1'(h)) &&
-          (32'(sym_rd_req.bank) == b);
+      assign sym_rd    = sym_rd_valid && (sym_rd_req.half == 1'(h)) && (32'(sym_rd_req.bank) == b);
 
       assign soft_take = soft_wr_valid && decode;
       assign load_take = load_valid[b] && !decode;
@@ -222,14 +221,17 @@ module bxb_msgmem
           .WIDTH(INTR_W),
           .DEPTH(INTR_DEPTH)
       ) u_intr (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .wr_en  (wr_en),
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(wr_en),
           .wr_addr(wr_addr),
           .wr_data(wr_data),
-          .rd_en  (decode_rd || sym_rd),
-          .rd_addr(decode_rd ? intr_addr(rd_req[b].node, rd_req[b].beat) :
-                               intr_addr(sym_rd_req.node, sym_rd_req.beat)),
+          .rd_en(decode_rd || sym_rd),
+          .rd_addr(decode_rd ? intr_addr(
+              rd_req[b].node, rd_req[b].beat
+          ) : intr_addr(
+              sym_rd_req.node, sym_rd_req.beat
+          )),
           .rd_data(intr_word[h])
       );
 
@@ -497,13 +499,13 @@ module bxb_msgmem
     // Words read in the cycle of their write are not defined for macros
     soft_clash = 1'b0;
     for (int unsigned b = 0; b < LANES; b++) begin
-      soft_clash = soft_clash || (rd_valid && soft_wr_valid &&
-          intr_addr(rd_req[b].node, rd_req[b].beat) ==
-          intr_addr(soft_wr_req.node, soft_wr_req.beat));
+      soft_clash = soft_clash ||
+          (rd_valid && soft_wr_valid && intr_addr(rd_req[b].node, rd_req[b].beat) ==
+           intr_addr(soft_wr_req.node, soft_wr_req.beat));
       sym_clash[b] = sym_rd_valid && load_valid[b] && (sym_rd_req.half != half) &&
           (32'(sym_rd_req.bank) == b) &&
           (intr_addr(sym_rd_req.node, sym_rd_req.beat) ==
-           intr_addr(load_beat[b].node, load_beat[b].beat));
+          intr_addr(load_beat[b].node, load_beat[b].beat));
     end
   end
 
@@ -630,7 +632,8 @@ module bxb_msgmem
 
   a_sym_read_clash :
   assert property (@(posedge clk) disable iff (!rst_n) sym_clash == '0)
-  else $error("bxb_msgmem: banks %b readout of an intrinsic word in the cycle of its load", sym_clash);
+  else
+    $error("bxb_msgmem: banks %b readout of an intrinsic word in the cycle of its load", sym_clash);
 
   a_soft_range :
   assert property (@(posedge clk) disable iff (!rst_n) !soft_outside)

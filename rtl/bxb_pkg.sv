@@ -352,16 +352,16 @@ package bxb_pkg;
 
   // Read path to VNU, one beat per cycle
   typedef struct packed {
-    logic       first;    // first beat of the message
-    logic       last;     // last beat of the message
+    logic       first;      // first beat of the message
+    logic       last;       // last beat of the message
     logic [1:0] dv;
     logic       absent1;
     logic       absent2;
     count_t     count1;
     count_t     count2;
-    beat_t      v1;       // other slot, earlier block row
-    beat_t      v2;       // other slot, later block row
-    beat_t      intr;     // intrinsic list beat
+    beat_t      v1;         // other slot, earlier block row
+    beat_t      v2;         // other slot, later block row
+    beat_t      intr;       // intrinsic list beat
     chan_t      chan;
     logic       soft_pass;  // merge V1 with V2 only, no intrinsic
   } vnu_req_t;

@@ -279,8 +279,8 @@ module bxb_vnu_lane
   logic    sorted_a_valid;
 
   always_comb begin
-    side_a_in.intr  = intr;
-    side_a_in.hard  = head_chan.hard & field_mask;
+    side_a_in.intr = intr;
+    side_a_in.hard = head_chan.hard & field_mask;
     side_a_in.soft_pass = head_soft;
     // A soft message drops the intrinsic list. Its gamma is set to the empty
     // merge value, above every merged value, so intrinsic candidates sort last.
@@ -538,10 +538,10 @@ module bxb_vnu_lane
   // ==========================================================================
   // Formed from the registered first beat and tail, which hold the whole
   // message, and held until the next message's first beat.
-  entry_t    held     [LIST_N];
-  logic      gamma_load;
-  logic      clk_gamma;
-  ldr_t      gamma_q;
+  entry_t held       [LIST_N];
+  logic   gamma_load;
+  logic   clk_gamma;
+  ldr_t   gamma_q;
 
   for (genvar k = 0; k < BEAT_ENTRIES; k++) begin : g_held
     assign held[k] = beat.entries[k];
@@ -687,7 +687,9 @@ module bxb_vnu_lane
 
   a_soft_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && !in_req.first |-> in_req.soft_pass == $past(in_req.soft_pass))
+      in_valid && !in_req.first |-> in_req.soft_pass == $past(
+      in_req.soft_pass
+  ))
   else $error("bxb_vnu_lane: soft flag differs between the beats of a message");
 
   a_soft_kept :

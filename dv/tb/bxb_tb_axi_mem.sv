@@ -209,20 +209,29 @@ module bxb_tb_axi_mem
     bit sym_region = burst.region != null && burst.region.kind == KIND_SYM;
     tb_memory.writes_open[burst.id]++;
     if (sym_region != (burst.id == SYM_AXI_ID)) begin
-      tb_memory.fail($sformatf("AW ID %0d at %h into %s", burst.id, burst.address,
-                               (burst.region != null) ? burst.region.name : "no buffer"));
+      tb_memory.fail($sformatf(
+                     "AW ID %0d at %h into %s",
+                     burst.id,
+                     burst.address,
+                     (burst.region != null) ? burst.region.name : "no buffer"
+                     ));
     end
     if (burst.id == SYM_AXI_ID) begin
       if (tb_memory.writes_open[burst.id] > tb_memory.sym_open_max)
         tb_memory.sym_open_max = tb_memory.writes_open[burst.id];
       if (tb_memory.writes_open[burst.id] > SYM_BURSTS_MAX) begin
-        tb_memory.fail($sformatf("%0d symbol output bursts in flight", tb_memory.writes_open[burst.id]));
+        tb_memory.fail($sformatf(
+                       "%0d symbol output bursts in flight", tb_memory.writes_open[burst.id]));
       end
     end
     if (sym_region) begin
       if (burst.address != burst.region.next_write) begin
-        tb_memory.fail($sformatf("%s burst at %h, the stream is at %h", burst.region.name,
-                                 burst.address, burst.region.next_write));
+        tb_memory.fail($sformatf(
+                       "%s burst at %h, the stream is at %h",
+                       burst.region.name,
+                       burst.address,
+                       burst.region.next_write
+                       ));
       end
       burst.region.next_write = burst.address + 64'(burst.beats * 16);
     end

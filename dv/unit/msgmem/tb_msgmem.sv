@@ -25,91 +25,91 @@ module tb_msgmem;
   localparam int unsigned CYCLES = 6000;
   localparam int unsigned CYCLES_MAX = 20000;
 
-  logic                         clk;
-  logic                         rst_n;
-  logic                         half;
-  logic                         out_half;
-  logic                         dec_clear;
-  logic                         rd_valid;
-  mem_rd_req_t                  rd_req       [LANES];
-  beat_t                        rd_v1        [LANES];
-  beat_t                        rd_v2        [LANES];
-  count_t                       rd_count1    [LANES];
-  count_t                       rd_count2    [LANES];
-  beat_t                        rd_intr      [LANES];
-  chan_t                        rd_chan      [LANES];
-  logic                         wr_valid;
-  mem_wr_req_t                  wr_req       [LANES];
-  cnp_beat_t                    wr_msg       [LANES];
-  logic                         delta_valid;
-  sym_t                         delta        [LANES];
-  logic                         load_valid   [LANES];
-  load_beat_t                   load_beat    [LANES];
-  logic                         out_rd_valid;
-  logic        [OUT_WORD_W-1:0] out_rd_word;
-  sym_t                         out_rd_sym   [   16];
-  logic                         soft_wr_valid;
-  soft_wr_req_t                 soft_wr_req;
-  beat_t                        soft_wr_entries[LANES];
-  soft_rec_t                    soft_wr_rec  [LANES];
-  logic                         sym_rd_valid;
-  sym_rd_req_t                  sym_rd_req;
-  beat_t                        sym_rd_entries;
-  soft_rec_t                    sym_rd_rec;
+  logic                          clk;
+  logic                          rst_n;
+  logic                          half;
+  logic                          out_half;
+  logic                          dec_clear;
+  logic                          rd_valid;
+  mem_rd_req_t                   rd_req         [LANES];
+  beat_t                         rd_v1          [LANES];
+  beat_t                         rd_v2          [LANES];
+  count_t                        rd_count1      [LANES];
+  count_t                        rd_count2      [LANES];
+  beat_t                         rd_intr        [LANES];
+  chan_t                         rd_chan        [LANES];
+  logic                          wr_valid;
+  mem_wr_req_t                   wr_req         [LANES];
+  cnp_beat_t                     wr_msg         [LANES];
+  logic                          delta_valid;
+  sym_t                          delta          [LANES];
+  logic                          load_valid     [LANES];
+  load_beat_t                    load_beat      [LANES];
+  logic                          out_rd_valid;
+  logic         [OUT_WORD_W-1:0] out_rd_word;
+  sym_t                          out_rd_sym     [   16];
+  logic                          soft_wr_valid;
+  soft_wr_req_t                  soft_wr_req;
+  beat_t                         soft_wr_entries[LANES];
+  soft_rec_t                     soft_wr_rec    [LANES];
+  logic                          sym_rd_valid;
+  sym_rd_req_t                   sym_rd_req;
+  beat_t                         sym_rd_entries;
+  soft_rec_t                     sym_rd_rec;
 
   bxb_msgmem #(
       .CFG(CFG)
   ) dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .half        (half),
-      .out_half    (out_half),
-      .dec_clear   (dec_clear),
-      .rd_valid    (rd_valid),
-      .rd_req      (rd_req),
-      .rd_v1       (rd_v1),
-      .rd_v2       (rd_v2),
-      .rd_count1   (rd_count1),
-      .rd_count2   (rd_count2),
-      .rd_intr     (rd_intr),
-      .rd_chan     (rd_chan),
-      .wr_valid    (wr_valid),
-      .wr_req      (wr_req),
-      .wr_msg      (wr_msg),
-      .delta_valid (delta_valid),
-      .delta       (delta),
-      .load_valid  (load_valid),
-      .load_beat   (load_beat),
-      .out_rd_valid(out_rd_valid),
-      .out_rd_word (out_rd_word),
-      .out_rd_sym  (out_rd_sym),
-      .soft_wr_valid(soft_wr_valid),
-      .soft_wr_req(soft_wr_req),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .half           (half),
+      .out_half       (out_half),
+      .dec_clear      (dec_clear),
+      .rd_valid       (rd_valid),
+      .rd_req         (rd_req),
+      .rd_v1          (rd_v1),
+      .rd_v2          (rd_v2),
+      .rd_count1      (rd_count1),
+      .rd_count2      (rd_count2),
+      .rd_intr        (rd_intr),
+      .rd_chan        (rd_chan),
+      .wr_valid       (wr_valid),
+      .wr_req         (wr_req),
+      .wr_msg         (wr_msg),
+      .delta_valid    (delta_valid),
+      .delta          (delta),
+      .load_valid     (load_valid),
+      .load_beat      (load_beat),
+      .out_rd_valid   (out_rd_valid),
+      .out_rd_word    (out_rd_word),
+      .out_rd_sym     (out_rd_sym),
+      .soft_wr_valid  (soft_wr_valid),
+      .soft_wr_req    (soft_wr_req),
       .soft_wr_entries(soft_wr_entries),
-      .soft_wr_rec(soft_wr_rec),
-      .sym_rd_valid(sym_rd_valid),
-      .sym_rd_req(sym_rd_req),
-      .sym_rd_entries(sym_rd_entries),
-      .sym_rd_rec(sym_rd_rec)
+      .soft_wr_rec    (soft_wr_rec),
+      .sym_rd_valid   (sym_rd_valid),
+      .sym_rd_req     (sym_rd_req),
+      .sym_rd_entries (sym_rd_entries),
+      .sym_rd_rec     (sym_rd_rec)
   );
 
   // ==========================================================================
   // Reference stores, with a written flag per entry
   // ==========================================================================
-  beat_t       ref_edge    [LANES][    3][EDGE_ROWS] [BEATS];
-  bit          ref_edge_ok [LANES][    3][EDGE_ROWS] [BEATS];
-  count_t      ref_count   [LANES][    3][EDGE_ROWS];
-  bit          ref_count_ok[LANES][    3][EDGE_ROWS];
-  beat_t       ref_intr    [    2][LANES][    NODES] [BEATS];
-  bit          ref_intr_ok [    2][LANES][    NODES] [BEATS];
-  chan_t       ref_chan    [    2][LANES][    NODES] [BEATS];
-  bit          ref_chan_ok [    2][LANES][    NODES] [BEATS];
-  sym_t        ref_dec     [    2][LANES][    NODES];
-  bit          ref_dec_ok  [    2][LANES][    NODES];
+  beat_t       ref_edge        [LANES] [    3][EDGE_ROWS] [BEATS];
+  bit          ref_edge_ok     [LANES] [    3][EDGE_ROWS] [BEATS];
+  count_t      ref_count       [LANES] [    3][EDGE_ROWS];
+  bit          ref_count_ok    [LANES] [    3][EDGE_ROWS];
+  beat_t       ref_intr        [    2] [LANES][    NODES] [BEATS];
+  bit          ref_intr_ok     [    2] [LANES][    NODES] [BEATS];
+  chan_t       ref_chan        [    2] [LANES][    NODES] [BEATS];
+  bit          ref_chan_ok     [    2] [LANES][    NODES] [BEATS];
+  sym_t        ref_dec         [    2] [LANES][    NODES];
+  bit          ref_dec_ok      [    2] [LANES][    NODES];
   // Words of the soft pass, counted when read back
-  bit          ref_soft    [    2][LANES][    NODES] [BEATS];
+  bit          ref_soft        [    2] [LANES][    NODES] [BEATS];
   // Record of the last first-beat load of a node, which its second beat repeats
-  chan_t       ref_load    [    2][LANES][    NODES];
+  chan_t       ref_load        [    2] [LANES][    NODES];
 
   // ==========================================================================
   // Clock, watchdog, errors
@@ -121,7 +121,7 @@ module tb_msgmem;
   int unsigned soft_reads;
   int unsigned sym_checks;
   int unsigned sym_soft_checks;
-  int unsigned sym_both[2];
+  int unsigned sym_both        [    2];
 
   initial begin
     clk = 1'b0;
@@ -189,10 +189,10 @@ module tb_msgmem;
     soft_rec_t rec;
   } sym_exp_t;
 
-  sym_exp_t   sym_exp[$];
-  bit         sym_line[SYM_RD_LATENCY];
+  sym_exp_t   sym_exp       [             $];
+  bit         sym_line      [SYM_RD_LATENCY];
   bit         rd_pending;
-  bit         rd_soft[LANES];
+  bit         rd_soft       [         LANES];
   rd_exp_t    rd_exp;
   bit         out_pending;
   out_exp_t   out_exp;
@@ -247,23 +247,23 @@ module tb_msgmem;
   // Random traffic
   // ==========================================================================
   task automatic idle_inputs();
-    rd_valid     = 1'b0;
-    wr_valid     = 1'b0;
-    dec_clear    = 1'b0;
-    out_rd_valid = 1'b0;
-    out_rd_word  = '0;
+    rd_valid      = 1'b0;
+    wr_valid      = 1'b0;
+    dec_clear     = 1'b0;
+    out_rd_valid  = 1'b0;
+    out_rd_word   = '0;
     soft_wr_valid = 1'b0;
     soft_wr_req   = '0;
     sym_rd_valid  = 1'b0;
     sym_rd_req    = '0;
     for (int b = 0; b < LANES; b++) begin
       soft_wr_entries[b] = '0;
-      soft_wr_rec[b] = '0;
-      rd_req[b]     = '0;
-      wr_req[b]     = '0;
-      wr_msg[b]     = '0;
-      load_valid[b] = 1'b0;
-      load_beat[b]  = '0;
+      soft_wr_rec[b]     = '0;
+      rd_req[b]          = '0;
+      wr_req[b]          = '0;
+      wr_msg[b]          = '0;
+      load_valid[b]      = 1'b0;
+      load_beat[b]       = '0;
     end
   endtask
 
@@ -336,9 +336,9 @@ module tb_msgmem;
       soft_wr_req.beat = 1'($urandom_range(0, BEATS - 1));
     end
     for (int b = 0; b < LANES; b++) begin
-      soft_wr_entries[b]     = random_beat();
-      soft_wr_rec[b].count   = count_t'($urandom_range(1, 32));
-      soft_wr_rec[b].gamma   = ldr_t'($urandom());
+      soft_wr_entries[b]   = random_beat();
+      soft_wr_rec[b].count = count_t'($urandom_range(1, 32));
+      soft_wr_rec[b].gamma = ldr_t'($urandom());
     end
 
     rd_valid = !clear && ($urandom_range(0, 2) != 0);
@@ -435,13 +435,13 @@ module tb_msgmem;
       int b;
       int a;
       int bt;
-      h  = sym_rd_req.half;
-      b  = sym_rd_req.bank;
-      a  = sym_rd_req.node;
-      bt = sym_rd_req.beat;
-      expected.from_soft    = ref_soft[h][b][a][bt];
-      expected.entries = ref_intr[h][b][a][bt];
-      expected.rec     = soft_rec_t'(ref_chan[h][b][a][bt][$bits(soft_rec_t)-1:0]);
+      h                  = sym_rd_req.half;
+      b                  = sym_rd_req.bank;
+      a                  = sym_rd_req.node;
+      bt                 = sym_rd_req.beat;
+      expected.from_soft = ref_soft[h][b][a][bt];
+      expected.entries   = ref_intr[h][b][a][bt];
+      expected.rec       = soft_rec_t'(ref_chan[h][b][a][bt][$bits(soft_rec_t)-1:0]);
       sym_exp.push_back(expected);
       sym_line[0] = 1'b1;
       sym_both[h] += int'(expected.from_soft);
@@ -479,7 +479,7 @@ module tb_msgmem;
       prev_beat[b]      = bt;
       prev_chan[b]      = rd_exp.chan[b];
     end
-    prev_rd   = rd_valid;
+    prev_rd = rd_valid;
     prev_half = half;
     out_pending = out_rd_valid;
     for (int i = 0; i < 16; i++) begin
@@ -557,26 +557,26 @@ module tb_msgmem;
   endtask
 
   initial begin
-    errors        = 0;
-    checks        = 0;
-    soft_writes   = 0;
-    soft_reads    = 0;
-    sym_checks    = 0;
+    errors          = 0;
+    checks          = 0;
+    soft_writes     = 0;
+    soft_reads      = 0;
+    sym_checks      = 0;
     sym_soft_checks = 0;
-    sym_both      = '{0, 0};
-    soft_sweep    = -1;
-    sym_sweep     = -1;
-    sym_sweep_half = 1'b0;
-    prev_rd       = 1'b0;
-    prev_half     = 1'b0;
-    sym_line      = '{default: 1'b0};
-    cycles        = 0;
-    rd_pending    = 1'b0;
-    out_pending   = 1'b0;
-    delta_pending = 1'b0;
-    half          = 1'b0;
-    out_half      = 1'b1;
-    rst_n         = 1'b1;
+    sym_both        = '{0, 0};
+    soft_sweep      = -1;
+    sym_sweep       = -1;
+    sym_sweep_half  = 1'b0;
+    prev_rd         = 1'b0;
+    prev_half       = 1'b0;
+    sym_line        = '{default: 1'b0};
+    cycles          = 0;
+    rd_pending      = 1'b0;
+    out_pending     = 1'b0;
+    delta_pending   = 1'b0;
+    half            = 1'b0;
+    out_half        = 1'b1;
+    rst_n           = 1'b1;
     #1 rst_n = 1'b0;
     idle_inputs();
     repeat (3) @(posedge clk);
@@ -674,12 +674,19 @@ module tb_msgmem;
     if (sym_exp.size() != 0) fail($sformatf("%0d readouts never checked", sym_exp.size()));
     if (soft_reads < NODES * BEATS || sym_soft_checks < 2 * NODES * BEATS * LANES ||
         sym_both[0] == 0 || sym_both[1] == 0 || sym_checks < CYCLES / 4) begin
-      fail($sformatf("soft words: %0d decode reads, %0d of %0d readouts, %0d and %0d by half",
-                     soft_reads, sym_soft_checks, sym_checks, sym_both[0], sym_both[1]));
+      fail($sformatf(
+           "soft words: %0d decode reads, %0d of %0d readouts, %0d and %0d by half",
+           soft_reads,
+           sym_soft_checks,
+           sym_checks,
+           sym_both[0],
+           sym_both[1]
+           ));
     end
     if (errors == 0) begin
-      $display("PASS msgmem (%0d words checked, %0d soft writes, %0d soft decode reads, %0d readouts)",
-               checks, soft_writes, soft_reads, sym_checks);
+      $display(
+          "PASS msgmem (%0d words checked, %0d soft writes, %0d soft decode reads, %0d readouts)",
+          checks, soft_writes, soft_reads, sym_checks);
       $finish;
     end else begin
       $display("FAIL msgmem: %0d errors", errors);

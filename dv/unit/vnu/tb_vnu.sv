@@ -73,11 +73,11 @@ module tb_vnu;
   mode_t       mode;
   logic        in_valid;
   tag_t        in_tag;
-  vnu_req_t    in_req       [LANES];
+  vnu_req_t    in_req         [LANES];
   logic        out_valid;
   tag_t        out_tag;
-  msg_beat_t   out_msg      [LANES];
-  ldr_t        out_gamma    [LANES];
+  msg_beat_t   out_msg        [LANES];
+  ldr_t        out_gamma      [LANES];
 
   int unsigned errors;
   int unsigned edges;
@@ -86,8 +86,8 @@ module tb_vnu;
   int unsigned mm_gammas;
   int unsigned mm_saturated;
   int unsigned mm_full;
-  lane_job_t   jobs         [int unsigned][LANES];
-  due_t        pending      [    $];
+  lane_job_t   jobs           [int unsigned][LANES];
+  due_t        pending        [    $];
   int unsigned slot_next;
   int unsigned soft_checked;
   int unsigned soft_short;
@@ -286,11 +286,10 @@ module tb_vnu;
   // Extrinsic list of the soft output: V1 merged with V2 without the channel
   // and intrinsic list, min(nm, |V1 u V2|) entries renormalized and
   // saturated, and the gamma of that list by the mode's rule
-  function automatic void reference_soft(input int unsigned m, input int unsigned nm,
-                                         input int unsigned offset, input bit minmax,
-                                         input ref_msg_t v1, input ref_msg_t v2,
-                                         output ref_entry_t result[$], output int unsigned count,
-                                         output int unsigned gamma);
+  function automatic void reference_soft(
+      input int unsigned m, input int unsigned nm, input int unsigned offset, input bit minmax,
+      input ref_msg_t v1, input ref_msg_t v2, output ref_entry_t result[$],
+      output int unsigned count, output int unsigned gamma);
     int unsigned q;
     int unsigned g1;
     int unsigned g2;
@@ -437,8 +436,8 @@ module tb_vnu;
     end
     dv = ($urandom_range(99) < phase.dv3_pct) ? 3 : 2;
     intrinsic_list(m, phase.nm, chan.hard, chan.mag, intr);
-    v1 = random_msg(m, phase.nm, chan.hard, phase);
-    v2 = random_msg(m, phase.nm, chan.hard, phase);
+    v1            = random_msg(m, phase.nm, chan.hard, phase);
+    v2            = random_msg(m, phase.nm, chan.hard, phase);
     job.nm        = phase.nm;
     job.soft_pass = soft_pass;
     if (job.soft_pass) begin
@@ -461,17 +460,17 @@ module tb_vnu;
     end
 
     for (int unsigned beat = 0; beat < 2; beat++) begin
-      job.beats[beat].first   = (beat == 0);
-      job.beats[beat].last    = (beat == 1) || (phase.nm <= BEAT_ENTRIES);
-      job.beats[beat].dv      = 2'(dv);
-      job.beats[beat].absent1 = v1.absent;
-      job.beats[beat].absent2 = v2.absent;
-      job.beats[beat].count1  = v1.absent ? count_t'($urandom) : count_t'(v1.count);
-      job.beats[beat].count2  = v2.absent ? count_t'($urandom) : count_t'(v2.count);
-      job.beats[beat].v1      = pack_beat(v1.entries, v1.absent ? 0 : v1.count, beat);
-      job.beats[beat].v2      = pack_beat(v2.entries, v2.absent ? 0 : v2.count, beat);
-      job.beats[beat].intr    = pack_beat(intr, intr.size(), beat);
-      job.beats[beat].chan    = chan;
+      job.beats[beat].first     = (beat == 0);
+      job.beats[beat].last      = (beat == 1) || (phase.nm <= BEAT_ENTRIES);
+      job.beats[beat].dv        = 2'(dv);
+      job.beats[beat].absent1   = v1.absent;
+      job.beats[beat].absent2   = v2.absent;
+      job.beats[beat].count1    = v1.absent ? count_t'($urandom) : count_t'(v1.count);
+      job.beats[beat].count2    = v2.absent ? count_t'($urandom) : count_t'(v2.count);
+      job.beats[beat].v1        = pack_beat(v1.entries, v1.absent ? 0 : v1.count, beat);
+      job.beats[beat].v2        = pack_beat(v2.entries, v2.absent ? 0 : v2.count, beat);
+      job.beats[beat].intr      = pack_beat(intr, intr.size(), beat);
+      job.beats[beat].chan      = chan;
       job.beats[beat].soft_pass = job.soft_pass;
     end
     return job;
@@ -566,8 +565,14 @@ module tb_vnu;
     if (rst_n && gamma_due) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (out_gamma[lane] !== 5'(gamma_expected[lane])) begin
-          fail($sformatf("lane %0d slot %0d beat %0d: gamma %0d, expected %0d", lane, gamma_slot,
-                         gamma_beat, out_gamma[lane], gamma_expected[lane]));
+          fail($sformatf(
+               "lane %0d slot %0d beat %0d: gamma %0d, expected %0d",
+               lane,
+               gamma_slot,
+               gamma_beat,
+               out_gamma[lane],
+               gamma_expected[lane]
+               ));
         end
         soft_gammas++;
       end
@@ -689,23 +694,23 @@ module tb_vnu;
   initial begin
     phase_t phase;
     field_e field;
-    errors       = 0;
-    edges        = 0;
-    checked      = 0;
-    beats_in     = 0;
-    mm_gammas    = 0;
-    mm_saturated = 0;
-    mm_full      = 0;
-    slot_next    = 0;
-    soft_checked = 0;
-    soft_short   = 0;
-    soft_full    = 0;
-    soft_gammas  = 0;
-    soft_gamma_mm = 0;
+    errors         = 0;
+    edges          = 0;
+    checked        = 0;
+    beats_in       = 0;
+    mm_gammas      = 0;
+    mm_saturated   = 0;
+    mm_full        = 0;
+    slot_next      = 0;
+    soft_checked   = 0;
+    soft_short     = 0;
+    soft_full      = 0;
+    soft_gammas    = 0;
+    soft_gamma_mm  = 0;
     soft_two_beats = 0;
-    gamma_due    = 1'b0;
-    rst_n        = 1'b1;
-    mode         = '{field: GF64, nm: NM_W'(16), offset: '0, minmax: 1'b0};
+    gamma_due      = 1'b0;
+    rst_n          = 1'b1;
+    mode           = '{field: GF64, nm: NM_W'(16), offset: '0, minmax: 1'b0};
     idle_inputs();
     // A falling edge after time 0, so the asynchronous reset acts at once
     #1;
@@ -849,7 +854,13 @@ module tb_vnu;
         soft_gammas < 2000 || soft_gamma_mm < 300) begin
       fail($sformatf(
            "soft: %0d entries, %0d short, %0d full, %0d two-beat, %0d gammas, %0d min-max",
-           soft_checked, soft_short, soft_full, soft_two_beats, soft_gammas, soft_gamma_mm));
+           soft_checked,
+           soft_short,
+           soft_full,
+           soft_two_beats,
+           soft_gammas,
+           soft_gamma_mm
+           ));
     end
     if (pending.size() != 0) begin
       fail($sformatf("%0d output beats never came", pending.size()));

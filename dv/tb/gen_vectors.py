@@ -457,7 +457,8 @@ def plan_sym_abort():
 
 def plan_sym_mix():
     """Reference frames with and without the flag, early stops at iteration
-    2, then frames of N = 576 at K = nm = 32."""
+    2, then frames of N = 576 at K = nm = 32 and a reference frame with
+    HARQ output."""
     es = FLAG_EARLY_STOP
     frames = [
         Frame(REFERENCE, 16, 10, es, 2.5, 3300, sym_k=16),
@@ -468,6 +469,7 @@ def plan_sym_mix():
         Frame(REFERENCE, 16, 10, es, 4.0, 3305, want="stop2"),
     ]
     frames += [Frame(LARGE256, 32, 4, 0, 3.0, 3306 + k, sym_k=32) for k in range(4)]
+    frames.append(Frame(REFERENCE, 16, 10, es | FLAG_HARQ_OUT, 3.0, 3310))
     return [REFERENCE, LARGE256], frames
 
 

@@ -508,7 +508,7 @@ The findings and their coverage are listed below.
      - The DMA issues a write burst once its client offers the first beat, and W beats follow AW order. A job with HARQ_OUT trailing a readout offers a soft output burst whose later beats wait on the trailing gate, which waits on readout beats queued behind that burst, so both stop.
      - high
      - A job with HARQ_OUT is taken only when the load half is not read out.
-     - The assertion ``a_take_free`` in ``bxb_load``. The random test (``make test-top_random``) draws HARQ_OUT and SYM_OUT per job. No directed test places a HARQ_OUT job behind a readout.
+     - The assertion ``a_take_free`` in ``bxb_load``. The random test (``make test-top_random``) draws HARQ_OUT and SYM_OUT per job. ``make test-top_sym_mix`` offers a HARQ_OUT job right behind a flagged job while the readout of the job ahead of that one runs in its load half, and checks that its load starts no earlier than that readout can end and that it and the jobs around it match the model without a watchdog.
    * - DR-SO-9
      - The plan's budget took nm 12 for the reference code, counted a second pass for a code of weight-2 columns and kept about 13 KB a frame, where the stride gives 18,432 bytes.
      - low

@@ -599,14 +599,19 @@ The tests are listed below. Each runs as ``make test-top_NAME`` in the simulator
        flag that stop after two iterations, run once with the flag
        dropped and once with it, on a fixed-latency memory; twelve flagged
        (K 16 and 5) and plain jobs back to back on the random profile,
-       among them plain jobs two places behind flagged ones; four flagged
-       frames of N = 576 at K = nm = 32 and four fixed iterations with a
-       fast memory
+       among them plain jobs two places behind flagged ones; two flagged
+       jobs (K 16 and 5), a job with ``HARQ_OUT`` and a plain job back to
+       back on the random profile; four flagged frames of N = 576 at
+       K = nm = 32 and four fixed iterations with a fast memory
      - Every record and message against the model under random write
        response latency. Printed: the wait of the job whose load trails a
        readout (its frame start after the job ahead, flagged against
        plain), the readout rate in beats a cycle, and the frame interval at
-       K = nm = 32 and N = 576 (DR-SO-3, DR-SO-4)
+       K = nm = 32 and N = 576 (DR-SO-3, DR-SO-4). The job with
+       ``HARQ_OUT`` must be offered while the first job's records are read
+       out of its load half, start its LLR reads and soft output writes no
+       earlier than that readout can end, and match the model with its soft
+       output, and the count of such jobs is printed (DR-SO-8)
    * - ``sym_throughput``
      - The eight frames of ``throughput`` with ``SYM_OUT`` at K = 16
      - Frame interval between completion record writes at most 4,500

@@ -2858,9 +2858,13 @@ below.
   reads of ``bxb_msgmem.sv`` now stay inside their arrays in every cycle.
   On 5bf757c the check also flags the reads of the 36-entry column table
   (``col_node_base``, ``col_edge_base`` and ``col_dv``) at the entered
-  column of ``bxb_sched_soft.sv``, which no assertion of its range covers.
+  column of ``bxb_sched_soft.sv``. Between frames that column can hold 36
+  to 63, but it is registered only where it lies inside the table for
+  every valid code, which ``a_enter_col_range`` asserts (design review
+  DR-SO-14).
 - Mutant M52, drawn over the lines of the closure changes, survives its
-  test, and both waivers are taken. It looks equivalent, because every
+  test. It stays a survivor rather than a waiver, because both waivers were
+  taken when it was drawn. It looks equivalent, because every
   output ring and V ring of a step has exactly two readers at the default
   configuration, so the mutant only swaps the two progress pointers of a
   front end, and the room test ANDs them. Its proof (``make
@@ -2919,7 +2923,11 @@ below.
   ``make mutant-proof-M06`` proves 148 of its 149 partitions and the
   message-memory partition runs out of memory. The M05 proof no longer
   closes in its 20 minutes since the code table gained its row RAM and slot
-  units. The equivalence proofs run outside CI.
+  units. The equivalence proofs run outside CI. ``make mutant-proof-M75``
+  proved its row at four lanes in 28 min of its 30 min limit on a loaded
+  machine, so on a slower machine it can end without an answer. No copy
+  with a known difference was run through the M75 proof to show that it
+  can fail.
 - ``make formal-ecn-bmc`` (16 steps, 8 cycles) took 215 to 511 s on a loaded
   machine against its 600 s time-out, and CI leaves it to
   ``make formal-ecn-prove`` (section 6.1). The proofs read the clock gate's
@@ -2987,6 +2995,36 @@ below.
 - The ``regs`` test compares the offset table with the same generated
   constant that the design loads, so only its placement and reset load are
   checked.
+- A decode job with ``HARQ_OUT`` is taken only when its load half is not
+  read out, so it waits for the end of a readout instead of trailing it
+  (design review DR-SO-8). In ``top_sym_mix`` such a job was offered 573
+  cycles before the readout of its half could end and began its load 1,581
+  cycles after the offer.
+- A job without ``SYM_OUT`` whose load trails the readout of a flagged job
+  starts 576 cycles later than behind a job without the flag (reference
+  code, K = 16, ``make test-top_sym_mix``).
+- An abort of a flagged job between its stop and its soft pass gives
+  ``ABORTED``, while an abort of an unflagged job after its stop is ignored
+  (interface specification, section 9.5).
+- The readout request of ``bxb_sched_sym`` reaches the read enables and
+  addresses of the 32 intrinsic RAMs of ``bxb_msgmem`` without a register
+  (design review DR-SO-12). The layout runs of both modules meet, but the
+  whole path is timed only in the whole block, which was not synthesized
+  again after the symbol output, and the gate-level tests and
+  ``make equiv-synth`` were not run on it either.
+- After an abort, a symbol held in the load's skid buffer behind the trailing
+  gate keeps the intrinsic unit busy, so the release of an aborted load can
+  wait until the readout passes that symbol. The readout always progresses,
+  so this delays and never hangs.
+- ``col_dv``, ``col_node_base`` and ``col_edge_base`` of
+  ``bxb_sched_table`` are not reset, and entries at or above nb stay
+  unknown after reset. Every reader masks them with ``col < nb``.
+- ``bxb_load`` has an input (``sym_index``) that only its assertions read,
+  which synthesis removes. The layout run of ``bxb_load`` (section 2.8) was
+  made before the port was added, and it was not run again.
+- In seed 3 of the ``random`` test no GF(256) job drew ``SYM_OUT`` with a
+  matching record, and only the total of matching records is asserted.
+  ``top_sym_out`` covers GF(256) in both modes.
 
 9 Sign-off
 ==========

@@ -123,7 +123,7 @@ beside each. doc/implementation.rst, section 7, gives each in full.
 | CNP credit loop, GF(64), dc 8, nm 17, per mode | at most 126 cycles | 112 (EMS) and 108 (min-max), met | `make prun-cnp_nm17-1` |
 | Issue interval at the scheduler, min-max | nm+4 | nm+4 in every interval, met; issue to credit up to 143 against 216 | `make test-dec_rate_mm` |
 | Reference frame interval, 10 iterations | at most 4,500 cycles | 2,479.8 cycles, 2,480.2 with the RTL before the symbol output on the same testbench and vectors | `make test-top_throughput` |
-| Symbol output against the model, all fields, both modes | every entry, count and gamma | no mismatch in `top_sym_out` (11 jobs), `top_sym_small`, `top_sym_abort`, `top_sym_mix` and `top_random` | `make test-top_sym_out`, `make test-top_sym_small` |
+| Symbol output against the model, all fields, both modes | every entry, count and gamma | no mismatch in `top_sym_out` (11 jobs), `top_sym_small`, `top_sym_abort`, `top_sym_mix`, `top_random` and `dec` (448 records a seed) | `make test-top_sym_out`, `make test-top_sym_small`, `make test-dec` |
 | Reference frame interval with symbol output, K = 16, 10 iterations | at most 4,500 cycles | 2,520.5 cycles, met | `make test-top_sym_throughput` |
 | Load trailing a readout (reference code, K = 16) | measured | 576 cycles later start than behind a job without the flag; readout 0.98 beats a cycle | `make test-top_sym_mix` |
 | Interval at K = nm = 32, N = 576, four iterations | measured | 2,928.5 cycles; readout 0.99 beats a cycle | `make test-top_sym_mix` |
@@ -143,7 +143,7 @@ beside each. doc/implementation.rst, section 7, gives each in full.
 | Elementary step alone | slack ≥ 0 | +517.2 ps, met | `make synth-ecn` |
 | Flops behind a clock gate | | 1,112,839 of 1,265,179 (88.0%) on 3487533 | `make synth` |
 | One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 62,450, reason in the microarchitecture, section 2.3.8 | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
-| Mutants, 64 rows | every row killed or proved equivalent, at most two waived | not met: 55 killed, 5 proved equivalent, 1 waived, 2 survived (M52, M75), 1 not yet run to its end (M76) | `make mutants`, `make mutant-M50` to `make mutant-M76`, `make mutant-proof-M49`, `make mutant-proof-M53`, `make mutant-proof-M60` |
+| Mutants, 64 rows | every row killed or proved equivalent, at most two waived | not met: 56 killed, 6 proved equivalent, 1 waived (M05), M52 survived | `make mutants`, `make mutant-M50` to `make mutant-M76`, `make mutant-proof-M49`, `make mutant-proof-M53`, `make mutant-proof-M60`, `make mutant-proof-M75` |
 | Ring proofs | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
 | Elementary step proof, both modes, with the lag bound of each entry | proved | proved, unbounded, with the step's clock gates | `make formal-ecn-prove` |
 | Line and branch coverage, cover points | 90% in every RTL file, every point hit | met on 3e6edf4: 99.0% of lines, 98.9% of branches, every cover point hit | `make coverage` |
@@ -195,7 +195,7 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - The 15 ps hold margin is set for perm alone, because set for every run it left codetab with 1,296 router violations.
 - The synthesized top part is proved on a proof-only run that misses the clock by 111.2 ps; on 3487533 2 of its 13 jobs and the CNP lane part gave no answer.
 - The elaboration check still flags reads whose index is wider than its array, so the proofs hold only while the tests keep those indices in range.
-- Mutant M52 survives and both waivers are taken. It looks equivalent (it swaps the two readers of each ring), but its proof did not close in 14 minutes.
+- Mutant M52 survives. It looks equivalent (it swaps the two readers of each ring), but its proof did not close in 14 minutes.
 - M49 is proved equivalent only under the bound that the window register of `bxb_cnp_dec` lies inside the U ring, which only simulation checks.
 - The gate-level test of the block runs at 4 lanes (three `ref_ebn0` frames and the nine `minmax` jobs), because the 16-lane netlist would need about 13 to 14 GB.
 - Verilator 5.052 counts no `if` arm that ends in a `return` inside a function, so three such arms are excluded from coverage with their other arm.
@@ -204,7 +204,7 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - The CNP ring clock gates cover a row of 16 entries, because with one gate per entry the simulator failed internally and `make test-dec_rate` timed out.
 - The VNU lane meets 2.5 ns only with synthesis aimed at 0.85 of the period, because a deeper pipeline would break the credit loop at nm 17.
 - The credits never fill in the test codes of `make test-dec_rate` and `make test-dec_rate_mm`, so the interval at full credits is not measured in the decoder.
-- Mutant M05 is waived, because its equivalence proof no longer closes. M06 and M07 left the table when the soft pass rewrote their lines, and M75 and M76 replace them. M75 survives, and the run of M76 was not finished.
+- Mutant M05 is waived, because its equivalence proof no longer closes. The proof of M75 closed in 28 of its 30 minutes on a loaded machine.
 - `make formal-ecn-bmc` stays out of CI, the proofs read the clock gate model and not the ASAP7 cell, and the ring proofs are safety proofs only.
 - The DMA read FIFO, the job queue memory, the fetch buffers of the register file and the scheduler's code tables are left on the free-running clock.
 - A code whose first parity column has three blocks of distinct shifts is not encodable, even when its first-parity circulant is invertible.
@@ -216,9 +216,10 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - The register block writes one completion record at a time.
 - CI on two CPUs no longer fits its 100 minutes: the tests and mutants of the symbol output brought the run on 5ed40d1 to 150 of 174 runs after 92 minutes, so a cut is still to be made and measured.
 - A job without `SYM_OUT` whose load trails the readout of a flagged job starts 576 cycles later than behind a job without the flag (reference code, K = 16).
-- A job with `HARQ_OUT` does not trail a readout and waits for its end, and no directed test places one behind a readout.
+- A job with `HARQ_OUT` does not trail a readout of its half but waits for its end (`top_sym_mix` places one there).
 - An abort of a flagged job between its stop and its soft pass gives `ABORTED`, while one of an unflagged job after its stop is ignored.
-- The decoder-core test (`dec`) checks no soft pass against the model; the soft pass is checked at the top level only.
+- The readout request reaches the intrinsic RAMs without a register, and the whole block, whose timing holds that path, was not synthesized again.
+- The release of an aborted load can wait until the readout passes the symbol held at its trailing gate.
 - An abort in the cycle in which its job changes place cannot be aimed from the ports for decode jobs. `abort_enc` covers encode jobs.
 - The credits do not cover the credit loop on every input. The hunt exceeds the budget in 28 of 32 cases, and both of its runs are known failures.
 - The lane's `in_base` (the control's `beat_base`) is read only by the lanes' assertions, so synthesis removes it.

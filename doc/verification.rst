@@ -2167,6 +2167,21 @@ the top-level and decoder-core vectors already built. The proofs run outside CI.
 machine they took 17 min (M05), 7 min (M19 at two jobs) and under 1 min
 (M28) of wall time.
 
+The symbol soft output changed the RTL after commit a3f02c6, and ``draw.py
+add-changed a3f02c6`` drew M62 to M74 over the changed lines. Seven of them
+were given the test that runs their line before any was run (``dv/mutants/
+mutants.rst`` lists them), and all 13 are killed. The soft pass rewrote the
+lines of M06 and M07, whose replacements are M75 and M76. M76 is killed by
+the assertions of ``bxb_perm`` and ``bxb_cnp`` in the ``dec`` test. M75 (the
+count of an absent V1 set to all ones) survives the ``dec`` test, whose
+symbol output checks do not reach it, because the VNU lane reads that count
+only for a V1 that is present. ``make mutant-proof-M75`` proves it
+equivalent on ``bxb_dec`` at four lanes, with the scheduler, message memory,
+CNP and sorting networks as black boxes, in 28 min of its 30 min limit.
+
+The table now holds 64 rows: 56 killed, 6 proved equivalent (M19, M28, M49,
+M53, M60 and M75), 1 waived (M05) and 1 survived (M52).
+
 9 Formal proofs
 ===============
 

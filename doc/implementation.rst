@@ -2202,7 +2202,7 @@ are known failures. The split of the seeds is listed below.
    * - ``top_bus_errors``, ``top_reset``, ``top_abort``, ``top_irq``
      - 2
      - 1
-   * - the other nineteen top-level tests
+   * - the other twenty-five top-level tests
      - 1
      - 1
    * - ``cnp``
@@ -2449,8 +2449,63 @@ the other cores were idle for most of the run, had finished 150 of its 174
 test runs and every mutant after 92 minutes, with no failure beyond the
 listed ones. The run was stopped there, because the session ended, so its
 total was not measured. At the rate of its last runs it would have taken
-about 120 minutes, above the limit of 100 minutes, and a cut is still to be
-made.
+about 120 minutes, above the limit of 100 minutes.
+
+Before the second measurement the mutant runs were given an error limit
+(verification, section 8.3). The run on 5ed40d1 did not yet hold M75 and
+M76, and in the CI run of 2c73f6d the run of M76 filled its log with
+assertion errors until the 900 s limit and failed. M75, which ran three
+``dec`` seeds, is now proved equivalent and not simulated. ``.ci/run`` on a
+fresh clone of 29af7cb with an empty HOME, held to two CPUs by ``taskset -c
+0,1`` with the other cores idle, passed in 105 min 5 s. Its 167 test runs
+passed beside the 7 listed known failures, coverage met its targets (99.0%
+of lines and 98.7% of branches), the four proofs passed, and 56 mutants were
+killed with M52 reported as a known survivor. It took 12,066 s of user and
+357 s of system processor time (197% of two CPUs), and its largest process
+was the ``bxb_top`` lint at 8.4 GB. This is the second attempt, so the miss
+of 5 minutes is listed among the known issues (section 8).
+
+The wall time of each job, taken from its log, is listed below. On two CPUs
+the sum is about twice the run's wall time.
+
+.. list-table:: Wall time per kind of job on 29af7cb, two CPUs
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Jobs
+     - Runs
+     - Time
+   * - Simulator runs, top level, with their compiles
+     - 30
+     - 3,074 s
+   * - Verilator runs, top level
+     - 31
+     - 2,615 s
+   * - Simulator runs, unit tests
+     - 74
+     - 679 s
+   * - Verilator runs, unit tests
+     - 38
+     - 208 s
+   * - Verilator builds: top level, CNP unit test, other unit tests
+     - 1, 1, 35
+     - 1,023 s, 857 s, 947 s
+   * - Mutants (57 rows simulated)
+     - 59
+     - 964 s
+   * - Other logged jobs (vectors, proofs, elaboration, model tests)
+     - 60
+     - 364 s
+
+The six symbol output tests take 564 s in the simulator and 538 s in
+Verilator of that. The top-level simulator runs averaged 102 s against
+about 35 s on 3e6edf4, which grows more than the added tests explain.
+Earlier in the same session ``top_regs`` took 107 s on 3e6edf4 and 109 s on
+the current RTL when run side by side, so the RTL does not account for it,
+and the machine's own speed was not measured apart. The cut that remains is
+in the top-level runs: each of the 25 tests of one seed runs that seed in
+both simulators (section 6.2). The lints write no log and are not in the
+table.
 
 The later eight-core times, which include the min-max tests, are given in
 section 7. CI took 39 min 25 s on eight cores before the cuts.
@@ -3022,6 +3077,10 @@ below.
 - ``bxb_load`` has an input (``sym_index``) that only its assertions read,
   which synthesis removes. The layout run of ``bxb_load`` (section 2.8) was
   made before the port was added, and it was not run again.
+- CI on two CPUs passed in 105 min 5 s on 29af7cb, above its limit of 100
+  minutes, at the second attempt after the symbol output (section 6.5). Its
+  six tests take about 18 minutes of job time, and the top-level runs of
+  every test took about three times their time on 3e6edf4.
 - In seed 3 of the ``random`` test no GF(256) job drew ``SYM_OUT`` with a
   matching record, and only the total of matching records is asserted.
   ``top_sym_out`` covers GF(256) in both modes.

@@ -178,7 +178,32 @@ modules of the CNP are listed below.
 
 .. table:: CNP modules
 
-   =============  ============  ===============================================
+   =============  ============  ======================================================
+   Module         Instances     Contents
+   =============  ============  ======================================================
+   bxb_cnp_ctl    1             check table, block allocation, beat record, output
+                                order, select and output registers (port, tag,
+                                first, last) and credit
+   bxb_cnp_lane   16            rings, steps and decision units of one lane
+   bxb_cnp_ring   26 per lane   ring of one message (section 2.3)
+   bxb_ecn        18 per lane   elementary step
+   bxb_cnp_front  18 per lane   front end of one step: look-ahead of the next check
+                                and its room test, operand block addresses and ring
+                                choice, ring reads, fill state, progress pointer
+                                and the write addresses of the step's output
+   bxb_cnp_port   8 per lane    output stage of one port
+   bxb_cnp_dec    1 per port    decision unit of the port
+   bxb_cnp_beat   1 per lane    decode of the input beat into the U rings and the
+                                lane's output register
+   =============  ============  ======================================================
+
+Each front end receives only the entries of its operand rings up to their
+depth, and the input ring U_{k+1} that replaces A or B at dc = k + 1 in
+full, so the read multiplexers of a front end built alone have the size
+that they have in the lane. The block arithmetic that the front ends and
+the lane's assertions share (block address, block end and the space test
+of section 2.3.2) lies in ``bxb_cnp_pkg``.
+
 2.3 CNP rings
 -------------
 

@@ -147,8 +147,8 @@ beside each. doc/implementation.rst, section 7, gives each in full.
 | Ring proofs | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
 | Elementary step proof, both modes, with the lag bound of each entry | proved | proved, unbounded, with the step's clock gates | `make formal-ecn-prove` |
 | Line and branch coverage, cover points | 90% in every RTL file, every point hit | met on 3e6edf4: 99.0% of lines, 98.9% of branches, every cover point hit | `make coverage` |
-| CI time, 8 cores | at most 30 minutes | 14 min 56 s on 3e6edf4, met, passed, nothing else running | `.ci/run` |
-| CI time, two CPUs | at most 100 minutes | not met with the symbol output: on 5ed40d1 150 of 174 runs were done after 92 min with no new failure, about 120 min projected; 56 min 33 s on 3e6edf4 before it | `.ci/run` under `taskset -c 0,1` |
+| CI time, 8 cores | at most 30 minutes | 14 min 56 s on 3e6edf4 before the symbol output, met, passed, nothing else running; not measured since | `.ci/run` |
+| CI time, two CPUs | at most 100 minutes | not met with the symbol output: passed in 105 min 5 s on 29af7cb (12,422 CPU-s); 56 min 33 s on 3e6edf4 before it | `.ci/run` under `taskset -c 0,1` |
 | Layout at both corners | no negative setup or hold slack, every net routed, no router DRC | met in all 29 runs on 3487533 in one command; worst +192.0 ps WC setup, +1.1 ps BC hold | `make -j2 pnr` (command above), `make pnr-table` |
 | Equivalence of the routed netlists | proved | met: all 29 proved on 3487533 | `make equiv`, `make equiv-NAME` |
 | Equivalence of the synthesized parts (outside the release) | proved | not met: 12 of 15 jobs proved; CNP unit, boxed top and CNP lane part no answer | `make equiv-synth` |
@@ -169,8 +169,10 @@ The symbol soft output follows release 1.0 and raises `VERSION` to
 0x00010002 (minor version 2). It passes every top-level and unit test and
 its mutant rows, every changed unit meets 2.5 ns alone, and the layout runs
 of its changed modules route clean at both corners with their netlists
-proved (doc/implementation.rst, sections 1.2 and 2.8). The whole block was
-not synthesized again, and the gate-level tests were not run on it.
+proved (doc/implementation.rst, sections 1.2 and 2.8). Its mutant rows are
+killed or proved equivalent, and coverage stays at its targets. CI passes
+but takes 105 min 5 s on two CPUs, above its 100 minutes. The whole block
+was not synthesized again, and the gate-level tests were not run on it.
 
 ## Known issues
 
@@ -214,7 +216,7 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - The interrupt test learns the edge at which a register write is performed from `irq`, instead of taking it from the interface specification.
 - A `random` run can exceed the 20-minute run limit of the make target on a heavily loaded machine (one run took 22 minutes).
 - The register block writes one completion record at a time.
-- CI on two CPUs no longer fits its 100 minutes: the tests and mutants of the symbol output brought the run on 5ed40d1 to 150 of 174 runs after 92 minutes, so a cut is still to be made and measured.
+- CI on two CPUs takes 105 min 5 s with the symbol output, above its 100 minutes, after two attempts (doc/implementation.rst, section 6.5).
 - A job without `SYM_OUT` whose load trails the readout of a flagged job starts 576 cycles later than behind a job without the flag (reference code, K = 16).
 - A job with `HARQ_OUT` does not trail a readout of its half but waits for its end (`top_sym_mix` places one there).
 - An abort of a flagged job between its stop and its soft pass gives `ABORTED`, while one of an unflagged job after its stop is ignored.

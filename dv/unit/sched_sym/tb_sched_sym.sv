@@ -219,22 +219,14 @@ module tb_sched_sym;
   // ==========================================================================
   // Expected records, from the record format
   // ==========================================================================
-  // Symbols of a half are elements of its field, below q
-  function automatic int unsigned field_q(input field_e field);
-    case (field)
-      GF16:    return 16;
-      GF64:    return 64;
-      default: return 256;
-    endcase
-  endfunction
-
   task automatic fill_half(input logic which, input int unsigned count_mode, input field_e field);
     half_field[which] = field;
     for (int unsigned bank = 0; bank < LANES; bank++) begin
       for (int unsigned node = 0; node < NODES; node++) begin
         for (int unsigned beat = 0; beat < 2; beat++) begin
           for (int unsigned entry = 0; entry < BEAT_ENTRIES; entry++) begin
-            words[which][bank][node][beat][entry].sym = 8'($urandom_range(0, field_q(field) - 1));
+            words[which][bank][node][beat][entry].sym =
+                8'($urandom_range(0, (1 << field_bits(field)) - 1));
             words[which][bank][node][beat][entry].ldr = 5'($urandom);
           end
         end

@@ -1216,8 +1216,8 @@ dropped, so the interconnect and memory must be reset with the block.
 Reset sets every register of section 2 to its reset value, empties every ring,
 job stage and pending abort, sets the sequence number to 0, marks every code
 slot invalid with active bit 0, clears every busy count and restores both
-offset tables. RAM contents, including the code windows, are kept but never
-relied on.
+offset tables. RAM contents are kept but never relied on. Word 0 of every
+code window reads 0 after reset, and words 1 to 96 keep their contents.
 
 9 Concurrency and ordering
 ==========================

@@ -1616,9 +1616,10 @@ of the next frame.
 7.5 Code-table window
 ---------------------
 
-``bxb_codetab`` keeps the window words of both slots of every code in one
-1R1W RAM, which the ASAP7 build tiles into 24 register-file macros. Host
-writes, host reads and the block reads of validation share it. A host read
+``bxb_codetab`` keeps words 1 to 96 of the window of both slots of every
+code in one 1R1W RAM, which the ASAP7 build tiles into 24 register-file
+macros. Word 0 of each slot is a register that reset clears. Host writes,
+host reads and the block reads of validation share the RAM. A host read
 takes the read port, and validation waits for the next free cycle.
 
 The RAM read address leaves registers. The RAM wrapper is built with

@@ -444,7 +444,8 @@ read answered with SLVERR returns 0.
 * A ``CT_COMMIT`` write whose mask has a code with ``CT_BUSY`` set. No code
   of that mask is committed.
 
-Writes to ``ABORT`` are always answered OKAY, also when they are ignored.
+Writes to ``ABORT`` with ``WSTRB`` 0xF are always answered OKAY, also when
+they are ignored.
 
 2.2 Rings
 ---------

@@ -1447,10 +1447,7 @@ stage and the decoder, and a skid register sits between ``bxb_ratemat`` and
 ``bxb_intrinsic``. Every unit is reset by the synchronized reset, which is
 released two clock edges after ``rst_n``, and each unit keeps its ready and
 valid outputs low for one further cycle. The units' flops are cleared by the
-falling edge of the synchronized reset, so in simulation its output follows
-``rst_n`` until ``rst_n`` first falls or the clock first rises. From a random
-start with the synchronizer already low, the first assertion of ``rst_n``
-then still clears every unit at once, as the low level does in silicon.
+falling edge of the synchronized reset.
 
 7.1 DMA clients
 ---------------

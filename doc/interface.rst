@@ -281,6 +281,7 @@ read 0 and ignore writes. Every register resets to the value given.
      - RW
      - 0
      - [7:0] producer index, host written, taken modulo the ring size
+       and read back modulo it
    * - 0x030
      - ``R0_CONS``
      - RO
@@ -316,6 +317,7 @@ read 0 and ignore writes. Every register resets to the value given.
      - RW
      - 0
      - [7:0] consumer index, host written, taken modulo the ring size
+       and read back modulo it
    * - 0x080
      - ``IRQ_STATUS``
      - W1C

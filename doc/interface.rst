@@ -424,7 +424,9 @@ read 0 and ignore writes. Every register resets to the value given.
      - Min-max offset table, see section 6
 
 The counters are 32 bits wide, wrap at 2^32 and count a record when its write
-response has arrived. Writing 1 to ``CTRL.CNT_CLEAR`` sets all six to 0.
+response has arrived. Writing 1 to ``CTRL.CNT_CLEAR`` sets all six to 0. A
+``CNT_CLEAR`` performed at the edge at which a record is counted also clears
+that count.
 
 2.1 Refused accesses
 --------------------

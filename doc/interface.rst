@@ -494,7 +494,9 @@ cleared, at the edge at which either of the following holds:
 Both conditions are taken with the values that the edge leaves in
 ``IRQ_COUNT`` and ``IRQ_TIMER``. A write that lowers either setting to what
 has already been reached therefore sets ``IRQ_STATUS.CPL`` at the edge that
-performs the write, also when no completion arrives at that edge.
+performs the write, also when no completion arrives at that edge. A
+completion counted at the edge that sets ``IRQ_STATUS.CPL`` is part of that
+event.
 
 With ``IRQ_COUNT`` reached by a completion whose response is accepted at
 edge E, ``IRQ_STATUS.CPL`` is therefore set at edge E + 3, and with the timer

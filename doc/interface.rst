@@ -724,7 +724,8 @@ A completion record is 16 bytes, written as one beat with all strobes set.
    * - 0x05
      - 1
      - ``iterations``
-     - Iterations run, 0 when the decoder did not run
+     - Iterations run, 0 when the decoder did not run, any value from 0 to
+       ``iter_max`` with ``ABORTED``
    * - 0x06
      - 1
      - ``flags``

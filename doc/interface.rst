@@ -732,7 +732,8 @@ A completion record is 16 bytes, written as one beat with all strobes set.
      - [0] ``CRC_CHECKED``: ``CRC_EN`` was set and the status is ``OK``,
        ``DECODE_FAIL`` or ``CRC_FAIL``. [1] ``CRC_OK``: checked and matched.
        [2] ``SOFT_OUT_FULL``: the soft output buffer was written in full and
-       every write got OKAY
+       every write got OKAY, whatever the status, except for a job aborted
+       while loading or whose LLR or soft input read failed, which reports 0
    * - 0x07
      - 1
      - ``ring``

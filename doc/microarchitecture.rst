@@ -1558,7 +1558,8 @@ The fields that ``bxb_load`` sets are listed below.
                      write error unless ``ST_ABORTED``
    iters             decoder count                                        0
    crc_ok            decoder flag                                         0
-   soft_written      soft output written in full with OKAY                same
+   soft_written      soft output written in full with OKAY                0 when the rate matcher was
+                                                                          aborted, else same
    ================  ===================================================  ===================================
 
 A job whose LLR or soft input read returned an error is not handed to the

@@ -258,9 +258,13 @@ read 0 and ignore writes. Every register resets to the value given.
      - RO
      - 0x6
      - [0] ``GLOBAL_ERR``: a completion record write failed, the completion
-       ring is halted. [1] ``IDLE``: no job in flight and no descriptor
-       waiting in an enabled ring. [2] ``CQ_FULL``, also 1 while ``CQ_SIZE`` is 0. [6:4] ``IN_FLIGHT``:
-       jobs between descriptor fetch and completion (0 to 4)
+       ring is halted. [1] ``IDLE``: 1 while ``IN_FLIGHT`` is 0 and no
+       enabled ring holds an unfetched descriptor. [2] ``CQ_FULL``, also 1
+       while ``CQ_SIZE`` is 0, follows ``CQ_PROD``, ``CQ_CONS`` and
+       ``CQ_SIZE`` in the same cycle. [6:4] ``IN_FLIGHT``: jobs between
+       descriptor fetch and completion (0 to 4). It counts a job from the
+       cycle its descriptor fetch starts, before its ``ARVALID``, to edge
+       E + 2 of its record's response (section 2.3), with ``CQ_PROD``
    * - 0x020
      - ``R0_BASE_LO``
      - RW

@@ -1003,10 +1003,10 @@ that fails validation is still switched, and jobs that use it complete with
 ``INVALID_CODE``.
 
 A job whose descriptor passes steps 1 and 2 of the validation holds the slot
-that is active in the cycle of step 2, from that cycle until its completion
-record has been written. A job that then fails step 3 releases the slot one
-cycle later. ``CT_BUSY`` of
-a code is 1 while the code has a commit queued or in validation, or while a
+that is active in the cycle of step 2, from that cycle until edge E + 2 of
+its record's write response (section 2.3), with ``CQ_PROD``. A job that
+then fails step 3 releases the slot one cycle later. ``CT_BUSY`` of a code
+is 1 while the code has a commit queued or in validation, or while a
 job holds its inactive slot. While it is 1 the window of the code refuses
 writes and the code cannot be committed. A host that commits a code and waits
 for ``CT_BUSY`` to read 0 knows that every later descriptor uses the new slot

@@ -1017,10 +1017,12 @@ and that the other slot can be written.
 
 A slot is valid when every rule below holds. Validation of one code takes at
 most 2 * ``blocks`` + ``nb`` + ``mb`` + Z + 24 + R cycles, including the
-encodability test of 5.5. R is the number of ``CT_DATA`` reads of a block
-word (word 1 to 96 of any code) that are accepted while the validation runs.
-Validation reads the block words through the read port of the window, which
-a host read takes first, and each such read delays it by one cycle.
+encodability test of 5.5, counted from the later of the edge that performs
+the code's ``CT_COMMIT`` write and the end of the validation before it. R
+is the number of ``CT_DATA`` reads of a block word (word 1 to 96 of any
+code) that are accepted while the validation runs. Validation reads the
+block words through the read port of the window, which a host read takes
+first, and each such read delays it by one cycle.
 
 * ``field`` is not 3.
 * 1 <= ``mb`` <= 12 and ``mb`` < ``nb`` <= 36.

@@ -477,7 +477,7 @@ while the device may still read it or refer to it. The host must only move
 Completion record p is written at ``CQ_BASE + 16 * p``. The device writes a
 record only while the completion ring is not full, then advances ``CQ_PROD``
 when its write response has arrived. The host frees records by advancing
-``CQ_CONS``.
+``CQ_CONS``. A ring must not be enabled while ``CQ_SIZE`` is 0.
 
 2.3 Interrupts
 --------------

@@ -1024,7 +1024,10 @@ intrinsic RAM of a bank is tiled as 2 x 5 ``fakeregfile_128x64`` macros and
 each edge RAM as 4 ``fakeregfile_64x64`` macros, so the message memory holds
 160 and 192 macros. The decision RAMs and the counts stay flop arrays. Each
 count word and each decision word has its own clock gate, which opens only
-for a write of that word.
+for a write of that word. The single-port wrapper ``bxb_ram_sp`` writes
+``wr_data`` at an edge with ``en`` and ``wr_en`` high. With ``en`` high and
+``wr_en`` low it shows the addressed word after the edge, and ``rd_data``
+holds its value otherwise.
 
 The channel record of a node is stored beside the intrinsic entries of each
 of its beats, so a decode read returns the record with the beat it reads. A

@@ -2778,6 +2778,69 @@ again after the changes of this release and are unchanged.
        11,713 cycles); the 16-lane block was not simulated
      - ``make gls-top``, ``make gls-enc``
 
+The reference frame interval is measured on the reference code (GF(64),
+N = 384, rate 1/2, dv = 2) at nm = 16, and it depends on the code's shifts,
+which let no layer hazard hold a group. Its base matrix is held in
+``dv/tests/cases/ref_gf64_n384.code`` and listed below, one line per nonzero
+block, with h in polynomial representation.
+
+.. list-table:: Reference code, Z = 64, mb = 3, nb = 6, 12 blocks
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Row
+     - Column
+     - Shift
+     - h
+   * - 0
+     - 0
+     - 30
+     - 32
+   * - 0
+     - 2
+     - 45
+     - 54
+   * - 0
+     - 3
+     - 25
+     - 25
+   * - 0
+     - 4
+     - 0
+     - 21
+   * - 1
+     - 0
+     - 45
+     - 16
+   * - 1
+     - 1
+     - 37
+     - 45
+   * - 1
+     - 4
+     - 0
+     - 4
+   * - 1
+     - 5
+     - 0
+     - 57
+   * - 2
+     - 1
+     - 48
+     - 23
+   * - 2
+     - 2
+     - 43
+     - 4
+   * - 2
+     - 3
+     - 19
+     - 41
+   * - 2
+     - 5
+     - 0
+     - 6
+
 8 Known issues in full
 ======================
 

@@ -1268,9 +1268,9 @@ Jobs are fetched strictly by priority. Each time a fetch can start, ring 0 is
 chosen if it is enabled and has a descriptor not yet fetched, and ring 1
 otherwise. A job in flight is never preempted. Every fetched job gets the
 next 8-bit sequence number, counting from 0 after reset and wrapping. Up to
-four jobs are in flight, from the descriptor read to the write response of
-their completion record. Decode and encode jobs leave one dispatch queue in
-sequence order, decode jobs to the decoder and encode jobs to the encoder, so
+four jobs are in flight, as ``STATUS.IN_FLIGHT`` counts them. Decode and
+encode jobs leave one dispatch queue in sequence order, decode jobs to the
+decoder and encode jobs to the encoder, so
 a job at the head of the queue waits for its own engine even when the other
 is free. The two engines run at the same time.
 

@@ -1498,8 +1498,9 @@ constants are listed below.
 7.2 Stages
 ----------
 
-``bxb_regs`` counts a job in flight from its descriptor read to the write
-response of its completion record, and allows four. Validated decode and
+``bxb_regs`` counts a job in flight from the cycle its descriptor fetch
+starts to edge E + 2 of its record's write response (interface
+specification, section 2.3), and allows four. Validated decode and
 encode jobs wait in one queue of four entries in sequence order. An encode
 job travels through the queue in the fields of a ``job_t``, with its
 information address in ``llr_addr`` and its codeword address in

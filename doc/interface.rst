@@ -258,9 +258,13 @@ read 0 and ignore writes. Every register resets to the value given.
      - RO
      - 0x6
      - [0] ``GLOBAL_ERR``: a completion record write failed, the completion
-       ring is halted. [1] ``IDLE``: no job in flight and no descriptor
-       waiting in an enabled ring. [2] ``CQ_FULL``, also 1 while ``CQ_SIZE`` is 0. [6:4] ``IN_FLIGHT``:
-       jobs between descriptor fetch and completion (0 to 4)
+       ring is halted. [1] ``IDLE``: 1 while ``IN_FLIGHT`` is 0 and no
+       enabled ring holds an unfetched descriptor. [2] ``CQ_FULL``, also 1
+       while ``CQ_SIZE`` is 0, follows ``CQ_PROD``, ``CQ_CONS`` and
+       ``CQ_SIZE`` in the same cycle. [6:4] ``IN_FLIGHT``: jobs between
+       descriptor fetch and completion (0 to 4). It counts a job from the
+       cycle its descriptor fetch starts, before its ``ARVALID``, to edge
+       E + 2 of its record's response (section 2.3), with ``CQ_PROD``
    * - 0x020
      - ``R0_BASE_LO``
      - RW
@@ -281,6 +285,7 @@ read 0 and ignore writes. Every register resets to the value given.
      - RW
      - 0
      - [7:0] producer index, host written, taken modulo the ring size
+       and read back modulo it
    * - 0x030
      - ``R0_CONS``
      - RO
@@ -316,6 +321,7 @@ read 0 and ignore writes. Every register resets to the value given.
      - RW
      - 0
      - [7:0] consumer index, host written, taken modulo the ring size
+       and read back modulo it
    * - 0x080
      - ``IRQ_STATUS``
      - W1C
@@ -422,7 +428,9 @@ read 0 and ignore writes. Every register resets to the value given.
      - Min-max offset table, see section 6
 
 The counters are 32 bits wide, wrap at 2^32 and count a record when its write
-response has arrived. Writing 1 to ``CTRL.CNT_CLEAR`` sets all six to 0.
+response has arrived. Writing 1 to ``CTRL.CNT_CLEAR`` sets all six to 0. A
+``CNT_CLEAR`` performed at the edge at which a record is counted also clears
+that count.
 
 2.1 Refused accesses
 --------------------
@@ -444,7 +452,8 @@ read answered with SLVERR returns 0.
 * A ``CT_COMMIT`` write whose mask has a code with ``CT_BUSY`` set. No code
   of that mask is committed.
 
-Writes to ``ABORT`` are always answered OKAY, also when they are ignored.
+Writes to ``ABORT`` with ``WSTRB`` 0xF are always answered OKAY, also when
+they are ignored.
 
 2.2 Rings
 ---------
@@ -468,7 +477,7 @@ while the device may still read it or refer to it. The host must only move
 Completion record p is written at ``CQ_BASE + 16 * p``. The device writes a
 record only while the completion ring is not full, then advances ``CQ_PROD``
 when its write response has arrived. The host frees records by advancing
-``CQ_CONS``.
+``CQ_CONS``. A ring must not be enabled while ``CQ_SIZE`` is 0.
 
 2.3 Interrupts
 --------------
@@ -489,7 +498,9 @@ cleared, at the edge at which either of the following holds:
 Both conditions are taken with the values that the edge leaves in
 ``IRQ_COUNT`` and ``IRQ_TIMER``. A write that lowers either setting to what
 has already been reached therefore sets ``IRQ_STATUS.CPL`` at the edge that
-performs the write, also when no completion arrives at that edge.
+performs the write, also when no completion arrives at that edge. A
+completion counted at the edge that sets ``IRQ_STATUS.CPL`` is part of that
+event.
 
 With ``IRQ_COUNT`` reached by a completion whose response is accepted at
 edge E, ``IRQ_STATUS.CPL`` is therefore set at edge E + 3, and with the timer
@@ -717,14 +728,16 @@ A completion record is 16 bytes, written as one beat with all strobes set.
    * - 0x05
      - 1
      - ``iterations``
-     - Iterations run, 0 when the decoder did not run
+     - Iterations run, 0 when the decoder did not run, any value from 0 to
+       ``iter_max`` with ``ABORTED``
    * - 0x06
      - 1
      - ``flags``
      - [0] ``CRC_CHECKED``: ``CRC_EN`` was set and the status is ``OK``,
        ``DECODE_FAIL`` or ``CRC_FAIL``. [1] ``CRC_OK``: checked and matched.
        [2] ``SOFT_OUT_FULL``: the soft output buffer was written in full and
-       every write got OKAY
+       every write got OKAY, whatever the status, except for a job aborted
+       while loading or whose LLR or soft input read failed, which reports 0
    * - 0x07
      - 1
      - ``ring``
@@ -990,10 +1003,10 @@ that fails validation is still switched, and jobs that use it complete with
 ``INVALID_CODE``.
 
 A job whose descriptor passes steps 1 and 2 of the validation holds the slot
-that is active in the cycle of step 2, from that cycle until its completion
-record has been written. A job that then fails step 3 releases the slot one
-cycle later. ``CT_BUSY`` of
-a code is 1 while the code has a commit queued or in validation, or while a
+that is active in the cycle of step 2, from that cycle until edge E + 2 of
+its record's write response (section 2.3), with ``CQ_PROD``. A job that
+then fails step 3 releases the slot one cycle later. ``CT_BUSY`` of a code
+is 1 while the code has a commit queued or in validation, or while a
 job holds its inactive slot. While it is 1 the window of the code refuses
 writes and the code cannot be committed. A host that commits a code and waits
 for ``CT_BUSY`` to read 0 knows that every later descriptor uses the new slot
@@ -1004,10 +1017,12 @@ and that the other slot can be written.
 
 A slot is valid when every rule below holds. Validation of one code takes at
 most 2 * ``blocks`` + ``nb`` + ``mb`` + Z + 24 + R cycles, including the
-encodability test of 5.5. R is the number of ``CT_DATA`` reads of a block
-word (word 1 to 96 of any code) that are accepted while the validation runs.
-Validation reads the block words through the read port of the window, which
-a host read takes first, and each such read delays it by one cycle.
+encodability test of 5.5, counted from the later of the edge that performs
+the code's ``CT_COMMIT`` write and the end of the validation before it. R
+is the number of ``CT_DATA`` reads of a block word (word 1 to 96 of any
+code) that are accepted while the validation runs. Validation reads the
+block words through the read port of the window, which a host read takes
+first, and each such read delays it by one cycle.
 
 * ``field`` is not 3.
 * 1 <= ``mb`` <= 12 and ``mb`` < ``nb`` <= 36.
@@ -1216,8 +1231,8 @@ dropped, so the interconnect and memory must be reset with the block.
 Reset sets every register of section 2 to its reset value, empties every ring,
 job stage and pending abort, sets the sequence number to 0, marks every code
 slot invalid with active bit 0, clears every busy count and restores both
-offset tables. RAM contents, including the code windows, are kept but never
-relied on.
+offset tables. RAM contents are kept but never relied on. Word 0 of every
+code window reads 0 after reset, and words 1 to 96 keep their contents.
 
 9 Concurrency and ordering
 ==========================
@@ -1253,9 +1268,9 @@ Jobs are fetched strictly by priority. Each time a fetch can start, ring 0 is
 chosen if it is enabled and has a descriptor not yet fetched, and ring 1
 otherwise. A job in flight is never preempted. Every fetched job gets the
 next 8-bit sequence number, counting from 0 after reset and wrapping. Up to
-four jobs are in flight, from the descriptor read to the write response of
-their completion record. Decode and encode jobs leave one dispatch queue in
-sequence order, decode jobs to the decoder and encode jobs to the encoder, so
+four jobs are in flight, as ``STATUS.IN_FLIGHT`` counts them. Decode and
+encode jobs leave one dispatch queue in sequence order, decode jobs to the
+decoder and encode jobs to the encoder, so
 a job at the head of the queue waits for its own engine even when the other
 is free. The two engines run at the same time.
 

@@ -1024,7 +1024,10 @@ intrinsic RAM of a bank is tiled as 2 x 5 ``fakeregfile_128x64`` macros and
 each edge RAM as 4 ``fakeregfile_64x64`` macros, so the message memory holds
 160 and 192 macros. The decision RAMs and the counts stay flop arrays. Each
 count word and each decision word has its own clock gate, which opens only
-for a write of that word.
+for a write of that word. The single-port wrapper ``bxb_ram_sp`` writes
+``wr_data`` at an edge with ``en`` and ``wr_en`` high. With ``en`` high and
+``wr_en`` low it shows the addressed word after the edge, and ``rd_data``
+holds its value otherwise.
 
 The channel record of a node is stored beside the intrinsic entries of each
 of its beats, so a decode read returns the record with the beat it reads. A
@@ -1447,10 +1450,7 @@ stage and the decoder, and a skid register sits between ``bxb_ratemat`` and
 ``bxb_intrinsic``. Every unit is reset by the synchronized reset, which is
 released two clock edges after ``rst_n``, and each unit keeps its ready and
 valid outputs low for one further cycle. The units' flops are cleared by the
-falling edge of the synchronized reset, so in simulation its output follows
-``rst_n`` until ``rst_n`` first falls or the clock first rises. From a random
-start with the synchronizer already low, the first assertion of ``rst_n``
-then still clears every unit at once, as the low level does in silicon.
+falling edge of the synchronized reset.
 
 7.1 DMA clients
 ---------------
@@ -1498,8 +1498,9 @@ constants are listed below.
 7.2 Stages
 ----------
 
-``bxb_regs`` counts a job in flight from its descriptor read to the write
-response of its completion record, and allows four. Validated decode and
+``bxb_regs`` counts a job in flight from the cycle its descriptor fetch
+starts to edge E + 2 of its record's write response (interface
+specification, section 2.3), and allows four. Validated decode and
 encode jobs wait in one queue of four entries in sequence order. An encode
 job travels through the queue in the fields of a ``job_t``, with its
 information address in ``llr_addr`` and its codeword address in
@@ -1561,7 +1562,8 @@ The fields that ``bxb_load`` sets are listed below.
                      write error unless ``ST_ABORTED``
    iters             decoder count                                        0
    crc_ok            decoder flag                                         0
-   soft_written      soft output written in full with OKAY                same
+   soft_written      soft output written in full with OKAY                0 when the rate matcher was
+                                                                          aborted, else same
    ================  ===================================================  ===================================
 
 A job whose LLR or soft input read returned an error is not handed to the
@@ -1616,9 +1618,10 @@ of the next frame.
 7.5 Code-table window
 ---------------------
 
-``bxb_codetab`` keeps the window words of both slots of every code in one
-1R1W RAM, which the ASAP7 build tiles into 24 register-file macros. Host
-writes, host reads and the block reads of validation share it. A host read
+``bxb_codetab`` keeps words 1 to 96 of the window of both slots of every
+code in one 1R1W RAM, which the ASAP7 build tiles into 24 register-file
+macros. Word 0 of each slot is a register that reset clears. Host writes,
+host reads and the block reads of validation share the RAM. A host read
 takes the read port, and validation waits for the next free cycle.
 
 The RAM read address leaves registers. The RAM wrapper is built with

@@ -1631,9 +1631,9 @@ most eight macros. The read of a cycle is therefore decided in the cycle
 before. ``bxb_regs`` requests a window read one cycle before it performs it,
 from the next state of its AXI4-Lite channel registers (``bxb_regs_axil``)
 and of ``CT_SEL``, and ``bxb_codetab`` forms the next validation read from
-the next state of its validation sequence and of the active bits. The host sees the same read timing as
-before, listed below for a ``CT_DATA`` read accepted in cycle 0 with no write
-pending and ``RREADY`` high.
+the next state of its validation sequence and of the active bits. The read
+timing seen by the host is listed below for a ``CT_DATA`` read accepted in
+cycle 0 with no write pending and ``RREADY`` high.
 
 .. table:: CT_DATA read timing
 

@@ -304,12 +304,11 @@ the handshake takes effect at the rising edge that ends cycle c.
   bits.
 * The strobe rule holds for every register, including ``IRQ_STATUS``,
   ``CTRL.CNT_CLEAR`` and ``CT_COMMIT``. A write to ``ABORT`` with partial
-  strobes is not tested, because section 2.1 of the interface
-  specification both refuses it and answers every ``ABORT`` write OKAY.
+  strobes, which section 2.1 of the interface specification refuses with
+  SLVERR, is not tested.
 * ``Rn_PROD`` and ``CQ_CONS`` are read back only with ``LOG2`` = 8, where
   the modulo of the ring size keeps every bit. The reset value of
-  ``CT_DATA`` is not tested, because the code windows are RAM that reset
-  does not clear.
+  ``CT_DATA`` (word 0 of a code window reads 0 after reset) is not tested.
 
 3 Vector files
 ==============

@@ -2507,6 +2507,11 @@ in the top-level runs: each of the 25 tests of one seed runs that seed in
 both simulators (section 6.2). The lints write no log and are not in the
 table.
 
+M07 was not in the mutant table on 29af7cb, and it is now the 58th row that
+CI simulates. ``make mutant-M07``, held to two CPUs, took 36 s of wall time
+and 61 s of processor time at a peak of 2.0 GB, because seed 1 of the
+``dec`` test kills it. M06 is waived and not simulated.
+
 The later eight-core times, which include the min-max tests, are given in
 section 7. CI took 39 min 25 s on eight cores before the cuts.
 
@@ -2675,17 +2680,16 @@ again after the changes of this release and are unchanged.
        (``make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f`` on 9ad9760);
        59,078 before (``make synth-part-bxb_cnp_lane``)
      - ``make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f``
-   * - Mutants, 51 rows
+   * - Mutants, 66 rows
      - every row killed or proved equivalent, at most two waived
-     - not met: 43 killed, 5 proved equivalent, 2 waived, 1 survived (M52,
-       section 8); M53 and M60 proved equivalent under the bounds their
-       tests check (``make mutant-proof-M53``, ``make mutant-proof-M60``);
-       M50 to M61 drawn over the lines changed since
-       5959d5a; M42 to M47 over the min-max lines on a03f6c5; M41 and M48
-       removed because they do not build, and their replacement M49 proved
-       equivalent under the bound of the U window
-     - ``make mutants``, ``make mutant-M50`` to ``make mutant-M61``,
-       ``make mutant-proof-M49``
+     - not met: 57 killed, 6 proved equivalent, 2 waived (M05, M06), 1
+       survived (M52, section 8); M49, M53 and M60 proved equivalent under
+       the bounds their tests check, and M75 at four lanes; 10 rows left
+       the table, 8 whose lines are gone and M41 and M48, which do not build
+     - ``make mutants``, ``make mutant-M07``, ``make mutant-M50`` to
+       ``make mutant-M76``, ``make mutant-proof-M49``,
+       ``make mutant-proof-M53``, ``make mutant-proof-M60``,
+       ``make mutant-proof-M75``
    * - Ring proofs (fetch and completion rings, and the job table between
        them)
      - proved
@@ -2972,17 +2976,17 @@ below.
   ``make test-dec_rate_mm`` ran with ``RUN_TIMEOUT=3600`` on a machine at a
   load of about 30, where the first ``dec_rate`` run stopped at the 1,200 s
   limit after 18 of 22 frames, and ``top_fields`` took 23 min.
-- Mutant M05 is waived, and M06 was waived until the soft pass rewrote its
-  line and it left the table. M06 is equivalent by construction (every
-  CNP lane reads the one last flag of bxb_cnp), but
-  ``make mutant-proof-M06`` proves 148 of its 149 partitions and the
-  message-memory partition runs out of memory. The M05 proof no longer
-  closes in its 20 minutes since the code table gained its row RAM and slot
-  units. The equivalence proofs run outside CI. ``make mutant-proof-M75``
-  proved its row at four lanes in 28 min of its 30 min limit on a loaded
-  machine, so on a slower machine it can end without an answer. No copy
-  with a known difference was run through the M75 proof to show that it
-  can fail.
+- Mutants M05 and M06 are waived, which takes both allowed waivers. M06 is
+  equivalent by construction (every CNP lane reads the one last flag of
+  bxb_cnp), but ``make mutant-proof-M06`` proves 185 of its 186 partitions,
+  and the partition of the message memory, the permutation and the
+  scheduler fails to allocate memory at a 7 GB limit. The M05 proof no
+  longer closes in its 20 minutes since the code table gained its row RAM
+  and slot units. The equivalence proofs run outside CI.
+  ``make mutant-proof-M75`` proved its row at four lanes in 28 min of its
+  30 min limit on a loaded machine, so on a slower machine it can end
+  without an answer. No copy with a known difference was run through the
+  M75 proof to show that it can fail.
 - ``make formal-ecn-bmc`` (16 steps, 8 cycles) took 215 to 511 s on a loaded
   machine against its 600 s time-out, and CI leaves it to
   ``make formal-ecn-prove`` (section 6.1). The proofs read the clock gate's

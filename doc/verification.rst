@@ -1937,7 +1937,9 @@ operators. Whitespace is ignored in that diff, so a line that only moved to a
 new indent is not counted. The rows go to the changed files in turn, the file
 with the most candidate lines first, one row a file unless COUNT is given,
 and half of them are control where the files allow it. Existing rows are
-never drawn again, and row names are never reused.
+never drawn again, and row names are never reused. ``refresh`` compares the
+exact text, so it counts a line whose spacing alone changed as gone. Such a
+row must be realigned in the table instead of removed.
 
 8.5 Results
 -----------
@@ -1966,10 +1968,11 @@ seeds on the RTL in the simulator and seed 1 in Verilator.
        ``bxb_cnp``, so lane 1's last flag is the same net as lane 0's.
        ``make mutant-proof-M06`` flattens the decoder path and the CNP into
        the decoder and reads the submodules that both designs share as
-       black boxes. It proved 148 of its 149 partitions, but the partition
-       that holds the message memory and most of the scheduler ended without
-       a result after 6 min in its SAT step at about 6 GB, when the
-       machine ran out of memory, so the row stays waived
+       black boxes. Run with two jobs and a 7 GB limit per process
+       (``MUTANT_PROOF_GB=7``), it proved 185 of its 186 partitions in
+       6 min 51 s, but the SAT step of the partition that holds the message
+       memory, the permutation and most of the scheduler failed to allocate
+       memory at the limit after 2 min, so the row stays waived
    * - M13
      - Killed by ``msgmem_reduced``
      - At 16 lanes every output symbol has offset 0. The new test runs the
@@ -1999,10 +2002,9 @@ seeds on the RTL in the simulator and seed 1 in Verilator.
      - Every field of ``intr_mode`` is assigned after the default. Proved by
        ``make mutant-proof-M28``
 
-The table now holds 29 killed rows, 2 proved equivalent (M19 and M28) and 2
-waived (M05 and M06), so both allowed waivers are used. To show that the proof setup can fail,
-the proof of M05 was also run against the killed row M04 of the same module,
-and it ended with a failed partition (exit code 2).
+M05 and M06 are waived, so both allowed waivers are used. To show that the
+proof setup can fail, the proof of M05 was also run against the killed row
+M04 of the same module, and it ended with a failed partition (exit code 2).
 
 Three rows left the table when their lines were removed by the timing work on
 the intrinsic unit, the permutation unit and the output CRC: M11 (the sorting
@@ -2065,11 +2067,8 @@ step, ``M52.eqy`` proved 18 of its 20 partitions, but the partition of the
 ring write ports was still in its first SAT step when the limit ended it.
 The row stays ``survived``.
 ``make mutants`` reports it as known and fails when any other row is not
-killed. ``make mutant-proofs`` fails on M05 and M52, whose proofs do not
+killed. ``make mutant-proofs`` fails on M05, M06 and M52, whose proofs do not
 close.
-
-The table now holds 51 rows: 43 killed, 5 proved equivalent (M19, M28, M49,
-M53 and M60), 2 waived (M05 and M06) and 1 survived (M52).
 
 In the same change M01 of the CNP decision unit timed out once instead of
 being killed. Its assertion errors in every lane and port filled the log
@@ -2157,9 +2156,6 @@ fails on the window multiplexer. A first form of the bound that held only
 in the cycles that use the window left the compare cones too large, and its
 proof was stopped after 20 min without an answer.
 
-The table now holds 39 rows: 34 killed, 3 proved equivalent (M19, M28 and
-M49) and 2 waived (M05 and M06).
-
 ``make mutants`` covers all 13 units, because each unit's own tests pass in
 the simulator. It took 3 min 54 s of wall time at ``-j3`` on a shared
 8-core machine under a load of about 30, and 5 min of processor time, with
@@ -2170,8 +2166,12 @@ machine they took 17 min (M05), 7 min (M19 at two jobs) and under 1 min
 The symbol soft output changed the RTL after commit a3f02c6, and ``draw.py
 add-changed a3f02c6`` drew M62 to M74 over the changed lines. Seven of them
 were given the test that runs their line before any was run (``dv/mutants/
-mutants.rst`` lists them), and all 13 are killed. The soft pass rewrote the
-lines of M06 and M07, whose replacements are M75 and M76. M76 is killed by
+mutants.rst`` lists them), and all 13 are killed. M75 and M76 were drawn by
+``draw.py refresh`` in place of M06 and M07, whose lines the soft pass only
+realigned. M06 and M07 stay in the table with the new spacing, and the
+replacements stay as well. M07 (the arms of the V2 select of a bank request
+swapped) is killed by seed 1 of the ``dec`` test, which stops at its tenth
+``a_distinct`` error of ``bxb_vnu_lane``. M76 is killed by
 the assertions of ``bxb_perm`` and ``bxb_cnp`` in the ``dec`` test. M75 (the
 count of an absent V1 set to all ones) survives the ``dec`` test, whose
 symbol output checks do not reach it, because the VNU lane reads that count
@@ -2179,8 +2179,30 @@ only for a V1 that is present. ``make mutant-proof-M75`` proves it
 equivalent on ``bxb_dec`` at four lanes, with the scheduler, message memory,
 CNP and sorting networks as black boxes, in 28 min of its 30 min limit.
 
-The table now holds 64 rows: 56 killed, 6 proved equivalent (M19, M28, M49,
-M53, M60 and M75), 1 waived (M05) and 1 survived (M52).
+The outcomes of the 66 rows of the table are listed below.
+
+.. list-table:: Mutant outcomes
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Outcome
+     - Rows
+     - Rows named
+   * - Killed
+     - 57
+     - every row not named below
+   * - Proved equivalent
+     - 6
+     - M19, M28, M49, M53, M60, M75
+   * - Waived
+     - 2
+     - M05, M06
+   * - Survived
+     - 1
+     - M52
+   * - Not built
+     - 0
+     - none
 
 9 Formal proofs
 ===============

@@ -143,7 +143,7 @@ beside each. doc/implementation.rst, section 7, gives each in full.
 | Elementary step alone | slack ≥ 0 | +517.2 ps, met | `make synth-ecn` |
 | Flops behind a clock gate | | 1,112,839 of 1,265,179 (88.0%) on 3487533 | `make synth` |
 | One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 62,450, reason in the microarchitecture, section 2.3.8 | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
-| Mutants, 64 rows | every row killed or proved equivalent, at most two waived | not met: 56 killed, 6 proved equivalent, 1 waived (M05), M52 survived | `make mutants`, `make mutant-M50` to `make mutant-M76`, `make mutant-proof-M49`, `make mutant-proof-M53`, `make mutant-proof-M60`, `make mutant-proof-M75` |
+| Mutants, 66 rows | every row killed or proved equivalent, at most two waived | not met: 57 killed, 6 proved equivalent, 2 waived (M05, M06), M52 survived | `make mutants`, `make mutant-M07`, `make mutant-M50` to `make mutant-M76`, `make mutant-proof-M49`, `make mutant-proof-M53`, `make mutant-proof-M60`, `make mutant-proof-M75` |
 | Ring proofs | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
 | Elementary step proof, both modes, with the lag bound of each entry | proved | proved, unbounded, with the step's clock gates | `make formal-ecn-prove` |
 | Line and branch coverage, cover points | 90% in every RTL file, every point hit | met on 3e6edf4: 99.0% of lines, 98.9% of branches, every cover point hit | `make coverage` |
@@ -206,7 +206,7 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - The CNP ring clock gates cover a row of 16 entries, because with one gate per entry the simulator failed internally and `make test-dec_rate` timed out.
 - The VNU lane meets 2.5 ns only with synthesis aimed at 0.85 of the period, because a deeper pipeline would break the credit loop at nm 17.
 - The credits never fill in the test codes of `make test-dec_rate` and `make test-dec_rate_mm`, so the interval at full credits is not measured in the decoder.
-- Mutant M05 is waived, because its equivalence proof no longer closes. The proof of M75 closed in 28 of its 30 minutes on a loaded machine.
+- Mutants M05 and M06 are waived, because their equivalence proofs do not close (M06 runs out of memory on one of its 186 partitions). The proof of M75 closed in 28 of its 30 minutes on a loaded machine.
 - `make formal-ecn-bmc` stays out of CI, the proofs read the clock gate model and not the ASAP7 cell, and the ring proofs are safety proofs only.
 - The DMA read FIFO, the job queue memory, the fetch buffers of the register file and the scheduler's code tables are left on the free-running clock.
 - A code whose first parity column has three blocks of distinct shifts is not encodable, even when its first-parity circulant is invertible.

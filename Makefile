@@ -477,7 +477,7 @@ pnr_settings  = $(foreach field,$(filter-out $(1).top $(1).files $(1).wrap,$(fil
 # missed a bound. The runs are independent, so make -j lays out several at
 # once, each with PNR_CORES threads. The longest runs start first, so that
 # the message memory does not begin when the short runs are done.
-PNR_LONG  := msgmem codetab regs perm vnu_lane enc
+PNR_LONG  := sched msgmem codetab regs perm vnu_lane enc
 PNR_ORDER  = $(foreach run,$(PNR_LONG),$(filter $(run),$(PNR_RUNS))) $(filter-out $(PNR_LONG),$(PNR_RUNS))
 
 .PHONY: pnr pnr-table equiv

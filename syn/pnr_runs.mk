@@ -130,51 +130,14 @@ cnp_beat.files             = rtl/bxb_cnp.f
 cnp_beat.CORE_UTILIZATION  = 2
 
 # ----------------------------------------------------------------------------
-# Scheduler submodules
+# Scheduler at the layout configuration (4 lanes, nm up to 16)
 # ----------------------------------------------------------------------------
-# bxb_sched holds 101,481 cells even at CFG_LAYOUT, so its submodules are
-# laid out one by one
-PNR_RUNS                  += sched_frame
-sched_frame.top            = bxb_sched_frame
-sched_frame.files          = rtl/bxb_dec.f
-sched_frame.CORE_UTILIZATION = 15
-
-PNR_RUNS                  += sched_out
-sched_out.top              = bxb_sched_out
-sched_out.files            = rtl/bxb_dec.f
-
-PNR_RUNS                  += sched_write
-sched_write.top            = bxb_sched_write
-sched_write.files          = rtl/bxb_dec.f
-sched_write.CORE_UTILIZATION = 1
-
-PNR_RUNS                  += sched_hazard
-sched_hazard.top           = bxb_sched_hazard
-sched_hazard.files         = rtl/bxb_dec.f
-
-PNR_RUNS                  += sched_issue
-sched_issue.top            = bxb_sched_issue
-sched_issue.files          = rtl/bxb_dec.f
-sched_issue.CORE_UTILIZATION = 3
-
-PNR_RUNS                  += sched_table
-sched_table.top            = bxb_sched_table
-sched_table.files          = rtl/bxb_dec.f
-sched_table.CORE_UTILIZATION = 4
-
-PNR_RUNS                  += sched_synd
-sched_synd.top             = bxb_sched_synd
-sched_synd.files           = rtl/bxb_dec.f
-
-# Soft pass walk, whose 1,571 ports are mostly the column table
-PNR_RUNS                  += sched_soft
-sched_soft.top             = bxb_sched_soft
-sched_soft.files           = rtl/bxb_dec.f
-sched_soft.CORE_UTILIZATION = 7
-
-PNR_RUNS                  += sched_sym
-sched_sym.top              = bxb_sched_sym
-sched_sym.files            = rtl/bxb_dec.f
+# Whole, so the borders between its submodules, several of them logic on
+# both sides, are placed and timed in one run
+PNR_RUNS                  += sched
+sched.top                  = bxb_lay_sched
+sched.files                = rtl/bxb_dec.f
+sched.wrap                 = syn/layout/bxb_lay_sched.sv
 
 # ----------------------------------------------------------------------------
 # Decoder units at the layout configuration (4 lanes, nm up to 16)

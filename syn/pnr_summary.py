@@ -33,7 +33,8 @@ CHECKS = [
 
 COLUMNS = ["Run", "Top", "Cells", "Macros", "Die (um)"] + [
     f"{corner} {check} (ps)" for corner in CORNERS for check in ("setup", "hold")
-] + ["DRC", "Unrouted", "Equivalence", "Flow (min)", "Total (min)"]
+] + [" / ".join(CORNERS) + " recovery, removal (ps)",
+     "DRC", "Unrouted", "Equivalence", "Flow (min)", "Total (min)"]
 
 
 class Missing(Exception):
@@ -90,6 +91,10 @@ class Run:
             self.faults.append(f"{label} {value}")
         return f"{value:+.1f}" if isinstance(value, float) else str(value)
 
+    def slack(self, corner: str, check: str) -> str:
+        key = f"finish__timing__{check}__ws__corner:{corner}"
+        return self.cell(f"{corner} {check} worst slack", lambda: self.figure(FINAL, key), "nonnegative")
+
     def die(self) -> str:
         path = self.results / "6_final.def"
         try:
@@ -137,9 +142,9 @@ class Run:
         cells.append(self.cell("die", self.die))
         for corner in CORNERS:
             for check in ("setup", "hold"):
-                key = f"finish__timing__{check}__ws__corner:{corner}"
-                cells.append(self.cell(f"{corner} {check} worst slack",
-                                       lambda key=key: self.figure(FINAL, key), "nonnegative"))
+                cells.append(self.slack(corner, check))
+        cells.append(" / ".join(", ".join(self.slack(corner, check) for check in ("recovery", "removal"))
+                                for corner in CORNERS))
         cells.append(self.cell("router DRC", lambda: self.figure(ROUTE, "detailedroute__route__drc_errors"), "zero"))
         cells.append(self.cell("unrouted nets", lambda: self.figure(FINAL, "finish__design__nets")
                                - self.figure(ROUTE, "detailedroute__route__net")

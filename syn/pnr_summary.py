@@ -15,6 +15,10 @@ CORNERS = ("WC", "BC")
 ROUTE, FINAL = "5_2_route.json", "6_report.json"
 STEPS = ("synthesis", "layout", "equivalence")
 
+# The synchronizer's own rst_n is asynchronous and false-pathed to its chain
+# (syn/bxb.sdc), so its run has no recovery or removal check to report
+ASYNC_RESET_TOPS = ("bxb_rst_sync",)
+
 DIE = re.compile(r"^DIEAREA \( 0 0 \) \( (\d+) (\d+) \) ;$", re.M)
 UNITS = re.compile(r"^UNITS DISTANCE MICRONS (\d+) ;$", re.M)
 VERDICT = re.compile(r"^(pass|fail \d+|fail, no routed netlist)$")
@@ -95,6 +99,15 @@ class Run:
         key = f"finish__timing__{check}__ws__corner:{corner}"
         return self.cell(f"{corner} {check} worst slack", lambda: self.figure(FINAL, key), "nonnegative")
 
+    def reset_slack(self, corner: str, check: str) -> str:
+        key = f"finish__timing__{check}__ws__corner:{corner}"
+        if self.top in ASYNC_RESET_TOPS:
+            try:
+                self.figure(FINAL, key)
+            except NoFigure:
+                return "none"
+        return self.slack(corner, check)
+
     def die(self) -> str:
         path = self.results / "6_final.def"
         try:
@@ -143,7 +156,7 @@ class Run:
         for corner in CORNERS:
             for check in ("setup", "hold"):
                 cells.append(self.slack(corner, check))
-        cells.append(" / ".join(", ".join(self.slack(corner, check) for check in ("recovery", "removal"))
+        cells.append(" / ".join(", ".join(self.reset_slack(corner, check) for check in ("recovery", "removal"))
                                 for corner in CORNERS))
         cells.append(self.cell("router DRC", lambda: self.figure(ROUTE, "detailedroute__route__drc_errors"), "zero"))
         cells.append(self.cell("unrouted nets", lambda: self.figure(FINAL, "finish__design__nets")

@@ -5,8 +5,9 @@
 # macros last, because the first file sets the time unit. SYN_KEEP names the
 # modules that stay apart for the per-unit report, SYN_KEEP_PORTS those of
 # them that keep the ports of the RTL, SYN_BLACKBOX the modules that are left
-# as empty instances, SYN_PARAMS the parameters of the top as NAME=VALUE
-# words, SYN_THREADS the threads.
+# as empty instances, SYN_BOX_MODELS the Liberty files that time them (each
+# box needs a cell unless SYN_BOX_UNTIMED is set), SYN_PARAMS the parameters
+# of the top as NAME=VALUE words, SYN_THREADS the threads.
 
 lassign $argv top file_list sdc_file out_dir
 set lib_files [lrange $argv 4 end]
@@ -58,6 +59,11 @@ set params {}
 if {[info exists ::env(SYN_PARAMS)]} {
   set params $::env(SYN_PARAMS)
 }
+set box_models {}
+if {[info exists ::env(SYN_BOX_MODELS)]} {
+  set box_models $::env(SYN_BOX_MODELS)
+}
+set box_untimed [expr {[info exists ::env(SYN_BOX_UNTIMED)] && $::env(SYN_BOX_UNTIMED) ne ""}]
 set threads 2
 if {[info exists ::env(SYN_THREADS)] && $::env(SYN_THREADS) ne ""} {
   set threads $::env(SYN_THREADS)
@@ -67,6 +73,19 @@ set_thread_count $threads
 # Libraries and design
 foreach lib $lib_files {
   read_liberty $lib
+}
+
+# Black box models. A box without a cell is timed by guesses that differ
+# from the budgets of its own run, so such a run stops here.
+foreach lib $box_models {
+  read_liberty $lib
+}
+if {!$box_untimed} {
+  foreach module $blackboxes {
+    if {[llength [get_lib_cells -quiet $module]] == 0} {
+      error "black box $module has no timing model (SYN_BOX_MODELS: $box_models)"
+    }
+  }
 }
 
 set read_args [list -top $top -define BXB_ASAP7_MACROS=1]
@@ -116,4 +135,23 @@ report_checks -path_count 20 > $out_dir/timing.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_memories > $out_dir/memories.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
+
+# Paths into and out of the black boxes
+if {[llength $blackboxes] > 0} {
+  set box_report $out_dir/boxes.rpt
+  close [open $box_report w]
+  foreach module $blackboxes {
+    set cells [get_cells -hierarchical -quiet -filter "ref_name == $module"]
+    set channel [open $box_report a]
+    puts $channel "=== $module: [llength $cells] instances, paths to its inputs, then from its outputs"
+    close $channel
+    if {[llength $cells] > 0} {
+      set inputs [get_pins -quiet -of_objects $cells -filter "direction == input"]
+      set outputs [get_pins -quiet -of_objects $cells -filter "direction == output"]
+      report_checks -to $inputs -path_count 5 >> $box_report
+      report_checks -through $outputs -path_count 5 >> $box_report
+    }
+  }
+}
+
 write_netlist $out_dir/$top.v

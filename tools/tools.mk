@@ -66,12 +66,19 @@ CLOCK_GATE_CELL ?= ICGx1_ASAP7_75t_R
 elab_run = $(GATESYN) lint $(addprefix --top ,$(2)) --rules chip --no-latches --blackbox $(CLOCK_GATE_CELL) \
            -D BXB_ASAP7_MACROS $(addprefix --ours ,$(MACRO_MODELS)) -f $(1)
 
-# $(call synth_run,TOP,FILE_LIST,SDC,OUT_DIR,KEPT_MODULES,BLACK_BOXES[,PORT_MODULES[,TOP_PARAMETERS]])
+# $(call synth_run,TOP,FILE_LIST,SDC,OUT_DIR,KEPT_MODULES,BLACK_BOXES[,PORT_MODULES[,TOP_PARAMETERS[,BOX_MODELS[,UNTIMED]]]])
 # PORT_MODULES, kept modules too, keep the RTL's ports, so that each one can
 # be proved alone. The parameters are NAME=VALUE words. A value may be a
 # sized literal, which holds a single quote, so the words go in double quotes.
+# BOX_MODELS are Liberty files with a cell for every black box, which the run
+# requires unless UNTIMED is given.
 synth_run = SYN_KEEP='$(5)' SYN_BLACKBOX='$(6)' SYN_KEEP_PORTS='$(7)' SYN_PARAMS="$(8)" SYN_THREADS='$(SYN_THREADS)' \
+            SYN_BOX_MODELS='$(9)' SYN_BOX_UNTIMED='$(10)' \
             $(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4) $(SYN_LIBS_WC) $(SYN_MACRO_LIBS)
+
+# $(call synth_ports,FILE_LIST,MODULES,JSON): the ports of the modules at
+# their default parameters
+synth_ports = $(GATESYN) ports $(addprefix --top ,$(2)) -D BXB_ASAP7_MACROS=1 -o $(3) -f $(1)
 
 # $(call synth_slack,OUT_DIR): prints the worst slack, fails if it is missing
 synth_slack = tools/synth_slack.sh $(1)

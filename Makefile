@@ -301,14 +301,29 @@ SYN_UNITS := bxb_regs bxb_codetab bxb_load bxb_ratemat bxb_intrinsic bxb_dma \
              bxb_dec bxb_sched bxb_msgmem bxb_perm bxb_vnu bxb_cnp
 SYN_KEEP  ?= $(SYN_UNITS)
 
-# $(call synth_build,TOP,FILE_LIST,OUT_DIR,KEPT_MODULES,BLACK_BOXES[,PORT_MODULES[,TOP_PARAMETERS]])
-# Runs synthesis and fails only where it cannot run.
+# Each black box is timed by a Liberty model with the port budgets that its
+# own run gets from the SDC, written from its ports by syn/box_model.py into
+# the run's folder. $(call box_models,FILE_LIST,BOXES,OUT_DIR) writes them,
+# $(call box_libs,BOXES,OUT_DIR) names them.
+define box_models
+@mkdir -p $(3)/models
+@$(call synth_ports,$(1),$(2),$(3)/models/ports.json) > $(3)/models/ports.log 2>&1 \
+  || { cat $(3)/models/ports.log; echo "synthesis: no ports of $(2)"; exit 1; }
+@$(foreach box,$(2),$(PYTHON) syn/box_model.py $(SYN_SDC) $(3)/models/ports.json $(box) $(3)/models/$(box).lib &&) true
+endef
+
+box_libs = $(foreach box,$(1),$(2)/models/$(box).lib)
+
+# $(call synth_build,TOP,FILE_LIST,OUT_DIR,KEPT_MODULES,BLACK_BOXES[,PORT_MODULES[,TOP_PARAMETERS[,UNTIMED]]])
+# Runs synthesis and fails only where it cannot run. UNTIMED leaves the black
+# boxes without models.
 define synth_build
 @test -f $(2) || { echo "synthesis: $(2) is missing"; exit 1; }
 @rm -rf $(3) && mkdir -p $(3)
+$(if $(5),$(if $(8),,$(call box_models,$(2),$(5),$(3))))
 @echo "synthesis of $(1) from $(2)$(if $(5), with $(5) as black boxes)"
-@$(call synth_run,$(1),$(2),$(SYN_SDC),$(3),$(4),$(5),$(6),$(7)) > $(3)/synth.log 2>&1 \
-  || { cat $(3)/synth.log; exit 1; }
+@$(call synth_run,$(1),$(2),$(SYN_SDC),$(3),$(4),$(5),$(6),$(7),$(if $(8),,$(call box_libs,$(5),$(3))),$(8)) \
+  > $(3)/synth.log 2>&1 || { cat $(3)/synth.log; exit 1; }
 endef
 
 # $(call synth_recipe,TOP,FILE_LIST): also fails on negative slack
@@ -366,7 +381,8 @@ synth-ecn:
 
 # Every unit of the block alone, from the top's file list and SDC, so each
 # one meets the port budgets by itself. The decoder, VNU and CNP leave their
-# lanes as black boxes, which the part runs time on their own.
+# lanes as black boxes, which the part runs time on their own, and time the
+# lane pins by the models of box_models.
 SYN_UNIT_LIST := bxb_regs bxb_codetab bxb_load bxb_ratemat bxb_intrinsic bxb_dma \
                  bxb_dec bxb_sched bxb_msgmem bxb_perm bxb_vnu bxb_cnp bxb_enc
 SYN_UNIT_BOXES = $(if $(filter bxb_dec,$(1)),$(SYN_BOXES),$(if $(filter bxb_vnu,$(1)),bxb_vnu_lane,$(if $(filter bxb_cnp,$(1)),bxb_cnp_lane)))
@@ -377,8 +393,9 @@ define synth_unit_rule
 .PHONY: synth-unit-$(1)
 synth-unit-$(1):
 	@rm -rf $$(SYN_UNIT_DIR)/$(1) && mkdir -p $$(SYN_UNIT_DIR)/$(1)
+	$$(if $$(call SYN_UNIT_BOXES,$(1)),$$(call box_models,rtl/bxb_top.f,$$(call SYN_UNIT_BOXES,$(1)),$$(SYN_UNIT_DIR)/$(1)))
 	@echo "synthesis of $(1) alone$$(if $$(call SYN_UNIT_BOXES,$(1)), with $$(call SYN_UNIT_BOXES,$(1)) as black boxes)"
-	@$$(call synth_run,$(1),rtl/bxb_top.f,$$(SYN_SDC),$$(SYN_UNIT_DIR)/$(1),,$$(call SYN_UNIT_BOXES,$(1))) \
+	@$$(call synth_run,$(1),rtl/bxb_top.f,$$(SYN_SDC),$$(SYN_UNIT_DIR)/$(1),,$$(call SYN_UNIT_BOXES,$(1)),,,$$(call box_libs,$$(call SYN_UNIT_BOXES,$(1)),$$(SYN_UNIT_DIR)/$(1))) \
 	  > $$(SYN_UNIT_DIR)/$(1)/synth.log 2>&1 || echo "synthesis of $(1) failed ($$(SYN_UNIT_DIR)/$(1)/synth.log)"
 endef
 
@@ -423,10 +440,11 @@ equiv-synth: synth
 	@$(call equiv_run,$(SYN_TOP),$(SYN_F),$(BUILD)/syn/$(SYN_TOP)/$(SYN_TOP).v,$(BUILD)/syn/$(SYN_TOP)/stages,$(BUILD)/equiv/$(SYN_TOP)/synth,$(SYN_BLACKBOX))
 endif
 
-# Synthesis of the top part for its proof
+# Synthesis of the top part for its proof, which is not judged on slack, so
+# its lanes stay untimed
 .PHONY: equiv-netlist-bxb_top
 equiv-netlist-bxb_top:
-	$(call synth_build,bxb_top,rtl/bxb_top.f,$(EQUIV_SYN_DIR),$(filter-out $(SYN_BOXES),$(SYN_KEEP)),$(SYN_BOXES),$(EQUIV_TOP_UNITS))
+	$(call synth_build,bxb_top,rtl/bxb_top.f,$(EQUIV_SYN_DIR),$(filter-out $(SYN_BOXES),$(SYN_KEEP)),$(SYN_BOXES),$(EQUIV_TOP_UNITS),,untimed)
 	@grep -E '^(cells|registers) ' $(EQUIV_SYN_DIR)/results.rpt
 
 # equiv-part-NAME synthesizes the part and proves it, equiv-proof-NAME proves
@@ -611,12 +629,13 @@ $(call synth_build,$(1),rtl/bxb_top.f,$(GLS_TOP_SYN)/$(1),,,,$$(cat $(GLS_TOP_SY
 @grep -E '^(cells|registers|cpu|peak memory) ' $(GLS_TOP_SYN)/$(1)/results.rpt
 endef
 
-# The lane runs wait for the top netlist, which gives their parameters
+# The lane runs wait for the top netlist, which gives their parameters. A
+# box with a model is written without them, so the top's lanes stay untimed.
 .PHONY: gls-top-synth gls-top
 gls-top-synth:
 	@mkdir -p $(GLS_TOP_SYN)
 	@{ cat rtl/bxb_top.f; echo dv/gls/bxb_top_reduced.sv; } > $(GLS_TOP_SYN)/bxb_top_reduced.f
-	$(call synth_build,bxb_top_reduced,$(GLS_TOP_SYN)/bxb_top_reduced.f,$(GLS_TOP_SYN)/bxb_top_reduced,$(filter-out $(SYN_BOXES),$(SYN_KEEP)),$(SYN_BOXES))
+	$(call synth_build,bxb_top_reduced,$(GLS_TOP_SYN)/bxb_top_reduced.f,$(GLS_TOP_SYN)/bxb_top_reduced,$(filter-out $(SYN_BOXES),$(SYN_KEEP)),$(SYN_BOXES),,,untimed)
 	@grep -E '^(cells|registers|cpu|peak memory) ' $(GLS_TOP_SYN)/bxb_top_reduced/results.rpt
 	$(call gls_lane_synth,bxb_vnu_lane)
 	$(call gls_lane_synth,bxb_cnp_lane)

@@ -54,10 +54,19 @@ synth`` runs the three parts below from the same file list and SDC.
      - one CNP lane, counted 16 times
 
 The lanes of each unit are identical and take only their own inputs, so a
-lane run stands for all 16. Ports of a black box are timed in the top run
-against fixed budgets (outputs valid at 0.4 of the period, inputs due at 0.6)
-and in the lane run against the SDC's port budgets. ``make synth SYN_WHOLE=1``
-synthesizes the whole block in one run. ``syn/syn_report.py`` reads the
+lane run stands for all 16. A lane pin is timed on both sides with the same
+border time from the SDC. The lane run takes it as a port budget, and the
+top run reads a Liberty model of the lane in which every output is valid at
+its border time after the clock edge and every input is due at it (setup of
+the period less the border time). ``syn/box_model.py`` writes the model into
+the run's folder from the lane's ports, the two border fractions and the
+lane's ``late_ports`` entry of ``syn/bxb.sdc``, so a path across a lane's
+border is bounded like one between units. A run that boxes a module without
+its model stops. The proof run of the top part and the top run of the
+gate-level test keep the lanes untimed, because neither is judged on slack
+and the gate-level test reads the lanes' parameters from the top netlist,
+which a modelled box loses. ``make synth SYN_WHOLE=1`` synthesizes the whole
+block in one run. ``syn/syn_report.py`` reads the
 reports and prints the tables of this section, the macros and the 20 worst
 paths. It counts a flop as gated where its clock pin is driven through a
 clock gate cell in the netlist.

@@ -64,7 +64,7 @@ core clock with one active-low asynchronous reset.
 | dv/gls/ | shells that run the encoder unit test and top-level tests on synthesized netlists |
 | doc/ | specification: interface, algorithm, microarchitecture, design review, verification, implementation and sign-off |
 | sw/ | register header |
-| syn/ | constraints, synthesis report reader and layout settings |
+| syn/ | constraints, timing models of black boxes, synthesis report reader and layout settings |
 | tools/ | commands of the synthesis, layout, simulation and equivalence tools |
 
 ## Running

@@ -62,7 +62,9 @@ dict set border_ports bxb_perm late {div_in_valid div_in_h[*] div_in_rot[*] div_
 # CNP lane pieces. Bit 0 of the writer ports of a ring is its second
 # writer, the V-ring write of a forward step.
 dict set border_ports bxb_cnp_ctl late {arrive out_load}
+dict set border_ports bxb_cnp_ctl soon {out_progress[*]}
 dict set border_ports bxb_cnp_lane late {arrive_valid out_load}
+dict set border_ports bxb_cnp_lane soon {out_progress[*]}
 dict set border_ports bxb_cnp_beat late {
   beat_valid[*] beat_addr[*] port_count[*] port_entries[*] port_sym[*] out_load
 }

@@ -381,8 +381,10 @@ synth-ecn:
 
 # Every unit of the block alone, from the top's file list and SDC, so each
 # one meets the port budgets by itself. The decoder, VNU and CNP leave their
-# lanes as black boxes, which the part runs time on their own, and time the
-# lane pins by the models of box_models.
+# lanes as black boxes, which the part runs time on their own. Their lane
+# pins stay untimed here, because a port wired straight to a lane pin takes
+# the same border time as the pin and has no time of its own; the top part
+# of make synth times the lane pins by the models of box_models.
 SYN_UNIT_LIST := bxb_regs bxb_codetab bxb_load bxb_ratemat bxb_intrinsic bxb_dma \
                  bxb_dec bxb_sched bxb_msgmem bxb_perm bxb_vnu bxb_cnp bxb_enc
 SYN_UNIT_BOXES = $(if $(filter bxb_dec,$(1)),$(SYN_BOXES),$(if $(filter bxb_vnu,$(1)),bxb_vnu_lane,$(if $(filter bxb_cnp,$(1)),bxb_cnp_lane)))
@@ -393,9 +395,8 @@ define synth_unit_rule
 .PHONY: synth-unit-$(1)
 synth-unit-$(1):
 	@rm -rf $$(SYN_UNIT_DIR)/$(1) && mkdir -p $$(SYN_UNIT_DIR)/$(1)
-	$$(if $$(call SYN_UNIT_BOXES,$(1)),$$(call box_models,rtl/bxb_top.f,$$(call SYN_UNIT_BOXES,$(1)),$$(SYN_UNIT_DIR)/$(1)))
 	@echo "synthesis of $(1) alone$$(if $$(call SYN_UNIT_BOXES,$(1)), with $$(call SYN_UNIT_BOXES,$(1)) as black boxes)"
-	@$$(call synth_run,$(1),rtl/bxb_top.f,$$(SYN_SDC),$$(SYN_UNIT_DIR)/$(1),,$$(call SYN_UNIT_BOXES,$(1)),,,$$(call box_libs,$$(call SYN_UNIT_BOXES,$(1)),$$(SYN_UNIT_DIR)/$(1))) \
+	@$$(call synth_run,$(1),rtl/bxb_top.f,$$(SYN_SDC),$$(SYN_UNIT_DIR)/$(1),,$$(call SYN_UNIT_BOXES,$(1)),,,,$$(if $$(call SYN_UNIT_BOXES,$(1)),untimed)) \
 	  > $$(SYN_UNIT_DIR)/$(1)/synth.log 2>&1 || echo "synthesis of $(1) failed ($$(SYN_UNIT_DIR)/$(1)/synth.log)"
 endef
 

@@ -6,16 +6,43 @@
 
 import json
 import re
+import subprocess
 import sys
 from pathlib import Path
 
 # ============================================================================
 # Constraint file
 # ============================================================================
-PERIOD = re.compile(r"^\s*set\s+clock_period\s+([0-9.]+)\s*$", re.M)
-CLOCK_PORT = re.compile(r"^\s*set\s+clock_port\s+\[get_ports\s+(\w+)\]\s*$", re.M)
-BORDER = r"^\s*set\s+{}\s+\[expr\s*\{{\s*([0-9.]+)\s*\*\s*\$clock_period\s*\}}\]\s*$"
-LATE_TABLE = re.compile(r"^\s*set\s+late_ports\s+\{", re.M)
+# The SDC is run by Tcl with its timing commands stubbed out, and the border
+# table of the module is read back, so the model takes exactly the times
+# that the module's own run gets.
+SDC_READER = r"""
+set module [lindex $argv 0]
+foreach command {create_clock set_clock_uncertainty set_input_delay
+                 set_output_delay set_false_path} {
+  proc $command args {}
+}
+foreach command {get_clocks get_cells all_inputs all_outputs} {
+  proc $command args {return {}}
+}
+proc get_ports args {return [lindex $args end]}
+proc get_name object {return $object}
+proc current_design {} {return $::module}
+source [lindex $argv 1]
+puts "period $clock_period"
+puts "clock $clock_port"
+dict for {border fraction} $border_fraction {
+  puts "fraction $border $fraction"
+}
+if {[dict exists $border_ports $table_name]} {
+  dict for {border patterns} [dict get $border_ports $table_name] {
+    foreach pattern $patterns {
+      puts "port $border $pattern"
+    }
+  }
+}
+"""
+
 WRAPPER = re.compile(r"^bxb_lay_")
 
 # The pins of a box end in the buffers that the layout places at the ports of
@@ -29,74 +56,34 @@ class ModelError(Exception):
     pass
 
 
-def find_one(pattern, text, what):
-    matches = pattern.findall(text)
-    if len(matches) != 1:
-        raise ModelError(f"expected one {what}, found {len(matches)}")
-    return matches[0]
-
-
-def braced_block(text, start):
-    depth = 0
-    for index in range(start, len(text)):
-        if text[index] == "{":
-            depth += 1
-        elif text[index] == "}":
-            depth -= 1
-            if depth == 0:
-                return text[start + 1 : index]
-    raise ModelError("the late_ports table has no closing brace")
-
-
-def tcl_words(text):
-    words = []
-    index = 0
-    while index < len(text):
-        if text[index].isspace():
-            index += 1
-        elif text[index] == "{":
-            body = braced_block(text, index)
-            words.append(body)
-            index += len(body) + 2
-        elif text[index] in "}\"\\$;":
-            raise ModelError(f"cannot read '{text[index]}' in the late_ports table")
+def read_sdc(path, module):
+    run = subprocess.run(["tclsh", "/dev/stdin", module, str(path)], input=SDC_READER,
+                         capture_output=True, text=True, check=False)
+    if run.returncode != 0:
+        raise ModelError(f"Tcl could not run {path}: {run.stderr.strip()}")
+    sdc = {"fractions": {}, "ports": []}
+    for line in run.stdout.splitlines():
+        words = line.split()
+        if words[0] == "period" and len(words) == 2:
+            sdc["period"] = float(words[1])
+        elif words[0] == "clock" and len(words) == 2:
+            sdc["clock"] = words[1]
+        elif words[0] == "fraction" and len(words) == 3:
+            sdc["fractions"][words[1]] = float(words[2])
+        elif words[0] == "port" and len(words) == 3:
+            sdc["ports"].append((words[1], words[2]))
         else:
-            end = index
-            while end < len(text) and not text[end].isspace() and text[end] not in "{}":
-                end += 1
-            words.append(text[index:end])
-            index = end
-    return words
-
-
-def read_sdc(path):
-    text = re.sub(r"^\s*#.*$", "", path.read_text(), flags=re.M)
-    period = float(find_one(PERIOD, text, "clock_period"))
-    clock = find_one(CLOCK_PORT, text, "clock_port")
-    early = float(find_one(re.compile(BORDER.format("early_time"), re.M), text, "early_time"))
-    late = float(find_one(re.compile(BORDER.format("late_time"), re.M), text, "late_time"))
-    if not 0 < early < 1 or not 0 < late < 1:
-        raise ModelError(f"border fractions {early} and {late} lie outside 0 to 1")
-
-    tables = list(LATE_TABLE.finditer(text))
-    if len(tables) != 1:
-        raise ModelError(f"expected one late_ports table, found {len(tables)}")
-    entries = tcl_words(braced_block(text, tables[0].end() - 1))
-    if len(entries) % 2:
-        raise ModelError("the late_ports table has a design without patterns")
-    late_ports = {}
-    for name, patterns in zip(entries[::2], entries[1::2]):
-        if name in late_ports:
-            raise ModelError(f"the late_ports table names {name} twice")
-        late_ports[name] = tcl_words(patterns)
-
-    return {
-        "period": period,
-        "clock": clock,
-        "early": early * period,
-        "late": late * period,
-        "late_ports": late_ports,
-    }
+            raise ModelError(f"cannot read '{line}' from {path}")
+    if "period" not in sdc or "clock" not in sdc or "early" not in sdc["fractions"]:
+        raise ModelError(f"{path} gives no period, clock or early border")
+    for border, fraction in sdc["fractions"].items():
+        if not 0 < fraction < 1:
+            raise ModelError(f"border {border} at {fraction} lies outside 0 to 1")
+    for border, _ in sdc["ports"]:
+        if border not in sdc["fractions"]:
+            raise ModelError(f"port border {border} has no time")
+    sdc["times"] = {border: fraction * sdc["period"] for border, fraction in sdc["fractions"].items()}
+    return sdc
 
 
 # ============================================================================
@@ -136,21 +123,23 @@ def read_ports(path, module):
 
 
 def border_times(ports, sdc, module, clock):
-    patterns = sdc["late_ports"].get(WRAPPER.sub("bxb_", module), [])
-    regexes = {pattern: glob_regex(pattern) for pattern in patterns}
+    patterns = [(border, pattern, glob_regex(pattern)) for border, pattern in sdc["ports"]]
     used = set()
     for port in ports:
         if port["name"] == clock:
             continue
         times = []
         for bit in port["bits"]:
-            late = [p for p, r in regexes.items() if r.match(bit) or r.match(port["name"])]
-            used.update(late)
-            times.append(sdc["late"] if late else sdc["early"])
+            border = "early"
+            for name, pattern, regex in patterns:
+                if regex.match(bit) or regex.match(port["name"]):
+                    border = name
+                    used.add(pattern)
+            times.append(sdc["times"][border])
         port["times"] = times
-    unused = [pattern for pattern in patterns if pattern not in used]
+    unused = [pattern for _, pattern, _ in patterns if pattern not in used]
     if unused:
-        raise ModelError(f"late_ports patterns of {module} match no port: {' '.join(unused)}")
+        raise ModelError(f"border patterns of {module} match no port: {' '.join(unused)}")
 
 
 # ============================================================================
@@ -274,7 +263,7 @@ def main(argv):
         sys.exit(__doc__)
     sdc_path, ports_path, module, output = Path(argv[1]), Path(argv[2]), argv[3], Path(argv[4])
     try:
-        sdc = read_sdc(sdc_path)
+        sdc = read_sdc(sdc_path, module)
         ports = read_ports(ports_path, module)
         border_times(ports, sdc, module, sdc["clock"])
         text = liberty(module, ports, sdc)
@@ -282,9 +271,9 @@ def main(argv):
         sys.exit(f"box_model.py: {module}: {error}")
     output.write_text(text)
 
-    late = sum(time == sdc["late"] for port in ports for time in port.get("times", []))
-    bits = sum(len(port.get("times", [])) for port in ports)
-    print(f"{module}: {bits} pin bits, {late} late, model {output}")
+    times = [time for port in ports for time in port.get("times", [])]
+    other = sum(time != sdc["times"]["early"] for time in times)
+    print(f"{module}: {len(times)} pin bits, {other} not early, model {output}")
 
 
 if __name__ == "__main__":

@@ -128,7 +128,12 @@ read_sdc $sdc_file
 # fan-out, lies 250 to 420 ps below the layout estimate on wide datapaths,
 # and synthesis stops improving a path once the estimate meets the period.
 # Aim at 0.85 of the period so the netlist meets it too.
-set_layout_estimate -figures {aim 0.85}
+# SYN_AIM sets another aim.
+set aim 0.85
+if {[info exists ::env(SYN_AIM)] && $::env(SYN_AIM) ne ""} {
+  set aim $::env(SYN_AIM)
+}
+set_layout_estimate -figures [list aim $aim]
 synthesize -stages $out_dir/stages
 report_results > $out_dir/results.rpt
 report_checks -path_count 20 > $out_dir/timing.rpt

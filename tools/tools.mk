@@ -71,9 +71,10 @@ elab_run = $(GATESYN) lint $(addprefix --top ,$(2)) --rules chip --no-latches --
 # be proved alone. The parameters are NAME=VALUE words. A value may be a
 # sized literal, which holds a single quote, so the words go in double quotes.
 # BOX_MODELS are Liberty files with a cell for every black box, which the run
-# requires unless UNTIMED is given.
+# requires unless UNTIMED is given. AIM is the fraction of the period that
+# synthesis aims at, 0.85 when empty.
 synth_run = SYN_KEEP='$(5)' SYN_BLACKBOX='$(6)' SYN_KEEP_PORTS='$(7)' SYN_PARAMS="$(8)" SYN_THREADS='$(SYN_THREADS)' \
-            SYN_BOX_MODELS='$(9)' SYN_BOX_UNTIMED='$(10)' \
+            SYN_BOX_MODELS='$(9)' SYN_BOX_UNTIMED='$(10)' SYN_AIM='$(11)' \
             $(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4) $(SYN_LIBS_WC) $(SYN_MACRO_LIBS)
 
 # $(call synth_ports,FILE_LIST,MODULES,JSON): the ports of the modules at

@@ -390,13 +390,19 @@ SYN_UNIT_LIST := bxb_regs bxb_codetab bxb_load bxb_ratemat bxb_intrinsic bxb_dma
 SYN_UNIT_BOXES = $(if $(filter bxb_dec,$(1)),$(SYN_BOXES),$(if $(filter bxb_vnu,$(1)),bxb_vnu_lane,$(if $(filter bxb_cnp,$(1)),bxb_cnp_lane)))
 SYN_UNIT_DIR  := $(BUILD)/syn/units
 
+# A unit alone meets its port budgets with the layout estimate but missed
+# them by up to 73 ps in the netlist (bxb_sched, code-table response into
+# the column table), because synthesis stops improving a path once its
+# estimate meets the aim. The unit runs aim at 0.80 of the period instead.
+SYN_UNIT_AIM  ?= 0.80
+
 # A unit that cannot be synthesized leaves no report, which the table fails on
 define synth_unit_rule
 .PHONY: synth-unit-$(1)
 synth-unit-$(1):
 	@rm -rf $$(SYN_UNIT_DIR)/$(1) && mkdir -p $$(SYN_UNIT_DIR)/$(1)
 	@echo "synthesis of $(1) alone$$(if $$(call SYN_UNIT_BOXES,$(1)), with $$(call SYN_UNIT_BOXES,$(1)) as black boxes)"
-	@$$(call synth_run,$(1),rtl/bxb_top.f,$$(SYN_SDC),$$(SYN_UNIT_DIR)/$(1),,$$(call SYN_UNIT_BOXES,$(1)),,,,$$(if $$(call SYN_UNIT_BOXES,$(1)),untimed)) \
+	@$$(call synth_run,$(1),rtl/bxb_top.f,$$(SYN_SDC),$$(SYN_UNIT_DIR)/$(1),,$$(call SYN_UNIT_BOXES,$(1)),,,,$$(if $$(call SYN_UNIT_BOXES,$(1)),untimed),$$(SYN_UNIT_AIM)) \
 	  > $$(SYN_UNIT_DIR)/$(1)/synth.log 2>&1 || echo "synthesis of $(1) failed ($$(SYN_UNIT_DIR)/$(1)/synth.log)"
 endef
 

@@ -66,7 +66,7 @@ CLOCK_GATE_CELL ?= ICGx1_ASAP7_75t_R
 elab_run = $(GATESYN) lint $(addprefix --top ,$(2)) --rules chip --no-latches --blackbox $(CLOCK_GATE_CELL) \
            -D BXB_ASAP7_MACROS $(addprefix --ours ,$(MACRO_MODELS)) -f $(1)
 
-# $(call synth_run,TOP,FILE_LIST,SDC,OUT_DIR,KEPT_MODULES,BLACK_BOXES[,PORT_MODULES[,TOP_PARAMETERS[,BOX_MODELS[,UNTIMED]]]])
+# $(call synth_run,TOP,FILE_LIST,SDC,OUT_DIR,KEPT_MODULES,BLACK_BOXES[,PORT_MODULES[,TOP_PARAMETERS[,BOX_MODELS[,UNTIMED[,AIM]]]]])
 # PORT_MODULES, kept modules too, keep the RTL's ports, so that each one can
 # be proved alone. The parameters are NAME=VALUE words. A value may be a
 # sized literal, which holds a single quote, so the words go in double quotes.

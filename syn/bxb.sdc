@@ -19,11 +19,13 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # its own, so both sides of a border take one time from this file. An output
 # must be valid by its border time, and an input is assumed to arrive at it,
 # so the two sides of a border never take more than one period together.
-# A border is early unless a module drives it through logic from its own
-# inputs. Such a port is soon or late after an early input, by the depth of
-# that logic, and last after a late input, and the port that reads it on the
-# other side takes the same time.
-set border_fraction {early 0.30 soon 0.40 late 0.55 last 0.70}
+# A border is early unless its driver needs longer, or its reader needs
+# more time and the driver is a register (fresh). A port that a module
+# drives through logic from its own inputs is soon or late after an early
+# input, by the depth of that logic, and last after a late input. An output
+# that leaves a macro through a read multiplexer is prompt or soon. The port
+# that reads a border on the other side takes the same time.
+set border_fraction {fresh 0.25 early 0.30 prompt 0.35 soon 0.40 late 0.55 last 0.70}
 
 # The neighbours are clocked from the same tree, so the earliest input
 # arrival includes about the insertion delay of this block's clock tree
@@ -33,31 +35,48 @@ set output_min 0
 # Ports that are not early, by top and border time, as name patterns
 set border_ports {}
 
-# Units of the top
+# Units of the top. Outputs of the code table and of the job queue of the
+# register block leave register-file macros or a read multiplexer and are
+# soon.
 dict set border_ports bxb_load late {
   result_valid* result[*] job_ready dec_result_ready dec_job_ready
   rm_job_valid rm_job[*] rm_soft_valid rm_soft_written_full rm_soft_write_err
 }
-dict set border_ports bxb_load soon {dec_abort_valid dec_abort_seq[*]}
+dict set border_ports bxb_load soon {dec_abort_valid dec_abort_seq[*] job_valid job[*]}
 dict set border_ports bxb_regs late {
   result_valid* result[*] job_ready enc_ct_req_ready enc_job_aborted
 }
+dict set border_ports bxb_regs soon {job_valid job[*] enc_job_valid enc_job[*]}
+dict set border_ports bxb_regs prompt {ct_rsp[*] enc_ct_rsp[*]}
 dict set border_ports bxb_codetab late {lookup[*] enc_req_ready}
+dict set border_ports bxb_codetab soon {win_rd_data[*]}
+dict set border_ports bxb_codetab prompt {ct_rsp[*] enc_rsp[*]}
 dict set border_ports bxb_ratemat late {
   job_valid job[*] soft_valid soft_written_full soft_write_err
   soft_out_rsp_ready llr_drained soft_in_drained soft_out_drained
 }
 dict set border_ports bxb_dma late {rd_drained* wr_drained* wr_rsp_ready*}
 dict set border_ports bxb_enc late {wr_rsp_ready ct_req_ready job_aborted}
+dict set border_ports bxb_enc soon {job_valid job[*]}
+dict set border_ports bxb_enc prompt {ct_rsp[*]}
 
 # Decoder units
 dict set border_ports bxb_dec late {job_ready result_ready}
 dict set border_ports bxb_dec soon {abort_valid abort_seq[*]}
+dict set border_ports bxb_dec prompt {ct_rsp[*]}
 dict set border_ports bxb_sched late {
-  job_ready result_ready div_valid div_h[*] div_rot[*]
+  job_ready result_ready div_valid div_h[*] div_rot[*] delta[*] out_rd_sym[*]
 }
 dict set border_ports bxb_sched soon {abort_valid abort_seq[*]}
-dict set border_ports bxb_perm late {div_in_valid div_in_h[*] div_in_rot[*] div_in_tag[*]}
+dict set border_ports bxb_sched prompt {ct_rsp[*]}
+dict set border_ports bxb_perm late {
+  div_in_valid div_in_h[*] div_in_rot[*] div_in_tag[*] rd_in_req[*]
+}
+
+# Reads of the message memory leave its macros through the bank selects
+dict set border_ports bxb_msgmem late {
+  rd_intr[*] rd_chan[*] rd_v1[*] rd_v2[*] delta[*] out_rd_sym[*]
+}
 
 # CNP lane pieces. Bit 0 of the writer ports of a ring is its second
 # writer, the V-ring write of a forward step.
@@ -81,6 +100,7 @@ dict set border_ports bxb_ecn late {
   next_b_done a_ldr[*] a_sym[*] b_ldr[*] b_sym[*]
 }
 dict set border_ports bxb_ecn last {take cur_load}
+dict set border_ports bxb_ecn fresh {a_rows[*] b_cols[*]}
 
 # The step front ends; the wrappers of steps f_3 and v_3 drop the ports that
 # their kind lacks
@@ -90,6 +110,7 @@ foreach front {bxb_cnp_front bxb_cnp_front_fwd bxb_cnp_front_merge} {
     next_b_done a_ldr[*] a_sym[*] b_ldr[*] b_sym[*] wr_addr[*] progress[*]
     out_progress[*] v_wr_valid v_wr_addr[*] v_fin_valid v_progress[*]
   }
+  dict set border_ports $front fresh {a_rows[*] b_cols[*]}
   dict set border_ports $front last {
     take cur_load a_ring_count_next[*] a_ring_done_next[*]
     b_ring_count_next[*] b_ring_done_next[*] alt_count_next[*] alt_done_next[*]
@@ -130,8 +151,12 @@ proc bxb_border {port port_border} {
 # The top's own reset enters the reset synchronizer only (see below)
 set async_reset [expr {$design_name in {bxb_top bxb_rst_sync}}]
 
-set inputs  [dict create early {} soon {} late {} last {}]
-set outputs [dict create early {} soon {} late {} last {}]
+set inputs  [dict create]
+set outputs [dict create]
+foreach border [dict keys $border_fraction] {
+  dict set inputs $border {}
+  dict set outputs $border {}
+}
 foreach port [all_inputs -no_clocks] {
   if {$async_reset && [get_name $port] eq "rst_n"} {
     continue

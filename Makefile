@@ -496,7 +496,7 @@ pnr_check_run = [[ -n "$(filter $(1),$(PNR_RUNS))" ]] || { echo "layout: no run 
 elapsed       = echo "$(1) $$(( $$(date +%s) - start ))" >> $(PNR_BUILD)/$(2)/times.txt
 
 # Flow variables of a run: every field in capitals
-pnr_settings  = $(foreach field,$(filter-out $(1).top $(1).files $(1).wrap,$(filter $(1).%,$(.VARIABLES))),$(patsubst $(1).%,%,$(field))='$($(field))')
+pnr_settings  = $(foreach field,$(filter-out $(1).top $(1).files $(1).wrap $(1).aim,$(filter $(1).%,$(.VARIABLES))),$(patsubst $(1).%,%,$(field))='$($(field))')
 
 # Every run, then the table, which fails on any run that left no reports or
 # missed a bound. The runs are independent, so make -j lays out several at
@@ -522,7 +522,7 @@ pnr-%:
 	@$(if $($*.wrap),cat $($*.files) > $(call pnr_files,$*) && echo $($*.wrap) >> $(call pnr_files,$*))
 	@echo "layout run $*: synthesis of $($*.top) from $(call pnr_files,$*)"
 	@start=$$(date +%s); \
-	$(call synth_run,$($*.top),$(call pnr_files,$*),$(SYN_SDC),$(PNR_BUILD)/$*/syn,,) > $(PNR_BUILD)/$*/syn/synth.log 2>&1 \
+	$(call synth_run,$($*.top),$(call pnr_files,$*),$(SYN_SDC),$(PNR_BUILD)/$*/syn,,,,,,,$($*.aim)) > $(PNR_BUILD)/$*/syn/synth.log 2>&1 \
 	  || { tail -40 $(PNR_BUILD)/$*/syn/synth.log; exit 1; }; \
 	$(call elapsed,synthesis,$*)
 	@$(call synth_slack,$(PNR_BUILD)/$*/syn)

@@ -3,7 +3,8 @@
 # ============================================================================
 # A run is named in PNR_RUNS and described by variables NAME.FIELD. The field
 # top names the module laid out (a wrapper module for a reduced configuration)
-# and files its file list. Any field in capitals is a variable of the layout
+# and files its file list, and aim, where given, the fraction of the period
+# that its synthesis aims at. Any field in capitals is a variable of the layout
 # flow, given to it for this run only and taking the place of the value in
 # syn/config.mk. The field wrap names a layout wrapper, read after the file
 # list. `make pnr-NAME` runs one, into build/pnr/NAME.
@@ -138,6 +139,9 @@ PNR_RUNS                  += sched
 sched.top                  = bxb_lay_sched
 sched.files                = rtl/bxb_dec.f
 sched.wrap                 = syn/layout/bxb_lay_sched.sv
+# The code-table response into the column table met its border in the
+# layout estimate but missed it by 2 ps in the netlist at the usual aim
+sched.aim                  = 0.80
 
 # ----------------------------------------------------------------------------
 # Decoder units at the layout configuration (4 lanes, nm up to 16)
@@ -162,6 +166,9 @@ PNR_RUNS                  += vnu_lane
 vnu_lane.top               = bxb_lay_vnu_lane
 vnu_lane.files             = rtl/bxb_vnu.f
 vnu_lane.wrap              = syn/layout/bxb_lay_vnu_lane.sv
+# Routed wires took up to 0.5 ps of BC hold from ends repaired to 0, as in
+# the perm run, so hold is repaired to 15 ps here too
+vnu_lane.HOLD_SLACK_MARGIN = 15
 
 PNR_RUNS                  += msgmem
 msgmem.top                 = bxb_lay_msgmem

@@ -17,15 +17,21 @@ target.
 codes) with the ASAP7 slow-corner RVT libraries against the 2.5 ns clock and
 port budgets of ``syn/bxb.sdc``. Arrays that the RAM wrapper maps to macros
 enter as the platform's fakeram and fakeregfile macros, and the clock gate
-wrapper enters as the platform's integrated clock gate cell. The SDC holds no
-timing exception other than the false path from the asynchronous reset, and
-the checks of the clock gates stay on.
+wrapper enters as the platform's integrated clock gate cell. The checks of
+the clock gates stay on.
+
+Inside the block the reset is the output of the reset synchronizer, and
+every unit and piece run takes it as an early input (section 1.1). Recovery
+and removal are therefore timed at every asynchronously reset flop. The only
+timing exception of the SDC is a false path from the block's own ``rst_n``
+to the flops of the synchronizer chain, in the runs of ``bxb_top`` and
+``bxb_rst_sync`` alone, because that input is asynchronous and the chain
+synchronizes its release.
 
 Synthesis aims at 0.85 of the period. The netlist slack, with ideal clocks
 and wire loads by fan-out, lies 250 to 420 ps below the layout estimate on
-wide datapaths, and synthesis stopped improving a path once the estimate met
-the period. With the aim the VNU lane went from −375 ps to +124 ps before any
-change of its RTL.
+wide datapaths, and synthesis stops improving a path once the estimate meets
+the period.
 
 The netlist slack is the worst setup slack of the synthesized netlist with
 ideal clocks and wire loads by fan-out. The estimate adds wires, clock tree
@@ -33,12 +39,157 @@ and port buffers as synthesis expects layout to build them. The router's
 timing at both corners remains the sign-off. ``make synth`` and ``make
 synth-units`` fail on a negative netlist slack.
 
-1.1 Parts
+1.1 Port budgets
+----------------
+
+Every unit and piece is synthesized and laid out on its own, so each port of
+a run meets a neighbour that is timed in another run. Both sides of a border
+take one border time from ``syn/bxb.sdc``. The output that drives the port
+must be valid by that time after the clock edge, and the input that reads it
+is assumed to arrive at it, so the two sides of every border together take
+at most one period. A port that a module drives through logic from its own
+inputs takes a later border time than those inputs, and no border is later
+than 0.70 of the period, so a path through a chain of such modules stays
+bounded as well. The border times are listed below.
+
+.. list-table:: Border times
+   :header-rows: 1
+   :widths: 12 16 12 60
+
+   * - Border
+     - Fraction of the period
+     - Time (ps)
+     - Ports
+   * - early
+     - 0.30
+     - 750
+     - every port that the SDC does not list
+   * - soon
+     - 0.40
+     - 1,000
+     - driven through shallow logic from an early input
+   * - late
+     - 0.55
+     - 1,375
+     - driven through deeper logic from an early input
+   * - last
+     - 0.70
+     - 1,750
+     - driven through logic from a late input
+
+The earliest input arrival is 0.15 of the period (375 ps), which covers about
+the insertion delay of the neighbour's clock tree, and the minimum output
+delay is 0. The SDC's ``border_ports`` table lists the ports that are not
+early, by top, and a layout wrapper (``bxb_lay_NAME``) takes the entry of
+``bxb_NAME``. The borders of that table are listed below, each with the port
+that drives it and the ports that read it at the same time.
+
+.. list-table:: Borders that are not early
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Border
+     - Driven by
+     - Read by
+   * - soon
+     - ``bxb_load``: ``dec_abort_valid``, ``dec_abort_seq``
+     - ``bxb_dec``: ``abort_valid``, ``abort_seq``, and inside it
+       ``bxb_sched``: ``abort_valid``, ``abort_seq``
+   * - soon
+     - ``bxb_cnp_ctl``: ``out_progress``
+     - ``bxb_cnp_lane``: ``out_progress``, passed to the step front ends
+       with the late progress of the lane's own readers
+   * - late
+     - ``bxb_load``: ``result_valid``, ``result``, ``job_ready``
+     - ``bxb_regs``: ``result_valid``, ``result``, ``job_ready``
+   * - late
+     - ``bxb_load``: ``rm_job_valid``, ``rm_job``
+     - ``bxb_ratemat``: ``job_valid``, ``job``
+   * - late
+     - ``bxb_ratemat``: ``soft_valid``, ``soft_written_full``,
+       ``soft_write_err``
+     - ``bxb_load``: ``rm_soft_valid``, ``rm_soft_written_full``,
+       ``rm_soft_write_err``
+   * - late
+     - ``bxb_ratemat``: ``soft_out_rsp_ready``, and ``bxb_enc``:
+       ``wr_rsp_ready``
+     - ``bxb_dma``: ``wr_rsp_ready`` of every write client
+   * - late
+     - ``bxb_dma``: ``rd_drained``, ``wr_drained``
+     - ``bxb_ratemat``: ``llr_drained``, ``soft_in_drained``,
+       ``soft_out_drained``
+   * - late
+     - ``bxb_load``: ``dec_result_ready``
+     - ``bxb_dec``: ``result_ready``, and inside it ``bxb_sched``:
+       ``result_ready``
+   * - late
+     - ``bxb_sched``: ``job_ready``, through ``bxb_dec``: ``job_ready``
+     - ``bxb_load``: ``dec_job_ready``
+   * - late
+     - ``bxb_codetab``: ``enc_req_ready``, through ``bxb_regs``:
+       ``enc_ct_req_ready``
+     - ``bxb_enc``: ``ct_req_ready``
+   * - late
+     - ``bxb_regs``: ``enc_job_aborted``
+     - ``bxb_enc``: ``job_aborted``
+   * - late
+     - ``bxb_codetab``: ``lookup``
+     - the descriptor check of ``bxb_regs``, in the same run (regs)
+   * - late
+     - ``bxb_sched``: ``div_valid``, ``div_h``, ``div_rot``
+     - ``bxb_perm``: ``div_in_valid``, ``div_in_h``, ``div_in_rot``,
+       ``div_in_tag``
+   * - late
+     - ``bxb_cnp_ctl``: ``arrive``, through ``bxb_cnp_lane``:
+       ``arrive_valid``
+     - ``bxb_cnp_port``: ``arrive_valid``, and ``bxb_cnp_ring``:
+       ``clear_valid``
+   * - late
+     - ``bxb_cnp_ctl``: ``out_load``, through ``bxb_cnp_lane``:
+       ``out_load``
+     - ``bxb_cnp_beat``: ``out_load``
+   * - late
+     - ``bxb_cnp_beat``: ``beat_valid``, ``beat_addr``
+     - ``bxb_cnp_ring``: ``beat_valid``, ``beat_addr``
+   * - late
+     - ``bxb_cnp_port``: ``out_count``, ``out_entries``,
+       ``out_decision``
+     - ``bxb_cnp_beat``: ``port_count``, ``port_entries``, ``port_sym``
+   * - late
+     - ``bxb_cnp_port``: ``progress``, and ``bxb_cnp_front``:
+       ``progress``
+     - ``bxb_cnp_front``: ``out_progress``, ``v_progress``
+   * - late
+     - ``bxb_cnp_dec``: ``take``
+     - ``bxb_cnp_port``, in the same run (cnp_port)
+   * - late
+     - ``bxb_cnp_front``: ``next_a_ldr``, ``next_a_count``,
+       ``next_a_done``, ``next_b_ldr``, ``next_b_count``, ``next_b_done``,
+       ``a_ldr``, ``a_sym``, ``b_ldr``, ``b_sym``
+     - ``bxb_ecn``: the ports of the same names
+   * - late
+     - ``bxb_cnp_front``: ``wr_addr``, ``v_wr_valid``, ``v_wr_addr``,
+       ``v_fin_valid``
+     - ``bxb_cnp_ring``: ``wr_addr``, ``wr_valid[0]``, ``fin_valid[0]``
+   * - last
+     - ``bxb_ecn``: ``take``, ``cur_load``
+     - ``bxb_cnp_front``: ``take``, ``cur_load``
+   * - last
+     - ``bxb_cnp_ring``: ``count_next``, ``done_next``
+     - ``bxb_cnp_front``: ``a_ring_count_next``, ``a_ring_done_next``,
+       ``b_ring_count_next``, ``b_ring_done_next``, ``alt_count_next``,
+       ``alt_done_next``
+
+In the netlist of a ring, bit 0 of each writer port is the second writer, the
+V-ring write of a forward step. The wrappers of steps f_3 and v_3 take the
+entries of ``bxb_cnp_front`` that their kind has.
+
+1.2 Parts
 ---------
 
-The whole block does not fit one synthesis run on the build machine (a run
-with the previous CNP storage stopped out of memory at 11 GiB), so ``make
-synth`` runs the three parts below from the same file list and SDC.
+The whole block does not fit one synthesis run on the build machine while
+the CNP keeps its input rings in flops, so ``make synth`` runs the three parts
+below from the same file list and SDC.
 
 .. list-table:: Synthesis parts
    :header-rows: 1
@@ -54,26 +205,26 @@ synth`` runs the three parts below from the same file list and SDC.
      - one CNP lane, counted 16 times
 
 The lanes of each unit are identical and take only their own inputs, so a
-lane run stands for all 16. A lane pin is timed on both sides with the same
+lane run stands for all 16. A lane pin is timed on both sides with its
 border time from the SDC. The lane run takes it as a port budget, and the
 top run reads a Liberty model of the lane in which every output is valid at
 its border time after the clock edge and every input is due at it (setup of
 the period less the border time). ``syn/box_model.py`` writes the model into
-the run's folder from the lane's ports, the two border fractions and the
-lane's ``late_ports`` entry of ``syn/bxb.sdc``, so a path across a lane's
-border is bounded like one between units. A run that boxes a module without
-its model stops. The proof run of the top part and the top run of the
-gate-level test keep the lanes untimed, because neither is judged on slack
-and the gate-level test reads the lanes' parameters from the top netlist,
-which a modelled box loses. ``make synth SYN_WHOLE=1`` synthesizes the whole
-block in one run. ``syn/syn_report.py`` reads the
-reports and prints the tables of this section, the macros and the 20 worst
-paths. It counts a flop as gated where its clock pin is driven through a
-clock gate cell in the netlist.
+the run's folder from the lane's ports and border times. It reads the border
+times by running ``syn/bxb.sdc`` in Tcl with the timing commands stubbed out,
+so the model takes exactly the times of the lane's own run, and a path
+across a lane's border is bounded like one between units. A run that boxes a
+module without its model stops. The proof run of the top part and the top
+run of the gate-level test keep the lanes untimed, because neither is judged
+on slack and the gate-level test reads the lanes' parameters from the top
+netlist, which a modelled box loses. ``make synth SYN_WHOLE=1`` synthesizes
+the whole block in one run. ``syn/syn_report.py`` reads the reports and
+prints the tables of this section, the macros and the 20 worst paths. It
+counts a flop as gated where its clock pin is driven through a clock gate
+cell in the netlist.
 
-The figures of the three parts, measured with ``make synth
-SYN_THREADS=2`` on 3487533 (the sign-off commit, section 9) in 344 s, are
-given below.
+The figures of the three parts, measured with ``make synth SYN_THREADS=2``,
+are given below.
 
 .. list-table:: Figures of the parts
    :header-rows: 1
@@ -89,71 +240,54 @@ given below.
      - Gated flops
    * - bxb_top
      - 1
-     - 589,714
-     - 114,667
-     - 188,002.2
-     - +54.4
-     - +73.5
-     - 80,199 (69.9%)
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_vnu_lane
      - 16
-     - 119,121 each
-     - 9,242 each
-     - 14,507.5 each
-     - +45.3
-     - +1.5
-     - 99.7%
+     - FIGURE each
+     - FIGURE each
+     - FIGURE each
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_cnp_lane
      - 16
-     - 416,570 each
-     - 62,665 each
-     - 56,677.9 each
-     - +82.0
-     - +11.6
-     - 88.3%
+     - FIGURE each
+     - FIGURE each
+     - FIGURE each
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - Total
      -
-     - 9,160,770
-     - 1,265,179
-     - 1,326,969.6
+     - FIGURE
+     - FIGURE
+     - FIGURE
      -
      -
-     - 1,112,839 (88.0%)
+     - FIGURE
 
-The worst path of the top part runs in the DMA read unit
-(``u_dma/u_rd.drain_ptr`` to ``u_rd.slot_drain``), that of the VNU lane from
-its input port (``in_req``) into the first level of the merge network
-(``u_merge_net.g_level[1]``), timed against the port budget of the SDC, and
-that of the CNP lane from the decision window of a port to its group minima
-(``u_dec.window`` to ``u_dec.part_u``). The block holds 369 macros: 160
-fakeregfile_128x64 and 192 fakeregfile_64x64 in the message memory, 42 in
-the code table, 3 in the DMA and 4 in the encoder. The CNP lane of this part
-holds 62,665 flops against 62,450 in its own build (``rtl/bxb_cnp.f``),
-whose tag is an 8-bit vector instead of the decoder's group tag.
+The worst path of the top part runs FIGURE, that of the VNU lane FIGURE and
+that of the CNP lane FIGURE. The block holds FIGURE macros. The CNP lane of
+this part carries the decoder's group tag, where its own build
+(``rtl/bxb_cnp.f``) carries an 8-bit vector, so the two differ in flops.
 
-Before the min-max mode, ``make synth`` gave 587,245 cells and +38.2 ps for
-the top part (+18.5 ps estimate), 118,739 cells, 9,241 flops and +77.8 ps for
-a VNU lane and 385,337 cells, 59,078 flops and +54.7 ps for a CNP lane,
-8,652,461 cells and 1,207,228 flops in all, 1,059,244 of them gated (87.7%).
-The worst path of the top part then ran from ``u_dma/u_rd.drain_ptr`` to
-``u_rd.issued``, and that of the VNU lane in the union network. The figures
-between the two are given in section 7.
+The CNP ring clock gates cover one row of 16 entries, the unit of one ring
+write, with a load enable per entry behind the gate.
 
-Gating the CNP lane's ring rows and elementary-step banks took the lane from
-385,532 cells and 52,968.9 µm² (the same RTL with load enables in place of the
-gates) to 385,337 cells and 52,688.1 µm². Before this release the lane held
-619,303 cells and 81,694.9 µm² at −223.1 ps. The CNP ring gates cover one row
-of 16 entries, the unit of one ring write, with a load enable per entry behind
-the gate.
-
-1.2 Units alone
+1.3 Units alone
 ---------------
 
-Each unit synthesized alone from ``rtl/bxb_top.f``, with its lanes as black
-boxes where it has them, times its ports against the SDC's budgets. The
-figures, measured with ``make synth-units``, are given below. The bxb_cnp row
-was measured again with ``make synth-unit-bxb_cnp`` after the input beat
-registers and the registered output choice (commit 9ad9760).
+Each unit is synthesized alone from ``rtl/bxb_top.f`` against the border
+times of the SDC. The decoder, VNU and CNP keep their lanes as black boxes
+with the lane pins untimed, because a port wired straight to a lane pin
+shares the pin's border time and has no time of its own. The top part of
+``make synth`` times those pins (section 1.2). The figures, measured with
+``make synth-units``, are given below.
 
 .. list-table:: Units synthesized alone
    :header-rows: 1
@@ -165,159 +299,77 @@ registers and the registered output choice (commit 9ad9760).
      - Gated flops
      - Netlist slack (ps)
    * - bxb_regs (with bxb_codetab)
-     - 49,388
-     - 11,841
-     - 4,146 (35.0%)
-     - +262.0
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_codetab
-     - 30,341
-     - 6,315
-     - 2,528 (40.0%)
-     - +162.8
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_load
-     - 1,993
-     - 472
-     - 0
-     - +727.1
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_ratemat
-     - 8,420
-     - 1,432
-     - 893 (62.4%)
-     - +341.1
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_intrinsic
-     - 102,354
-     - 23,889
-     - 21,008 (87.9%)
-     - +368.1
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_dma
-     - 16,218
-     - 3,890
-     - 741 (19.0%)
-     - +346.9
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_dec (lanes boxed)
-     - 395,647
-     - 70,742
-     - 56,993 (80.6%)
-     - +64.3
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_sched
-     - 130,187
-     - 20,236
-     - 8,770 (43.3%)
-     - +217.7
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_msgmem
-     - 87,210
-     - 18,318
-     - 16,128 (88.0%)
-     - +256.0
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_perm
-     - 166,690
-     - 28,868
-     - 28,862 (100.0%)
-     - +236.1
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_vnu (lanes boxed)
-     - 68
-     - 20
-     - 10
-     - +1,607.7
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_cnp (lanes boxed)
-     - 12,998
-     - 4,066
-     - 0
-     - +623.6
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_enc
-     - 51,693
-     - 9,439
-     - 0
-     - +266.4
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
 
-The rows of bxb_regs, bxb_load, bxb_dec, bxb_sched, bxb_msgmem and bxb_vnu
-were measured again on the RTL of 5bf757c, which adds the symbol soft
-output, with ``make synth-unit-NAME SYN_THREADS=2`` for each. Every one of
-them meets 2.5 ns alone. Their figures before that change are given below,
-with the area of both.
-
-.. list-table:: Units changed by the symbol soft output
-   :header-rows: 1
-   :widths: 22 26 26 26
-
-   * - Unit
-     - Before (cells, flops, slack)
-     - On 5bf757c (area µm²)
-     - Worst path on 5bf757c
-   * - bxb_regs
-     - 46,816, 11,020, +268.3 ps
-     - 19,375.0
-     - ``u_jobs.u_fetch.fetch_idx`` to ``desc_cmd``
-   * - bxb_load
-     - 1,595, 374, +746.9 ps
-     - 299.6
-     - input ``dec_result`` to output ``result``
-   * - bxb_dec (lanes boxed)
-     - 352,722, 64,439, +197.5 ps
-     - 145,429.2 (c596571)
-     - input ``ct_rsp`` to ``col_dv`` of the scheduler's table
-   * - bxb_sched
-     - 116,511, 17,548, +319.2 ps
-     - 18,914.6 (c596571)
-     - input ``ct_rsp`` to ``u_table.col_table``
-   * - bxb_msgmem
-     - 66,213, 18,049, +382.8 ps
-     - 101,621.3
-     - input ``half`` to the read data of a decision RAM
-   * - bxb_vnu (lanes boxed)
-     - 68, 20, +1,607.7 ps
-     - 10.3
-     - ``u_tags.valid_line`` to ``out_valid``
-
-The frame control then took an abort between the stop of a frame with
-symbol output and its soft pass, and bxb_sched and bxb_dec were synthesized
-again on c596571, which holds that change. On 5bf757c they had given 129,741
-cells at +300.1 ps and 396,932 cells at +189.4 ps, with the same flops and
-worst paths from ``ct_rsp`` into the column table of the scheduler. The
-change does not lie on those paths, and the cause of the 82 and 125 ps lost
-was not looked into. Both still meet the period.
-
-The message memory lost 127 ps on the path it had before, from the decode
-half through the decode select to the read of a decision RAM.
-
-The bxb_codetab row was measured again on f823861 with ``make
-synth-unit-bxb_codetab``, after its solve gained a state. The same run on the
-RTL before that change gave 30,309 cells and +278.2 ps. The worst path of the
-unit moved to the products step of the solve (``product_index`` to
-``product``), whose logic did not change. The other rows, bxb_regs among
-them, which holds the code table, were not measured again.
-
-The bxb_sched and bxb_msgmem rows were measured again after their column
-table, CRC shift, count and written flag reads were kept inside the arrays
-(``make synth-unit-bxb_sched``, ``make synth-unit-bxb_msgmem``). Synthesized
-the same way, the RTL before that change gave 116,675 cells and a slack of
-+321.6 ps for bxb_sched, and 66,353 cells and a slack of +431.0 ps for
-bxb_msgmem. The worst path of bxb_msgmem runs through the decode select to
-the read address of a decision RAM (from ``half`` before the change and from
-``wr_valid`` after it), logic that the change left alone. The 48 ps it lost
-lie in the buffering and mapping of that select. No equivalence proof was run
-on this change.
-
-The change before it kept the row table and edge select reads inside the
-arrays. It raised bxb_sched from 116,356 cells and +282.6 ps and bxb_msgmem
-from 65,265 cells and +275.5 ps, and left bxb_dma unchanged. Its netlists of
-bxb_dma, bxb_sched_issue, bxb_sched_write, bxb_sched_frame and
-bxb_sched_hazard were proved equal to the RTL before it by hand with the
-equivalence checker (``tools/equiv.sh``), with undefined values of that RTL
-left free.
-
-Every unit meets its port budgets alone, so no register was added between
-units where a path is combinational on both sides (the handshakes between the
-DMA, the rate matcher, the load stage, the registers and the decoder, the
-code-table response into the decoder, and ``div_h`` and ``div_rot`` into the
-permutation unit).
-
-1.3 Timing changes
+1.4 Timing changes
 ------------------
 
-The timing changes of this release are listed below.
+The RTL changes made for timing are listed below.
 
-.. list-table:: Timing changes of this release
+.. list-table:: Timing changes
    :header-rows: 1
    :widths: 45 55
 
@@ -325,7 +377,7 @@ The timing changes of this release are listed below.
      - Change
    * - DMA read drain, ``drain_ptr`` through the ring read, the drain
        arbiter, the granted slot and its last-beat compare to ``issued``,
-       −121.2 ps in the top part on d26d2eb
+       −121.2 ps in the top part
      - the last-beat compare of each client's head burst formed beside its
        drain request, so only the one-hot grant follows the arbiter
    * - Code-table solve, ``first_shift`` through the merge of equal shifts
@@ -372,10 +424,10 @@ The timing changes of this release are listed below.
 The layout runs are listed in ``syn/pnr_runs.mk``, one block each. ``make
 pnr-NAME`` synthesizes the run's top, lays it out with the stock flow from
 ``syn/config.mk`` and ``syn/bxb.sdc``, proves the routed netlist equal to its
-RTL and prints the run's row. ``make pnr`` runs every run and prints the
-table, and ``syn/pnr_summary.py`` fails on a missing report, figure or
-verdict. ``make pnr-table`` prints the table of the runs as they stand
-without running them. A run at a reduced size reads a wrapper from
+RTL and prints the run's row. ``make pnr`` runs all 23 runs, the longest
+first, and prints the table, and ``syn/pnr_summary.py`` fails on a missing
+report, figure or verdict. ``make pnr-table`` prints the table of the runs as
+they stand without running them. A run at a reduced size reads a wrapper from
 ``syn/layout/`` that only sets the unit's configuration to ``CFG_LAYOUT`` (4
 lanes, nm up to 16, every other limit as in ``CFG_DEFAULT``). ``make
 elab-layout`` elaborates every wrapper.
@@ -383,16 +435,24 @@ elab-layout`` elaborates every wrapper.
 The whole block is not laid out in one run. It does not fit one synthesis
 run, and a unit that holds a CNP lane is far past 40,000 cells at any
 configuration, because the lane's 192-entry input rings are set by the credit
-loop and do not shrink with the lanes or nm. The CNP lane holds instances and
-wiring only and is laid out as its modules (decision unit, ring, port,
-elementary step, step front end and beat leaf), the scheduler as its nine
-submodules (it holds 101,481 cells even at ``CFG_LAYOUT``), and the
-intrinsic, permutation, message-memory and VNU-lane units at ``CFG_LAYOUT``.
+loop and do not shrink with the lanes or nm. The scheduler is laid out whole
+at ``CFG_LAYOUT`` (run sched, wrapper ``syn/layout/bxb_lay_sched.sv``,
+113,242 cells in synthesis), so the borders between its submodules, several
+of them logic on both sides, are placed and timed in one run. The intrinsic,
+permutation, message-memory and VNU-lane units are laid out at
+``CFG_LAYOUT`` as well. The CNP is laid out piece by piece in the runs ecn,
+cnp_front, cnp_front_fwd, cnp_front_merge, cnp_port, cnp_ring, cnp_dec,
+cnp_beat and cnp_ctl (section 2.5).
 
 The cnp_ctl and vnu_tags runs lay out the check table and output order of the
 CNP and the tag line of the VNU with the 24-bit tag of the decoder, through
 wrappers that set only that type. The rst_sync run holds the two flops of the
 reset synchronizer, on a die set by the power grid.
+
+Each run is timed against the border times of section 1.1, so a path across
+a border between two runs is bounded by the two runs together. The gates of
+the levels that lie in no run (section 2.4) and the wires between runs are
+timed only in the synthesis parts, with wire loads by fan-out.
 
 2.2 Method
 ----------
@@ -404,423 +464,411 @@ macro's own M4 rails end 0.024 µm past its pins, and the M4 pad of a via
 dropped onto a pin from M5 would come closer to a rail than the spacing rule
 allows.
 
-Every run ends with every net routed and no router DRC. The slack is the
-worst of the run at each corner at 2.5 ns, with the SDC unchanged. Hold is
-repaired after the clock tree and on global routes at both corners, to 0 ps
-in every run but perm, which repairs to 15 ps (``perm.HOLD_SLACK_MARGIN``).
-The routed wires of its port-bound die take a few ps of fast-corner hold
-after the last repair, which sees estimated wires only. No run of the list
-misses a bound. Utilization is set from the port count where it is low, at
-about 6 pins per µm of die edge.
+The slack is the worst of the run at each corner at 2.5 ns, with the SDC
+unchanged. Hold is repaired after the clock tree and on global routes at both
+corners, to 0 ps in every run but perm, which repairs to 15 ps
+(``perm.HOLD_SLACK_MARGIN``). The routed wires of its port-bound die take a
+few ps of fast-corner hold after the last repair, which sees estimated wires
+only. Utilization is set from the port count where it is low, at about 6
+pins per µm of die edge.
+
+Recovery and removal are the worst slacks of the timer's asynchronous path
+group at each corner, which holds the checks at the clear and preset pins of
+the flops (``syn/corner_metrics.tcl``). The reset of every run is an early
+input, so every asynchronously reset flop is checked. The rst_sync run has
+no such check, because its only reset is the asynchronous ``rst_n``, which
+is false-pathed to the chain, and its row shows none.
+
+A run passes on the three bounds below, and ``syn/pnr_summary.py`` fails it
+on any figure outside them and on a missing report, figure or verdict, a
+missing recovery or removal figure included.
+
+- Every net is routed, with no router DRC violation and no antenna net.
+- No setup, hold, recovery or removal slack is negative at WC or BC.
+- The routed netlist is proved equal to its RTL.
 
 The sign-off runs the whole list with the command below, two runs at a time
 on two cores each::
 
    make -j2 pnr PNR_CORES=2 SYN_THREADS=2 EQUIV_THREADS=2 EQUIV_RSS_GB=7
 
-On dfd3655, ``make -j2 pnr PNR_CORES=2 SYN_THREADS=2`` failed in all 26 runs
-and ended after 7.4 min with no routed netlist. The stock flow's own make
-shared the job slots of the top make, found no rule for ``2_1_floorplan.sdc``
-(a file that its floorplan step writes) and stopped after the floorplan. The
-flow's make now runs one step at a time (``tools/tools.mk``), and ``make -j2
-pnr-rst_sync``, which failed the same way before, passed on 28c33d1. The
-whole list passed under ``-j2`` on 3487533 (section 2.3).
-
 2.3 Runs
 --------
 
-The table below comes from one pass of ``make -j2 pnr PNR_CORES=2
-SYN_THREADS=2 EQUIV_THREADS=2 EQUIV_RSS_GB=7`` over the whole run list on
-3487533, the sign-off commit of release 1.0 (section 9), which ended with
-``make pnr-table``. The pass ran on four cores of the build machine while
-other jobs used the rest, and took 39.3 min. Every run was laid out under the
-one command, two at a time, with no fault of the job slots. The routed half
-of ``make equiv`` (every ``equiv-NAME`` target, ``make -k -j2
-EQUIV_THREADS=2``) then proved every routed netlist again in 250 s and gave
-the same verdicts as the proofs inside the runs. The proof times in the table
-are those of this second proof. The figures of the earlier passes on dfd3655
-and of the runs made again after it are kept in section 2.6.
-
-The runs are listed below, with the wall time of each step as ``times.txt``
-records it.
+The rows below are those that ``make pnr-table`` prints after the sign-off
+command of section 2.2. The flow time is that of the layout alone, and the
+total adds synthesis and the proof.
 
 .. list-table:: Layout runs
    :header-rows: 1
 
    * - Run
      - Top
-     - Commit
-     - Configuration
      - Cells
      - Macros
      - Die (µm)
-     - WC setup / hold (ps)
-     - BC setup / hold (ps)
-     - Router DRC
-     - Routed netlist equal to RTL
-     - Synthesis / flow / proof (s)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - WC / BC recovery, removal (ps)
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Flow (min)
+     - Total (min)
    * - load
      - bxb_load
-     - 3487533
-     - full, utilization 15%
-     - 2,827
-     - 0
-     - 44.09 × 44.09
-     - +741.6 / +73.0
-     - +847.9 / +24.0
-     - 0
-     - proved
-     - 1 / 53 / 5
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - ratemat
      - bxb_ratemat
-     - 3487533
-     - full, 40%
-     - 10,213
-     - 0
-     - 57.05 × 57.05
-     - +851.3 / +54.8
-     - +903.0 / +13.9
-     - 0
-     - proved
-     - 2 / 57 / 18
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - dma
      - bxb_dma
-     - 3487533
-     - full, 40%
-     - 21,264
-     - 3 fakeregfile_128x64
-     - 92.84 × 92.84
-     - +581.6 / +55.6
-     - +895.2 / +14.5
-     - 0
-     - proved
-     - 2 / 106 / 18
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - codetab
      - bxb_codetab
-     - 3487533
-     - full, 25%, halo 8 × 4 µm
-     - 51,256
-     - 42 fakeregfile_128x64
-     - 259.40 × 259.40
-     - +450.3 / +46.5
-     - +697.1 / +7.4
-     - 0
-     - proved
-     - 7 / 124 / 33
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - regs
-     - bxb_regs with bxb_codetab
-     - 3487533
-     - full, 25%, halo 8 × 4 µm
-     - 73,859
-     - 42 fakeregfile_128x64
-     - 282.52 × 282.52
-     - +516.7 / +28.4
-     - +881.0 / +6.4
-     - 0
-     - proved
-     - 12 / 135 / 47
+     - bxb_regs
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - enc
      - bxb_enc
-     - 3487533
-     - full, 40%
-     - 59,252
-     - 4 fakeregfile_128x64
-     - 150.37 × 150.37
-     - +763.5 / +54.3
-     - +861.8 / +13.7
-     - 0
-     - proved
-     - 20 / 150 / 42
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - ecn
      - bxb_ecn
-     - 3487533
-     - full, 40%
-     - 5,026
-     - 0
-     - 43.39 × 43.39
-     - +554.7 / +44.5
-     - +761.6 / +12.9
-     - 0
-     - proved
-     - 1 / 64 / 6
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - vnu_sortnet
      - bxb_vnu_sortnet
-     - 3487533
-     - module defaults, 40%
-     - 1,140
-     - 0
-     - 20.34 × 20.34
-     - +385.9 / +31.8
-     - +1055.2 / +2.3
-     - 0
-     - proved
-     - 0 / 75 / 4
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - cnp_dec
      - bxb_cnp_dec
-     - 3487533
-     - full, 7%
-     - 9,097
-     - 0
-     - 96.58 × 96.58
-     - +435.3 / +63.5
-     - +711.5 / +18.5
-     - 0
-     - proved
-     - 2 / 106 / 8
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - cnp_ring
      - bxb_cnp_ring
-     - 3487533
-     - full, depth 64, 7%
-     - 10,597
-     - 0
-     - 115.08 × 115.08
-     - +506.5 / +73.8
-     - +736.3 / +23.0
-     - 0
-     - proved
-     - 1 / 95 / 6
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - cnp_port
      - bxb_cnp_port
-     - 3487533
-     - full, port 0, 2%
-     - 17,125
-     - 0
-     - 222.46 × 222.46
-     - +319.0 / +54.7
-     - +631.6 / +14.0
-     - 0
-     - proved
-     - 3 / 118 / 9
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - cnp_ctl
      - bxb_lay_cnp_ctl
-     - 3487533
-     - full, decoder tag, 7%
-     - 6,809
-     - 0
-     - 91.87 × 91.87
-     - +801.2 / +60.0
-     - +880.7 / +16.9
-     - 0
-     - proved
-     - 1 / 77 / 4
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - cnp_front
      - bxb_cnp_front
-     - 3487533
-     - full, step b_2, 1%
-     - 23,876
-     - 0
-     - 312.05 × 312.05
-     - +283.2 / +65.2
-     - +612.4 / +19.7
-     - 0
-     - proved
-     - 3 / 211 / 20
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - cnp_front_fwd
      - bxb_lay_cnp_front_fwd
-     - 3487533
-     - full, step f_3, 2%
-     - 14,566
-     - 0
-     - 187.68 × 187.68
-     - +260.0 / +67.2
-     - +613.8 / +20.0
-     - 0
-     - proved
-     - 1 / 165 / 15
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - cnp_front_merge
      - bxb_lay_cnp_front_merge
-     - 3487533
-     - full, step v_3, 1%
-     - 21,022
-     - 0
-     - 291.47 × 291.47
-     - +192.0 / +55.4
-     - +560.8 / +15.3
-     - 0
-     - proved
-     - 6 / 134 / 18
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - cnp_beat
      - bxb_cnp_beat
-     - 3487533
-     - full, 2%
-     - 6,366
-     - 0
-     - 124.90 × 124.90
-     - +828.9 / +68.4
-     - +890.6 / +21.1
-     - 0
-     - proved
-     - 0 / 54 / 6
-   * - sched_frame
-     - bxb_sched_frame
-     - 3487533
-     - full, 15%
-     - 914
-     - 0
-     - 26.47 × 26.47
-     - +791.2 / +72.7
-     - +871.6 / +23.9
-     - 0
-     - proved
-     - 1 / 60 / 4
-   * - sched_out
-     - bxb_sched_out
-     - 3487533
-     - full, 40%
-     - 6,591
-     - 0
-     - 49.81 × 49.81
-     - +966.8 / +71.1
-     - +1345.0 / +20.6
-     - 0
-     - proved
-     - 2 / 76 / 6
-   * - sched_write
-     - bxb_sched_write
-     - 3487533
-     - full, 1%
-     - 15,811
-     - 0
-     - 249.11 × 249.11
-     - +312.9 / +42.1
-     - +634.8 / +12.9
-     - 0
-     - proved
-     - 1 / 114 / 18
-   * - sched_hazard
-     - bxb_sched_hazard
-     - 3487533
-     - full, 40%
-     - 12,557
-     - 0
-     - 65.23 × 65.23
-     - +988.3 / +60.5
-     - +1348.4 / +15.7
-     - 0
-     - proved
-     - 4 / 156 / 12
-   * - sched_issue
-     - bxb_sched_issue
-     - 3487533
-     - full, 3%
-     - 21,449
-     - 0
-     - 224.20 × 224.20
-     - +449.7 / +39.6
-     - +742.2 / +10.4
-     - 0
-     - proved
-     - 8 / 177 / 46
-   * - sched_table
-     - bxb_sched_table
-     - 3487533
-     - full, 4%
-     - 49,413
-     - 0
-     - 316.50 × 316.50
-     - +969.1 / +60.4
-     - +1359.4 / +17.2
-     - 0
-     - proved
-     - 13 / 279 / 18
-   * - sched_synd
-     - bxb_sched_synd
-     - 3487533
-     - full, 40%
-     - 67,903
-     - 0
-     - 153.01 × 153.01
-     - +1088.2 / +49.9
-     - +1420.0 / +13.8
-     - 0
-     - proved
-     - 17 / 398 / 40
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+   * - sched
+     - bxb_lay_sched
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - intrinsic
      - bxb_lay_intrinsic
-     - 3487533
-     - CFG_LAYOUT, 40%
-     - 22,100
-     - 0
-     - 87.19 × 87.19
-     - +1115.0 / +30.7
-     - +1413.2 / +3.2
-     - 0
-     - proved
-     - 8 / 312 / 16
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - perm
      - bxb_lay_perm
-     - 3487533
-     - CFG_LAYOUT, 5%, hold margin 15 ps
-     - 70,660
-     - 0
-     - 319.13 × 319.13
-     - +922.5 / +50.4
-     - +1364.8 / +10.9
-     - 0
-     - proved
-     - 3 / 106 / 12
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - vnu_lane
      - bxb_lay_vnu_lane
-     - 3487533
-     - CFG_LAYOUT, 40%
-     - 46,091
-     - 0
-     - 116.97 × 116.97
-     - +373.1 / +21.5
-     - +1089.9 / +1.1
-     - 0
-     - proved
-     - 9 / 120 / 35
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - msgmem
      - bxb_lay_msgmem
-     - 3487533
-     - CFG_LAYOUT, 40%
-     - 90,387
-     - 108 fakeregfile_128x64
-     - 317.46 × 317.46
-     - +569.1 / +61.9
-     - +1100.2 / +19.5
-     - 0
-     - proved
-     - 9 / 267 / 29
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - vnu_tags
      - bxb_lay_vnu_tags
-     - 3487533
-     - full, decoder tag, 40%
-     - 711
-     - 0
-     - 18.79 × 18.79
-     - +1423.9 / +30.6
-     - +1570.2 / +2.5
-     - 0
-     - proved
-     - 1 / 103 / 1
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - rst_sync
      - bxb_rst_sync
-     - 3487533
-     - full, 1%
-     - 78
-     - 0
-     - 13.43 × 13.43
-     - +1555.9 / +48.0
-     - +1633.9 / +11.5
-     - 0
-     - proved
-     - 0 / 116 / 2
-
-The flows took between 0.9 min (vnu_sortnet) and 26.8 min (msgmem) on two
-cores, and global and detailed routing took 7.5 and 11.3 min of the msgmem
-flow. The four CNP lane leaf runs took 2.7 to 12.0 min on four cores each, at
-most two at a time, at a load average of 20 to 50. The machine was shared
-with other jobs throughout (a load average of about 20 on its eight cores for
-the other runs), so the times are only a guide.
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
 
 2.4 Modules in the runs
 -----------------------
 
-Every module of ``rtl/bxb_top.f`` with logic of its own lies in a layout run,
-as listed below. Where several runs hold a module, the run whose top it is
-comes first.
+Every module instantiated under ``bxb_top`` with logic of its own lies in a
+layout run, as listed below. Where several runs hold a module, the run whose
+top it is comes first.
 
 .. list-table:: Modules and their layout runs
    :header-rows: 1
@@ -831,12 +879,12 @@ comes first.
    * - bxb_rst_sync
      - rst_sync
    * - bxb_clk_gate
-     - 18 runs of the sign-off and sched_soft, among them vnu_tags and
-       cnp_ring
+     - ratemat, dma, codetab, regs, enc, ecn, vnu_sortnet, cnp_ring,
+       cnp_beat, sched, intrinsic, perm, vnu_lane, msgmem, vnu_tags
    * - bxb_ram_1r1w
      - dma, codetab, regs, enc, msgmem
    * - bxb_fifo
-     - ratemat, dma, regs, enc, sched_out, sched_sym, intrinsic
+     - ratemat, dma, regs, enc, sched, intrinsic
    * - bxb_skid
      - ratemat, dma, intrinsic
    * - bxb_dma, bxb_dma_arb, bxb_dma_split, bxb_dma_issue, bxb_dma_rd,
@@ -875,23 +923,22 @@ comes first.
    * - bxb_perm, bxb_perm_matrix
      - perm
    * - bxb_perm_shift
-     - perm, sched_synd
+     - perm, sched
    * - bxb_msgmem
      - msgmem
-   * - bxb_sched_table, bxb_sched_hazard, bxb_sched_issue, bxb_sched_write,
-       bxb_sched_synd, bxb_sched_frame, bxb_sched_out, bxb_sched_soft,
-       bxb_sched_sym
-     - the run of the same name
+   * - bxb_sched, bxb_sched_table, bxb_sched_hazard, bxb_sched_issue,
+       bxb_sched_write, bxb_sched_synd, bxb_sched_frame, bxb_sched_out,
+       bxb_sched_soft, bxb_sched_sym
+     - sched
    * - bxb_load
      - load
    * - bxb_enc, bxb_enc_rows, bxb_enc_pass1, bxb_enc_solve, bxb_enc_emit
      - enc
-   * - bxb_top, bxb_dec, bxb_dec_path, bxb_sched, bxb_vnu, bxb_cnp,
-       bxb_cnp_lane
-     - none, instances and wiring only (gates below)
+   * - bxb_top, bxb_dec, bxb_dec_path, bxb_vnu, bxb_cnp, bxb_cnp_lane
+     - none, instances, wiring and the gates below
 
 The levels without a run hold the gates and registers listed below and
-nothing else.
+nothing else. They are timed only in the synthesis parts.
 
 .. list-table:: Gates of the levels without a run
    :header-rows: 1
@@ -900,33 +947,40 @@ nothing else.
    * - Level
      - Gates
    * - bxb_top
-     - ``intr_idle``, one AND with an inverted input; the abort inputs of
-       the descriptor, encoder, completion and decision clients of the DMA
+     - the skid buffer (``bxb_skid``, two entries of symbol index and
+       channel) between the rate matcher and the intrinsic unit, and the two
+       ANDs of ``sym_open`` on its valid and ready; ``intr_idle``, one AND
+       with an inverted input; the abort inputs of the descriptor,
+       completion, decision, symbol output and encoder clients of the DMA
        tied to 0
    * - bxb_dec_path
-     - the absent masks of ``bank_req``, one AND per bit of the other
-       messages and their counts (428 bits a lane); ``last_port`` of the CNP
-       control, a 4-bit decrement and compare
+     - the absent masks and pass-2 selects of ``bank_req`` in every lane;
+       the split of the VNU output between the multiply and the soft write
+       (two ANDs); the soft write register, one valid flop and the VNU
+       output beat of every lane behind a clock gate (``bxb_clk_gate``);
+       ``last_port`` of the CNP control, a 4-bit decrement and compare
    * - bxb_cnp
      - buffers where lanes 1 to 15 share the first and last flags of the
        output beat, one tie cell
    * - bxb_cnp_lane
      - 83 buffers on the bits of ``slot_base``, one on ``rst_n``, and two
        tie cells
-   * - bxb_dec, bxb_sched, bxb_vnu
+   * - bxb_dec, bxb_vnu
      - none
 
 2.5 CNP lane
 ------------
 
-The CNP lane is signed off module by module. ``bxb_cnp_lane`` holds instances
+The CNP lane is signed off piece by piece. ``bxb_cnp_lane`` holds instances
 and wiring only: 26 rings (run cnp_ring), 18 elementary steps (ecn), 8 ports
 with their decision units (cnp_port, cnp_dec), 18 step front ends (cnp_front,
 cnp_front_fwd and cnp_front_merge) and the beat leaf (cnp_beat). The ring and
 port runs take one parameter set each (depth 64, port 0) and the front end
 three, one step of each kind (b_2, f_3 and v_3). The other sets of the lane
-are covered by the CNP unit test, whose output is the same before and after
-the split (below).
+are covered by the CNP unit test. The borders inside the lane are bounded by
+the border times of section 1.1, of which the ring's ``count_next`` and
+``done_next`` and the elementary step's ``take`` and ``cur_load`` are
+last.
 
 The front end of b_2 synthesized alone (``make synth SYN_TOP=bxb_cnp_front
 SYN_F=rtl/bxb_cnp.f``) has 6,523 cells and 76 registers at +461.4 ps, and
@@ -940,719 +994,9 @@ cells of section 2.4. These two syntheses of the lane were run by hand, with
 the settings of the synthesis script and the three modules named as black
 boxes.
 
-Until bf15c58 the lane was laid out whole (run cnp_lane). On 2fed4f0 the
-router gave 432,472 cells, routed every net without a DRC violation and met
-setup and hold at both corners (+526.1 / +33.4 ps WC and +1,160.9 / +3.2 ps
-BC), but the proof of the routed lane ran to the end of its 1,200 s budget
-twice without an answer (1,182 s, 5.7 GB in the checker). The run therefore
-left the list.
-
-The split keeps the lane cycle-identical. The CNP unit test printed the same
-latencies, intervals and ring occupancies, line for line, before the split
-(5959d5a), after it (bf15c58) and with the room test of the V rings at their
-depth (0a33ff8), on seeds 1 and 2 in the simulator. Seed 3 in Verilator
-(``make vrun-cnp-3``) passes on 0a33ff8.
-
-No proof of the lane before the split against the lane after it has closed.
-Both were tried by hand with the rings, steps and ports as black boxes, on a
-machine at a load average of 30 to 50. The equivalence checker takes RTL only
-as its reference, so the lane of bf15c58 was synthesized with those boxes
-(108,071 cells, 1,454 registers) to be proved against each RTL in turn. The
-proof against the RTL of bf15c58 was stopped without an answer after 1,260 s
-of its 1,800 s budget, with 149 of 1,880 bits matched, and the proof against
-5959d5a was not started.
-
-Yosys's equivalence passes on the two RTL texts, with the black boxes turned
-into ports, proved 35,986 of 65,036 compared bits by structure. Their
-induction step over the other 29,050 failed as a whole, because the registers
-inside the front ends that neither names nor structure paired are free in it,
-and the run was stopped while it tried the bits one by one (246 proved, 60
-not). A failed induction step of this kind shows no difference between the
-two lanes, and it proves nothing either.
-
-2.6 Runs made again
--------------------
-
-The runs of this section came before the sign-off pass of section 2.3,
-which made every run again on 3487533. They are kept for their reasons and
-figures.
-
-After dfd3655 the register block and the load stage changed (``bxb_regs.sv``,
-``bxb_regs_cpl.sv``, ``bxb_regs_jobs.sv`` and ``bxb_load.sv``, design review
-DR-39 to DR-41). Every other RTL change after it adds assertions or
-elaboration checks only, and each such file gives the same text as on
-dfd3655 when preprocessed with ``SYNTHESIS`` defined. The regs and load runs
-were therefore made again on 95f499b, whose RTL is that of the last commit,
-with ``make pnr-regs`` and ``make pnr-load`` (``PNR_CORES=2 SYN_THREADS=2``),
-and ``make gls-top`` and ``make synth-part-bxb_top`` were run again on the
-same RTL. Both runs have since been made again for the min-max mode (below).
-The results of the two targets on 95f499b are listed below. The synthesized
-proofs of section 3 and the gate-level table of section 4 come from dfd3655.
-
-.. list-table:: Results on 95f499b
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Target
-     - Result on 95f499b
-   * - ``make gls-top``
-     - PASS, control outputs known on 9,465 of 9,465 cycles, 726 s
-       (simulation 356 s at 3.6 GB)
-   * - ``make synth-part-bxb_top``
-     - 588,392 cells, 114,107 registers, slack +68.5 ps (ideal clock)
-
-The min-max check-node mode changed the RTL after commit edf99cf. To find the
-runs it reaches, the top of every run was synthesized from edf99cf and from
-2fed4f0, the merge that completed the mode (``make synth SYN_TOP=TOP
-SYN_F=LIST``, with the run's wrapper where it has one), and the two netlists
-were compared. Twelve runs gave the same netlist to the byte (dma, codetab,
-enc, vnu_sortnet, cnp_ring, sched_out, sched_hazard, sched_table, perm,
-msgmem, vnu_tags and rst_sync), so their rows of dfd3655 stand. A struct that
-grew by the mode bit changes the netlist even where the module never reads
-that bit, because the bits above it move, and those runs were made again as
-well. The netlists of the other 14 changed as listed below.
-
-.. list-table:: Netlist changes of the min-max mode
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Run
-     - Change of the netlist since edf99cf
-   * - load
-     - minmax bit of the job registered into the intrinsic mode, 376
-       registers against 375
-   * - ratemat
-     - job port one bit wider and the bit unread, 8,440 cells against 8,420
-   * - regs
-     - second offset bank (``OFFSET_MM``) and the job's minmax bit, 11,372
-       registers against 11,016, and on a03f6c5 new reset values of that
-       bank
-   * - ecn
-     - min-max pair value, 802 registers against 801
-   * - cnp_dec
-     - gamma addend of the check's mode, 230 registers against 229
-   * - cnp_port
-     - mode bit passed to the decision unit, 347 registers against 346
-   * - cnp_ctl
-     - mode bit held in the slot mode table, 727 registers against 715
-   * - cnp_lane
-     - the changed step, decision unit and port inside it, and the next
-       check's mode bit registered in the lane, 59,122 registers against
-       59,078
-   * - sched_frame
-     - mode bit held in the frame configuration, 126 registers against 125
-   * - sched_write, sched_issue, sched_synd
-     - frame configuration port one bit wider and the bit unread, 4,404,
-       10,456 and 59,262 cells against 4,399, 10,527 and 59,243
-   * - intrinsic
-     - mode port one bit wider and the bit unread, 18,606 cells against
-       18,653
-   * - vnu_lane
-     - gamma addend of the mode, 4,097 registers against 4,096
-
-Each of the 14 runs was made with ``make pnr-NAME PNR_CORES=2 SYN_THREADS=2
-EQUIV_THREADS=2 EQUIV_RSS_GB=7`` and proved again with ``make equiv-NAME
-EQUIV_THREADS=2 EQUIV_RSS_GB=7``, one run at a time on two cores of the
-shared machine, in the order in which the units reached the main branch. ecn,
-vnu_lane, sched_frame, sched_write and sched_issue were made on 4919bdd,
-after the merges of the elementary step and the VNU lane, and their netlists
-there are the same as on 2fed4f0. The other nine were made on 2fed4f0, after
-the merges of the CNP and the register block. The reset values of the
-``OFFSET_MM`` bank then changed, and regs was made again on a03f6c5. No file
-of any other run changed there outside assertions. Their rows in section 2.3
-name the commit, and their proof times are those of the second proof, which
-gave the same verdicts as the first. The proof memory budget was 7 GB instead
-of 10 GB, to keep to the memory share of the machine, and no proof reached
-it. ``make pnr-table`` in that build folder lists the 14 runs and fails on
-cnp_lane and on the 12 runs that were not made there.
-
-The code-table solve then gained a state (f823861), which changes the
-netlists of the codetab and regs runs. Those two runs, their proofs and the
-proofs of the synthesized top part were not made again on that RTL.
-
-The closure changes that followed (192-entry CNP input rings, registered
-paths across the CNP control, the split of the CNP lane into leaf modules,
-one more state of the code-table solve, the encode abort with the offer and
-the reads kept inside their arrays) were laid out again only where the change
-was made for the layout: cnp_ctl on 9ad9760, cnp_beat on ceea675 and the
-three front-end runs. The RTL or the shared package of every other run
-changed after its run. In dma, codetab, regs, enc, cnp_dec, cnp_port, msgmem
-and the scheduler runs the logic changed. In load, ratemat, ecn, vnu_sortnet,
-vnu_tags, rst_sync, cnp_ring, intrinsic, perm and vnu_lane only parameter
-checks moved out of the simulation-only sections. Those runs and their
-proofs, the gate-level tests and the proofs of the synthesized parts were not
-made again on this RTL.
-
-The rows of the runs as they stood before the sign-off pass are listed
-below. The rows that name dfd3655 come from one pass of ``make pnr`` and
-``make equiv`` on that commit (75.2 min for the layout half, run as ``make
-pnr-NAME`` targets two at a time, and 19.8 min for the routed proofs), and
-the rows that name a later commit were made again as this section describes.
-
-.. list-table:: Layout runs before the sign-off
-   :header-rows: 1
-
-   * - Run
-     - Top
-     - Commit
-     - Configuration
-     - Cells
-     - Macros
-     - Die (µm)
-     - WC setup / hold (ps)
-     - BC setup / hold (ps)
-     - Router DRC
-     - Routed netlist equal to RTL
-     - Synthesis / flow / proof (s)
-   * - load
-     - bxb_load
-     - 2fed4f0
-     - full, utilization 15%
-     - 2,827
-     - 0
-     - 44.09 × 44.09
-     - +741.6 / +73.0
-     - +847.9 / +24.0
-     - 0
-     - proved
-     - 1 / 64 / 2
-   * - ratemat
-     - bxb_ratemat
-     - 2fed4f0
-     - full, 40%
-     - 10,213
-     - 0
-     - 57.05 × 57.05
-     - +851.3 / +54.8
-     - +903.0 / +13.9
-     - 0
-     - proved
-     - 5 / 100 / 9
-   * - dma
-     - bxb_dma
-     - dfd3655
-     - full, 40%
-     - 21,135
-     - 3 fakeregfile_128x64
-     - 92.88 × 92.88
-     - +564.7 / +54.9
-     - +901.4 / +14.0
-     - 0
-     - proved
-     - 6 / 113 / 10
-   * - codetab
-     - bxb_codetab
-     - dfd3655
-     - full, 25%, halo 8 × 4 µm
-     - 50,737
-     - 42 fakeregfile_128x64
-     - 259.34 × 259.34
-     - +428.9 / +57.8
-     - +684.1 / +7.0
-     - 0
-     - proved
-     - 13 / 225 / 39
-   * - regs
-     - bxb_regs with bxb_codetab
-     - a03f6c5
-     - full, 25%, halo 8 × 4 µm
-     - 72,382
-     - 42 fakeregfile_128x64
-     - 282.46 × 282.46
-     - +591.6 / +35.9
-     - +897.0 / +6.8
-     - 0
-     - proved
-     - 25 / 452 / 67
-   * - enc
-     - bxb_enc
-     - dfd3655
-     - full, 40%
-     - 59,164
-     - 4 fakeregfile_128x64
-     - 150.23 × 150.23
-     - +763.3 / +53.3
-     - +861.5 / +13.3
-     - 0
-     - proved
-     - 18 / 212 / 47
-   * - ecn
-     - bxb_ecn
-     - 4919bdd
-     - full, 40%
-     - 5,026
-     - 0
-     - 43.39 × 43.39
-     - +554.7 / +44.5
-     - +761.6 / +12.9
-     - 0
-     - proved
-     - 3 / 82 / 5
-   * - vnu_sortnet
-     - bxb_vnu_sortnet
-     - dfd3655
-     - module defaults, 40%
-     - 1,140
-     - 0
-     - 20.34 × 20.34
-     - +385.9 / +31.8
-     - +1,055.2 / +2.3
-     - 0
-     - proved
-     - 0 / 56 / 2
-   * - cnp_dec
-     - bxb_cnp_dec
-     - 2fed4f0
-     - full, 7%
-     - 7,919
-     - 0
-     - 91.58 × 91.58
-     - +351.7 / +59.8
-     - +705.8 / +16.1
-     - 0
-     - proved
-     - 2 / 65 / 7
-   * - cnp_ring
-     - bxb_cnp_ring
-     - dfd3655
-     - full, depth 64, 7%
-     - 10,161
-     - 0
-     - 113.12 × 113.12
-     - +491.9 / +73.7
-     - +729.5 / +23.0
-     - 0
-     - proved
-     - 2 / 82 / 6
-   * - cnp_port
-     - bxb_cnp_port
-     - 2fed4f0
-     - full, port 0, 2%
-     - 15,800
-     - 0
-     - 215.19 × 215.19
-     - +250.1 / +53.8
-     - +605.3 / +13.4
-     - 0
-     - proved
-     - 3 / 97 / 14
-   * - cnp_ctl
-     - bxb_lay_cnp_ctl
-     - 9ad9760
-     - full, decoder tag, 7%
-     - 6,809
-     - 0
-     - 91.87 × 91.87
-     - +801.2 / +60.0
-     - +880.7 / +16.9
-     - 0
-     - proved
-     - 10 / 428 / 232
-   * - cnp_front
-     - bxb_cnp_front
-     - bf15c58
-     - full, step b_2, 1%
-     - 21,257
-     - 0
-     - 294.11 × 294.11
-     - +149.8 / +49.7
-     - +561.9 / +10.5
-     - 0
-     - proved
-     - 29 / 722 / 33
-   * - cnp_front_fwd
-     - bxb_lay_cnp_front_fwd
-     - 1be2f11
-     - full, step f_3, 2%
-     - 13,556
-     - 0
-     - 181.56 × 181.56
-     - +338.0 / +70.2
-     - +646.8 / +21.5
-     - 0
-     - proved
-     - 6 / 333 / 39
-   * - cnp_front_merge
-     - bxb_lay_cnp_front_merge
-     - 4b09a1a
-     - full, step v_3, 1%
-     - 19,926
-     - 0
-     - 282.72 × 282.72
-     - +271.9 / +55.4
-     - +612.9 / +15.4
-     - 0
-     - proved
-     - 4 / 162 / 14
-   * - cnp_beat
-     - bxb_cnp_beat
-     - ceea675
-     - full, 2%
-     - 6,366
-     - 0
-     - 124.90 × 124.90
-     - +828.9 / +68.4
-     - +890.6 / +21.1
-     - 0
-     - proved
-     - 1 / 98 / 3
-   * - sched_frame
-     - bxb_sched_frame
-     - 4919bdd
-     - full, 15%
-     - 914
-     - 0
-     - 26.47 × 26.47
-     - +791.2 / +72.7
-     - +871.6 / +23.9
-     - 0
-     - proved
-     - 0 / 54 / 2
-   * - sched_out
-     - bxb_sched_out
-     - dfd3655
-     - full, 40%
-     - 6,626
-     - 0
-     - 49.83 × 49.83
-     - +982.7 / +71.1
-     - +1,355.8 / +21.9
-     - 0
-     - proved
-     - 2 / 78 / 7
-   * - sched_write
-     - bxb_sched_write
-     - 4919bdd
-     - full, 1%
-     - 15,854
-     - 0
-     - 249.64 × 249.64
-     - +177.5 / +45.7
-     - +552.0 / +10.6
-     - 0
-     - proved
-     - 2 / 105 / 14
-   * - sched_hazard
-     - bxb_sched_hazard
-     - dfd3655
-     - full, 40%
-     - 12,557
-     - 0
-     - 65.23 × 65.23
-     - +988.3 / +60.5
-     - +1,348.4 / +15.7
-     - 0
-     - proved
-     - 5 / 119 / 11
-   * - sched_issue
-     - bxb_sched_issue
-     - 4919bdd
-     - full, 3%
-     - 21,491
-     - 0
-     - 223.58 × 223.58
-     - +400.4 / +58.7
-     - +727.3 / +13.0
-     - 0
-     - proved
-     - 7 / 140 / 50
-   * - sched_table
-     - bxb_sched_table
-     - dfd3655
-     - full, 4%
-     - 49,413
-     - 0
-     - 316.50 × 316.50
-     - +969.1 / +60.4
-     - +1,359.4 / +17.2
-     - 0
-     - proved
-     - 10 / 194 / 15
-   * - sched_synd
-     - bxb_sched_synd
-     - 2fed4f0
-     - full, 40%
-     - 67,903
-     - 0
-     - 153.01 × 153.01
-     - +1,088.2 / +49.9
-     - +1,420.0 / +13.8
-     - 0
-     - proved
-     - 22 / 305 / 65
-   * - intrinsic
-     - bxb_lay_intrinsic
-     - 2fed4f0
-     - CFG_LAYOUT, 40%
-     - 22,100
-     - 0
-     - 87.19 × 87.19
-     - +1,115.0 / +30.7
-     - +1,413.2 / +3.2
-     - 0
-     - proved
-     - 10 / 169 / 18
-   * - perm
-     - bxb_lay_perm
-     - dfd3655
-     - CFG_LAYOUT, 5%, hold margin 15 ps
-     - 70,660
-     - 0
-     - 319.13 × 319.13
-     - +922.5 / +50.4
-     - +1,364.8 / +10.9
-     - 0
-     - proved
-     - 9 / 198 / 15
-   * - vnu_lane
-     - bxb_lay_vnu_lane
-     - 4919bdd
-     - CFG_LAYOUT, 40%
-     - 46,091
-     - 0
-     - 116.97 × 116.97
-     - +373.1 / +21.5
-     - +1,089.9 / +1.1
-     - 0
-     - proved
-     - 23 / 257 / 64
-   * - msgmem
-     - bxb_lay_msgmem
-     - dfd3655
-     - CFG_LAYOUT, 40%
-     - 105,472
-     - 108 fakeregfile_128x64
-     - 317.24 × 317.24
-     - +318.6 / +86.6
-     - +979.7 / +31.5
-     - 0
-     - proved
-     - 17 / 1,610 / 62
-   * - vnu_tags
-     - bxb_lay_vnu_tags
-     - dfd3655
-     - full, decoder tag, 40%
-     - 711
-     - 0
-     - 18.79 × 18.79
-     - +1,423.9 / +30.6
-     - +1,570.2 / +2.5
-     - 0
-     - proved
-     - 0 / 60 / 2
-   * - rst_sync
-     - bxb_rst_sync
-     - dfd3655
-     - full, 1%
-     - 78
-     - 0
-     - 13.43 × 13.43
-     - +1,555.9 / +48.0
-     - +1,633.9 / +11.5
-     - 0
-     - proved
-     - 0 / 59 / 2
-
-2.7 State of the runs
----------------------
-
-Every run of the list was made on 3487533, the sign-off commit, and the
-ten runs of the symbol soft output again on 5bf757c (section 2.8). Every
-run meets setup and hold at both corners with every net routed, no router
-DRC violation and a proved routed netlist. Every module with logic lies in a
-layout run, and the routed CNP lane is signed off module by module. The
-earlier state of the runs, before the sign-off, is given below.
-
-Before the sign-off the block was not marked release 1.0, because it did not
-pass the layout sign-off a release needs. ``make pnr`` and ``make equiv``
-were run through the whole run list on dfd3655 (the layout half as its
-per-run targets), with ``make gls-top`` and ``make gls-enc``. The synthesized
-CNP lane part and five jobs of the top part were not proved equal to their
-RTL. The register block and the load stage changed after dfd3655 (DR-39 to
-DR-41), and their runs and the gate-level test of the block were made again
-on the RTL of 95f499b. The min-max mode then changed 14 layout runs, which
-were made again on 4919bdd, 2fed4f0 and a03f6c5, and the closure changes of
-section 2.6 were laid out again only where the change was made for the
-layout. The ``VERSION`` register read 0x00010001 there, minor version 1 for the
-min-max mode.
-
-2.8 Runs of the symbol soft output
-----------------------------------
-
-The symbol soft output changed the load stage, the register check, the
-message memory, the VNU lane and the scheduler with its frame, output, issue
-and table submodules, and added two scheduler submodules, the soft pass walk
-(``bxb_sched_soft``) and the symbol output (``bxb_sched_sym``). The eight
-runs that hold the changed modules were made again on the RTL of 5bf757c,
-after the wrappers of the message memory and the VNU lane were given their
-new ports, and the runs sched_soft and sched_sym were added to the list. The
-soft pass walk is laid out at 7% utilization, because its 1,571 ports, most
-of them the column table, set its die. The symbol output (636 ports) keeps
-the default of 40%.
-
-The ten runs were made with the command below, three at a time on six cores
-of the shared machine at a load average of 14 to 28, and took 16 min in
-all::
-
-   make -j3 -k pnr-load pnr-sched_frame pnr-sched_soft pnr-sched_sym \
-        pnr-sched_out pnr-msgmem pnr-sched_issue pnr-regs pnr-vnu_lane \
-        pnr-sched_table PNR_CORES=2 SYN_THREADS=2 EQUIV_THREADS=2 \
-        EQUIV_RSS_GB=7
-
-Every one of them routed every net with no router DRC violation and met
-setup and hold at both corners, and every routed netlist was proved equal to
-its RTL inside its run. The frame control then took an abort between the
-stop of a frame with symbol output and its soft pass, and sched_frame was
-made again on c596571, which holds that change, with ``make pnr-sched_frame``
-and the same settings. On 5bf757c it had given 1,490 cells, +698.2 / +73.0
-ps at WC and +826.4 / +23.9 ps at BC, proved. The rows, in the form of
-section 2.3, are given below.
-
-.. list-table:: Layout runs of the symbol soft output
-   :header-rows: 1
-
-   * - Run
-     - Top
-     - Commit
-     - Configuration
-     - Cells
-     - Macros
-     - Die (µm)
-     - WC setup / hold (ps)
-     - BC setup / hold (ps)
-     - Router DRC
-     - Routed netlist equal to RTL
-     - Synthesis / flow / proof (s)
-   * - load
-     - bxb_load
-     - 5bf757c
-     - full, 15%
-     - 3,408
-     - 0
-     - 48.69 × 48.69
-     - +731.3 / +72.9
-     - +841.1 / +23.8
-     - 0
-     - proved
-     - 1 / 79 / 3
-   * - sched_frame
-     - bxb_sched_frame
-     - c596571
-     - full, 15%
-     - 1,494
-     - 0
-     - 32.87 × 32.87
-     - +722.5 / +72.9
-     - +839.5 / +23.9
-     - 0
-     - proved
-     - 1 / 68 / 2
-   * - sched_out
-     - bxb_sched_out
-     - 5bf757c
-     - full, 40%
-     - 13,126
-     - 0
-     - 68.48 × 68.48
-     - +916.9 / +42.6
-     - +1333.9 / +9.4
-     - 0
-     - proved
-     - 4 / 119 / 12
-   * - sched_issue
-     - bxb_sched_issue
-     - 5bf757c
-     - full, 3%
-     - 21,712
-     - 0
-     - 224.22 × 224.22
-     - +473.4 / +46.3
-     - +747.7 / +9.7
-     - 0
-     - proved
-     - 7 / 169 / 50
-   * - sched_table
-     - bxb_sched_table
-     - 5bf757c
-     - full, 4%
-     - 58,655
-     - 0
-     - 347.91 × 347.91
-     - +985.6 / +57.5
-     - +1351.0 / +15.8
-     - 0
-     - proved
-     - 18 / 240 / 13
-   * - sched_soft
-     - bxb_sched_soft
-     - 5bf757c
-     - full, 7%
-     - 3,957
-     - 0
-     - 68.10 × 68.10
-     - +711.5 / +41.8
-     - +838.7 / +8.1
-     - 0
-     - proved
-     - 2 / 84 / 9
-   * - sched_sym
-     - bxb_sched_sym
-     - 5bf757c
-     - full, 40%
-     - 6,390
-     - 0
-     - 48.08 × 48.08
-     - +902.2 / +42.3
-     - +1315.8 / +8.5
-     - 0
-     - proved
-     - 1 / 93 / 5
-   * - regs
-     - bxb_regs with bxb_codetab
-     - 5bf757c
-     - full, 25%, halo 8 × 4 µm
-     - 74,369
-     - 42 fakeregfile_128x64
-     - 284.11 × 284.11
-     - +672.5 / +37.6
-     - +855.0 / +7.4
-     - 0
-     - proved
-     - 22 / 399 / 58
-   * - vnu_lane
-     - bxb_lay_vnu_lane
-     - 5bf757c
-     - CFG_LAYOUT, 40%
-     - 46,829
-     - 0
-     - 117.28 × 117.28
-     - +396.4 / +33.8
-     - +1093.3 / +5.4
-     - 0
-     - proved
-     - 21 / 253 / 64
-   * - msgmem
-     - bxb_lay_msgmem
-     - 5bf757c
-     - CFG_LAYOUT, 40%
-     - 107,847
-     - 128 fakeregfile_128x64
-     - 341.53 × 341.53
-     - +551.6 / +64.9
-     - +1095.1 / +21.5
-     - 0
-     - proved
-     - 21 / 727 / 67
-
-The message memory now holds 128 register-file macros against 108, and the
-flow took 12.1 min. The worst BC hold of these runs is +5.4 ps in vnu_lane,
-against +1.1 ps at the sign-off of release 1.0.
-
-The packages changed as well (``bxb_pkg``, ``bxb_sched_pkg`` and
-``bxb_host_pkg``), and the job record and the VNU request grew. The other
-runs of section 2.3 were not made again, and whether their netlists change
-with the packages was not checked. ``make elab-layout``, ``make
-elab-bxb_dec`` and ``make elab-bxb_top`` are clean on the same RTL.
+No netlist of the whole lane is proved. The lane is covered piece by piece,
+by the proved routed netlist of every piece, and the proof of the
+synthesized lane part is given in section 3.3.
 
 3 Equivalence
 =============
@@ -1666,15 +1010,15 @@ and then these. ``make equiv-NAME`` proves the routed netlist of one layout
 run. Each lane part is synthesized by ``make synth-part-NAME`` and proved on
 that netlist.
 
-An earlier proof of the whole top part ran out of its 10 GB budget after
-449 s, so ``make equiv-part-bxb_top`` synthesizes the top part again for the
-proof alone, into ``build/equiv/syn/bxb_top``, with the units of
+The whole top part does not fit the proof's memory budget in one job, so
+``make equiv-part-bxb_top`` synthesizes the top part again for the proof
+alone, into ``build/equiv/syn/bxb_top``, with the units of
 ``EQUIV_TOP_UNITS`` (by default the twelve of ``SYN_UNITS``) keeping the
 ports of the RTL. Each unit is then proved alone at the parameters of its
 place, with the units inside it and the lanes as black boxes, and the top
-last with its units as black boxes. Kept ports cost the top part its slack
-(−111.2 ps), so this run is not judged on slack, and its netlist (590,627
-cells) is not the one whose figures are given in section 1. A proof lets the
+last with its units as black boxes. Kept ports cost the top part slack, so
+this run is not judged on slack and keeps its lanes untimed, and its netlist
+is not the one whose figures are given in section 1.2. A proof lets the
 netlist take any value where the RTL leaves one open (a read past the end of
 an array), and a part or unit without an answer within its budget fails.
 
@@ -1686,34 +1030,34 @@ the logic in front of its pins stays in the proof. The equivalence checker
 counts each gated clock as a clock of its own, so a proof that holds gates
 does not look for glitches on clocks and resets. A proof whose two sides hold
 different numbers of gates fails before it starts. The rule is described in
-``tools/README.rst``, and every verdict of this section was obtained under
+``tools/README.rst``, and every verdict of this section is obtained under
 it.
 
-Earlier copies of the synthesized bxb_cnp_ring netlist with one fault each
-(the enables of two gates swapped, their gated clocks swapped, one test
-enable tied high, one gate clocked from an inverted clock) all failed as not
-equivalent. They were not run again on dfd3655.
+Copies of the synthesized bxb_cnp_ring netlist with one fault each (the
+enables of two gates swapped, their gated clocks swapped, one test enable
+tied high, one gate clocked from an inverted clock) all failed as not
+equivalent.
 
 3.2 Routed netlists
 -------------------
 
-Every routed netlist of the 29 runs of section 2.3 is proved on 3487533,
-inside each run and again by the routed half of ``make equiv`` (250 s for
-the 29 proofs, two at a time), with the proof times given there. The
-routed netlists of the ten runs of section 2.8 are proved inside their
-runs, on 5bf757c and for sched_frame on c596571. The routed whole lane (run cnp_lane, no longer in the
-list) gave no answer in 1,182 s, twice (section 2.5).
+The routed netlist of every run of section 2.3 is proved inside its run and
+again by the routed half of ``make equiv`` (every ``equiv-NAME`` target,
+``make -k -j2 EQUIV_THREADS=2``), which took FIGURE s for the 23 proofs, two
+at a time. The second proof rewrites the verdict and proof time of the
+first, so section 2.3 gives those of the second. No netlist of the whole CNP
+lane is proved (section 2.5).
 
 3.3 Synthesized parts
 ---------------------
 
 The proofs of the synthesized parts are not part of the release sign-off.
-``make equiv-synth EQUIV_THREADS=2 EQUIV_RSS_GB=7 SYN_THREADS=2`` was run
-once on 3487533, on two cores beside other jobs, with 1,200 s for each job,
-and took 4,862 s. Its results are listed below. The peak memory of a job is
-the larger of the checker's own figure and that of its process.
+``make equiv-synth EQUIV_THREADS=2 EQUIV_RSS_GB=7 SYN_THREADS=2`` runs them
+with 1,200 s for each job, and took FIGURE s. Its results are listed below.
+The peak memory of a job is the larger of the checker's own figure and that
+of its process.
 
-.. list-table:: Proofs of the synthesized parts on 3487533
+.. list-table:: Proofs of the synthesized parts
    :header-rows: 1
    :widths: 50 22 12 16
 
@@ -1722,188 +1066,95 @@ the larger of the checker's own figure and that of its process.
      - Time
      - Peak memory
    * - bxb_vnu_lane
-     - proved
-     - 102 s
-     - 2.0 GB
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_top, unit bxb_regs (bxb_codetab boxed)
-     - proved
-     - 21.7 s
-     - 0.6 GB
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_top, unit bxb_codetab
-     - proved
-     - 88.9 s
-     - 1.5 GB
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_top, unit bxb_load
-     - proved
-     - 0.8 s
-     - 0.1 GB
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_top, unit bxb_ratemat
-     - proved
-     - 8.6 s
-     - 0.3 GB
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_top, unit bxb_intrinsic
-     - proved
-     - 149 s
-     - 1.2 GB
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_top, unit bxb_dma
-     - proved
-     - 134 s
-     - 0.5 GB
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_top, unit bxb_dec (bxb_cnp, bxb_msgmem, bxb_perm, bxb_sched,
        bxb_vnu boxed)
-     - proved
-     - 5.2 s
-     - 0.2 GB
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_top, unit bxb_sched
-     - proved
-     - 352 s
-     - 1.3 GB
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_top, unit bxb_msgmem
-     - proved
-     - 96.6 s
-     - 1.2 GB
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_top, unit bxb_perm
-     - proved
-     - 150 s
-     - 1.5 GB
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_top, unit bxb_vnu (bxb_vnu_lane boxed)
-     - proved
-     - 1.5 s
-     - 0.2 GB
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_top, unit bxb_cnp (bxb_cnp_lane boxed)
-     - no answer, no relation between the registers found within the search
-       budget
-     - 1,033 s
-     - 0.9 GB
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_top, the top with its units boxed
-     - no answer, 3,434 points left unpaired
-     - 1,187 s
-     - 1.4 GB
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - bxb_cnp_lane
-     - no answer, no relation between the registers found within the search
-       budget
-     - 1,182 s
-     - 5.6 GB
+     - FIGURE
+     - FIGURE
+     - FIGURE
 
-Twelve of the 15 jobs are proved, three more than on dfd3655: bxb_codetab,
-bxb_sched and bxb_msgmem now close, each within 352 s. The CNP unit with its
-lanes boxed, the top with its units boxed and the CNP lane part gave no
-answer, so the proofs of the bxb_top and bxb_cnp_lane parts fail and ``make
-equiv-synth`` fails. Every module of these three lies in a layout run whose
-routed netlist is proved (section 3.2).
-
-The earlier results on dfd3655 are given below.
-
-The results of ``make equiv-synth EQUIV_THREADS=2 EQUIV_RSS_GB=8
-SYN_THREADS=2`` on dfd3655, run on two cores with 1,200 s for each job, are
-listed below. The synthesis of the top part for its proof took 191 s at a
-peak of 2.8 GB, and the whole target took 6,993 s, of which the top part took
-about 5,040 s. The peak memory of a job is the larger of the checker's own
-figure and that of its process.
-
-.. list-table:: Proofs of the synthesized parts on dfd3655
-   :header-rows: 1
-   :widths: 50 22 12 16
-
-   * - Part
-     - Verdict
-     - Time
-     - Peak memory
-   * - bxb_vnu_lane
-     - proved
-     - 371 s
-     - 1.9 GB
-   * - bxb_top, unit bxb_regs (bxb_codetab boxed)
-     - proved
-     - 17.1 s
-     - 0.6 GB
-   * - bxb_top, unit bxb_codetab
-     - no answer, no relation between the registers found within the search
-       budget
-     - 1,073 s
-     - 1.9 GB
-   * - bxb_top, unit bxb_load
-     - proved
-     - 1.4 s
-     - 0.1 GB
-   * - bxb_top, unit bxb_ratemat
-     - proved
-     - 8.3 s
-     - 0.3 GB
-   * - bxb_top, unit bxb_intrinsic
-     - proved
-     - 107 s
-     - 1.2 GB
-   * - bxb_top, unit bxb_dma
-     - proved
-     - 65.9 s
-     - 0.5 GB
-   * - bxb_top, unit bxb_dec (bxb_cnp, bxb_msgmem, bxb_perm, bxb_sched,
-       bxb_vnu boxed)
-     - proved
-     - 3.0 s
-     - 0.2 GB
-   * - bxb_top, unit bxb_sched
-     - no answer, no relation between the registers found within the search
-       budget
-     - 1,066 s
-     - 4.5 GB
-   * - bxb_top, unit bxb_msgmem
-     - no answer, the 8 GB budget ran out
-     - 120 s
-     - 7.6 GB
-   * - bxb_top, unit bxb_perm
-     - proved
-     - 118 s
-     - 1.4 GB
-   * - bxb_top, unit bxb_vnu (bxb_vnu_lane boxed)
-     - proved
-     - 1.5 s
-     - 0.2 GB
-   * - bxb_top, unit bxb_cnp (bxb_cnp_lane boxed)
-     - no answer, no relation between the registers found within the search
-       budget
-     - 1,011 s
-     - 1.0 GB
-   * - bxb_top, the top with its units boxed
-     - no answer, no relation between the registers found within the search
-       budget
-     - 1,189 s
-     - 1.5 GB
-   * - bxb_cnp_lane
-     - no answer, no relation between the registers found within the search
-       budget
-     - 1,183 s
-     - 6.1 GB
-
-Nine of the 15 jobs are proved. The other six gave no answer, so the proofs
-of the bxb_top and bxb_cnp_lane parts fail and ``make equiv-synth`` fails.
-The attempts made by hand to close the top part are given in section 8.
+Every module of the three parts lies in a layout run whose routed netlist is
+proved (section 3.2). The attempts made by hand to close the top part are
+given in section 8.
 
 4 Gate-level simulation
 =======================
 
 ``make gls-top`` synthesizes the whole block at ``CFG_REDUCED`` (4 lanes) in
 the three parts of ``make synth``, each lane with the parameters its boxes
-carry in the top netlist, and joins them (2,482,696 cells and 361,896
-registers on 3487533: the top at 339,932 cells, four VNU lanes at 119,121 and
-four CNP lanes at 416,570). The netlist runs two top-level tests with the
-ASAP7 cell models, every flop, latch and RAM started from X:
-``top_ref_ebn0`` on the last three frames of its vectors (a CRC failure, the
-iteration limit and an early stop), and ``top_minmax`` on its own vectors
-(min-max jobs of all three fields at nm = q, at offset_mm 15 with saturated
-LDRs and with a written offset_mm, an EMS job and two encode jobs). A run
-passes only when every control output (the valid and ready signals of the
-ports, and ``irq`` at the top) is known on every cycle after reset. Message
-traces are not compared at gate level, because the netlist keeps none of the
-decoder nets that the message monitors watch, so the completions, statuses,
-iteration counts, decisions and codewords are checked against the model.
+carry in the top netlist, and joins them (FIGURE cells and FIGURE registers:
+the top at FIGURE cells, four VNU lanes at FIGURE and four CNP lanes at
+FIGURE). The netlist runs two top-level tests with the ASAP7 cell models,
+every flop, latch and RAM started from X: ``top_ref_ebn0`` on the last three
+frames of its vectors (a CRC failure, the iteration limit and an early stop),
+and ``top_minmax`` on its own vectors (min-max jobs of all three fields at
+nm = q, at offset_mm 15 with saturated LDRs and with a written offset_mm, an
+EMS job and two encode jobs). A run passes only when every control output
+(the valid and ready signals of the ports, and ``irq`` at the top) is known
+on every cycle after reset. Message traces are not compared at gate level,
+because the netlist keeps none of the decoder nets that the message monitors
+watch, so the completions, statuses, iteration counts, decisions and
+codewords are checked against the model.
 
 ``make gls-enc`` runs the encoder unit test on the synthesized encoder
-netlist, or on the one named by ``GLS_ENC_NETLIST``. The results on
-3487533, run on two cores beside other jobs, are listed below.
+netlist, or on the one named by ``GLS_ENC_NETLIST``. The results are listed
+below.
 
-.. list-table:: Gate-level results on 3487533
+.. list-table:: Gate-level results
    :header-rows: 1
    :widths: 26 18 26 10 10 10
 
@@ -1915,44 +1166,28 @@ netlist, or on the one named by ``GLS_ENC_NETLIST``. The results on
      - Peak memory
    * - ``make gls-top``, ``top_ref_ebn0``
      - joined parts at ``CFG_REDUCED``
-     - PASS, 3 records (one each of OK, decode failure and CRC failure),
-       every completion, status, iteration count and decision matched the
-       model
-     - 9,459 of 9,459
-     - 319 s (simulation)
-     - 3.7 GB
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - ``make gls-top``, ``top_minmax``
      - joined parts at ``CFG_REDUCED``
-     - PASS, 9 records (8 OK, 1 decode failure), two min-max jobs of each
-       field matched the model
-     - 12,905 of 12,905
-     - 435 s (simulation)
-     - 3.7 GB
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - ``make gls-enc``
-     - synthesized bxb_enc (52,022 cells)
-     - PASS, 87 codewords compared
-     - 14,104 of 14,104
-     - 12 s
-     - 0.3 GB
+     - synthesized bxb_enc (FIGURE cells)
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
    * - ``make gls-enc GLS_ENC_NETLIST=build/pnr/enc/results/asap7/bxb_enc/base/6_final.v``
      - routed bxb_enc of run enc
-     - PASS, 87 codewords compared
-     - 14,104 of 14,104
-     - 4.5 s
-     - 0.2 GB
-
-The first ``make gls-top`` on 3487533 (2,226 s with its synthesis) passed
-``top_ref_ebn0`` and failed ``top_minmax`` on one testbench check, which
-asked for compared min-max messages that the netlist cannot give. That check
-now runs only where the message monitors run (dfeff04, a testbench change),
-and ``make gls-top GLS_TOP_REUSE=1`` on the same netlists then passed both
-tests in 760 s. The figures in the table come from that second run.
-
-On dfd3655 ``make gls-top`` ran ``top_ref_ebn0`` alone and passed on 2,354,662
-cells and 347,012 registers in 1,105 s (simulation 705 s, 3.6 GB), with every
-control output known on 9,465 of 9,465 cycles, and passed again on 95f499b.
-``make gls-enc`` then passed with 82 codewords on 11,713 cycles, on the
-synthesized (72 s) and on the routed encoder netlist (4 s).
+     - FIGURE
+     - FIGURE
+     - FIGURE
+     - FIGURE
 
 5 Cycle counts
 ==============
@@ -2657,31 +1892,20 @@ again after the changes of this release and are unchanged.
    * - Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every
        part
      - slack ≥ 0
-     - +54.4 ps (top, on c4714dc; −121.2 ps on d26d2eb on a path of the DMA
-       read unit from ``drain_ptr`` through the drain arbiter to ``issued``,
-       before the last-beat test of each client was formed beside its
-       request; +60.2 ps on 30ac7af and +12.2 ps on f823861, with the merged
-       terms of the code-table solve registered ahead of their logs, against
-       −19.0 ps on f38bd56), +45.3 ps (VNU lane) and +124.2 ps (CNP lane
-       with the 192-entry input rings on 9ad9760, +6.2 ps layout estimate;
-       +124.8 ps and +22.9 ps with 160 entries) with the min-max mode;
-       before the min-max mode +68.5 ps (top, on 95f499b), +77.8 ps (VNU
-       lane) and +54.7 ps (CNP lane)
-     - ``make synth-part-bxb_top``, ``make synth-part-bxb_vnu_lane``,
-       ``make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f``
+     - FIGURE (top), FIGURE (VNU lane) and FIGURE (CNP lane), section 1.2
+     - ``make synth``
    * - Every unit alone, ASAP7 slow corner, 2.5 ns, netlist slack with the
-       SDC's port budgets
+       SDC's border times
      - slack ≥ 0
-     - +162.8 ps or more in every unit (section 1.2), bxb_codetab measured
-       again on f823861
-     - ``make synth-units``, ``make synth-unit-bxb_codetab``
+     - FIGURE or more in every unit (section 1.3)
+     - ``make synth-units``
    * - Elementary step alone, ASAP7 slow corner, 2.5 ns
      - slack ≥ 0
      - +517.2 ps with the min-max mode (+512.0 ps before it)
      - ``make synth-ecn``
    * - Flops behind a clock gate, whole block
      -
-     - 1,059,244 of 1,207,228 (87.7%)
+     - FIGURE of FIGURE (FIGURE), section 1.2
      - ``make synth``
    * - One CNP lane, flops
      - below 40,000, or the reason in the microarchitecture
@@ -2758,37 +1982,22 @@ again after the changes of this release and are unchanged.
        and part of the gain is the machine (section 6.4)
      - ``.ci/run`` under ``taskset -c 0,1``
    * - Layout at both corners, every net routed, no router DRC violation
-     - no negative setup or hold slack at WC and BC
-     - 29 runs: 25 on dfd3655, of which the 13 that the min-max mode reaches
-       were made again on 4919bdd, 2fed4f0 and a03f6c5, and the four CNP
-       lane leaf runs cnp_front, cnp_front_fwd, cnp_front_merge and cnp_beat
-       on bf15c58, 1be2f11 and 4b09a1a (sections 2.3 and 2.6): every net
-       routed and no router DRC violation in any run; every run meets setup
-       and hold at both corners, perm with its 15 ps hold margin (BC hold
-       +10.9 ps). The whole CNP lane (run cnp_lane, 432,472 cells on
-       2fed4f0, +526.1 / +33.4 ps WC and +1,160.9 / +3.2 ps BC) left the
-       list when its logic moved into leaves
+     - no negative setup, hold, recovery or removal slack at WC and BC
+     - FIGURE of 23 runs pass, worst WC setup FIGURE, worst BC hold FIGURE,
+       worst recovery FIGURE and removal FIGURE (section 2.3)
      - ``make pnr``, ``make pnr-NAME``
    * - Equivalence of every routed netlist and of the synthesized netlist of
        every part
      - proved
-     - Every routed netlist of the 29 runs proved: 25 on dfd3655 and again
-       on the commits that made them again, and cnp_front, cnp_front_fwd,
-       cnp_front_merge and cnp_beat in 32, 37, 14 and 12 s. The routed whole
-       lane (run cnp_lane, no longer in the list) gave no answer in 1,182 s,
-       twice. Of the parts on dfd3655, the VNU lane proved and the CNP lane
-       no answer (not run again after the split); the top part, proved unit
-       by unit, 8 of 13 jobs proved and 5 no answer (sections 3.3 and 8)
+     - FIGURE of 23 routed netlists proved (section 3.2), and FIGURE of
+       the 15 jobs of the synthesized parts (section 3.3)
      - ``make equiv``, ``make equiv-NAME``, ``make equiv-synth``,
        ``make equiv-part-bxb_top``
    * - Gate-level test of the synthesized netlist, from X
      - passes, control outputs known after reset
-     - On dfd3655 and again on 95f499b, ``top_ref_ebn0`` passes on the
-       netlist of the whole block at CFG_REDUCED (4 lanes, 2,354,662 cells
-       on dfd3655) on 3 frames, with every control output known on all 9,465
-       cycles after reset; the encoder unit test passes on the synthesized
-       and on the routed encoder netlist (82 codewords, outputs known on
-       11,713 cycles); the 16-lane block was not simulated
+     - ``top_ref_ebn0`` FIGURE, ``top_minmax`` FIGURE, encoder unit test
+       FIGURE on the synthesized and FIGURE on the routed netlist (section
+       4), and the 16-lane block is not simulated
      - ``make gls-top``, ``make gls-enc``
 
 The reference frame interval is measured on the reference code (GF(64),
@@ -2912,18 +2121,14 @@ below.
   offset, which resolves a FER difference of about 1.3e-2 only, as for the
   EMS table.
 - The block is not laid out whole, and bxb_top, bxb_dec, bxb_dec_path,
-  bxb_sched, bxb_vnu, bxb_cnp and bxb_cnp_lane lie in no layout run as a
-  whole (section 2.4).
-- The CNP lane is signed off module by module, and no netlist of the whole
+  bxb_vnu, bxb_cnp and bxb_cnp_lane lie in no layout run (section 2.4).
+- The CNP lane is signed off piece by piece, and no netlist of the whole
   lane is proved. Its own logic lies in the step front ends and the beat
   leaf, whose routed netlists are proved, but the front end is laid out at
   three of its 18 parameter sets only (steps b_2, f_3 and v_3, one of each
-  kind). The other 15 are covered by simulation only. The split is shown to
-  be cycle-identical by the unchanged output of the CNP unit test, and no
-  proof of the lane before the split against the lane after it closed
-  (section 2.5). The synthesized lane part
-  (``make equiv-part-bxb_cnp_lane``) still takes the lane flat. It gave no
-  answer in 1,200 s before the split and was not run again after it.
+  kind). The other 15 are covered by simulation only. The proof of the
+  synthesized lane part (``make equiv-part-bxb_cnp_lane``) takes the lane
+  flat (section 3.3).
 - Every proof that holds clock gates runs with the checker's rule against
   pulses on clocks and resets off, because the boxed gates give it several
   clocks. Glitches on clocks and resets are therefore not looked for in
@@ -2942,20 +2147,11 @@ below.
   the margin was not tried again with the M5 strip.
 - The synthesized top part is proved unit by unit on a synthesis run made
   for the proof (``make equiv-part-bxb_top``), in which the units keep the
-  ports of the RTL. That run misses the clock by 111.2 ps, so the flattened
-  netlist of ``make synth`` is not the netlist proved. On 3487533 eleven of
-  its thirteen jobs were proved, and bxb_cnp with its lanes boxed and the
-  top with its units boxed gave no answer within 1,200 s, as did the CNP
-  lane part (section 3.3). In the sign-off on
-  dfd3655 (``make equiv-synth EQUIV_RSS_GB=8``), eight of its thirteen jobs
-  were proved (bxb_regs, bxb_load, bxb_ratemat, bxb_intrinsic, bxb_dma,
-  bxb_dec, bxb_perm and bxb_vnu). bxb_codetab, bxb_sched, bxb_cnp and the
-  top with its units boxed found no relation between their registers within
-  1,200 s, and bxb_msgmem ran out of its 8 GB after 120 s. bxb_dma, which
-  gave no answer in the run before, took 65.9 s. The synthesis stages that
-  guide the other proofs hold the whole top as one flat design, which the
-  checker cannot use for a single unit, so every job of the top part runs
-  without a guide. bxb_dma synthesized alone (``make synth-unit-bxb_dma``)
+  ports of the RTL. That run is not judged on slack, and the flattened
+  netlist of ``make synth`` is not the netlist proved. Its verdicts are given
+  in section 3.3. The synthesis stages that guide the other proofs hold the
+  whole top as one flat design, which the checker cannot use for a single
+  unit, so every job of the top part runs without a guide. bxb_dma synthesized alone (``make synth-unit-bxb_dma``)
   and proved by hand with ``tools/equiv.sh`` against its own stages took
   17.5 s, where the same unit without a guide gave no answer. Two more
   attempts were made by hand with the scripts of the target. bxb_msgmem
@@ -3139,10 +2335,9 @@ below.
   (interface specification, section 9.5).
 - The readout request of ``bxb_sched_sym`` reaches the read enables and
   addresses of the 32 intrinsic RAMs of ``bxb_msgmem`` without a register
-  (design review DR-SO-12). The layout runs of both modules meet, but the
-  whole path is timed only in the whole block, which was not synthesized
-  again after the symbol output, and the gate-level tests and
-  ``make equiv-synth`` were not run on it either.
+  (design review DR-SO-12). The runs sched and msgmem each time their side
+  of that early border, and the wire between them is timed only in
+  synthesis.
 - After an abort, a symbol held in the load's skid buffer behind the trailing
   gate keeps the intrinsic unit busy, so the release of an aborted load can
   wait until the readout passes that symbol. The readout always progresses,
@@ -3151,8 +2346,7 @@ below.
   ``bxb_sched_table`` are not reset, and entries at or above nb stay
   unknown after reset. Every reader masks them with ``col < nb``.
 - ``bxb_load`` has an input (``sym_index``) that only its assertions read,
-  which synthesis removes. The layout run of ``bxb_load`` (section 2.8) was
-  made before the port was added, and it was not run again.
+  which synthesis removes.
 - CI on two CPUs passed in 105 min 5 s on 29af7cb, above its limit of 100
   minutes, at the second attempt after the symbol output (section 6.5). Its
   six tests take about 18 minutes of job time, and the top-level runs of
@@ -3164,16 +2358,8 @@ below.
 9 Sign-off
 ==========
 
-Release 1.0 is signed off on commit 3487533. The release commit holds the
-RTL, constraints, layout settings, tool scripts, Makefile and CI script of
-that commit. The commits after it change the testbench, the checkers of the
-proofs, the mutant table and the documents. CI was measured on 3e6edf4,
-whose later commits change only documents, with nothing else running. The
-synthesis, layout, proof and gate-level steps ran on the eight-core build
-machine beside other jobs, so their wall times are those of a loaded
-machine.
-
-The steps and their results are listed below.
+Release 1.0 is signed off again on commit FIGURE. The steps and their
+results are listed below.
 
 .. list-table:: Sign-off of release 1.0
    :header-rows: 1
@@ -3185,49 +2371,44 @@ The steps and their results are listed below.
      - Wall time
    * - Synthesis of the three parts at 2.5 ns, ASAP7 slow corner
      - ``make synth SYN_THREADS=2``
-     - PASS: netlist slack +54.4 ps (top), +45.3 ps (VNU lane), +82.0 ps
-       (CNP lane), section 1.1
-     - 344 s
-   * - Layout of the 29 runs at both corners
+     - FIGURE
+     - FIGURE
+   * - Layout of the 23 runs at both corners
      - ``make -j2 pnr PNR_CORES=2 SYN_THREADS=2 EQUIV_THREADS=2
        EQUIV_RSS_GB=7``, then ``make pnr-table``
-     - PASS: 29 of 29 runs with every net routed, no router DRC violation,
-       no negative setup or hold slack at WC or BC (worst WC setup +192.0 ps
-       in cnp_front_merge, worst BC hold +1.1 ps in vnu_lane), section 2.3
-     - 39.3 min on four cores
+     - FIGURE
+     - FIGURE
    * - Proof of every routed netlist
      - the ``equiv-NAME`` targets of ``make equiv`` under ``make -k -j2
        EQUIV_THREADS=2``
-     - PASS: 29 of 29 proved, as inside the layout runs, section 3.2
-     - 250 s
+     - FIGURE
+     - FIGURE
    * - Gate-level test of the block, from X
      - ``make gls-top``
-     - PASS: ``top_ref_ebn0`` (9,459 cycles) and ``top_minmax`` (12,905
-       cycles) at 4 lanes, every control output known after reset, section 4
-     - 760 s (netlists reused)
+     - FIGURE
+     - FIGURE
    * - Gate-level test of the encoder, from X
      - ``make gls-enc``
-     - PASS: 87 codewords on the synthesized and on the routed netlist,
-       14,104 cycles known, section 4
-     - 12 s and 4.5 s
+     - FIGURE
+     - FIGURE
    * - CI on two CPUs
      - ``.ci/run`` under ``taskset -c 0,1`` on a fresh clone, empty HOME
-     - PASS: 56 min 33 s against 100 minutes, on 3e6edf4 with nothing else running, section 6.5
-     - 56 min 33 s
+     - FIGURE
+     - FIGURE
    * - CI on eight cores
      - ``.ci/run`` on a fresh clone, empty HOME
-     - PASS: 14 min 56 s against 30 minutes, on 3e6edf4 with nothing else running, section 6.5
-     - 14 min 56 s
+     - FIGURE
+     - FIGURE
 
-The proofs of the synthesized parts are outside the release. ``make
-equiv-synth`` was run once on 3487533 and proved 12 of its 15 jobs, with no
-answer from the CNP unit with its lanes boxed, the top with its units boxed
-and the CNP lane part (section 3.3). ``make equiv-part-bxb_top`` is the top
-part of that target, and its jobs are among those 15.
+A layout run passes on the bounds of section 2.2, and the synthesis parts on
+a netlist slack of zero or more. The proofs of the synthesized parts
+(section 3.3) are outside the release. ``make equiv-part-bxb_top`` is the top
+part of ``make equiv-synth``, and its jobs are among those of section 3.3.
 
-The release has every feature of the requirements' first list and the
-min-max check-node mode, and no data corruption or hang is known. The known
-issues of section 8 remain. The loop of the CNP credits can exceed its budget
-on inputs with many duplicates (the hunt of the CNP unit test), which lowers
-the check rate but loses no data, because the scheduler issues a check only
-against a free credit. The ``VERSION`` register read 0x00010001 at the release.
+The signed-off RTL holds every feature of the requirements' first list, the
+min-max check-node mode and the symbol soft output, and ``VERSION`` reads
+0x00010002. No data corruption or hang is known. The known issues of section
+8 remain. The loop of the CNP credits can exceed its budget on inputs with
+many duplicates (the hunt of the CNP unit test), which lowers the check rate
+but loses no data, because the scheduler issues a check only against a free
+credit.

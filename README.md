@@ -169,7 +169,7 @@ The symbol soft output follows release 1.0 and raises `VERSION` to
 0x00010002 (minor version 2). It passes every top-level and unit test and
 its mutant rows, every changed unit meets 2.5 ns alone, and the layout runs
 of its changed modules route clean at both corners with their netlists
-proved (doc/implementation.rst, sections 1.2 and 2.8). Its mutant rows are
+proved (doc/implementation.rst, sections 1.3 and 2.3). Its mutant rows are
 killed or proved equivalent, and coverage stays at its targets. CI passes
 but takes 105 min 5 s on two CPUs, above its 100 minutes. The whole block
 was not synthesized again, and the gate-level tests were not run on it.
@@ -190,12 +190,12 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - The gamma-31 rule for a message holding all q symbols cannot be observed, because such a message leaves no symbol that takes its gamma.
 - No proof covers the offset bank choice or the min-max bit of a job, because the job-table proof leaves both offset tables free.
 - The min-max offset table comes from 500 paired frames per offset, which resolves a FER difference of about 1.3e-2 only.
-- The block is not laid out whole. bxb_top, bxb_dec, bxb_dec_path, bxb_sched, bxb_vnu, bxb_cnp and bxb_cnp_lane lie in no run, because they hold instances and wiring only.
+- The block is not laid out whole. bxb_top, bxb_dec, bxb_dec_path, bxb_vnu, bxb_cnp and bxb_cnp_lane lie in no run, because they hold instances, wiring and a few gates only.
 - No netlist of the whole CNP lane is proved. The front end is laid out at 3 of its 18 parameter sets, and the lane part proof gave no answer.
 - Proofs that hold clock gates run without the rule against pulses on clocks and resets, because the boxed gates give the checker several clocks.
 - The perm run meets fast-corner hold only with its 15 ps repair margin, because its clock tree outruns the input hold budget.
 - The 15 ps hold margin is set for perm alone, because set for every run it left codetab with 1,296 router violations.
-- The synthesized top part is proved on a proof-only run that misses the clock by 111.2 ps; on 3487533 2 of its 13 jobs and the CNP lane part gave no answer.
+- The synthesized top part is proved on a proof-only run that keeps the units' ports and is not judged on slack, so the netlist of `make synth` is not the one proved.
 - The elaboration check still flags reads whose index is wider than its array, so the proofs hold only while the tests keep those indices in range.
 - Mutant M52 survives. It looks equivalent (it swaps the two readers of each ring), but its proof did not close in 14 minutes.
 - M49 is proved equivalent only under the bound that the window register of `bxb_cnp_dec` lies inside the U ring, which only simulation checks.
@@ -220,7 +220,7 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - A job without `SYM_OUT` whose load trails the readout of a flagged job starts 576 cycles later than behind a job without the flag (reference code, K = 16).
 - A job with `HARQ_OUT` does not trail a readout of its half but waits for its end (`top_sym_mix` places one there).
 - An abort of a flagged job between its stop and its soft pass gives `ABORTED`, while one of an unflagged job after its stop is ignored.
-- The readout request reaches the intrinsic RAMs without a register, and the whole block, whose timing holds that path, was not synthesized again.
+- The readout request reaches the intrinsic RAMs without a register, and the wire between its two layout runs is timed only in synthesis.
 - The release of an aborted load can wait until the readout passes the symbol held at its trailing gate.
 - An abort in the cycle in which its job changes place cannot be aimed from the ports for decode jobs. `abort_enc` covers encode jobs.
 - The credits do not cover the credit loop on every input. The hunt exceeds the budget in 28 of 32 cases, and both of its runs are known failures.

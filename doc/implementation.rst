@@ -2122,6 +2122,17 @@ below.
   EMS table.
 - The block is not laid out whole, and bxb_top, bxb_dec, bxb_dec_path,
   bxb_vnu, bxb_cnp and bxb_cnp_lane lie in no layout run (section 2.4).
+- The gates of the levels without a run (bxb_top, bxb_dec_path, bxb_cnp and
+  bxb_cnp_lane, listed in section 2.4), among them the symbol skid buffer of
+  bxb_top and the soft write register of bxb_dec_path, and the wires between
+  the separately laid-out runs are timed only in the synthesis parts, with
+  wire loads by fan-out. The border times bound the side of every run, but
+  no layout run places these gates or routes these wires.
+- The unit runs of bxb_dec, bxb_vnu and bxb_cnp (``make synth-units``) leave
+  their lane pins untimed, because a port wired straight to a lane pin shares
+  the pin's border time and has no time of its own. Only the top part of
+  ``make synth`` times the lane pins, through the Liberty models of the lanes
+  (section 1.2).
 - The CNP lane is signed off piece by piece, and no netlist of the whole
   lane is proved. Its own logic lies in the step front ends and the beat
   leaf, whose routed netlists are proved, but the front end is laid out at
@@ -2333,6 +2344,13 @@ below.
 - An abort of a flagged job between its stop and its soft pass gives
   ``ABORTED``, while an abort of an unflagged job after its stop is ignored
   (interface specification, section 9.5).
+- A decode job aborted after the rate matcher has finished, while the
+  intrinsic unit still drains its load (``LD_FLUSH`` of ``bxb_load.sv``),
+  completes ``ABORTED`` with ``SOFT_OUT_FULL`` taken from the rate matcher's
+  result. A ``HARQ_OUT`` job whose soft output was written in full with OKAY
+  therefore reads 1, where the interface specification (section 3.2) gives 0
+  for every job aborted while loading. No test aims an abort into that
+  window.
 - The readout request of ``bxb_sched_sym`` reaches the read enables and
   addresses of the 32 intrinsic RAMs of ``bxb_msgmem`` without a register
   (design review DR-SO-12). The runs sched and msgmem each time their side

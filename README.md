@@ -191,6 +191,8 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - No proof covers the offset bank choice or the min-max bit of a job, because the job-table proof leaves both offset tables free.
 - The min-max offset table comes from 500 paired frames per offset, which resolves a FER difference of about 1.3e-2 only.
 - The block is not laid out whole. bxb_top, bxb_dec, bxb_dec_path, bxb_vnu, bxb_cnp and bxb_cnp_lane lie in no run, because they hold instances, wiring and a few gates only.
+- The gates of those levels and the wires between layout runs are timed only in synthesis, with wire loads by fan-out.
+- The unit runs of bxb_dec, bxb_vnu and bxb_cnp leave their lane pins untimed, because those ports share the pins' border times, and only the top part of `make synth` times them.
 - No netlist of the whole CNP lane is proved. The front end is laid out at 3 of its 18 parameter sets, and the lane part proof gave no answer.
 - Proofs that hold clock gates run without the rule against pulses on clocks and resets, because the boxed gates give the checker several clocks.
 - The perm run meets fast-corner hold only with its 15 ps repair margin, because its clock tree outruns the input hold budget.
@@ -220,6 +222,7 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - A job without `SYM_OUT` whose load trails the readout of a flagged job starts 576 cycles later than behind a job without the flag (reference code, K = 16).
 - A job with `HARQ_OUT` does not trail a readout of its half but waits for its end (`top_sym_mix` places one there).
 - An abort of a flagged job between its stop and its soft pass gives `ABORTED`, while one of an unflagged job after its stop is ignored.
+- A job aborted after the rate matcher finished, while the intrinsic unit drains its load, can report `SOFT_OUT_FULL` 1 against interface section 3.2, and no test aims an abort there.
 - The readout request reaches the intrinsic RAMs without a register, and the wire between its two layout runs is timed only in synthesis.
 - The release of an aborted load can wait until the readout passes the symbol held at its trailing gate.
 - An abort in the cycle in which its job changes place cannot be aimed from the ports for decode jobs. `abort_enc` covers encode jobs.

@@ -35,6 +35,12 @@ foreach corner $::env(CORNERS) {
 # ----------------------------------------------------------------------------
 # Recovery and removal
 # ----------------------------------------------------------------------------
+# Flops with a clear or preset pin, so that a run without any can be told
+# from one whose checks are missing
+set async_flops [llength [get_cells -quiet -hierarchical -filter "ref_name =~ DFFASR*"]]
+utl::metric_int "design__async_flop__count" $async_flops
+puts "asynchronously reset flops: $async_flops"
+
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {recovery max removal min} {
     # Worst path of every checked endpoint

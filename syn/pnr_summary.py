@@ -100,12 +100,19 @@ class Run:
         return self.cell(f"{corner} {check} worst slack", lambda: self.figure(FINAL, key), "nonnegative")
 
     def reset_slack(self, corner: str, check: str) -> str:
+        """A run without asynchronously reset flops, or whose only reset is
+        the asynchronous input of the synchronizer, has no check to report."""
         key = f"finish__timing__{check}__ws__corner:{corner}"
-        if self.top in ASYNC_RESET_TOPS:
-            try:
-                self.figure(FINAL, key)
-            except NoFigure:
+        try:
+            self.figure(FINAL, key)
+        except NoFigure:
+            if self.top in ASYNC_RESET_TOPS:
                 return "none"
+            try:
+                if self.figure(FINAL, "finish__design__async_flop__count") == 0:
+                    return "none"
+            except NoFigure:
+                pass
         return self.slack(corner, check)
 
     def die(self) -> str:

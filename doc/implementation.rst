@@ -50,7 +50,12 @@ is assumed to arrive at it, so the two sides of every border together take
 at most one period. A port that a module drives through logic from its own
 inputs takes a later border time than those inputs, and no border is later
 than 0.70 of the period, so a path through a chain of such modules stays
-bounded as well. The border times are listed below.
+bounded as well. Border times count from the ideal clock edge, so the
+insertion delay of a run's own clock tree is spent by its outputs and
+gained by its inputs. An output that leaves a macro through a read
+multiplexer therefore takes a later border, and a registered output whose
+reader needs more time can take an earlier one. The border times are
+listed below.
 
 .. list-table:: Border times
    :header-rows: 1
@@ -60,14 +65,23 @@ bounded as well. The border times are listed below.
      - Fraction of the period
      - Time (ps)
      - Ports
+   * - fresh
+     - 0.25
+     - 625
+     - registered outputs whose readers feed them through to a late port
    * - early
      - 0.30
      - 750
      - every port that the SDC does not list
+   * - prompt
+     - 0.35
+     - 875
+     - code-table responses, read from register-file macros
    * - soon
      - 0.40
      - 1,000
-     - driven through shallow logic from an early input
+     - driven through shallow logic from an early input, or read from a
+       macro or queue through a multiplexer
    * - late
      - 0.55
      - 1,375
@@ -91,6 +105,21 @@ that drives it and the ports that read it at the same time.
    * - Border
      - Driven by
      - Read by
+   * - fresh
+     - ``bxb_ecn``: ``a_rows``, ``b_cols``
+     - ``bxb_cnp_front``: ``a_rows``, ``b_cols``
+   * - prompt
+     - ``bxb_codetab``: ``ct_rsp``, ``enc_rsp``, through ``bxb_regs``:
+       ``ct_rsp``, ``enc_ct_rsp``
+     - ``bxb_dec``: ``ct_rsp``, and inside it ``bxb_sched``: ``ct_rsp``;
+       ``bxb_enc``: ``ct_rsp``
+   * - soon
+     - ``bxb_regs``: ``job_valid``, ``job``, ``enc_job_valid``, ``enc_job``
+     - ``bxb_load``: ``job_valid``, ``job``; ``bxb_enc``: ``job_valid``,
+       ``job``
+   * - soon
+     - ``bxb_codetab``: ``win_rd_data``
+     - the register read path of ``bxb_regs``, in the same run (regs)
    * - soon
      - ``bxb_load``: ``dec_abort_valid``, ``dec_abort_seq``
      - ``bxb_dec``: ``abort_valid``, ``abort_seq``, and inside it
@@ -135,6 +164,13 @@ that drives it and the ports that read it at the same time.
    * - late
      - ``bxb_codetab``: ``lookup``
      - the descriptor check of ``bxb_regs``, in the same run (regs)
+   * - late
+     - ``bxb_msgmem``: ``rd_intr``, ``rd_chan``, ``rd_v1``, ``rd_v2``
+     - ``bxb_perm``: ``rd_in_req``, through the absent masks of
+       ``bxb_dec_path``
+   * - late
+     - ``bxb_msgmem``: ``delta``, ``out_rd_sym``
+     - ``bxb_sched``: ``delta``, ``out_rd_sym``
    * - late
      - ``bxb_sched``: ``div_valid``, ``div_h``, ``div_rot``
      - ``bxb_perm``: ``div_in_valid``, ``div_in_h``, ``div_in_rot``,

@@ -53,6 +53,8 @@ regs.top                   = bxb_regs
 regs.files                 = rtl/bxb_top.f
 regs.CORE_UTILIZATION      = 25
 regs.MACRO_PLACE_HALO      = 8 4
+# Routed wires took 0.4 ps of BC hold from ends repaired to 0
+regs.HOLD_SLACK_MARGIN     = 5
 
 # ----------------------------------------------------------------------------
 # bxb_enc

@@ -65,7 +65,8 @@ dict set border_ports bxb_dec late {job_ready result_ready}
 dict set border_ports bxb_dec soon {abort_valid abort_seq[*]}
 dict set border_ports bxb_dec prompt {ct_rsp[*]}
 dict set border_ports bxb_sched late {
-  job_ready result_ready div_valid div_h[*] div_rot[*] delta[*] out_rd_sym[*]
+  job_ready result_ready div_valid div_h[*] div_rot[*] delta_valid delta[*]
+  out_rd_sym[*] sym_rd_entries[*] sym_rd_rec[*]
 }
 dict set border_ports bxb_sched soon {abort_valid abort_seq[*]}
 dict set border_ports bxb_sched prompt {ct_rsp[*]}
@@ -73,9 +74,11 @@ dict set border_ports bxb_perm late {
   div_in_valid div_in_h[*] div_in_rot[*] div_in_tag[*] rd_in_req[*]
 }
 
-# Reads of the message memory leave its macros through the bank selects
+# Every output of the message memory crosses its die, which its macros set,
+# after the clock tree, and most leave the macros through the bank selects
 dict set border_ports bxb_msgmem late {
-  rd_intr[*] rd_chan[*] rd_v1[*] rd_v2[*] delta[*] out_rd_sym[*]
+  rd_intr[*] rd_chan[*] rd_v1[*] rd_v2[*] rd_count1[*] rd_count2[*]
+  delta_valid delta[*] out_rd_sym[*] sym_rd_entries[*] sym_rd_rec[*]
 }
 
 # CNP lane pieces. Bit 0 of the writer ports of a ring is its second

@@ -28,10 +28,13 @@ to the flops of the synchronizer chain, in the runs of ``bxb_top`` and
 ``bxb_rst_sync`` alone, because that input is asynchronous and the chain
 synchronizes its release.
 
-Synthesis aims at 0.85 of the period. The netlist slack, with ideal clocks
-and wire loads by fan-out, lies 250 to 420 ps below the layout estimate on
-wide datapaths, and synthesis stops improving a path once the estimate meets
-the period.
+Synthesis aims at 0.85 of the period, and at 0.80 for the units alone
+(``make synth-units``) and the sched layout run (``sched.aim``). The
+netlist slack, with ideal clocks and wire loads by fan-out, lies 250 to
+420 ps below the layout estimate on wide datapaths, and synthesis stops
+improving a path once the estimate meets the aim. At 0.85 three units alone
+and the scheduler at ``CFG_LAYOUT`` met their estimates but missed the
+netlist slack by 2 to 73 ps on inputs that their border times make late.
 
 The netlist slack is the worst setup slack of the synthesized netlist with
 ideal clocks and wire loads by fan-out. The estimate adds wires, clock tree
@@ -502,10 +505,10 @@ allows.
 
 The slack is the worst of the run at each corner at 2.5 ns, with the SDC
 unchanged. Hold is repaired after the clock tree and on global routes at both
-corners, to 0 ps in every run but perm, which repairs to 15 ps
-(``perm.HOLD_SLACK_MARGIN``). The routed wires of its port-bound die take a
-few ps of fast-corner hold after the last repair, which sees estimated wires
-only. Utilization is set from the port count where it is low, at about 6
+corners, to 0 ps in every run but perm (25 ps), vnu_lane (15 ps) and regs
+(5 ps), set by ``NAME.HOLD_SLACK_MARGIN``. The routed wires of those runs
+took a few ps of fast-corner hold after the last repair, which sees
+estimated wires only. Utilization is set from the port count where it is low, at about 6
 pins per µm of die edge.
 
 Recovery and removal are the worst slacks of the timer's asynchronous path
@@ -2181,14 +2184,14 @@ below.
   clocks. Glitches on clocks and resets are therefore not looked for in
   these proofs, and the reset is applied without clock ticks.
 - The perm run at ``CFG_LAYOUT`` meets hold at the fast corner only with its
-  15 ps repair margin, and 16,450 of its 70,660 cells are hold buffers. Its
+  25 ps repair margin, and 16,450 of its 70,660 cells are hold buffers. Its
   9,084 ports need a 319 µm die, and the clock tree across it (up to 364 ps
   at WC) outruns the input hold budget of 0.15 of the period. With a repair
   margin of 0 it missed BC hold by 4.1 ps (−13.8 ps at 3% utilization).
 - A 15 ps hold margin for every run, tried in ``syn/config.mk``, left
   codetab with 1,296 router violations at its register-file pins
-  (``make pnr-codetab``), which routes clean without it, so the margin is
-  set for perm alone. With that margin ``make pnr-NAME`` met timing in
+  (``make pnr-codetab``), which routes clean without it, so margins are
+  set per run (perm 25 ps, vnu_lane 15 ps, regs 5 ps). With that margin ``make pnr-NAME`` met timing in
   vnu_sortnet, intrinsic and vnu_lane (BC hold +15.7, +13.1 and +10.9 ps).
   The codetab run still moved its register files onto the track pattern, and
   the margin was not tried again with the M5 strip.

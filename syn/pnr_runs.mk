@@ -155,14 +155,15 @@ intrinsic.wrap             = syn/layout/bxb_lay_intrinsic.sv
 
 # 9,084 ports set the die, and the clock tree across it outruns the input
 # hold budget. The last hold repair times estimated wires, and the routed
-# ones took up to 20 ps of BC hold from ends repaired to 15, so this run
-# repairs hold to 25 ps (the unit is ps) at both corners.
+# ones took up to 14 ps of BC hold from ends repaired to 0, so this run
+# repairs hold to 15 ps (the unit is ps) at both corners. With its late
+# inputs it still misses BC hold by 5.5 ps, and 7.4 ps at 25 ps.
 PNR_RUNS                  += perm
 perm.top                   = bxb_lay_perm
 perm.files                 = rtl/bxb_dec.f
 perm.wrap                  = syn/layout/bxb_lay_perm.sv
 perm.CORE_UTILIZATION      = 5
-perm.HOLD_SLACK_MARGIN     = 25
+perm.HOLD_SLACK_MARGIN     = 15
 
 PNR_RUNS                  += vnu_lane
 vnu_lane.top               = bxb_lay_vnu_lane

@@ -505,7 +505,7 @@ allows.
 
 The slack is the worst of the run at each corner at 2.5 ns, with the SDC
 unchanged. Hold is repaired after the clock tree and on global routes at both
-corners, to 0 ps in every run but perm (25 ps), vnu_lane (15 ps) and regs
+corners, to 0 ps in every run but perm and vnu_lane (15 ps) and regs
 (5 ps), set by ``NAME.HOLD_SLACK_MARGIN``. The routed wires of those runs
 took a few ps of fast-corner hold after the last repair, which sees
 estimated wires only. Utilization is set from the port count where it is low, at about 6
@@ -2183,15 +2183,15 @@ below.
   pulses on clocks and resets off, because the boxed gates give it several
   clocks. Glitches on clocks and resets are therefore not looked for in
   these proofs, and the reset is applied without clock ticks.
-- The perm run at ``CFG_LAYOUT`` meets hold at the fast corner only with its
-  25 ps repair margin, and 16,450 of its 70,660 cells are hold buffers. Its
+- The perm run at ``CFG_LAYOUT`` misses hold at the fast corner by FIGURE
+  with its 15 ps repair margin (by 7.4 ps at 25 ps), and 16,450 of its 70,660 cells are hold buffers. Its
   9,084 ports need a 319 µm die, and the clock tree across it (up to 364 ps
   at WC) outruns the input hold budget of 0.15 of the period. With a repair
   margin of 0 it missed BC hold by 4.1 ps (−13.8 ps at 3% utilization).
 - A 15 ps hold margin for every run, tried in ``syn/config.mk``, left
   codetab with 1,296 router violations at its register-file pins
   (``make pnr-codetab``), which routes clean without it, so margins are
-  set per run (perm 25 ps, vnu_lane 15 ps, regs 5 ps). With that margin ``make pnr-NAME`` met timing in
+  set per run (perm and vnu_lane 15 ps, regs 5 ps). With that margin ``make pnr-NAME`` met timing in
   vnu_sortnet, intrinsic and vnu_lane (BC hold +15.7, +13.1 and +10.9 ps).
   The codetab run still moved its register files onto the track pattern, and
   the margin was not tried again with the M5 strip.

@@ -195,7 +195,8 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - The unit runs of bxb_dec, bxb_vnu and bxb_cnp leave their lane pins untimed, because those ports share the pins' border times, and only the top part of `make synth` times them.
 - No netlist of the whole CNP lane is proved. The front end is laid out at 3 of its 18 parameter sets, and the lane part proof gave no answer.
 - Proofs that hold clock gates run without the rule against pulses on clocks and resets, because the boxed gates give the checker several clocks.
-- The perm, vnu_lane and regs runs meet fast-corner hold only with hold repair margins of 25, 15 and 5 ps, set per run because a 15 ps margin for every run left codetab with 1,296 router violations.
+- The perm run misses fast-corner hold by FIGURE with its 15 ps hold repair margin (7.4 ps at 25 ps), because its clock tree outruns the input hold budget and its late inputs leave hold buffers little setup time.
+- The vnu_lane and regs runs meet fast-corner hold only with hold repair margins of 15 and 5 ps, set per run because a 15 ps margin for every run left codetab with 1,296 router violations.
 - The synthesized top part is proved on a proof-only run that keeps the units' ports and is not judged on slack, so the netlist of `make synth` is not the one proved.
 - The elaboration check still flags reads whose index is wider than its array, so the proofs hold only while the tests keep those indices in range.
 - Mutant M52 survives. It looks equivalent (it swaps the two readers of each ring), but its proof did not close in 14 minutes.

@@ -390,11 +390,12 @@ SYN_UNIT_LIST := bxb_regs bxb_codetab bxb_load bxb_ratemat bxb_intrinsic bxb_dma
 SYN_UNIT_BOXES = $(if $(filter bxb_dec,$(1)),$(SYN_BOXES),$(if $(filter bxb_vnu,$(1)),bxb_vnu_lane,$(if $(filter bxb_cnp,$(1)),bxb_cnp_lane)))
 SYN_UNIT_DIR  := $(BUILD)/syn/units
 
-# A unit alone meets its port budgets with the layout estimate but missed
-# them by up to 73 ps in the netlist (bxb_sched, code-table response into
-# the column table), because synthesis stops improving a path once its
-# estimate meets the aim. The unit runs aim at 0.80 of the period instead.
-SYN_UNIT_AIM  ?= 0.80
+# Aims other than the usual 0.85, as UNIT:AIM. bxb_perm alone meets its
+# estimate at 0.85 but missed the netlist slack by 0.2 ps (div_in_h into
+# the division matrix), because synthesis stops improving a path once its
+# estimate meets the aim.
+SYN_UNIT_AIMS ?= bxb_perm:0.80
+unit_aim       = $(patsubst $(1):%,%,$(filter $(1):%,$(SYN_UNIT_AIMS)))
 
 # A unit that cannot be synthesized leaves no report, which the table fails on
 define synth_unit_rule
@@ -402,7 +403,7 @@ define synth_unit_rule
 synth-unit-$(1):
 	@rm -rf $$(SYN_UNIT_DIR)/$(1) && mkdir -p $$(SYN_UNIT_DIR)/$(1)
 	@echo "synthesis of $(1) alone$$(if $$(call SYN_UNIT_BOXES,$(1)), with $$(call SYN_UNIT_BOXES,$(1)) as black boxes)"
-	@$$(call synth_run,$(1),rtl/bxb_top.f,$$(SYN_SDC),$$(SYN_UNIT_DIR)/$(1),,$$(call SYN_UNIT_BOXES,$(1)),,,,$$(if $$(call SYN_UNIT_BOXES,$(1)),untimed),$$(SYN_UNIT_AIM)) \
+	@$$(call synth_run,$(1),rtl/bxb_top.f,$$(SYN_SDC),$$(SYN_UNIT_DIR)/$(1),,$$(call SYN_UNIT_BOXES,$(1)),,,,$$(if $$(call SYN_UNIT_BOXES,$(1)),untimed),$$(call unit_aim,$(1))) \
 	  > $$(SYN_UNIT_DIR)/$(1)/synth.log 2>&1 || echo "synthesis of $(1) failed ($$(SYN_UNIT_DIR)/$(1)/synth.log)"
 endef
 

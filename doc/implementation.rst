@@ -28,13 +28,15 @@ to the flops of the synchronizer chain, in the runs of ``bxb_top`` and
 ``bxb_rst_sync`` alone, because that input is asynchronous and the chain
 synchronizes its release.
 
-Synthesis aims at 0.85 of the period, and at 0.80 for the units alone
-(``make synth-units``) and the sched layout run (``sched.aim``). The
-netlist slack, with ideal clocks and wire loads by fan-out, lies 250 to
-420 ps below the layout estimate on wide datapaths, and synthesis stops
-improving a path once the estimate meets the aim. At 0.85 three units alone
-and the scheduler at ``CFG_LAYOUT`` met their estimates but missed the
-netlist slack by 2 to 73 ps on inputs that their border times make late.
+Synthesis aims at 0.85 of the period, and at 0.80 for bxb_perm alone
+(``SYN_UNIT_AIMS``) and the sched layout run (``sched.aim``). The netlist
+slack, with ideal clocks and wire loads by fan-out, lies 250 to 420 ps
+below the layout estimate on wide datapaths, and synthesis stops improving
+a path once the estimate meets the aim. At 0.85 both met their estimates
+but missed the netlist slack, by 0.2 ps (``div_in_h`` into the division
+matrix) and 2 ps (``ct_rsp`` into the column table). The aim does not
+help every unit: bxb_dec alone meets by 24.2 ps at 0.85 and misses by
+166.8 ps at 0.80 and 0.75 on that same ``ct_rsp`` path.
 
 The netlist slack is the worst setup slack of the synthesized netlist with
 ideal clocks and wire loads by fan-out. The estimate adds wires, clock tree
@@ -558,349 +560,349 @@ total adds synthesis and the proof.
      - Total (min)
    * - load
      - bxb_load
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 3,426
+     - 0
+     - 48.85 × 48.85
+     - +109.5
+     - +66.1
+     - +158.1
+     - +20.3
+     - +1682.3, +317.4 / +1693.8, +327.3
+     - 0
+     - 0
+     - proved
+     - 1.1
+     - 1.1
    * - ratemat
      - bxb_ratemat
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 10,599
+     - 0
+     - 57.65 × 57.65
+     - +186.5
+     - +55.3
+     - +448.1
+     - +14.2
+     - +1719.1, +206.6 / +1717.7, +278.2
+     - 0
+     - 0
+     - proved
+     - 1.6
+     - 1.8
    * - dma
      - bxb_dma
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 21,176
+     - 3
+     - 93.37 × 93.37
+     - +110.0
+     - +59.4
+     - +400.3
+     - +16.5
+     - +1660.8, +235.3 / +1694.7, +279.6
+     - 0
+     - 0
+     - proved
+     - 1.9
+     - 2.2
    * - codetab
      - bxb_codetab
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 51,860
+     - 42
+     - 260.23 × 260.23
+     - +5.5
+     - +59.8
+     - +318.2
+     - +9.5
+     - +1041.2, +229.9 / +1398.1, +274.6
+     - 0
+     - 0
+     - proved
+     - 4.7
+     - 5.3
    * - regs
      - bxb_regs
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 77,001
+     - 42
+     - 284.83 × 284.83
+     - +78.8
+     - +42.0
+     - +350.2
+     - +8.6
+     - +1086.9, +135.1 / +1434.6, +210.9
+     - 0
+     - 0
+     - proved
+     - 5.6
+     - 6.8
    * - enc
      - bxb_enc
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 59,250
+     - 4
+     - 150.51 × 150.51
+     - +142.0
+     - +53.7
+     - +406.8
+     - +13.4
+     - +1419.7, +216.0 / +1585.9, +267.9
+     - 0
+     - 0
+     - proved
+     - 3.4
+     - 4.4
    * - ecn
      - bxb_ecn
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 4,935
+     - 0
+     - 43.80 × 43.80
+     - +81.6
+     - +67.7
+     - +225.3
+     - +20.4
+     - +1568.8, +222.6 / +1640.2, +286.3
+     - 0
+     - 0
+     - proved
+     - 1.1
+     - 1.2
    * - vnu_sortnet
      - bxb_vnu_sortnet
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 1,148
+     - 0
+     - 20.35 × 20.35
+     - +439.2
+     - +35.5
+     - +580.3
+     - +6.2
+     - +1819.2, +219.7 / +1760.8, +282.7
+     - 0
+     - 0
+     - proved
+     - 1.0
+     - 1.1
    * - cnp_dec
      - bxb_cnp_dec
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 9,024
+     - 0
+     - 96.99 × 96.99
+     - +383.5
+     - +66.6
+     - +484.8
+     - +20.5
+     - +1678.8, +274.2 / +1698.7, +310.4
+     - 0
+     - 0
+     - proved
+     - 1.6
+     - 1.8
    * - cnp_ring
      - bxb_cnp_ring
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 10,403
+     - 0
+     - 115.29 × 115.29
+     - +67.9
+     - +74.1
+     - +197.6
+     - +23.1
+     - +1715.9, +196.1 / +1712.3, +273.3
+     - 0
+     - 0
+     - proved
+     - 1.6
+     - 1.7
    * - cnp_port
      - bxb_cnp_port
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 17,372
+     - 0
+     - 225.77 × 225.77
+     - +20.9
+     - +53.3
+     - +276.5
+     - +13.3
+     - +1559.3, +248.5 / +1664.0, +268.4
+     - 0
+     - 0
+     - proved
+     - 2.4
+     - 2.7
    * - cnp_ctl
      - bxb_lay_cnp_ctl
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 6,930
+     - 0
+     - 92.89 × 92.89
+     - +302.2
+     - +57.3
+     - +472.9
+     - +16.1
+     - +1456.3, +301.8 / +1590.3, +312.5
+     - 0
+     - 0
+     - proved
+     - 1.3
+     - 1.4
    * - cnp_front
      - bxb_cnp_front
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 24,977
+     - 0
+     - 323.22 × 323.22
+     - +95.9
+     - +49.6
+     - +336.2
+     - +11.7
+     - +1298.1, +238.6 / +1534.3, +268.3
+     - 0
+     - 0
+     - proved
+     - 2.5
+     - 3.0
    * - cnp_front_fwd
      - bxb_lay_cnp_front_fwd
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 15,055
+     - 0
+     - 196.12 × 196.12
+     - +142.8
+     - +47.4
+     - +363.7
+     - +10.7
+     - +1325.1, +243.4 / +1532.2, +286.7
+     - 0
+     - 0
+     - proved
+     - 1.8
+     - 2.1
    * - cnp_front_merge
      - bxb_lay_cnp_front_merge
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 22,831
+     - 0
+     - 306.35 × 306.35
+     - +99.9
+     - +50.0
+     - +338.0
+     - +11.8
+     - +1084.5, +225.7 / +1426.9, +271.8
+     - 0
+     - 0
+     - proved
+     - 1.9
+     - 2.2
    * - cnp_beat
      - bxb_cnp_beat
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 6,433
+     - 0
+     - 125.65 × 125.65
+     - +376.1
+     - +75.6
+     - +510.0
+     - +24.2
+     - none
+     - 0
+     - 0
+     - proved
+     - 1.4
+     - 1.4
    * - sched
      - bxb_lay_sched
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 130,799
+     - 0
+     - 208.56 × 208.56
+     - +45.8
+     - +40.0
+     - +314.9
+     - +8.2
+     - +796.4, +211.2 / +1294.2, +252.4
+     - 0
+     - 0
+     - proved
+     - 7.3
+     - 9.9
    * - intrinsic
      - bxb_lay_intrinsic
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 21,721
+     - 0
+     - 87.44 × 87.44
+     - +251.9
+     - +28.3
+     - +471.9
+     - +0.6
+     - +1685.4, +168.1 / +1710.3, +250.1
+     - 0
+     - 0
+     - proved
+     - 1.8
+     - 2.0
    * - perm
      - bxb_lay_perm
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 78,479
+     - 0
+     - 320.89 × 320.89
+     - +102.6
+     - +16.7
+     - +371.4
+     - -5.5
+     - +1886.2, +135.4 / +1821.1, +214.3
+     - 0
+     - 0
+     - proved
+     - 3.0
+     - 3.3
    * - vnu_lane
      - bxb_lay_vnu_lane
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 47,219
+     - 0
+     - 117.38 × 117.38
+     - +320.0
+     - +48.7
+     - +501.9
+     - +13.7
+     - +1769.9, +139.6 / +1748.9, +238.9
+     - 0
+     - 0
+     - proved
+     - 3.3
+     - 4.4
    * - msgmem
      - bxb_lay_msgmem
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 107,088
+     - 128
+     - 341.54 × 341.54
+     - +176.6
+     - +38.6
+     - +603.5
+     - +19.4
+     - +1524.2, +125.2 / +1641.7, +211.4
+     - 0
+     - 0
+     - proved
+     - 10.0
+     - 10.9
    * - vnu_tags
      - bxb_lay_vnu_tags
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 713
+     - 0
+     - 18.79 × 18.79
+     - +429.8
+     - +32.9
+     - +571.7
+     - +3.3
+     - +1788.2, +237.1 / +1747.5, +293.4
+     - 0
+     - 0
+     - proved
+     - 0.9
+     - 0.9
    * - rst_sync
      - bxb_rst_sync
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 78
+     - 0
+     - 13.43 × 13.43
+     - +555.9
+     - +49.0
+     - +633.9
+     - +11.9
+     - none
+     - 0
+     - 0
+     - proved
+     - 0.8
+     - 0.9
 
 2.4 Modules in the runs
 -----------------------

@@ -281,39 +281,45 @@ are given below.
      - Gated flops
    * - bxb_top
      - 1
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 622,072
+     - 121,350
+     - 192,879.1
+     - +104.2
+     - −107.2
+     - 83,794 (69.1%)
    * - bxb_vnu_lane
      - 16
-     - FIGURE each
-     - FIGURE each
-     - FIGURE each
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 120,715 each
+     - 9,286 each
+     - 14,759.6 each
+     - +31.8
+     - −58.0
+     - 99.7%
    * - bxb_cnp_lane
      - 16
-     - FIGURE each
-     - FIGURE each
-     - FIGURE each
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 416,876 each
+     - 62,665 each
+     - 56,776.5 each
+     - +88.6
+     - −43.9
+     - 88.3%
    * - Total
      -
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 9,223,528
+     - 1,272,566
+     - 1,337,456.4
      -
      -
-     - FIGURE
+     - 1,117,138 (87.8%)
 
-The worst path of the top part runs FIGURE, that of the VNU lane FIGURE and
-that of the CNP lane FIGURE. The block holds FIGURE macros. The CNP lane of
+The worst path of the top part runs from ``u_ctl.order_slot`` of the CNP
+control to ``out_progress`` of the CNP lanes, timed against the lanes' border
+time through their models. That of the VNU lane runs from its input port
+(``in_req``) into the first level of the merge network, and that of the CNP
+lane from the decision window of a port to its group minima (``u_dec.window``
+to ``u_dec.part_u``). The estimate, which adds port buffers and wires, misses
+in every part, and the netlist slack is the bound. The block holds 369
+macros. The CNP lane of
 this part carries the decoder's group tag, where its own build
 (``rtl/bxb_cnp.f``) carries an 8-bit vector, so the two differ in flops.
 
@@ -340,70 +346,70 @@ shares the pin's border time and has no time of its own. The top part of
      - Gated flops
      - Netlist slack (ps)
    * - bxb_regs (with bxb_codetab)
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 49,652
+     - 11,841
+     - 4,146 (35.0%)
+     - +88.8
    * - bxb_codetab
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 30,846
+     - 6,315
+     - 2,528 (40.0%)
+     - +150.7
    * - bxb_load
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 2,006
+     - 472
+     - 0 (0.0%)
+     - +166.6
    * - bxb_ratemat
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 8,812
+     - 1,432
+     - 893 (62.4%)
+     - +360.2
    * - bxb_intrinsic
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 102,495
+     - 23,889
+     - 21,008 (87.9%)
+     - +285.9
    * - bxb_dma
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 16,293
+     - 3,890
+     - 741 (19.0%)
+     - +87.7
    * - bxb_dec (lanes boxed)
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 396,863
+     - 70,742
+     - 56,993 (80.6%)
+     - +24.2
    * - bxb_sched
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 130,350
+     - 20,236
+     - 8,770 (43.3%)
+     - +6.4
    * - bxb_msgmem
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 87,168
+     - 18,318
+     - 16,128 (88.0%)
+     - +446.5
    * - bxb_perm
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 169,251
+     - 28,884
+     - 28,878 (100.0%)
+     - +82.9
    * - bxb_vnu (lanes boxed)
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 68
+     - 20
+     - 10 (50.0%)
+     - +607.7
    * - bxb_cnp (lanes boxed)
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 2,584
+     - 610
+     - 0 (0.0%)
+     - +528.1
    * - bxb_enc
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - 52,326
+     - 9,441
+     - 0 (0.0%)
+     - +273.1
 
 1.4 Timing changes
 ------------------
@@ -518,7 +524,9 @@ group at each corner, which holds the checks at the clear and preset pins of
 the flops (``syn/corner_metrics.tcl``). The reset of every run is an early
 input, so every asynchronously reset flop is checked. The rst_sync run has
 no such check, because its only reset is the asynchronous ``rst_n``, which
-is false-pathed to the chain, and its row shows none.
+is false-pathed to the chain, and cnp_beat holds no asynchronously reset
+flop, so their rows show none. The metrics count those flops, and a run
+with such flops and no figure fails.
 
 A run passes on the three bounds below, and ``syn/pnr_summary.py`` fails it
 on any figure outside them and on a missing report, figure or verdict, a
@@ -528,17 +536,24 @@ missing recovery or removal figure included.
 - No setup, hold, recovery or removal slack is negative at WC or BC.
 - The routed netlist is proved equal to its RTL.
 
-The sign-off runs the whole list with the command below, two runs at a time
+The sign-off runs the whole list with the command below, three runs at a time
 on two cores each::
 
-   make -j2 pnr PNR_CORES=2 SYN_THREADS=2 EQUIV_THREADS=2 EQUIV_RSS_GB=7
+   make -j3 pnr PNR_CORES=2 SYN_THREADS=2 EQUIV_THREADS=2 EQUIV_RSS_GB=6
 
 2.3 Runs
 --------
 
-The rows below are those that ``make pnr-table`` prints after the sign-off
-command of section 2.2. The flow time is that of the layout alone, and the
-total adds synthesis and the proof.
+The rows below are those that ``make pnr-table`` prints on a81aaf4. The
+whole list was laid out with the sign-off command of section 2.2 on bf2539c
+(26.1 min on eight cores). Runs whose SDC entries or settings changed after
+it were laid out again with ``make pnr-NAME``, and the table keeps their last
+run: codetab, enc, ecn, cnp_front, cnp_front_fwd, cnp_front_merge, vnu_lane
+and load on 081d1fd, cnp_beat on 8dba909 (for its count of asynchronously
+reset flops), regs on 6a73484, msgmem and sched on b2c4cc3, and perm on
+294f1dc. The inputs of every run are the same on its commit and on a81aaf4.
+The flow time is that of the layout alone, and the total adds synthesis and
+the proof.
 
 .. list-table:: Layout runs
    :header-rows: 1
@@ -1082,104 +1097,31 @@ equivalent.
 3.2 Routed netlists
 -------------------
 
-The routed netlist of every run of section 2.3 is proved inside its run and
-again by the routed half of ``make equiv`` (every ``equiv-NAME`` target,
-``make -k -j2 EQUIV_THREADS=2``), which took FIGURE s for the 23 proofs, two
-at a time. The second proof rewrites the verdict and proof time of the
-first, so section 2.3 gives those of the second. No netlist of the whole CNP
-lane is proved (section 2.5).
+The routed netlist of every run of section 2.3 is proved inside its run,
+and the table of section 2.3 gives that verdict. ``make equiv`` proves every
+routed netlist again without laying it out, and was not run on this
+sign-off. No netlist of the whole CNP lane is proved (section 2.5).
 
 3.3 Synthesized parts
 ---------------------
 
 The proofs of the synthesized parts are not part of the release sign-off.
 ``make equiv-synth EQUIV_THREADS=2 EQUIV_RSS_GB=7 SYN_THREADS=2`` runs them
-with 1,200 s for each job, and took FIGURE s. Its results are listed below.
-The peak memory of a job is the larger of the checker's own figure and that
-of its process.
-
-.. list-table:: Proofs of the synthesized parts
-   :header-rows: 1
-   :widths: 50 22 12 16
-
-   * - Part
-     - Verdict
-     - Time
-     - Peak memory
-   * - bxb_vnu_lane
-     - FIGURE
-     - FIGURE
-     - FIGURE
-   * - bxb_top, unit bxb_regs (bxb_codetab boxed)
-     - FIGURE
-     - FIGURE
-     - FIGURE
-   * - bxb_top, unit bxb_codetab
-     - FIGURE
-     - FIGURE
-     - FIGURE
-   * - bxb_top, unit bxb_load
-     - FIGURE
-     - FIGURE
-     - FIGURE
-   * - bxb_top, unit bxb_ratemat
-     - FIGURE
-     - FIGURE
-     - FIGURE
-   * - bxb_top, unit bxb_intrinsic
-     - FIGURE
-     - FIGURE
-     - FIGURE
-   * - bxb_top, unit bxb_dma
-     - FIGURE
-     - FIGURE
-     - FIGURE
-   * - bxb_top, unit bxb_dec (bxb_cnp, bxb_msgmem, bxb_perm, bxb_sched,
-       bxb_vnu boxed)
-     - FIGURE
-     - FIGURE
-     - FIGURE
-   * - bxb_top, unit bxb_sched
-     - FIGURE
-     - FIGURE
-     - FIGURE
-   * - bxb_top, unit bxb_msgmem
-     - FIGURE
-     - FIGURE
-     - FIGURE
-   * - bxb_top, unit bxb_perm
-     - FIGURE
-     - FIGURE
-     - FIGURE
-   * - bxb_top, unit bxb_vnu (bxb_vnu_lane boxed)
-     - FIGURE
-     - FIGURE
-     - FIGURE
-   * - bxb_top, unit bxb_cnp (bxb_cnp_lane boxed)
-     - FIGURE
-     - FIGURE
-     - FIGURE
-   * - bxb_top, the top with its units boxed
-     - FIGURE
-     - FIGURE
-     - FIGURE
-   * - bxb_cnp_lane
-     - FIGURE
-     - FIGURE
-     - FIGURE
-
-Every module of the three parts lies in a layout run whose routed netlist is
-proved (section 3.2). The attempts made by hand to close the top part are
-given in section 8.
+with 1,200 s for each job: the VNU lane, each unit of the top part with the
+units inside it as black boxes, the top with its units as black boxes, and
+the CNP lane. It was not run on the netlists of section 1.2. Its last run,
+on the earlier constraints with inputs at 0.30 and outputs due 0.30 before
+the edge, proved 12 of its 15 jobs and gave no answer for the CNP unit with
+its lanes boxed, the top with its units boxed and the CNP lane part.
 
 4 Gate-level simulation
 =======================
 
 ``make gls-top`` synthesizes the whole block at ``CFG_REDUCED`` (4 lanes) in
 the three parts of ``make synth``, each lane with the parameters its boxes
-carry in the top netlist, and joins them (FIGURE cells and FIGURE registers:
-the top at FIGURE cells, four VNU lanes at FIGURE and four CNP lanes at
-FIGURE). The netlist runs two top-level tests with the ASAP7 cell models,
+carry in the top netlist, and joins them (2,508,984 cells and 366,151 registers:
+the top at 358,620 cells, four VNU lanes at 120,715 each and four CNP lanes
+at 416,876 each). The netlist runs two top-level tests with the ASAP7 cell models,
 every flop, latch and RAM started from X: ``top_ref_ebn0`` on the last three
 frames of its vectors (a CRC failure, the iteration limit and an early stop),
 and ``top_minmax`` on its own vectors (min-max jobs of all three fields at
@@ -1207,28 +1149,28 @@ below.
      - Peak memory
    * - ``make gls-top``, ``top_ref_ebn0``
      - joined parts at ``CFG_REDUCED``
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - PASS
+     - 9,463
+     - 306 s simulation, 1,244 s for the target
+     - 4.0 GB
    * - ``make gls-top``, ``top_minmax``
      - joined parts at ``CFG_REDUCED``
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - PASS
+     - 12,912
+     - 515 s simulation
+     - 3.9 GB
    * - ``make gls-enc``
-     - synthesized bxb_enc (FIGURE cells)
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - synthesized bxb_enc (52,326 cells)
+     - PASS, 87 codewords
+     - 14,104
+     - 31 s
+     - not recorded
    * - ``make gls-enc GLS_ENC_NETLIST=build/pnr/enc/results/asap7/bxb_enc/base/6_final.v``
      - routed bxb_enc of run enc
-     - FIGURE
-     - FIGURE
-     - FIGURE
-     - FIGURE
+     - PASS, 87 codewords
+     - 14,104
+     - 12 s
+     - not recorded
 
 5 Cycle counts
 ==============
@@ -1933,12 +1875,12 @@ again after the changes of this release and are unchanged.
    * - Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every
        part
      - slack ≥ 0
-     - FIGURE (top), FIGURE (VNU lane) and FIGURE (CNP lane), section 1.2
+     - +104.2 ps (top), +31.8 ps (VNU lane) and +88.6 ps (CNP lane), section 1.2
      - ``make synth``
    * - Every unit alone, ASAP7 slow corner, 2.5 ns, netlist slack with the
        SDC's border times
      - slack ≥ 0
-     - FIGURE or more in every unit (section 1.3)
+     - +6.4 ps or more in every unit (section 1.3)
      - ``make synth-units``
    * - Elementary step alone, ASAP7 slow corner, 2.5 ns
      - slack ≥ 0
@@ -1946,7 +1888,7 @@ again after the changes of this release and are unchanged.
      - ``make synth-ecn``
    * - Flops behind a clock gate, whole block
      -
-     - FIGURE of FIGURE (FIGURE), section 1.2
+     - 1,117,138 of 1,272,566 (87.8%), section 1.2
      - ``make synth``
    * - One CNP lane, flops
      - below 40,000, or the reason in the microarchitecture
@@ -2024,21 +1966,22 @@ again after the changes of this release and are unchanged.
      - ``.ci/run`` under ``taskset -c 0,1``
    * - Layout at both corners, every net routed, no router DRC violation
      - no negative setup, hold, recovery or removal slack at WC and BC
-     - FIGURE of 23 runs pass, worst WC setup FIGURE, worst BC hold FIGURE,
-       worst recovery FIGURE and removal FIGURE (section 2.3)
+     - not met: 22 of 23 runs pass; perm misses BC hold by 5.5 ps. Worst
+       WC setup +5.5 ps (codetab), worst BC hold of the others +0.6 ps
+       (intrinsic), worst recovery +796.4 ps (sched) and removal +125.2 ps
+       (msgmem) (section 2.3)
      - ``make pnr``, ``make pnr-NAME``
    * - Equivalence of every routed netlist and of the synthesized netlist of
        every part
      - proved
-     - FIGURE of 23 routed netlists proved (section 3.2), and FIGURE of
-       the 15 jobs of the synthesized parts (section 3.3)
+     - 23 of 23 routed netlists proved inside their runs (section 3.2);
+       the synthesized parts were not proved on this sign-off (section 3.3)
      - ``make equiv``, ``make equiv-NAME``, ``make equiv-synth``,
        ``make equiv-part-bxb_top``
    * - Gate-level test of the synthesized netlist, from X
      - passes, control outputs known after reset
-     - ``top_ref_ebn0`` FIGURE, ``top_minmax`` FIGURE, encoder unit test
-       FIGURE on the synthesized and FIGURE on the routed netlist (section
-       4), and the 16-lane block is not simulated
+     - ``top_ref_ebn0`` and ``top_minmax`` pass, encoder unit test passes
+       on the synthesized and on the routed netlist (section 4), and the 16-lane block is not simulated
      - ``make gls-top``, ``make gls-enc``
 
 The reference frame interval is measured on the reference code (GF(64),
@@ -2185,7 +2128,7 @@ below.
   pulses on clocks and resets off, because the boxed gates give it several
   clocks. Glitches on clocks and resets are therefore not looked for in
   these proofs, and the reset is applied without clock ticks.
-- The perm run at ``CFG_LAYOUT`` misses hold at the fast corner by FIGURE
+- The perm run at ``CFG_LAYOUT`` misses hold at the fast corner by 5.5 ps
   with its 15 ps repair margin (by 7.4 ps at 25 ps), and 16,450 of its 70,660 cells are hold buffers. Its
   9,084 ports need a 319 µm die, and the clock tree across it (up to 364 ps
   at WC) outruns the input hold budget of 0.15 of the period. With a repair
@@ -2417,8 +2360,12 @@ below.
 9 Sign-off
 ==========
 
-Release 1.0 is signed off again on commit FIGURE. The steps and their
-results are listed below.
+Release 1.0 is signed off again on commit a81aaf4. Every step below ran
+on the RTL, constraints, layout settings and scripts of that commit, or on
+an earlier commit whose inputs to that step are the same. The later commits
+change documents only. The steps ran on the eight-core build machine beside
+one another and beside CI, so their wall times are those of a loaded
+machine.
 
 .. list-table:: Sign-off of release 1.0
    :header-rows: 1
@@ -2429,35 +2376,45 @@ results are listed below.
      - Result
      - Wall time
    * - Synthesis of the three parts at 2.5 ns, ASAP7 slow corner
-     - ``make synth SYN_THREADS=2``
-     - FIGURE
-     - FIGURE
-   * - Layout of the 23 runs at both corners
-     - ``make -j2 pnr PNR_CORES=2 SYN_THREADS=2 EQUIV_THREADS=2
-       EQUIV_RSS_GB=7``, then ``make pnr-table``
-     - FIGURE
-     - FIGURE
-   * - Proof of every routed netlist
-     - the ``equiv-NAME`` targets of ``make equiv`` under ``make -k -j2
-       EQUIV_THREADS=2``
-     - FIGURE
-     - FIGURE
+     - ``make synth SYN_THREADS=2`` on 6a73484
+     - PASS: +104.2 ps (top), +31.8 ps (VNU lane), +88.6 ps (CNP lane),
+       section 1.2
+     - 638 s
+   * - Synthesis of every unit alone
+     - ``make -j2 synth-units SYN_THREADS=2`` on a81aaf4
+     - PASS: +6.4 ps or more, section 1.3
+     - about 8 min
+   * - Layout of the 23 runs at both corners, with the proof of each routed
+       netlist
+     - ``make -j3 pnr PNR_CORES=2 SYN_THREADS=2 EQUIV_THREADS=2
+       EQUIV_RSS_GB=6`` on bf2539c, the runs named in section 2.3 again
+       with ``make pnr-NAME``, then ``make pnr-table``
+     - FAIL in one run: 22 of 23 runs meet every bound, perm misses BC hold
+       by 5.5 ps. Every net routed, no router DRC violation, 23 of 23
+       routed netlists proved, section 2.3
+     - 26.1 min for the whole list, then 5 to 11 min for each pass of
+       runs made again
    * - Gate-level test of the block, from X
-     - ``make gls-top``
-     - FIGURE
-     - FIGURE
+     - ``make gls-top`` on b2c4cc3
+     - PASS: ``top_ref_ebn0`` (9,463 cycles) and ``top_minmax`` (12,912
+       cycles) at 4 lanes, every control output known after reset,
+       section 4
+     - 1,244 s
    * - Gate-level test of the encoder, from X
-     - ``make gls-enc``
-     - FIGURE
-     - FIGURE
-   * - CI on two CPUs
-     - ``.ci/run`` under ``taskset -c 0,1`` on a fresh clone, empty HOME
-     - FIGURE
-     - FIGURE
+     - ``make gls-enc``, and with ``GLS_ENC_NETLIST`` of the routed
+       netlist of run enc
+     - PASS: 87 codewords on the synthesized and on the routed netlist,
+       14,104 cycles known, section 4
+     - 31 s and 12 s
    * - CI on eight cores
-     - ``.ci/run`` on a fresh clone, empty HOME
-     - FIGURE
-     - FIGURE
+     - ``.ci/run`` on a fresh clone of 54479b0, empty HOME
+     - CIRESULT
+     - CIWALL
+   * - CI on two CPUs
+     - ``.ci/run`` under ``taskset -c 0,1``
+     - not run on this sign-off; 105 min 5 s on 29af7cb, above its 100
+       minutes (section 6.5)
+     - 
 
 A layout run passes on the bounds of section 2.2, and the synthesis parts on
 a netlist slack of zero or more. The proofs of the synthesized parts

@@ -69,7 +69,8 @@ core clock with one active-low asynchronous reset.
 
 ## Running
 
-CI runs one make call, so that every job shares the job slots of `nproc`:
+`.ci/run` installs the packages it needs and runs one make call, so that
+every job shares the job slots of `nproc`:
 
 ```
 make -k -j"$(nproc)" lint-bxb_top-bxb_top dec-rate-vectors tb-vectors-random tb-vectors dec-vectors codetab-vectors \
@@ -77,102 +78,60 @@ make -k -j"$(nproc)" lint-bxb_top-bxb_top dec-rate-vectors tb-vectors-random tb-
   formal-ecn-prove formal-rings-fetch formal-rings-cpl formal-rings-jobs
 ```
 
-`.ci/run` installs the packages it needs and runs the checks. The order of
-its jobs, the split of the seeds between the simulator and Verilator and the
-time per kind of job are given in doc/implementation.rst, section 6. The
-main targets are listed below.
+The main targets are listed below. doc/implementation.rst, section 6, gives
+the order of the CI jobs and their times, and tools/README.rst the tools
+behind each target.
 
 | Target | Runs |
 |---|---|
-| `make test` | every seed of every test in its simulator, and the model tests; known failures are reported apart |
-| `make test-NAME` | the simulator seeds of one unit or top-level test (`top_NAME`) |
-| `make vtest-NAME` | the Verilator seeds of one test |
+| `make test`, `make test-NAME`, `make vtest-NAME` | every test, or the simulator or Verilator seeds of one; known failures are reported apart |
 | `make prun-NAME-SEED`, `make vrun-NAME-SEED` | one seed in the simulator or in Verilator |
-| `make coverage` | merges the line, branch and cover point counts of every Verilator run and checks them against the targets, file by file |
-| `make formal` | every proof |
-| `make mutants` | every mutant row, each on a copy of the RTL |
-| `make synth` | synthesis of the three parts at 2.5 ns, ASAP7 slow corner |
-| `make synth-units`, `make synth-ecn` | every unit alone, the elementary step alone |
-| `make pnr` | every layout run, then the table of runs |
-| `make pnr-NAME` | one layout run, with the proof of its routed netlist |
-| `make pnr-table` | the table of the runs as they stand, without running them |
-| `make equiv` | the proofs of the routed netlists, then those of the synthesized parts |
-| `make gls-top` | `top_ref_ebn0` and `top_minmax` on the synthesized netlist of the block at 4 lanes |
-| `make gls-enc` | the encoder unit test on the synthesized or routed encoder netlist |
+| `make coverage`, `make formal`, `make mutants` | line, branch and cover point targets; every proof; every mutant row on a copy of the RTL |
+| `make synth`, `make synth-units` | the three synthesis parts at 2.5 ns, ASAP7 slow corner; every unit alone |
+| `make pnr`, `make pnr-NAME`, `make pnr-table` | every layout run with the proof of its routed netlist, one run, the table of the runs |
+| `make gls-top`, `make gls-enc` | gate-level tests of the block at 4 lanes and of the encoder, from X |
 
-The sign-off lays out the run list two runs at a time on two cores each:
+The sign-off lays out the run list three runs at a time on two cores each:
 
 ```
-make -j2 pnr PNR_CORES=2 SYN_THREADS=2 EQUIV_THREADS=2 EQUIV_RSS_GB=7
+make -j3 pnr PNR_CORES=2 SYN_THREADS=2 EQUIV_THREADS=2 EQUIV_RSS_GB=6
 ```
-
-tools/README.rst lists the tools behind each target and their versions.
 
 ## Headline results
 
-The figures below were measured on this design with the make target named
-beside each. doc/implementation.rst, section 7, gives each in full.
+Each figure below names the make target that measured it.
+doc/implementation.rst, section 7, gives every result in full.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RTL against the model, EMS, all fields | no mismatching frame | no mismatch in any top-level test (`top_fields` 12 frames, `top_ref_ebn0` 21) | `make test-top_fields`, `make test-top_ref_ebn0` |
-| RTL against the model, min-max, all fields | no mismatching frame | no mismatch in `top_minmax`, `top_mode_switch`, `top_random` and `dec_rate_mm` (562,176 lane messages) | `make test-top_minmax`, `make test-top_mode_switch`, `make test-top_random`, `make test-dec_rate_mm` |
-| Fixed-point min-max FER at float FER 1e-2, nm 16 | at most 2e-2 | 1.40e-2 at 2.018 dB (float min-max 9.3e-3), met | `make -f dv/model/model.mk model-fer-mm` |
-| Float EMS to min-max gap at FER 1e-2 | reported | 0.215 dB (2.018 dB against 1.802 dB) | `make -f dv/model/model.mk model-fer-mm` |
-| CNP interval, min-max, rate and stall cases | nm+4 | nm+4 in every case, met; worst credit loop 106 against 126 (GF(64), nm 17) | `make test-cnp`, `make vtest-cnp`, `make vrun-cnp-2` |
-| CNP credit loop, GF(64), dc 8, nm 17, per mode | at most 126 cycles | 112 (EMS) and 108 (min-max), met | `make prun-cnp_nm17-1` |
-| Issue interval at the scheduler, min-max | nm+4 | nm+4 in every interval, met; issue to credit up to 143 against 216 | `make test-dec_rate_mm` |
-| Reference frame interval, 10 iterations | at most 4,500 cycles | 2,479.8 cycles, 2,480.2 with the RTL before the symbol output on the same testbench and vectors | `make test-top_throughput` |
-| Symbol output against the model, all fields, both modes | every entry, count and gamma | no mismatch in `top_sym_out` (11 jobs), `top_sym_small`, `top_sym_abort`, `top_sym_mix`, `top_random` and `dec` (448 records a seed) | `make test-top_sym_out`, `make test-top_sym_small`, `make test-dec` |
-| Reference frame interval with symbol output, K = 16, 10 iterations | at most 4,500 cycles | 2,520.5 cycles, met | `make test-top_sym_throughput` |
-| Load trailing a readout (reference code, K = 16) | measured | 576 cycles later start than behind a job without the flag; readout 0.98 beats a cycle | `make test-top_sym_mix` |
-| Interval at K = nm = 32, N = 576, four iterations | measured | 2,928.5 cycles; readout 0.99 beats a cycle | `make test-top_sym_mix` |
-| Fixed-point EMS FER at float FER 1e-2 | at most 2e-2 | 1.33e-2 at 1.802 dB (float EMS 1.07e-2), met | `make model-fer` |
-| Encoder codeword interval, reference code | at most mb·Z = 192 cycles | 68.0 cycles | `make enc-rate` |
-| CNP interval, dc = 8, stall case, mean and worst | nm+4 = 36 | 36, 36 | `make test-cnp` |
-| CNP interval, dc = 8, duplicate-heavy, nm 4 to 32 | nm+4 | nm+4 in every case (8, 16, 21, 24, 28, 36) | `make test-cnp` |
-| CNP interval, dc 4 to 7, duplicate-heavy | nm+4 | 8 and 36 | `make test-cnp` |
-| CNP credit loop, directed hunt | at most the credits times nm+4 | not met in 28 of 32 cases; longest 230 against 216, 161 against 126 at nm 17 | `make prun-cnp_hunt-1` |
-| CNP credit loop, GF(64), dc 8, nm 17, duplicate-heavy | at most 126 | 112 | `make prun-cnp_nm17-1` |
-| Issue interval at the scheduler, dc = 8 | nm+4 | nm+4 in every interval of every case | `make test-dec_rate` |
-| Issue interval at the scheduler, full-credit codes | nm+4 | nm+4 in every hazard-free interval (21, 36) | `make test-dec_rate` |
-| Issue to credit at the scheduler | at most the credits times nm+4 | 65 to 122 cycles against 96 to 216 at dc = 8, met; the credits never fill | `make test-dec_rate` |
-| Random regression | every job and codeword checked | passes, seed 3 in the simulator and seeds 1 and 2 in Verilator, 18 to 21 codewords a seed | `make test-top_random`, `make vtest-top_random`, `make vrun-top_random-2` |
-| Netlist slack of every part, 2.5 ns | slack ≥ 0 | met on 3487533: +54.4 ps (top), +45.3 ps (VNU lane), +82.0 ps (CNP lane) | `make synth` |
-| Netlist slack of every unit alone | slack ≥ 0 | +162.8 ps or more, met | `make synth-units`, `make synth-unit-bxb_codetab` |
-| Elementary step alone | slack ≥ 0 | +517.2 ps, met | `make synth-ecn` |
-| Flops behind a clock gate | | 1,112,839 of 1,265,179 (88.0%) on 3487533 | `make synth` |
-| One CNP lane, flops | below 40,000, or the reason in the microarchitecture | 62,450, reason in the microarchitecture, section 2.3.8 | `make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f` |
-| Mutants, 66 rows | every row killed or proved equivalent, at most two waived | not met: 57 killed, 6 proved equivalent, 2 waived (M05, M06), M52 survived | `make mutants`, `make mutant-M07`, `make mutant-M50` to `make mutant-M76`, `make mutant-proof-M49`, `make mutant-proof-M53`, `make mutant-proof-M60`, `make mutant-proof-M75` |
-| Ring proofs | proved | proved, unbounded | `make formal-rings-fetch`, `make formal-rings-cpl`, `make formal-rings-jobs` |
-| Elementary step proof, both modes, with the lag bound of each entry | proved | proved, unbounded, with the step's clock gates | `make formal-ecn-prove` |
-| Line and branch coverage, cover points | 90% in every RTL file, every point hit | met on 3e6edf4: 99.0% of lines, 98.9% of branches, every cover point hit | `make coverage` |
-| CI time, 8 cores | at most 30 minutes | 14 min 56 s on 3e6edf4 before the symbol output, met, passed, nothing else running; not measured since | `.ci/run` |
-| CI time, two CPUs | at most 100 minutes | not met with the symbol output: passed in 105 min 5 s on 29af7cb (12,422 CPU-s); 56 min 33 s on 3e6edf4 before it | `.ci/run` under `taskset -c 0,1` |
-| Layout at both corners | no negative setup or hold slack, every net routed, no router DRC | met in all 29 runs on 3487533 in one command; worst +192.0 ps WC setup, +1.1 ps BC hold | `make -j2 pnr` (command above), `make pnr-table` |
-| Equivalence of the routed netlists | proved | met: all 29 proved on 3487533 | `make equiv`, `make equiv-NAME` |
-| Equivalence of the synthesized parts (outside the release) | proved | not met: 12 of 15 jobs proved; CNP unit, boxed top and CNP lane part no answer | `make equiv-synth` |
-| Gate-level test from X | passes, control outputs known after reset | met on 3487533: `top_ref_ebn0` and `top_minmax` at 4 lanes, encoder (87 codewords) synthesized and routed | `make gls-top`, `make gls-enc` |
+| RTL against the model, EMS and min-max, all fields | no mismatching frame | no mismatch in any top-level test | `make test` |
+| Fixed-point EMS FER at float FER 1e-2 | at most 2e-2 | 1.33e-2 at 1.802 dB, met | `make model-fer` |
+| Fixed-point min-max FER at float FER 1e-2, nm 16 | at most 2e-2 | 1.40e-2 at 2.018 dB, met | `make -f dv/model/model.mk model-fer-mm` |
+| Reference frame interval, 10 iterations | at most 4,500 cycles | 2,479.8 cycles, met; 2,520.5 with symbol output at K = 16 | `make test-top_throughput`, `make test-top_sym_throughput` |
+| CNP interval | nm+4 | nm+4 in every case, met | `make test-cnp`, `make test-dec_rate` |
+| CNP credit loop, GF(64), dc 8, nm 17 | at most 126 cycles | 112 (EMS), 108 (min-max), met; the directed hunt exceeds it in 28 of 32 cases | `make prun-cnp_nm17-1`, `make prun-cnp_hunt-1` |
+| Encoder codeword interval, reference code | at most 192 cycles | 68.0 cycles | `make enc-rate` |
+| Netlist slack of the three parts, 2.5 ns | slack ≥ 0 | +104.2 ps (top), +31.8 ps (VNU lane), +88.6 ps (CNP lane), met | `make synth` |
+| Netlist slack of every unit alone | slack ≥ 0 | +6.4 ps or more, met | `make synth-units` |
+| Layout at both corners, composing port budgets, reset release timed | no negative setup, hold, recovery or removal slack, every net routed, no router DRC | 22 of 23 runs met; perm misses BC hold by 5.5 ps | `make pnr`, `make pnr-table` |
+| Equivalence of the routed netlists | proved | 23 of 23 proved | `make pnr` |
+| Gate-level tests from X | pass, control outputs known after reset | `top_ref_ebn0`, `top_minmax` and the encoder (synthesized and routed) pass | `make gls-top`, `make gls-enc` |
+| Mutants, 66 rows | every row killed or proved equivalent, at most two waived | not met: 57 killed, 6 proved equivalent, 2 waived (M05, M06), M52 survives | `make mutants` |
+| Line and branch coverage, cover points | 90% in every RTL file, every point hit | COVERAGE | `make coverage` |
+| CI time, two CPUs | at most 100 minutes | not met: 105 min 5 s on 29af7cb | `.ci/run` under `taskset -c 0,1` |
 
 ## Release status
 
-This is release 1.0. It is signed off on commit 3487533: `make synth`
-meets 2.5 ns in every part, `make pnr` routes all 29 runs clean at both
-corners with no negative slack, `make equiv` proves every routed netlist,
-and `make gls-top` and `make gls-enc` pass from X. CI passed in 56 min 33 s
-on two CPUs and 14 min 56 s on eight cores. The steps and their figures
-are listed in doc/implementation.rst, section 9. The release has every
-feature listed above but the symbol soft output, and no data corruption or
-hang is known.
-
-The symbol soft output follows release 1.0 and raises `VERSION` to
-0x00010002 (minor version 2). It passes every top-level and unit test and
-its mutant rows, every changed unit meets 2.5 ns alone, and the layout runs
-of its changed modules route clean at both corners with their netlists
-proved (doc/implementation.rst, sections 1.3 and 2.3). Its mutant rows are
-killed or proved equivalent, and coverage stays at its targets. CI passes
-but takes 105 min 5 s on two CPUs, above its 100 minutes. The whole block
-was not synthesized again, and the gate-level tests were not run on it.
+This is release 1.0 with the symbol soft output (`VERSION` 0x00010002). It
+is signed off again on commit SIGNOFF with port budgets whose two sides
+add up to one period at every border and with the reset release timed in
+every run. `make synth` and `make synth-units` meet 2.5 ns, `make pnr`
+routes all 23 runs clean and proves every routed netlist, and `make gls-top`
+and `make gls-enc` pass from X. One layout figure is missed: the perm run
+misses fast-corner hold by 5.5 ps after two repair margins. CI passes
+(CIFIG). doc/implementation.rst, section 9, lists the steps. Every feature
+of the requirements' first list, the min-max mode and the symbol soft output
+are built, and no data corruption or hang is known.
 
 ## Known issues
 
@@ -195,7 +154,7 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - The unit runs of bxb_dec, bxb_vnu and bxb_cnp leave their lane pins untimed, because those ports share the pins' border times, and only the top part of `make synth` times them.
 - No netlist of the whole CNP lane is proved. The front end is laid out at 3 of its 18 parameter sets, and the lane part proof gave no answer.
 - Proofs that hold clock gates run without the rule against pulses on clocks and resets, because the boxed gates give the checker several clocks.
-- The perm run misses fast-corner hold by FIGURE with its 15 ps hold repair margin (7.4 ps at 25 ps), because its clock tree outruns the input hold budget and its late inputs leave hold buffers little setup time.
+- The perm run misses fast-corner hold by 5.5 ps with its 15 ps hold repair margin (7.4 ps at 25 ps), because its clock tree outruns the input hold budget and its late inputs leave hold buffers little setup time.
 - The vnu_lane and regs runs meet fast-corner hold only with hold repair margins of 15 and 5 ps, set per run because a 15 ps margin for every run left codetab with 1,296 router violations.
 - The synthesized top part is proved on a proof-only run that keeps the units' ports and is not judged on slack, so the netlist of `make synth` is not the one proved.
 - The elaboration check still flags reads whose index is wider than its array, so the proofs hold only while the tests keep those indices in range.

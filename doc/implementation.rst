@@ -2067,13 +2067,19 @@ below.
   output can already be low, and a flop whose asynchronous reset starts low
   sees no edge in simulation, so without this hold it kept its start value
   until the first clock edge.
-- The top part of synthesis meets 2.5 ns by 54.4 ps on c4714dc
-  (``make synth-part-bxb_top``) and again on 3487533 (``make synth``). Its worst paths run in the DMA read unit
-  (``u_dma/u_rd.drain_ptr`` to ``slot_drain``). The code-table solve path is
-  not among its ten worst paths. The part's result moves by tens of
-  picoseconds with unrelated edits (the DMA read path went from +60.2 ps on
-  30ac7af to −121.2 ps on d26d2eb with only equivalent DMA edits between),
-  so a later change elsewhere can make it miss again.
+- The parts of synthesis meet 2.5 ns in the netlist (+104.2 ps for the
+  top, whose worst path runs from the CNP control's ``order_slot`` to the
+  lanes' ``out_progress``), but the layout estimate of every part misses
+  (−107.2 ps top, −58.0 ps VNU lane, −43.9 ps CNP lane). A part's result
+  moves by tens of picoseconds with unrelated edits, so a later change
+  elsewhere can make it miss.
+- The aim of synthesis is set per run where the netlist missed at the usual
+  0.85: bxb_perm alone and the sched layout run aim at 0.80. bxb_dec alone
+  meets by 24.2 ps at 0.85 and misses by 166.8 ps at 0.80 on ``ct_rsp``
+  into the column table, a border that is logic on both sides (the
+  register-file read of the code table and the compare against every
+  column slot). It meets with the prompt border time, and no register was
+  added there.
 - ``cnp_nm17`` (``make prun-cnp_nm17-1``), which repeats the GF(64), dc 8,
   nm 17 rate case 24 times per mode, passes with the 192-entry input rings
   (worst loop 112 cycles against 126) but stays out of ``make test``. It

@@ -142,7 +142,8 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - The decoder-core tests (`dec`, `dec_rate`) do not run in Verilator, because the C++ of the 16-lane core grows with the lanes and its compile did not finish.
 - The throughput test fails in Verilator, because the 4-lane build there runs at a quarter of the rate. The 16-lane figure is measured in the simulator.
 - The top-level testbench holds the synchronized reset high for its first nanosecond, because a flop whose reset starts low sees no edge in simulation.
-- The top synthesis part meets 2.5 ns by 54.4 ps on 3487533, and its slack moves by tens of picoseconds with unrelated edits.
+- The synthesis parts meet 2.5 ns in the netlist (+104.2 ps top) while their layout estimates miss (−107.2 ps top), and the slack moves by tens of picoseconds with unrelated edits.
+- The code-table response into the scheduler is logic on both sides of its border. It meets with its own border time, but bxb_dec alone misses by 166.8 ps if synthesis aims at 0.80 instead of 0.85, and no register was added there.
 - `cnp_nm17` passes (112 cycles against 126) but stays out of `make test`, because its Verilator run, at three to four times its simulator time, would lengthen CI.
 - The CNP unit test runs four lanes, so the 16-lane CNP is measured only through the issue-to-credit time of `make test-dec_rate` and `make test-dec_rate_mm`.
 - The start values of the elementary step match in both modes, so only its proof sees their mode select, and only simulation checks the order of its entries.

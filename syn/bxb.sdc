@@ -37,7 +37,7 @@ set border_ports {}
 
 # Units of the top. Outputs of the code table and of the job queue of the
 # register block leave register-file macros or a read multiplexer and are
-# soon.
+# prompt or soon.
 dict set border_ports bxb_load late {
   result_valid* result[*] job_ready dec_result_ready dec_job_ready
   rm_job_valid rm_job[*] rm_soft_valid rm_soft_written_full rm_soft_write_err

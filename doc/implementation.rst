@@ -2414,8 +2414,10 @@ machine.
      - 31 s and 12 s
    * - CI on eight cores
      - ``.ci/run`` on a fresh clone of 54479b0, empty HOME
-     - CIRESULT
-     - CIWALL
+     - PASS: every check but the listed known failures; 99.0% of lines
+       and 98.7% of branches, every cover point hit; four proofs; 57
+       mutants killed, M52 survives as listed
+     - 44 min 44 s, beside synthesis runs
    * - CI on two CPUs
      - ``.ci/run`` under ``taskset -c 0,1``
      - not run on this sign-off; 105 min 5 s on 29af7cb, above its 100

@@ -117,21 +117,22 @@ doc/implementation.rst, section 7, gives every result in full.
 | Equivalence of the routed netlists | proved | 23 of 23 proved | `make pnr` |
 | Gate-level tests from X | pass, control outputs known after reset | `top_ref_ebn0`, `top_minmax` and the encoder (synthesized and routed) pass | `make gls-top`, `make gls-enc` |
 | Mutants, 66 rows | every row killed or proved equivalent, at most two waived | not met: 57 killed, 6 proved equivalent, 2 waived (M05, M06), M52 survives | `make mutants` |
-| Line and branch coverage, cover points | 90% in every RTL file, every point hit | COVERAGE | `make coverage` |
+| Line and branch coverage, cover points | 90% in every RTL file, every point hit | met: 99.0% of lines, 98.7% of branches, every cover point hit | `make coverage` |
 | CI time, two CPUs | at most 100 minutes | not met: 105 min 5 s on 29af7cb | `.ci/run` under `taskset -c 0,1` |
 
 ## Release status
 
 This is release 1.0 with the symbol soft output (`VERSION` 0x00010002). It
-is signed off again on commit SIGNOFF with port budgets whose two sides
-add up to one period at every border and with the reset release timed in
-every run. `make synth` and `make synth-units` meet 2.5 ns, `make pnr`
-routes all 23 runs clean and proves every routed netlist, and `make gls-top`
-and `make gls-enc` pass from X. One layout figure is missed: the perm run
-misses fast-corner hold by 5.5 ps after two repair margins. CI passes
-(CIFIG). doc/implementation.rst, section 9, lists the steps. Every feature
-of the requirements' first list, the min-max mode and the symbol soft output
-are built, and no data corruption or hang is known.
+is signed off again on commit a81aaf4 with port budgets whose two sides add
+up to one period at every border and with the reset release timed in every
+run. `make synth` and `make synth-units` meet 2.5 ns, `make pnr` routes all
+23 runs clean and proves every routed netlist, and `make gls-top` and `make
+gls-enc` pass from X. One layout figure is missed: the perm run misses fast-
+corner hold by 5.5 ps after two repair margins. CI passes (44 min 44 s on
+eight cores, beside other jobs). doc/implementation.rst, section 9, lists
+the steps. Every feature of the requirements' first list, the min-max mode
+and the symbol soft output are built, and no data corruption or hang is
+known.
 
 ## Known issues
 

@@ -127,9 +127,9 @@ is signed off again on commit a81aaf4 with port budgets whose two sides add
 up to one period at every border and with the reset release timed in every
 run. `make synth` and `make synth-units` meet 2.5 ns, `make pnr` routes all
 23 runs clean and proves every routed netlist, and `make gls-top` and `make
-gls-enc` pass from X. One layout figure is missed: the perm run misses fast-
-corner hold by 5.5 ps after two repair margins. CI passes (44 min 44 s on
-eight cores, beside other jobs). doc/implementation.rst, section 9, lists
+gls-enc` pass from X. One layout figure is missed: the perm run misses
+fast-corner hold by 5.5 ps after two repair margins. CI passes (44 min 44 s
+on eight cores, beside other jobs). doc/implementation.rst, section 9, lists
 the steps. Every feature of the requirements' first list, the min-max mode
 and the symbol soft output are built, and no data corruption or hang is
 known.

@@ -43,8 +43,6 @@ if {[dict exists $border_ports $table_name]} {
 }
 """
 
-WRAPPER = re.compile(r"^bxb_lay_")
-
 # The pins of a box end in the buffers that the layout places at the ports of
 # its own run, so an input loads the outer side like one small buffer and an
 # output drives with the slew of one.
@@ -63,7 +61,7 @@ def read_sdc(path, module):
         raise ModelError(f"Tcl could not run {path}: {run.stderr.strip()}")
     sdc = {"fractions": {}, "ports": []}
     for line in run.stdout.splitlines():
-        words = line.split()
+        words = line.split() or [""]
         if words[0] == "period" and len(words) == 2:
             sdc["period"] = float(words[1])
         elif words[0] == "clock" and len(words) == 2:

@@ -7,8 +7,8 @@
 #
 # The recovery and removal figures are the worst slacks of the timer's
 # asynchronous path group, which holds the checks at the clear and preset
-# pins of the flops. A corner with no such check gets no figure, so the
-# summary reports it as missing rather than as a pass.
+# pins of the flops. A corner with no such check gets no figure, and the
+# summary reports it as missing unless the run has no such flop.
 
 # The timer checks recovery and removal by default, and every step of the
 # flow keeps that default. It is set again here so that the figures never

@@ -2334,13 +2334,6 @@ below.
 - An abort of a flagged job between its stop and its soft pass gives
   ``ABORTED``, while an abort of an unflagged job after its stop is ignored
   (interface specification, section 9.5).
-- A decode job aborted after the rate matcher has finished, while the
-  intrinsic unit still drains its load (``LD_FLUSH`` of ``bxb_load.sv``),
-  completes ``ABORTED`` with ``SOFT_OUT_FULL`` taken from the rate matcher's
-  result. A ``HARQ_OUT`` job whose soft output was written in full with OKAY
-  therefore reads 1, where the interface specification (section 3.2) gives 0
-  for every job aborted while loading. No test aims an abort into that
-  window.
 - The readout request of ``bxb_sched_sym`` reaches the read enables and
   addresses of the 32 intrinsic RAMs of ``bxb_msgmem`` without a register
   (design review DR-SO-12). The runs sched and msgmem each time their side

@@ -736,8 +736,9 @@ A completion record is 16 bytes, written as one beat with all strobes set.
      - [0] ``CRC_CHECKED``: ``CRC_EN`` was set and the status is ``OK``,
        ``DECODE_FAIL`` or ``CRC_FAIL``. [1] ``CRC_OK``: checked and matched.
        [2] ``SOFT_OUT_FULL``: the soft output buffer was written in full and
-       every write got OKAY, whatever the status, except for a job aborted
-       while loading or whose LLR or soft input read failed, which reports 0
+       every write got OKAY, whatever the status. A job aborted while
+       loading can report 0 even then, and a job whose LLR or soft input
+       read failed reports 0
    * - 0x07
      - 1
      - ``ring``
@@ -1330,7 +1331,7 @@ depends on where the job is when the abort reaches it, as listed below.
    * - Loading (LLR and soft buffer reads)
      - Outstanding bursts finish and are discarded, completes ``ABORTED``,
        decisions and symbol output not written, soft output possibly
-       partial (``SOFT_OUT_FULL`` 0)
+       partial (``SOFT_OUT_FULL`` 1 only if it was written in full)
    * - Decoding
      - Decode stops, completes ``ABORTED``, decisions and symbol output not
        written

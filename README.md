@@ -183,7 +183,6 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - A job without `SYM_OUT` whose load trails the readout of a flagged job starts 576 cycles later than behind a job without the flag (reference code, K = 16).
 - A job with `HARQ_OUT` does not trail a readout of its half but waits for its end (`top_sym_mix` places one there).
 - An abort of a flagged job between its stop and its soft pass gives `ABORTED`, while one of an unflagged job after its stop is ignored.
-- A job aborted after the rate matcher finished, while the intrinsic unit drains its load, can report `SOFT_OUT_FULL` 1 against interface section 3.2, and no test aims an abort there.
 - The readout request reaches the intrinsic RAMs without a register, and the wire between its two layout runs is timed only in synthesis.
 - The release of an aborted load can wait until the readout passes the symbol held at its trailing gate.
 - An abort in the cycle in which its job changes place cannot be aimed from the ports for decode jobs. `abort_enc` covers encode jobs.

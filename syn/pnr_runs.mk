@@ -153,16 +153,16 @@ intrinsic.top              = bxb_lay_intrinsic
 intrinsic.files            = rtl/bxb_intrinsic.f
 intrinsic.wrap             = syn/layout/bxb_lay_intrinsic.sv
 
-# 9,084 ports set the die, and the clock tree across it outruns the input
-# hold budget. The last hold repair times estimated wires, and the routed
-# ones took up to 14 ps of BC hold from ends repaired to 0, so this run
-# repairs hold to 15 ps (the unit is ps) at both corners. With its late
-# inputs it still misses BC hold by 5.5 ps, and 7.4 ps at 25 ps.
+# 9,084 ports. With a pin on every track they need a 162 um die, whose
+# clock tree stays inside the input hold budget. Routed wires take a few ps
+# of BC hold from ends repaired on estimated wires, so hold is repaired to
+# 15 ps (the unit is ps).
 PNR_RUNS                  += perm
 perm.top                   = bxb_lay_perm
 perm.files                 = rtl/bxb_dec.f
 perm.wrap                  = syn/layout/bxb_lay_perm.sv
-perm.CORE_UTILIZATION      = 5
+perm.CORE_UTILIZATION      = 20
+perm.PLACE_PINS_ARGS       = -min_distance 1 -min_distance_in_tracks
 perm.HOLD_SLACK_MARGIN     = 15
 
 PNR_RUNS                  += vnu_lane

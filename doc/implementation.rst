@@ -26,7 +26,8 @@ and removal are therefore timed at every asynchronously reset flop. The only
 timing exception of the SDC is a false path from the block's own ``rst_n``
 to the flops of the synchronizer chain, in the runs of ``bxb_top`` and
 ``bxb_rst_sync`` alone, because that input is asynchronous and the chain
-synchronizes its release.
+synchronizes its release. That input still takes the early port delays, so
+that every port has a minimum and a maximum delay.
 
 Synthesis aims at 0.85 of the period, and at 0.80 for bxb_perm alone
 (``SYN_UNIT_AIMS``) and the sched layout run (``sched.aim``). The netlist

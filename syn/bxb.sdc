@@ -161,9 +161,6 @@ foreach border [dict keys $border_fraction] {
   dict set outputs $border {}
 }
 foreach port [all_inputs -no_clocks] {
-  if {$async_reset && [get_name $port] eq "rst_n"} {
-    continue
-  }
   dict lappend inputs [bxb_border $port $port_border] $port
 }
 foreach port [all_outputs] {
@@ -190,7 +187,9 @@ dict for {border fraction} $border_fraction {
 # Inside the block the reset is the synchronizer's output, an early port like
 # any other, so recovery and removal are timed at every asynchronously reset
 # flop. Only the top's own rst_n is asynchronous, and it reaches nothing but
-# the clear pins of the synchronizer chain.
+# the clear pins of the synchronizer chain. It keeps the early port delays
+# above, so that no port is left without a minimum and a maximum delay, and
+# the false path takes it off the chain's recovery and removal checks.
 if {$async_reset} {
   set_false_path -from [get_ports rst_n] -to [get_cells -hierarchical *chain*]
 }

@@ -354,7 +354,7 @@ synth: synth-parts
 else
 synth:
 	$(call synth_build,$(SYN_TOP),$(SYN_F),$(BUILD)/syn/$(SYN_TOP),$(if $(filter bxb_top,$(SYN_TOP)),$(SYN_KEEP)),$(SYN_BLACKBOX))
-	@$(PYTHON) syn/syn_report.py $(BUILD)/syn/$(SYN_TOP) | tee $(BUILD)/syn/$(SYN_TOP)/summary.txt
+	@$(PYTHON) syn/syn_report.py $(BUILD)/syn/$(SYN_TOP) | tee $(BUILD)/syn/$(SYN_TOP)/summary.txt; exit $${PIPESTATUS[0]}
 	@$(call synth_slack,$(BUILD)/syn/$(SYN_TOP))
 endif
 
@@ -369,12 +369,13 @@ endef
 
 $(foreach part,$(SYN_PARTS),$(eval $(call synth_part_rule,$(part))))
 
-# The summary is printed before the slack verdict, so a failing run still shows it
+# The summary is printed before the slack verdict, so a failing run still
+# shows it. A report that the summary cannot read fails as well.
 synth-parts: $(addprefix synth-part-,$(SYN_PARTS))
 	@$(PYTHON) syn/syn_report.py $(foreach part,$(SYN_PARTS),$(call part_report,$(part))) \
-	  | tee $(SYN_PART_DIR)/summary.txt
-	@bad=0; for part in $(SYN_PARTS); do \
-	  [[ "$$(cat $(SYN_PART_DIR)/$$part/slack.status)" == PASS ]] || bad=1; done; exit $$bad
+	  | tee $(SYN_PART_DIR)/summary.txt; rc=$${PIPESTATUS[0]}; \
+	for part in $(SYN_PARTS); do \
+	  [[ "$$(cat $(SYN_PART_DIR)/$$part/slack.status 2> /dev/null)" == PASS ]] || rc=1; done; exit $$rc
 
 synth-ecn:
 	$(call synth_recipe,bxb_ecn,rtl/bxb_ecn.f)

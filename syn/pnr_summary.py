@@ -97,7 +97,7 @@ class Run:
 
     def slack(self, corner: str, check: str) -> str:
         key = f"finish__timing__{check}__ws__corner:{corner}"
-        return self.cell(f"{corner} {check} worst slack", lambda: self.figure(FINAL, key), "nonnegative")
+        return self.cell(f"{corner} {check} worst slack", lambda: float(self.figure(FINAL, key)), "nonnegative")
 
     def reset_slack(self, corner: str, check: str) -> str:
         """A run without asynchronously reset flops, or whose only reset is
@@ -113,6 +113,8 @@ class Run:
                     return "none"
             except NoFigure:
                 pass
+        except Missing:
+            pass
         return self.slack(corner, check)
 
     def die(self) -> str:

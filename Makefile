@@ -485,8 +485,9 @@ equiv-summary:
 # The runs are listed in syn/pnr_runs.mk. A run synthesizes its top from its
 # file list, lays it out with the stock flow from syn/config.mk and the same
 # SDC, then proves the routed netlist equal to its RTL. Each step adds its
-# wall time in seconds to times.txt, and the proof writes its verdict to
-# equiv.txt, both read by syn/pnr_summary.py.
+# wall time in seconds to times.txt, the flow writes its exit status to
+# flow.txt and the proof its verdict to equiv.txt, all read by
+# syn/pnr_summary.py.
 include syn/pnr_runs.mk
 
 PNR_BUILD     = $(abspath $(BUILD)/pnr)
@@ -533,6 +534,7 @@ pnr-%:
 	$(call pnr_run,$(abspath syn/config.mk),$($*.top),$(PNR_BUILD)/$*/syn/$($*.top).v,$(PNR_BUILD)/$*,$(call pnr_settings,$*)) \
 	  > $(PNR_BUILD)/$*/flow.log 2>&1 || rc=$$?; \
 	$(call elapsed,layout,$*); \
+	if [[ $$rc -eq 0 ]]; then echo pass; else echo "fail $$rc"; fi > $(PNR_BUILD)/$*/flow.txt; \
 	if [[ $$rc -ne 0 ]]; then tail -20 $(PNR_BUILD)/$*/flow.log; echo "layout run $*: the flow failed"; fi
 	@-$(MAKE) --no-print-directory equiv-$*
 	@$(call PNR_TABLE,$*) | tee $(PNR_BUILD)/$*/summary.txt; exit $${PIPESTATUS[0]}

@@ -15,23 +15,39 @@ CORNERS = ("WC", "BC")
 ROUTE, FINAL = "5_2_route.json", "6_report.json"
 STEPS = ("synthesis", "layout", "equivalence")
 
+# The stated clock, by name and period in ps
+CLOCKS = {"clk": 2500.0}
+
 # The synchronizer's own rst_n is asynchronous and false-pathed to its chain
-# (syn/bxb.sdc), so its run has no recovery or removal check to report
+# (syn/bxb.sdc), so its run has no recovery or removal check to report, and
+# that false path is the only timing exception of any run
 ASYNC_RESET_TOPS = ("bxb_rst_sync",)
+RESET_EXCEPTION = re.compile(r"^set_false_path -from \[get_ports \{rst_n\}\] -to ")
+EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay",
+              "set_disable_timing", "set_case_analysis", "set_clock_groups", "set_max_time_borrow")
 
 DIE = re.compile(r"^DIEAREA \( 0 0 \) \( (\d+) (\d+) \) ;$", re.M)
 UNITS = re.compile(r"^UNITS DISTANCE MICRONS (\d+) ;$", re.M)
 VERDICT = re.compile(r"^(pass|fail \d+|fail, no routed netlist)$")
+FLOW_VERDICT = re.compile(r"^(pass|fail \d+)$")
 STEP_TIME = re.compile(r"^(\w+) (\d+)$")
 
 # Figures that are bounds only: report, key, label, bound
 CHECKS = [
     (ROUTE, "detailedroute__antenna__violating__nets", "antenna nets", "zero"),
+    (ROUTE, "detailedroute__route__drc_errors_not_counted", "router violations not counted", "zero"),
+    (FINAL, "finish__route__drc_errors", "router violations on the final layout (6_final_drc.rpt)", "zero"),
+    (FINAL, "finish__route__design__unrouted", "pins that no wire reaches", "zero"),
+    (FINAL, "finish__timing__constraint__gaps", "constraint gaps (6_check_setup.rpt)", "zero"),
     (FINAL, "finish__timing__drv__setup_violation_count", "setup violations", "zero"),
     (FINAL, "finish__timing__drv__hold_violation_count", "hold violations", "zero"),
 ] + [
     (FINAL, f"finish__timing__{check}__tns__corner:{corner}",
      f"{corner} {check} total negative slack", "nonnegative")
+    for corner in CORNERS for check in ("setup", "hold")
+] + [
+    (FINAL, f"finish__timing__{check}__gate_open__corner:{corner}",
+     f"{corner} clock gate enables without {check} check", "zero")
     for corner in CORNERS for check in ("setup", "hold")
 ]
 
@@ -139,7 +155,56 @@ class Run:
             raise Missing(f"{path.name}: unparsed {lines}")
         if lines[0] != "pass":
             self.faults.append(f"equivalence {lines[0]}")
+        # A proof older than the routed netlist was made on another one
+        netlist = self.results / "6_final.v"
+        if netlist.exists() and path.stat().st_mtime < netlist.stat().st_mtime:
+            self.faults.append(f"{path.name} is older than {netlist.name}")
         return lines[0]
+
+    def flow(self):
+        """The flow's exit status, which fails the run even where every
+        report was written."""
+        path = self.folder / "flow.txt"
+        try:
+            lines = path.read_text().splitlines()
+        except OSError as error:
+            raise Missing(f"no {path.name}") from error
+        if len(lines) != 1 or not FLOW_VERDICT.match(lines[0]):
+            raise Missing(f"{path.name}: unparsed {lines}")
+        if lines[0] != "pass":
+            self.faults.append(f"flow {lines[0]}")
+
+    def clocks(self):
+        count = self.figure(FINAL, "finish__timing__clock__count")
+        if count != len(CLOCKS):
+            self.faults.append(f"{count} clocks, not {len(CLOCKS)}")
+        for name, period in CLOCKS.items():
+            found = self.figure(FINAL, f"finish__timing__clock__period__clock:{name}")
+            if abs(found - period) > 0.001:
+                self.faults.append(f"clock {name} at {found} ps, not {period}")
+
+    def exceptions(self):
+        """Timing exceptions of the constraints that the flow wrote last"""
+        path = self.results / "6_final.sdc"
+        try:
+            text = path.read_text()
+        except OSError as error:
+            raise Missing(f"no {path.name}") from error
+        for line in text.replace("\\\n", " ").splitlines():
+            command = " ".join(line.split())
+            if command.split(" ", 1)[0] not in EXCEPTIONS:
+                continue
+            if self.top in ASYNC_RESET_TOPS and RESET_EXCEPTION.match(command):
+                continue
+            self.faults.append(f"timing exception not in syn/bxb.sdc: {command[:60]}")
+
+    def reset_open(self, corner: str, check: str):
+        """Clear and preset pins without their check, which only the false
+        path of an asynchronous reset top may leave"""
+        key = f"finish__timing__{check}__open__corner:{corner}"
+        value = self.figure(FINAL, key)
+        if value != 0 and self.top not in ASYNC_RESET_TOPS:
+            self.faults.append(f"{corner} {check}: {value} clear and preset pins without the check")
 
     def times(self) -> dict:
         path = self.folder / "times.txt"
@@ -168,11 +233,18 @@ class Run:
         cells.append(" / ".join(", ".join(self.reset_slack(corner, check) for check in ("recovery", "removal"))
                                 for corner in CORNERS))
         cells.append(self.cell("router DRC", lambda: self.figure(ROUTE, "detailedroute__route__drc_errors"), "zero"))
-        cells.append(self.cell("unrouted nets", lambda: self.figure(FINAL, "finish__design__nets")
-                               - self.figure(ROUTE, "detailedroute__route__net")
-                               - self.figure(ROUTE, "detailedroute__route__net__special"), "zero"))
+        cells.append(self.cell("unrouted nets", lambda: self.figure(FINAL, "finish__route__net__unrouted"), "zero"))
+        self.cell("nets the router did not take", lambda: self.figure(FINAL, "finish__design__nets")
+                  - self.figure(ROUTE, "detailedroute__route__net")
+                  - self.figure(ROUTE, "detailedroute__route__net__special"), "zero")
         for file_name, key, label, bound in CHECKS:
             self.cell(label, lambda file_name=file_name, key=key: self.figure(file_name, key), bound)
+        for corner in CORNERS:
+            for check in ("recovery", "removal"):
+                self.cell(f"{corner} {check} open pins", lambda corner=corner, check=check: self.reset_open(corner, check))
+        self.cell("clocks", self.clocks)
+        self.cell("timing exceptions", self.exceptions)
+        self.cell("flow", self.flow)
         cells.append(self.cell("equivalence", self.verdict))
         cells.append(self.cell("flow time", lambda: f"{self.times()['layout'] / 60:.1f}"))
         cells.append(self.cell("run time", lambda: f"{sum(self.times().values()) / 60:.1f}"))

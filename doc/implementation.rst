@@ -529,16 +529,42 @@ is false-pathed to the chain, and cnp_beat holds no asynchronously reset
 flop, so their rows show none. The metrics count those flops, and a run
 with such flops and no figure fails.
 
-A run passes on the three bounds below, and ``syn/pnr_summary.py`` fails it
-on any figure outside them and on a missing report, figure or verdict, a
-missing recovery or removal figure included.
+A run passes on the bounds below. ``syn/pnr_summary.py`` fails it on any
+figure outside them, on a missing or unread report, figure or verdict, and on
+a flow that did not exit 0 (``flow.txt``), even where it wrote every report.
 
-- Every net is routed, with no router DRC violation and no antenna net.
-- No setup, hold, recovery or removal slack is negative at WC or BC.
-- The routed netlist is proved equal to its RTL.
+- Every net is routed and every pin is reached by wire, with no antenna net
+  and no router DRC violation. The router's own count includes the
+  violations that it does not count in its main figure, and its rule check is
+  run again on the final layout after the fill cells (``6_final_drc.rpt``).
+- No setup, hold, recovery or removal slack is negative at WC or BC, and the
+  timer reads the period of ``clk`` as 2,500 ps, so a time unit other than
+  the one the SDC is written in would fail.
+- ``check_setup`` finds no gap in the constraints, such as a port without a
+  minimum or a maximum delay, an unconstrained endpoint or an unclocked
+  register (``6_check_setup.rpt``).
+- Every clock gate enable that is not tied off carries its setup and hold
+  check, and every clear and preset pin its recovery and removal check, at
+  both corners. The chain of the rst_sync run, behind its false path, is the
+  only exception.
+- The constraints that the flow wrote last hold no timing exception other
+  than that false path.
+- The routed netlist is proved equal to its RTL, and the proof is no older
+  than the netlist.
 
-The sign-off runs the whole list with the command below, three runs at a time
-on two cores each::
+The runs of section 2.3 were laid out before the constraint gaps, the checked
+pins, the clock period, the exceptions, the flow status, the uncounted
+violations and the second rule check became bounds. Those bounds were
+measured only on the runs rst_sync, vnu_tags, cnp_beat, ecn and dma (``make
+pnr-NAME``), which meet them with the slacks of section 2.3. The rst_sync run
+had left its ``rst_n`` without port delays, which the SDC now gives it.
+
+``make synth`` and then ``make pnr`` run as they are from a clean checkout.
+``make pnr`` lays out one run at a time on every core (``PNR_CORES``, which
+is ``nproc`` by default), each in a folder that it empties first, and each
+proof takes 4 threads and at most 10 GB (``EQUIV_THREADS``,
+``EQUIV_RSS_GB``). The sign-off runs the whole list faster with the command
+below, three runs at a time on two cores each::
 
    make -j3 pnr PNR_CORES=2 SYN_THREADS=2 EQUIV_THREADS=2 EQUIV_RSS_GB=6
 

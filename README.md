@@ -91,7 +91,10 @@ behind each target.
 | `make pnr`, `make pnr-NAME`, `make pnr-table` | every layout run with the proof of its routed netlist, one run, the table of the runs |
 | `make gls-top`, `make gls-enc` | gate-level tests of the block at 4 lanes and of the encoder, from X |
 
-The sign-off lays out the run list three runs at a time on two cores each:
+`make synth` and then `make pnr` run as they are from a clean checkout, one
+job at a time, and fail on any bound that a part or a layout run misses
+(doc/implementation.rst, sections 1 and 2.2). The sign-off lays out the run
+list faster, three runs at a time on two cores each:
 
 ```
 make -j3 pnr PNR_CORES=2 SYN_THREADS=2 EQUIV_THREADS=2 EQUIV_RSS_GB=6

@@ -354,7 +354,7 @@ synth: synth-parts
 else
 synth:
 	$(call synth_build,$(SYN_TOP),$(SYN_F),$(BUILD)/syn/$(SYN_TOP),$(if $(filter bxb_top,$(SYN_TOP)),$(SYN_KEEP)),$(SYN_BLACKBOX))
-	@$(PYTHON) syn/syn_report.py $(BUILD)/syn/$(SYN_TOP) | tee $(BUILD)/syn/$(SYN_TOP)/summary.txt
+	@$(PYTHON) syn/syn_report.py $(BUILD)/syn/$(SYN_TOP) | tee $(BUILD)/syn/$(SYN_TOP)/summary.txt; exit $${PIPESTATUS[0]}
 	@$(call synth_slack,$(BUILD)/syn/$(SYN_TOP))
 endif
 
@@ -369,12 +369,13 @@ endef
 
 $(foreach part,$(SYN_PARTS),$(eval $(call synth_part_rule,$(part))))
 
-# The summary is printed before the slack verdict, so a failing run still shows it
+# The summary is printed before the slack verdict, so a failing run still
+# shows it. A report that the summary cannot read fails as well.
 synth-parts: $(addprefix synth-part-,$(SYN_PARTS))
 	@$(PYTHON) syn/syn_report.py $(foreach part,$(SYN_PARTS),$(call part_report,$(part))) \
-	  | tee $(SYN_PART_DIR)/summary.txt
-	@bad=0; for part in $(SYN_PARTS); do \
-	  [[ "$$(cat $(SYN_PART_DIR)/$$part/slack.status)" == PASS ]] || bad=1; done; exit $$bad
+	  | tee $(SYN_PART_DIR)/summary.txt; rc=$${PIPESTATUS[0]}; \
+	for part in $(SYN_PARTS); do \
+	  [[ "$$(cat $(SYN_PART_DIR)/$$part/slack.status 2> /dev/null)" == PASS ]] || rc=1; done; exit $$rc
 
 synth-ecn:
 	$(call synth_recipe,bxb_ecn,rtl/bxb_ecn.f)
@@ -484,8 +485,9 @@ equiv-summary:
 # The runs are listed in syn/pnr_runs.mk. A run synthesizes its top from its
 # file list, lays it out with the stock flow from syn/config.mk and the same
 # SDC, then proves the routed netlist equal to its RTL. Each step adds its
-# wall time in seconds to times.txt, and the proof writes its verdict to
-# equiv.txt, both read by syn/pnr_summary.py.
+# wall time in seconds to times.txt, the flow writes its exit status to
+# flow.txt and the proof its verdict to equiv.txt, all read by
+# syn/pnr_summary.py.
 include syn/pnr_runs.mk
 
 PNR_BUILD     = $(abspath $(BUILD)/pnr)
@@ -532,6 +534,7 @@ pnr-%:
 	$(call pnr_run,$(abspath syn/config.mk),$($*.top),$(PNR_BUILD)/$*/syn/$($*.top).v,$(PNR_BUILD)/$*,$(call pnr_settings,$*)) \
 	  > $(PNR_BUILD)/$*/flow.log 2>&1 || rc=$$?; \
 	$(call elapsed,layout,$*); \
+	if [[ $$rc -eq 0 ]]; then echo pass; else echo "fail $$rc"; fi > $(PNR_BUILD)/$*/flow.txt; \
 	if [[ $$rc -ne 0 ]]; then tail -20 $(PNR_BUILD)/$*/flow.log; echo "layout run $*: the flow failed"; fi
 	@-$(MAKE) --no-print-directory equiv-$*
 	@$(call PNR_TABLE,$*) | tee $(PNR_BUILD)/$*/summary.txt; exit $${PIPESTATUS[0]}

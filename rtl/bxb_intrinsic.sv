@@ -17,11 +17,16 @@ module bxb_intrinsic
     /* verilator lint_off UNUSEDSIGNAL */
     input  mode_t                     mode,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Symbols from the rate matcher, in any order
+    // Symbols from the rate matcher, in any order, withdrawn on an abort
     input  logic                      sym_valid,
     output logic                      sym_ready,
     input  logic       [SYMIDX_W-1:0] sym_index,
     input  chan_t                     sym_chan,
+    // Symbol gate of the load stage
+    input  logic                      sym_open,
+    output logic                      gate_valid,
+    output logic                      gate_ready,
+    output logic       [SYMIDX_W-1:0] gate_index,
     // Lists into the load half
     output logic                      load_valid[CFG.lanes],
     output load_beat_t                load_beat [CFG.lanes],
@@ -54,22 +59,58 @@ module bxb_intrinsic
     end
   end
 
+  // ==========================================================================
+  // Symbol gate
+  // ==========================================================================
+  // The rate matcher withdraws a symbol when its job is aborted, which the
+  // skid buffer of the lanes does not allow, so an outer skid register holds
+  // each offer until the load stage opens the gate.
   symbol_t in_symbol;
-  symbol_t symbol;
-  logic    symbol_valid;
-  logic    symbol_ready;
+  symbol_t hold;
+  logic    hold_valid;
+  logic    hold_ready;
+  logic    offer;
+  logic    offer_ready;
 
   assign in_symbol.index = sym_index;
   assign in_symbol.chan  = sym_chan;
 
   bxb_skid #(
       .T(symbol_t)
-  ) u_skid (
+  ) u_sym_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (sym_valid),
       .in_ready (sym_ready),
       .in_data  (in_symbol),
+      .out_valid(hold_valid),
+      .out_ready(hold_ready),
+      .out_data (hold)
+  );
+
+  // Load trails the readout of the same half
+  assign offer      = hold_valid && sym_open;
+  assign hold_ready = offer_ready && sym_open;
+
+  assign gate_valid = hold_valid;
+  assign gate_ready = offer_ready;
+  assign gate_index = hold.index;
+
+  // ==========================================================================
+  // Lane skid buffer
+  // ==========================================================================
+  symbol_t symbol;
+  logic    symbol_valid;
+  logic    symbol_ready;
+
+  bxb_skid #(
+      .T(symbol_t)
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (offer),
+      .in_ready (offer_ready),
+      .in_data  (hold),
       .out_valid(symbol_valid),
       .out_ready(symbol_ready),
       .out_data (symbol)
@@ -148,7 +189,8 @@ module bxb_intrinsic
     );
   end
 
-  assign idle = !symbol_valid && (&lane_idle);
+  // A symbol held at the gate belongs to the job being loaded
+  assign idle = !hold_valid && !symbol_valid && (&lane_idle);
 
   // ==========================================================================
   // Parameter checks
@@ -173,17 +215,24 @@ module bxb_intrinsic
   // Sampling the reset in disable iff is not a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   a_sym_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(sym_valid))
-  else $error("bxb_intrinsic: unknown sym_valid");
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({sym_valid, sym_open}))
+  else $error("bxb_intrinsic: unknown sym_valid or sym_open");
+
+  a_open_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gate_valid && sym_open && !gate_ready |=> sym_open)
+  else $error("bxb_intrinsic: gate closed under a shown offer");
 
   a_sym_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sym_valid && !sym_ready |=> sym_valid && $stable(
-      sym_index
-  ) && $stable(
-      sym_chan
+  assert property (@(posedge clk) disable iff (!rst_n) offer && !offer_ready |=> offer && $stable(
+      hold
   ))
   else $error("bxb_intrinsic: symbol changed or dropped while stalled");
+
+  a_gate_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (offer && offer_ready) == (hold_valid && hold_ready))
+  else $error("bxb_intrinsic: lane skid took a symbol that the gate did not release");
 
   a_rank_permutation :
   assert property (@(posedge clk) disable iff (!rst_n) symbol_valid |-> rank_mask() == '1)

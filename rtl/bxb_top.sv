@@ -393,43 +393,8 @@ module bxb_top
   // ==========================================================================
   // Intrinsic lists into the load half
   // ==========================================================================
-  // The rate matcher withdraws a symbol when its job is aborted, which the
-  // intrinsic unit does not allow, so a skid register holds each offer.
-  typedef struct packed {
-    logic [SYMIDX_W-1:0] index;
-    chan_t               chan;
-  } sym_entry_t;
-
-  sym_entry_t rm_sym;
-  sym_entry_t intr_sym;
-  logic       intr_sym_valid;
-  logic       intr_sym_ready;
-  logic       intr_sym_offer;
-  logic       intr_unit_idle;
-  logic       load_valid     [LANES];
-  load_beat_t load_beat      [LANES];
-
-  assign rm_sym.index = rm_sym_index;
-  assign rm_sym.chan  = rm_sym_chan;
-
-  bxb_skid #(
-      .T(sym_entry_t)
-  ) u_sym_skid (
-      .clk      (clk),
-      .rst_n    (rst_core_n),
-      .in_valid (rm_sym_valid),
-      .in_ready (rm_sym_ready),
-      .in_data  (rm_sym),
-      .out_valid(intr_sym_valid),
-      .out_ready(intr_sym_ready),
-      .out_data (intr_sym)
-  );
-
-  // Load trails the readout of the same half
-  assign sym_valid      = intr_sym_valid;
-  assign sym_index      = intr_sym.index;
-  assign intr_sym_offer = intr_sym_valid && sym_open;
-  assign intr_sym_ready = sym_ready && sym_open;
+  logic       load_valid[LANES];
+  load_beat_t load_beat [LANES];
 
   bxb_intrinsic #(
       .CFG        (CFG),
@@ -439,16 +404,18 @@ module bxb_top
       .clk       (clk),
       .rst_n     (rst_core_n),
       .mode      (intr_mode),
-      .sym_valid (intr_sym_offer),
-      .sym_ready (sym_ready),
-      .sym_index (intr_sym.index),
-      .sym_chan  (intr_sym.chan),
+      .sym_valid (rm_sym_valid),
+      .sym_ready (rm_sym_ready),
+      .sym_index (rm_sym_index),
+      .sym_chan  (rm_sym_chan),
+      .sym_open  (sym_open),
+      .gate_valid(sym_valid),
+      .gate_ready(sym_ready),
+      .gate_index(sym_index),
       .load_valid(load_valid),
       .load_beat (load_beat),
-      .idle      (intr_unit_idle)
+      .idle      (intr_idle)
   );
-
-  assign intr_idle = intr_unit_idle && !intr_sym_valid;
 
   // ==========================================================================
   // Decoder
@@ -645,7 +612,7 @@ module bxb_top
 
   a_load_limit :
   assert property (@(posedge clk) disable iff (!rst_core_n)
-                   (intr_sym_offer && sym_ready) |-> ((SYMIDX_W + 1)'(intr_sym.index) < load_limit))
+                   (sym_valid && sym_open && sym_ready) |-> ((SYMIDX_W + 1)'(sym_index) < load_limit))
   else $error("bxb_top: symbol entered the load half at or above the load limit");
 
   /* verilator lint_on SYNCASYNCNET */

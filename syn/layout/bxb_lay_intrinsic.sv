@@ -15,6 +15,10 @@ module bxb_lay_intrinsic
     output logic                      sym_ready,
     input  logic       [SYMIDX_W-1:0] sym_index,
     input  chan_t                     sym_chan,
+    input  logic                      sym_open,
+    output logic                      gate_valid,
+    output logic                      gate_ready,
+    output logic       [SYMIDX_W-1:0] gate_index,
     output logic                      load_valid[LANES],
     output load_beat_t                load_beat [LANES],
     output logic                      idle
@@ -30,6 +34,10 @@ module bxb_lay_intrinsic
       .sym_ready (sym_ready),
       .sym_index (sym_index),
       .sym_chan  (sym_chan),
+      .sym_open  (sym_open),
+      .gate_valid(gate_valid),
+      .gate_ready(gate_ready),
+      .gate_index(gate_index),
       .load_valid(load_valid),
       .load_beat (load_beat),
       .idle      (idle)

@@ -18,6 +18,7 @@ module tb_intrinsic;
     ref_entry_t  list[$];
     chan_t       chan;
     int unsigned next_beat;
+    bit          passed;
   } expect_t;
 
   typedef struct {
@@ -29,6 +30,8 @@ module tb_intrinsic;
     int unsigned forced_pct;
     int unsigned mag_kind;
     bit          shuffle;
+    int unsigned close_pct;
+    int unsigned withdraw_pct;
   } phase_t;
 
   logic                       clk;
@@ -38,6 +41,10 @@ module tb_intrinsic;
   logic                       sym_ready;
   logic        [SYMIDX_W-1:0] sym_index;
   chan_t                      sym_chan;
+  logic                       sym_open;
+  logic                       gate_valid;
+  logic                       gate_ready;
+  logic        [SYMIDX_W-1:0] gate_index;
   logic                       load_valid  [LANES];
   load_beat_t                 load_beat   [LANES];
   logic                       idle;
@@ -48,6 +55,13 @@ module tb_intrinsic;
   int unsigned                lists_done;
   int unsigned                outstanding;
   expect_t                    expected    [int unsigned];
+  expect_t                    offer;
+  int unsigned                accepted    [    $];
+  int unsigned                passes;
+  int unsigned                held_closed;
+  int unsigned                withdrawn;
+  int unsigned                close_pct;
+  bit                         shown;
 
   bxb_intrinsic #(
       .CFG(CFG)
@@ -59,6 +73,10 @@ module tb_intrinsic;
       .sym_ready (sym_ready),
       .sym_index (sym_index),
       .sym_chan  (sym_chan),
+      .sym_open  (sym_open),
+      .gate_valid(gate_valid),
+      .gate_ready(gate_ready),
+      .gate_index(gate_index),
       .load_valid(load_valid),
       .load_beat (load_beat),
       .idle      (idle)
@@ -86,6 +104,20 @@ module tb_intrinsic;
   endtask
 
   // ==========================================================================
+  // Symbol gate of the load stage
+  // ==========================================================================
+  // The gate closes at random, but never under an offer it has shown, as
+  // the symbol gate of the load stage keeps it open
+  always @(negedge clk) begin
+    shown = (gate_valid === 1'b1) && sym_open && (gate_ready === 1'b0);
+  end
+
+  always @(posedge clk) begin
+    #1;
+    sym_open = shown || ($urandom_range(99) >= close_pct);
+  end
+
+  // ==========================================================================
   // Monitor
   // ==========================================================================
   always @(posedge clk) begin
@@ -101,8 +133,30 @@ module tb_intrinsic;
           fail($sformatf("lane %0d: load_valid unknown", lane));
         end
       end
+      if (gate_valid !== 1'b0 && gate_valid !== 1'b1 || gate_ready !== 1'b0 && gate_ready !== 1'b1) begin
+        fail("gate_valid or gate_ready unknown");
+      end
+      // Symbols leave the gate in the order the unit took them
+      if (gate_valid && sym_open && gate_ready) begin
+        if (accepted.size() == 0) begin
+          fail($sformatf("gate passed symbol %0d, which was never taken", gate_index));
+        end else begin
+          int unsigned symbol;
+          symbol = accepted.pop_front();
+          passes++;
+          if (gate_index !== SYMIDX_W'(symbol)) begin
+            fail($sformatf("gate passed symbol %0d, expected %0d", gate_index, symbol));
+          end
+          if (expected.exists(symbol)) expected[symbol].passed = 1'b1;
+        end
+      end
+      if (gate_valid && !sym_open) begin
+        held_closed++;
+      end
       if (sym_valid && sym_ready) begin
         outstanding++;
+        accepted.push_back(int'(sym_index));
+        expected[int'(sym_index)] = offer;
       end
     end
   end
@@ -120,8 +174,11 @@ module tb_intrinsic;
       fail($sformatf("lane %0d: beat for symbol %0d, which is not in flight", lane, symbol));
       return;
     end
-    item  = expected[symbol];
-    beat  = item.next_beat;
+    item = expected[symbol];
+    beat = item.next_beat;
+    if (!item.passed) begin
+      fail($sformatf("lane %0d: beat for symbol %0d, which never passed the gate", lane, symbol));
+    end
     beats = (item.list.size() + BEAT_ENTRIES - 1) / BEAT_ENTRIES;
     if (load_beat[lane].beat !== 1'(beat) || load_beat[lane].last !== (beat == beats - 1)) begin
       fail($sformatf(
@@ -192,14 +249,15 @@ module tb_intrinsic;
 
   task automatic run_phase(input phase_t phase);
     int unsigned m;
-    int unsigned order   [$];
+    int unsigned order    [$];
     int unsigned swap_at;
     int unsigned swap;
     int unsigned start;
     int unsigned elapsed;
     int unsigned ideal;
+    bit          withdraw;
     chan_t       chan;
-    ref_entry_t  list    [$];
+    ref_entry_t  list     [$];
 
     @(posedge clk);
     #1;
@@ -208,6 +266,7 @@ module tb_intrinsic;
     mode.offset = offset_t'($urandom);
     mode.minmax = 1'($urandom);
     m           = field_m(phase.field);
+    close_pct   = phase.close_pct;
 
     order.delete();
     for (int unsigned n = 0; n < phase.symbols; n++) begin
@@ -236,10 +295,17 @@ module tb_intrinsic;
       end
       sym_valid = 1'b1;
       sym_index = SYMIDX_W'(order[position]);
-      sym_chan = chan;
-      expected[order[position]] = '{list: list, chan: chan, next_beat: 0};
+      sym_chan  = chan;
+      offer     = '{list: list, chan: chan, next_beat: 0, passed: 1'b0};
+      // The rate matcher drops the offer of an aborted job, and that symbol
+      // is not sent again
+      withdraw  = ($urandom_range(99) < phase.withdraw_pct);
       do begin
         @(posedge clk);
+        if (!sym_ready && withdraw) begin
+          withdrawn++;
+          break;
+        end
       end while (!sym_ready);
       #1;
     end
@@ -248,16 +314,18 @@ module tb_intrinsic;
     sym_chan  = chan_t'($urandom);
 
     wait (outstanding == 0);
+    close_pct = 0;
     elapsed = edges - start;
     // Search bound (nm cycles a list per lane) or input bound (a symbol a cycle)
-    ideal   = ((phase.symbols + LANES - 1) / LANES) * phase.nm + LANES;
+    ideal = ((phase.symbols + LANES - 1) / LANES) * phase.nm + LANES;
     if (ideal < phase.symbols + phase.nm) begin
       ideal = phase.symbols + phase.nm;
     end
     $display("intrinsic: %s, %0d symbols in %0d cycles (ideal %0d)", phase.name, phase.symbols,
              elapsed, ideal);
     // Only an in-order stream at full rate can keep every lane busy
-    if (phase.valid_pct == 100 && !phase.shuffle && elapsed > ideal + SLACK) begin
+    if (phase.valid_pct == 100 && !phase.shuffle && phase.close_pct == 0 &&
+        elapsed > ideal + SLACK) begin
       fail($sformatf(
            "%s: %0d cycles for %0d symbols, more than %0d",
            phase.name,
@@ -272,14 +340,16 @@ module tb_intrinsic;
   function automatic phase_t make_phase(input string name, input field_e field,
                                         input int unsigned nm, input int unsigned symbols);
     phase_t phase;
-    phase.name       = name;
-    phase.field      = field;
-    phase.nm         = nm;
-    phase.symbols    = symbols;
-    phase.valid_pct  = 100;
-    phase.forced_pct = 0;
-    phase.mag_kind   = 0;
-    phase.shuffle    = 1'b0;
+    phase.name         = name;
+    phase.field        = field;
+    phase.nm           = nm;
+    phase.symbols      = symbols;
+    phase.valid_pct    = 100;
+    phase.forced_pct   = 0;
+    phase.mag_kind     = 0;
+    phase.shuffle      = 1'b0;
+    phase.close_pct    = 0;
+    phase.withdraw_pct = 0;
     return phase;
   endfunction
 
@@ -294,6 +364,12 @@ module tb_intrinsic;
     beats_seen  = 0;
     lists_done  = 0;
     outstanding = 0;
+    passes      = 0;
+    held_closed = 0;
+    withdrawn   = 0;
+    close_pct   = 0;
+    shown       = 1'b0;
+    sym_open    = 1'b1;
     rst_n       = 1'b1;
     sym_valid   = 1'b0;
     sym_index   = '0;
@@ -338,6 +414,17 @@ module tb_intrinsic;
     phase.mag_kind = 1;
     run_phase(phase);
 
+    phase = make_phase("gate closures", GF64, 12, 256);
+    phase.close_pct = 50;
+    run_phase(phase);
+
+    phase              = make_phase("withdrawn offers", GF256, 9, 192);
+    phase.close_pct    = 30;
+    phase.withdraw_pct = 30;
+    phase.valid_pct    = 60;
+    phase.shuffle      = 1'b1;
+    run_phase(phase);
+
     phase = make_phase("full frame", GF64, 32, CFG.n_max);
     phase.shuffle = 1'b1;
     run_phase(phase);
@@ -348,6 +435,7 @@ module tb_intrinsic;
       phase = make_phase($sformatf("nm %0d", nm), field, nm, 48);
       phase.mag_kind = $urandom_range(3);
       phase.valid_pct = ($urandom_range(1) == 0) ? 100 : 70;
+      phase.close_pct = ($urandom_range(1) == 0) ? 0 : 25;
       run_phase(phase);
     end
 
@@ -356,6 +444,16 @@ module tb_intrinsic;
     end
     if (lists_done < 2000) begin
       fail($sformatf("only %0d lists checked", lists_done));
+    end
+    if (accepted.size() != 0 || passes != lists_done || held_closed == 0 || withdrawn == 0) begin
+      fail($sformatf(
+           "gate: %0d symbols left, %0d passed for %0d lists, %0d cycles held closed, %0d withdrawn",
+           accepted.size(),
+           passes,
+           lists_done,
+           held_closed,
+           withdrawn
+           ));
     end
     if (errors == 0) begin
       $display("PASS intrinsic (%0d lists, %0d beats)", lists_done, beats_seen);

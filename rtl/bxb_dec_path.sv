@@ -211,17 +211,15 @@ module bxb_dec_path
   // ==========================================================================
   // Message memory
   // ==========================================================================
-  beat_t     rd_v1          [LANES];
-  beat_t     rd_v2          [LANES];
-  count_t    rd_count1      [LANES];
-  count_t    rd_count2      [LANES];
-  beat_t     rd_intr        [LANES];
-  chan_t     rd_chan        [LANES];
+  beat_t     rd_v1         [LANES];
+  beat_t     rd_v2         [LANES];
+  count_t    rd_count1     [LANES];
+  count_t    rd_count2     [LANES];
+  beat_t     rd_intr       [LANES];
+  chan_t     rd_chan       [LANES];
   logic      div_out_valid;
   tag_t      div_out_tag;
-  cnp_beat_t div_out_msg    [LANES];
-  beat_t     soft_wr_entries[LANES];
-  soft_rec_t soft_wr_rec    [LANES];
+  cnp_beat_t div_out_msg   [LANES];
 
   bxb_msgmem #(
       .CFG          (CFG),
@@ -232,117 +230,40 @@ module bxb_dec_path
       .cnp_beat_t   (cnp_beat_t),
       .load_beat_t  (load_beat_t)
   ) u_msgmem (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .half           (half),
-      .out_half       (out_half),
-      .dec_clear      (dec_clear),
-      .rd_valid       (mem_rd_valid),
-      .rd_req         (mem_rd_req),
-      .rd_v1          (rd_v1),
-      .rd_v2          (rd_v2),
-      .rd_count1      (rd_count1),
-      .rd_count2      (rd_count2),
-      .rd_intr        (rd_intr),
-      .rd_chan        (rd_chan),
-      .wr_valid       (mem_wr_valid),
-      .wr_req         (mem_wr_req),
-      .wr_msg         (div_out_msg),
-      .delta_valid    (delta_valid),
-      .delta          (delta),
-      .load_valid     (load_valid),
-      .load_beat      (load_beat),
-      .out_rd_valid   (out_rd_valid),
-      .out_rd_word    (out_rd_word),
-      .out_rd_sym     (out_rd_sym),
-      .soft_wr_valid  (soft_wr_valid),
-      .soft_wr_req    (soft_wr_req),
-      .soft_wr_entries(soft_wr_entries),
-      .soft_wr_rec    (soft_wr_rec),
-      .sym_rd_valid   (sym_rd_valid),
-      .sym_rd_req     (sym_rd_req),
-      .sym_rd_entries (sym_rd_entries),
-      .sym_rd_rec     (sym_rd_rec)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .half          (half),
+      .out_half      (out_half),
+      .dec_clear     (dec_clear),
+      .rd_valid      (mem_rd_valid),
+      .rd_req        (mem_rd_req),
+      .rd_v1         (rd_v1),
+      .rd_v2         (rd_v2),
+      .rd_count1     (rd_count1),
+      .rd_count2     (rd_count2),
+      .rd_intr       (rd_intr),
+      .rd_chan       (rd_chan),
+      .wr_valid      (mem_wr_valid),
+      .wr_req        (mem_wr_req),
+      .wr_msg        (div_out_msg),
+      .delta_valid   (delta_valid),
+      .delta         (delta),
+      .load_valid    (load_valid),
+      .load_beat     (load_beat),
+      .out_rd_valid  (out_rd_valid),
+      .out_rd_word   (out_rd_word),
+      .out_rd_sym    (out_rd_sym),
+      .soft_busy     (soft_busy),
+      .vnu_valid     (vnu_out_valid),
+      .vnu_msg       (vnu_out_msg),
+      .vnu_gamma     (vnu_out_gamma),
+      .soft_wr_valid (soft_wr_valid),
+      .soft_wr_req   (soft_wr_req),
+      .sym_rd_valid  (sym_rd_valid),
+      .sym_rd_req    (sym_rd_req),
+      .sym_rd_entries(sym_rd_entries),
+      .sym_rd_rec    (sym_rd_rec)
   );
-
-  // ==========================================================================
-  // VNU requests, bank order
-  // ==========================================================================
-  // Absent and unused slots are driven as empty messages, so stale RAM words
-  // never reach the VNU.
-  //
-  // A soft beat merges two lists and nothing else. In pass 2 V1 is the
-  // pass-1 list that the intrinsic word now holds, with its count in the low
-  // bits of the channel record. The channel record is driven 0, so every
-  // intrinsic-only candidate sorts after the merged list.
-  localparam int unsigned SOFT_REC_W = $bits(soft_rec_t);
-
-  vnu_req_t  bank_req[LANES];
-  soft_rec_t rd_rec  [LANES];
-
-  always_comb begin
-    for (int unsigned b = 0; b < LANES; b++) begin
-      rd_rec[b]             = soft_rec_t'(rd_chan[b][SOFT_REC_W-1:0]);
-      bank_req[b].first     = rd_ctl.first;
-      bank_req[b].last      = rd_ctl.last;
-      bank_req[b].dv        = rd_ctl.dv;
-      bank_req[b].absent1   = rd_ctl.absent1;
-      bank_req[b].absent2   = rd_ctl.absent2;
-      bank_req[b].count1    = rd_ctl.absent1 ? '0 : rd_count1[b];
-      bank_req[b].count2    = (rd_ctl.absent2 || rd_ctl.dv != 2'd3) ? '0 : rd_count2[b];
-      bank_req[b].v1        = rd_ctl.absent1 ? '0 : rd_v1[b];
-      bank_req[b].v2        = (rd_ctl.absent2 || rd_ctl.dv != 2'd3) ? '0 : rd_v2[b];
-      bank_req[b].intr      = rd_intr[b];
-      bank_req[b].chan      = rd_ctl.soft_pass ? '0 : rd_chan[b];
-      bank_req[b].soft_pass = rd_ctl.soft_pass;
-      if (rd_ctl.pass2) begin
-        bank_req[b].count1 = rd_rec[b].count;
-        bank_req[b].v1     = rd_intr[b];
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Soft writes
-  // ==========================================================================
-  // Each soft beat is held one cycle to meet its gamma, and never goes on to
-  // the multiply. Rotation 0 leaves lane k on bank k.
-  logic      vnu_soft;
-  logic      soft_valid;
-  msg_beat_t soft_msg   [LANES];
-  logic      mul_valid;
-
-  assign vnu_soft  = vnu_out_valid && soft_busy;
-  assign mul_valid = vnu_out_valid && !soft_busy;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      soft_valid <= 1'b0;
-    end else begin
-      soft_valid <= vnu_soft;
-    end
-  end
-
-  logic soft_clk;
-
-  bxb_clk_gate u_soft_gate (
-      .clk        (clk),
-      .enable     (vnu_soft),
-      .test_enable(1'b0),
-      .clk_gated  (soft_clk)
-  );
-
-  always_ff @(posedge soft_clk) begin
-    soft_msg <= vnu_out_msg;
-  end
-
-  always_comb begin
-    for (int unsigned b = 0; b < LANES; b++) begin
-      soft_wr_entries[b]   = soft_msg[b].entries;
-      soft_wr_rec[b].count = soft_msg[b].count;
-      soft_wr_rec[b].gamma = vnu_out_gamma[b];
-    end
-  end
 
   // ==========================================================================
   // Permutation
@@ -372,11 +293,18 @@ module bxb_dec_path
       .rd_in_valid  (rd_valid),
       .rd_in_rot    (rd_rot),
       .rd_in_tag    (rd_tag),
-      .rd_in_req    (bank_req),
+      .rd_in_ctl    (rd_ctl),
+      .rd_in_v1     (rd_v1),
+      .rd_in_v2     (rd_v2),
+      .rd_in_count1 (rd_count1),
+      .rd_in_count2 (rd_count2),
+      .rd_in_intr   (rd_intr),
+      .rd_in_chan   (rd_chan),
       .rd_out_valid (vnu_in_valid),
       .rd_out_tag   (vnu_in_tag),
       .rd_out_req   (vnu_in_req),
-      .mul_in_valid (mul_valid),
+      .soft_busy    (soft_busy),
+      .mul_in_valid (vnu_out_valid),
       .mul_in_h     (vnu_out_tag.h),
       .mul_in_tag   (vnu_out_tag),
       .mul_in_msg   (vnu_out_msg),
@@ -422,27 +350,11 @@ module bxb_dec_path
                    div_out_valid |-> ({1'b0, div_out_tag.port} < div_out_tag.dc))
   else $error("bxb_dec_path: divided beat names a port outside its check");
 
-  a_soft_write_meets_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) soft_wr_valid == soft_valid)
-  else
-    $error(
-        "bxb_dec_path: soft write %0b without its VNU beat %0b",
-        $sampled(
-            soft_wr_valid
-        ),
-        $sampled(
-            soft_valid
-        )
-    );
-
-  a_soft_write_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      soft_wr_valid |-> (soft_msg[0].first == !soft_wr_req.beat))
-  else $error("bxb_dec_path: soft write of the wrong beat");
-
+  // The soft beat and its write a cycle later, as the message memory holds it
   a_soft_apart_from_cnp :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (vnu_soft || soft_valid) |-> !(cnp_in_valid || cnp_out_valid || div_out_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) ((vnu_out_valid && soft_busy) || $past(
+      vnu_out_valid && soft_busy
+  )) |-> !(cnp_in_valid || cnp_out_valid || div_out_valid))
   else $error("bxb_dec_path: soft beat in the cycle of a CNP beat");
 
   a_read_meets_vnu :

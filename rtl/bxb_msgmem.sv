@@ -12,6 +12,7 @@ module bxb_msgmem
     parameter  type         soft_wr_req_t = bxb_sched_pkg::soft_wr_req_t,
     parameter  type         sym_rd_req_t  = bxb_sched_pkg::sym_rd_req_t,
     parameter  type         cnp_beat_t    = bxb_pkg::cnp_beat_t,
+    parameter  type         msg_beat_t    = bxb_pkg::msg_beat_t,
     parameter  type         load_beat_t   = bxb_pkg::load_beat_t,
     localparam int unsigned LANES         = CFG.lanes,
     localparam int unsigned OUT_SYMS      = BEAT_ENTRIES,
@@ -42,10 +43,12 @@ module bxb_msgmem
     input logic load_valid[LANES],
     input load_beat_t load_beat[LANES],
     // Soft pass writes into the decode half
+    input logic soft_busy,
+    input logic vnu_valid,
+    input msg_beat_t vnu_msg[LANES],
+    input ldr_t vnu_gamma[LANES],
     input logic soft_wr_valid,
     input soft_wr_req_t soft_wr_req,
-    input beat_t soft_wr_entries[LANES],
-    input soft_rec_t soft_wr_rec[LANES],
     // Readout of soft lists, SYM_RD_LATENCY cycles
     input logic sym_rd_valid,
     input sym_rd_req_t sym_rd_req,
@@ -95,6 +98,47 @@ module bxb_msgmem
     return (BEATS > 1) ? INTR_AW'({node, beat}) : INTR_AW'(node);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Soft write register
+  // ==========================================================================
+  // Each soft beat is held one cycle to meet its gamma, which the VNU gives
+  // a cycle after the list. Rotation 0 leaves lane k on bank k.
+  logic      vnu_soft;
+  logic      soft_valid;
+  logic      soft_clk;
+  msg_beat_t soft_msg       [LANES];
+  beat_t     soft_wr_entries[LANES];
+  soft_rec_t soft_wr_rec    [LANES];
+
+  assign vnu_soft = vnu_valid && soft_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_valid <= 1'b0;
+    end else begin
+      soft_valid <= vnu_soft;
+    end
+  end
+
+  bxb_clk_gate u_soft_gate (
+      .clk        (clk),
+      .enable     (vnu_soft),
+      .test_enable(1'b0),
+      .clk_gated  (soft_clk)
+  );
+
+  always_ff @(posedge soft_clk) begin
+    soft_msg <= vnu_msg;
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < LANES; b++) begin
+      soft_wr_entries[b]   = soft_msg[b].entries;
+      soft_wr_rec[b].count = soft_msg[b].count;
+      soft_wr_rec[b].gamma = vnu_gamma[b];
+    end
+  end
 
   // ==========================================================================
   // Banks
@@ -612,7 +656,18 @@ module bxb_msgmem
 
   a_ctrl_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {rd_valid, wr_valid, dec_clear, out_rd_valid, half, out_half, soft_wr_valid, sym_rd_valid}
+      {
+        rd_valid,
+        wr_valid,
+        dec_clear,
+        out_rd_valid,
+        half,
+        out_half,
+        soft_wr_valid,
+        sym_rd_valid,
+        soft_busy,
+        vnu_valid
+      }
   ))
   else $error("bxb_msgmem: unknown control");
 
@@ -634,6 +689,24 @@ module bxb_msgmem
   assert property (@(posedge clk) disable iff (!rst_n) sym_clash == '0)
   else
     $error("bxb_msgmem: banks %b readout of an intrinsic word in the cycle of its load", sym_clash);
+
+  a_soft_write_meets_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_wr_valid == soft_valid)
+  else
+    $error(
+        "bxb_msgmem: soft write %0b without its VNU beat %0b",
+        $sampled(
+            soft_wr_valid
+        ),
+        $sampled(
+            soft_valid
+        )
+    );
+
+  a_soft_write_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      soft_wr_valid |-> (soft_msg[0].first == !soft_wr_req.beat))
+  else $error("bxb_msgmem: soft write of the wrong beat");
 
   a_soft_range :
   assert property (@(posedge clk) disable iff (!rst_n) !soft_outside)

@@ -23,11 +23,18 @@ module bxb_perm
     input  logic                   rd_in_valid,
     input  logic      [LANE_W-1:0] rd_in_rot,
     input  rd_tag_t                rd_in_tag,
-    input  vnu_req_t               rd_in_req    [LANES],
+    input  rd_ctl_t                rd_in_ctl,
+    input  beat_t                  rd_in_v1     [LANES],
+    input  beat_t                  rd_in_v2     [LANES],
+    input  count_t                 rd_in_count1 [LANES],
+    input  count_t                 rd_in_count2 [LANES],
+    input  beat_t                  rd_in_intr   [LANES],
+    input  chan_t                  rd_in_chan   [LANES],
     output logic                   rd_out_valid,
     output rd_tag_t                rd_out_tag,
     output vnu_req_t               rd_out_req   [LANES],
-    // VNU to CNP, multiply by h
+    // VNU to CNP, multiply by h, except during a soft pass
+    input  logic                   soft_busy,
     input  logic                   mul_in_valid,
     input  sym_t                   mul_in_h,
     input  mul_tag_t               mul_in_tag,
@@ -47,6 +54,43 @@ module bxb_perm
 );
 
   // ==========================================================================
+  // VNU requests, bank order
+  // ==========================================================================
+  // Absent and unused slots are driven as empty messages, so stale RAM words
+  // never reach the VNU.
+  //
+  // A soft beat merges two lists and nothing else. In pass 2 V1 is the
+  // pass-1 list that the intrinsic word now holds, with its count in the low
+  // bits of the channel record. The channel record is driven 0, so every
+  // intrinsic-only candidate sorts after the merged list.
+  localparam int unsigned SOFT_REC_W = $bits(soft_rec_t);
+
+  vnu_req_t  bank_req[LANES];
+  soft_rec_t rd_rec  [LANES];
+
+  always_comb begin
+    for (int unsigned b = 0; b < LANES; b++) begin
+      rd_rec[b]             = soft_rec_t'(rd_in_chan[b][SOFT_REC_W-1:0]);
+      bank_req[b].first     = rd_in_ctl.first;
+      bank_req[b].last      = rd_in_ctl.last;
+      bank_req[b].dv        = rd_in_ctl.dv;
+      bank_req[b].absent1   = rd_in_ctl.absent1;
+      bank_req[b].absent2   = rd_in_ctl.absent2;
+      bank_req[b].count1    = rd_in_ctl.absent1 ? '0 : rd_in_count1[b];
+      bank_req[b].count2    = (rd_in_ctl.absent2 || rd_in_ctl.dv != 2'd3) ? '0 : rd_in_count2[b];
+      bank_req[b].v1        = rd_in_ctl.absent1 ? '0 : rd_in_v1[b];
+      bank_req[b].v2        = (rd_in_ctl.absent2 || rd_in_ctl.dv != 2'd3) ? '0 : rd_in_v2[b];
+      bank_req[b].intr      = rd_in_intr[b];
+      bank_req[b].chan      = rd_in_ctl.soft_pass ? '0 : rd_in_chan[b];
+      bank_req[b].soft_pass = rd_in_ctl.soft_pass;
+      if (rd_in_ctl.pass2) begin
+        bank_req[b].count1 = rd_rec[b].count;
+        bank_req[b].v1     = rd_in_intr[b];
+      end
+    end
+  end
+
+  // ==========================================================================
   // Read shifter
   // ==========================================================================
   vnu_req_t rd_lane[LANES];
@@ -59,7 +103,7 @@ module bxb_perm
       .clk     (clk),
       .rst_n   (rst_n),
       .rot     (rd_in_rot),
-      .in_data (rd_in_req),
+      .in_data (bank_req),
       .out_data(rd_lane)
   );
 
@@ -88,6 +132,11 @@ module bxb_perm
   // ==========================================================================
   // Multiply by h
   // ==========================================================================
+  // Soft beats go to the message memory and never to the multiply
+  logic mul_valid;
+
+  assign mul_valid = mul_in_valid && !soft_busy;
+
   gf_matrix_t mul_matrix;
   gf_matrix_t mul_matrix_q;
   logic       mul_valid_q;
@@ -108,7 +157,7 @@ module bxb_perm
       mul_valid_q   <= 1'b0;
       mul_out_valid <= 1'b0;
     end else begin
-      mul_valid_q   <= mul_in_valid;
+      mul_valid_q   <= mul_valid;
       mul_out_valid <= mul_valid_q;
     end
   end
@@ -119,7 +168,7 @@ module bxb_perm
 
   bxb_clk_gate u_mul_gate (
       .clk        (clk),
-      .enable     (mul_in_valid),
+      .enable     (mul_valid),
       .test_enable(1'b0),
       .clk_gated  (mul_clk)
   );
@@ -252,12 +301,12 @@ module bxb_perm
   /* verilator lint_off SYNCASYNCNET */
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {rd_in_valid, mul_in_valid, div_in_valid}
+      {rd_in_valid, mul_in_valid, soft_busy, div_in_valid}
   ))
   else $error("bxb_perm: unknown valid");
 
   a_mul_h_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) mul_in_valid |-> (mul_in_h != '0))
+  assert property (@(posedge clk) disable iff (!rst_n) mul_valid |-> (mul_in_h != '0))
   else $error("bxb_perm: multiply by zero");
 
   a_div_h_nonzero :
@@ -265,7 +314,7 @@ module bxb_perm
   else $error("bxb_perm: divide by zero");
 
   a_h_in_field :
-  assert property (@(posedge clk) disable iff (!rst_n) (mul_in_valid |-> ((mul_in_h & ~field_mask(
+  assert property (@(posedge clk) disable iff (!rst_n) (mul_valid |-> ((mul_in_h & ~field_mask(
       field
   )) == '0)) and(div_in_valid |-> ((div_in_h & ~field_mask(
       field

@@ -71,7 +71,8 @@ dict set border_ports bxb_sched late {
 dict set border_ports bxb_sched soon {abort_valid abort_seq[*]}
 dict set border_ports bxb_sched prompt {ct_rsp[*]}
 dict set border_ports bxb_perm late {
-  div_in_valid div_in_h[*] div_in_rot[*] div_in_tag[*] rd_in_req[*]
+  div_in_valid div_in_h[*] div_in_rot[*] div_in_tag[*] rd_in_v1[*] rd_in_v2[*]
+  rd_in_count1[*] rd_in_count2[*] rd_in_intr[*] rd_in_chan[*]
 }
 
 # Every output of the message memory crosses its die, which its macros set,

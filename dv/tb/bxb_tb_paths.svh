@@ -18,7 +18,7 @@
 
 // Soft-pass beats of the VNU, which carry E(n) lists instead of messages of
 // the model trace.
-`define BXB_TB_VNU_OUT_SOFT `BXB_TB_DEC.u_path.vnu_soft
+`define BXB_TB_VNU_OUT_SOFT (`BXB_TB_DEC.u_vnu.out_valid && `BXB_TB_DEC.u_path.soft_busy)
 
 // wr_msg: one cnp_beat_t per lane after the divide by h, no backpressure,
 // and the port of the message from the tag. The divide output of the

@@ -1,5 +1,5 @@
 # ============================================================================
-# M75.eqy : mutant M75 of bxb_dec_path against the product
+# M75.eqy : mutant M75 of bxb_perm against the product
 # ============================================================================
 
 # The mutant gives the request of an absent V1 the count all ones instead
@@ -40,10 +40,8 @@ flatten
 opt_clean
 
 [match *]
-gold-nomatch u_dec.u_path.bank_req
-gate-nomatch u_dec.u_path.bank_req
-gold-nomatch u_dec.u_path.u_perm.rd_in_req
-gate-nomatch u_dec.u_path.u_perm.rd_in_req
+gold-nomatch u_dec.u_path.u_perm.bank_req
+gate-nomatch u_dec.u_path.u_perm.bank_req
 gold-nomatch u_dec.u_path.u_perm.u_rd_shift.in_data
 gate-nomatch u_dec.u_path.u_perm.u_rd_shift.in_data
 gold-nomatch u_dec.u_path.u_perm.u_rd_shift.out_data

@@ -48,10 +48,12 @@ module tb_msgmem;
   logic                          out_rd_valid;
   logic         [OUT_WORD_W-1:0] out_rd_word;
   sym_t                          out_rd_sym     [   16];
+  logic                          soft_busy;
+  logic                          vnu_valid;
+  msg_beat_t                     vnu_msg        [LANES];
+  ldr_t                          vnu_gamma      [LANES];
   logic                          soft_wr_valid;
   soft_wr_req_t                  soft_wr_req;
-  beat_t                         soft_wr_entries[LANES];
-  soft_rec_t                     soft_wr_rec    [LANES];
   logic                          sym_rd_valid;
   sym_rd_req_t                   sym_rd_req;
   beat_t                         sym_rd_entries;
@@ -60,37 +62,39 @@ module tb_msgmem;
   bxb_msgmem #(
       .CFG(CFG)
   ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .half           (half),
-      .out_half       (out_half),
-      .dec_clear      (dec_clear),
-      .rd_valid       (rd_valid),
-      .rd_req         (rd_req),
-      .rd_v1          (rd_v1),
-      .rd_v2          (rd_v2),
-      .rd_count1      (rd_count1),
-      .rd_count2      (rd_count2),
-      .rd_intr        (rd_intr),
-      .rd_chan        (rd_chan),
-      .wr_valid       (wr_valid),
-      .wr_req         (wr_req),
-      .wr_msg         (wr_msg),
-      .delta_valid    (delta_valid),
-      .delta          (delta),
-      .load_valid     (load_valid),
-      .load_beat      (load_beat),
-      .out_rd_valid   (out_rd_valid),
-      .out_rd_word    (out_rd_word),
-      .out_rd_sym     (out_rd_sym),
-      .soft_wr_valid  (soft_wr_valid),
-      .soft_wr_req    (soft_wr_req),
-      .soft_wr_entries(soft_wr_entries),
-      .soft_wr_rec    (soft_wr_rec),
-      .sym_rd_valid   (sym_rd_valid),
-      .sym_rd_req     (sym_rd_req),
-      .sym_rd_entries (sym_rd_entries),
-      .sym_rd_rec     (sym_rd_rec)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .half          (half),
+      .out_half      (out_half),
+      .dec_clear     (dec_clear),
+      .rd_valid      (rd_valid),
+      .rd_req        (rd_req),
+      .rd_v1         (rd_v1),
+      .rd_v2         (rd_v2),
+      .rd_count1     (rd_count1),
+      .rd_count2     (rd_count2),
+      .rd_intr       (rd_intr),
+      .rd_chan       (rd_chan),
+      .wr_valid      (wr_valid),
+      .wr_req        (wr_req),
+      .wr_msg        (wr_msg),
+      .delta_valid   (delta_valid),
+      .delta         (delta),
+      .load_valid    (load_valid),
+      .load_beat     (load_beat),
+      .out_rd_valid  (out_rd_valid),
+      .out_rd_word   (out_rd_word),
+      .out_rd_sym    (out_rd_sym),
+      .soft_busy     (soft_busy),
+      .vnu_valid     (vnu_valid),
+      .vnu_msg       (vnu_msg),
+      .vnu_gamma     (vnu_gamma),
+      .soft_wr_valid (soft_wr_valid),
+      .soft_wr_req   (soft_wr_req),
+      .sym_rd_valid  (sym_rd_valid),
+      .sym_rd_req    (sym_rd_req),
+      .sym_rd_entries(sym_rd_entries),
+      .sym_rd_rec    (sym_rd_rec)
   );
 
   // ==========================================================================
@@ -110,6 +114,9 @@ module tb_msgmem;
   bit          ref_soft        [    2] [LANES][    NODES] [BEATS];
   // Record of the last first-beat load of a node, which its second beat repeats
   chan_t       ref_load        [    2] [LANES][    NODES];
+  // Soft write of this cycle as the memory must store it
+  beat_t       soft_wr_entries [LANES];
+  soft_rec_t   soft_wr_rec     [LANES];
 
   // ==========================================================================
   // Clock, watchdog, errors
@@ -254,11 +261,15 @@ module tb_msgmem;
     out_rd_word   = '0;
     soft_wr_valid = 1'b0;
     soft_wr_req   = '0;
+    soft_busy     = 1'b0;
+    vnu_valid     = 1'b0;
     sym_rd_valid  = 1'b0;
     sym_rd_req    = '0;
     for (int b = 0; b < LANES; b++) begin
       soft_wr_entries[b] = '0;
       soft_wr_rec[b]     = '0;
+      vnu_msg[b]         = '0;
+      vnu_gamma[b]       = '0;
       rd_req[b]          = '0;
       wr_req[b]          = '0;
       wr_msg[b]          = '0;
@@ -269,16 +280,26 @@ module tb_msgmem;
 
   // Sweeps of every word: soft writes into the decode half, readouts of
   // half sym_sweep_half. A negative index leaves the choice random.
-  int soft_sweep;
-  int sym_sweep;
-  bit sym_sweep_half;
+  int           soft_sweep;
+  int           sym_sweep;
+  bit           sym_sweep_half;
+
+  // The VNU gives a soft beat one cycle before its write and the gamma in
+  // the write cycle. soft_plan low gives no VNU beat, so that the next cycle
+  // may leave the inputs idle.
+  bit           soft_plan;
+  bit           next_soft;
+  soft_wr_req_t next_req;
+  beat_t        next_entries   [LANES];
+  count_t       next_count     [LANES];
+  int unsigned  mul_beats;
 
   // Previous decode read, to keep the two beats of a node on one record
-  bit    prev_rd;
-  bit    prev_half;
-  int    prev_node[LANES];
-  int    prev_beat[LANES];
-  chan_t prev_chan[LANES];
+  bit           prev_rd;
+  bit           prev_half;
+  int           prev_node      [LANES];
+  int           prev_beat      [LANES];
+  chan_t        prev_chan      [LANES];
 
   function automatic int word_node(input int index);
     return index / BEATS;
@@ -326,19 +347,36 @@ module tb_msgmem;
     end
     wr_valid = write;
 
-    // Soft pass writes, the same word in every bank
-    soft_wr_valid = (soft_sweep >= 0) || ($urandom_range(0, 3) == 0);
-    if (soft_sweep >= 0) begin
-      soft_wr_req.node = SYMIDX_W'(word_node(soft_sweep));
-      soft_wr_req.beat = 1'(word_beat(soft_sweep));
-    end else begin
-      soft_wr_req.node = SYMIDX_W'($urandom_range(0, NODES - 1));
-      soft_wr_req.beat = 1'($urandom_range(0, BEATS - 1));
-    end
+    // Soft pass writes, the same word in every bank, of last cycle's beat
+    soft_wr_valid = next_soft;
+    soft_wr_req = next_req;
     for (int b = 0; b < LANES; b++) begin
-      soft_wr_entries[b]   = random_beat();
-      soft_wr_rec[b].count = count_t'($urandom_range(1, 32));
+      soft_wr_entries[b]   = next_entries[b];
+      soft_wr_rec[b].count = next_count[b];
       soft_wr_rec[b].gamma = ldr_t'($urandom());
+      vnu_gamma[b]         = soft_wr_rec[b].gamma;
+    end
+
+    // VNU beat for the next cycle. A multiply beat must leave the memory alone.
+    next_soft = soft_plan && ((soft_sweep >= 0 && soft_sweep < NODES * BEATS) ||
+                              (soft_sweep < 0 && $urandom_range(0, 3) == 0));
+    if (soft_sweep >= 0) begin
+      next_req.node = SYMIDX_W'(word_node(soft_sweep));
+      next_req.beat = 1'(word_beat(soft_sweep));
+    end else begin
+      next_req.node = SYMIDX_W'($urandom_range(0, NODES - 1));
+      next_req.beat = 1'($urandom_range(0, BEATS - 1));
+    end
+    vnu_valid = next_soft || (soft_plan && $urandom_range(0, 3) == 0);
+    soft_busy = next_soft || (!vnu_valid && 1'($urandom()));
+    mul_beats += int'(vnu_valid && !soft_busy);
+    for (int b = 0; b < LANES; b++) begin
+      next_entries[b]    = random_beat();
+      next_count[b]      = count_t'($urandom_range(1, 32));
+      vnu_msg[b].first   = (next_req.beat == 0);
+      vnu_msg[b].last    = (next_req.beat == 1'(BEATS - 1));
+      vnu_msg[b].count   = next_count[b];
+      vnu_msg[b].entries = next_entries[b];
     end
 
     rd_valid = !clear && ($urandom_range(0, 2) != 0);
@@ -565,6 +603,12 @@ module tb_msgmem;
     sym_soft_checks = 0;
     sym_both        = '{0, 0};
     soft_sweep      = -1;
+    soft_plan       = 1'b1;
+    next_soft       = 1'b0;
+    next_req        = '0;
+    next_entries    = '{default: '0};
+    next_count      = '{default: '0};
+    mul_beats       = 0;
     sym_sweep       = -1;
     sym_sweep_half  = 1'b0;
     prev_rd         = 1'b0;
@@ -627,7 +671,7 @@ module tb_msgmem;
     // half and random decode reads, then a readout of every word of that
     // half while the decode reads go on in the other half
     for (int h = 0; h < 2; h++) begin
-      for (int i = 0; i < NODES * BEATS; i++) begin
+      for (int i = 0; i <= NODES * BEATS; i++) begin
         #1;
         half       = 1'(h);
         soft_sweep = i;
@@ -648,6 +692,7 @@ module tb_msgmem;
 
     for (int i = 0; i < CYCLES; i++) begin
       #1;
+      soft_plan = (i < CYCLES - 1);
       one_cycle((i < CYCLES / 2) ? 0 : 1);
       @(posedge clk);
     end
@@ -673,14 +718,15 @@ module tb_msgmem;
     if (checks < CYCLES * 4) fail($sformatf("only %0d words checked", checks));
     if (sym_exp.size() != 0) fail($sformatf("%0d readouts never checked", sym_exp.size()));
     if (soft_reads < NODES * BEATS || sym_soft_checks < 2 * NODES * BEATS * LANES ||
-        sym_both[0] == 0 || sym_both[1] == 0 || sym_checks < CYCLES / 4) begin
+        sym_both[0] == 0 || sym_both[1] == 0 || sym_checks < CYCLES / 4 || mul_beats == 0) begin
       fail($sformatf(
-           "soft words: %0d decode reads, %0d of %0d readouts, %0d and %0d by half",
+           "soft words: %0d decode reads, %0d of %0d readouts, %0d and %0d by half, %0d VNU beats to the multiply",
            soft_reads,
            sym_soft_checks,
            sym_checks,
            sym_both[0],
-           sym_both[1]
+           sym_both[1],
+           mul_beats
            ));
     end
     if (errors == 0) begin

@@ -5,6 +5,7 @@
 module tb_perm;
 
   import bxb_pkg::*;
+  import bxb_sched_pkg::rd_ctl_t;
 
   localparam cfg_t CFG = CFG_DEFAULT;
   localparam int unsigned LANES = CFG.lanes;
@@ -20,10 +21,17 @@ module tb_perm;
   logic                   rd_in_valid;
   logic      [LANE_W-1:0] rd_in_rot;
   tag_t                   rd_in_tag;
-  vnu_req_t               rd_in_req     [LANES];
+  rd_ctl_t                rd_in_ctl;
+  beat_t                  rd_in_v1      [LANES];
+  beat_t                  rd_in_v2      [LANES];
+  count_t                 rd_in_count1  [LANES];
+  count_t                 rd_in_count2  [LANES];
+  beat_t                  rd_in_intr    [LANES];
+  chan_t                  rd_in_chan    [LANES];
   logic                   rd_out_valid;
   tag_t                   rd_out_tag;
   vnu_req_t               rd_out_req    [LANES];
+  logic                   soft_busy;
   logic                   mul_in_valid;
   sym_t                   mul_in_h;
   tag_t                   mul_in_tag;
@@ -52,10 +60,17 @@ module tb_perm;
       .rd_in_valid  (rd_in_valid),
       .rd_in_rot    (rd_in_rot),
       .rd_in_tag    (rd_in_tag),
-      .rd_in_req    (rd_in_req),
+      .rd_in_ctl    (rd_in_ctl),
+      .rd_in_v1     (rd_in_v1),
+      .rd_in_v2     (rd_in_v2),
+      .rd_in_count1 (rd_in_count1),
+      .rd_in_count2 (rd_in_count2),
+      .rd_in_intr   (rd_in_intr),
+      .rd_in_chan   (rd_in_chan),
       .rd_out_valid (rd_out_valid),
       .rd_out_tag   (rd_out_tag),
       .rd_out_req   (rd_out_req),
+      .soft_busy    (soft_busy),
       .mul_in_valid (mul_in_valid),
       .mul_in_h     (mul_in_h),
       .mul_in_tag   (mul_in_tag),
@@ -222,28 +237,98 @@ module tb_perm;
     return sym_t'($urandom_range(1, (1 << field_m(f)) - 1));
   endfunction
 
+  function automatic beat_t random_beat();
+    logic [$bits(beat_t)-1:0] bits;
+    for (int w = 0; w < $bits(beat_t); w += 32) bits[w+:32] = $urandom();
+    return beat_t'(bits);
+  endfunction
+
+  function automatic chan_t random_chan();
+    logic [$bits(chan_t)-1:0] bits;
+    for (int w = 0; w < $bits(chan_t); w += 32) bits[w+:32] = $urandom();
+    return chan_t'(bits);
+  endfunction
+
+  // Request of one bank as the VNU must see it. An absent list, and V2 of a
+  // beat below dv 3, read as empty. Pass 2 takes V1 from the intrinsic word
+  // and its count from the low bits of the channel record, and a soft beat
+  // carries no channel record.
+  function automatic vnu_req_t bank_request(int b);
+    vnu_req_t  req;
+    soft_rec_t rec;
+    rec           = soft_rec_t'(rd_in_chan[b][$bits(soft_rec_t)-1:0]);
+    req.first     = rd_in_ctl.first;
+    req.last      = rd_in_ctl.last;
+    req.dv        = rd_in_ctl.dv;
+    req.absent1   = rd_in_ctl.absent1;
+    req.absent2   = rd_in_ctl.absent2;
+    req.intr      = rd_in_intr[b];
+    req.soft_pass = rd_in_ctl.soft_pass;
+    req.chan      = rd_in_ctl.soft_pass ? chan_t'(0) : rd_in_chan[b];
+    if (rd_in_ctl.pass2) begin
+      req.v1     = rd_in_intr[b];
+      req.count1 = rec.count;
+    end else if (rd_in_ctl.absent1) begin
+      req.v1     = '0;
+      req.count1 = '0;
+    end else begin
+      req.v1     = rd_in_v1[b];
+      req.count1 = rd_in_count1[b];
+    end
+    if (rd_in_ctl.absent2 || rd_in_ctl.dv != 2'd3) begin
+      req.v2     = '0;
+      req.count2 = '0;
+    end else begin
+      req.v2     = rd_in_v2[b];
+      req.count2 = rd_in_count2[b];
+    end
+    return req;
+  endfunction
+
+  int unsigned rd_pass2;
+  int unsigned rd_absent1;
+  int unsigned rd_absent2;
+  int unsigned rd_soft;
+
   task automatic drive_read(input bit valid);
     rd_exp_t exp;
-    rd_in_valid = valid;
-    rd_in_rot   = LANE_W'($urandom());
-    rd_in_tag   = tag_t'($urandom());
+    rd_in_valid         = valid;
+    rd_in_rot           = LANE_W'($urandom());
+    rd_in_tag           = tag_t'($urandom());
+    rd_in_ctl.first     = 1'($urandom());
+    rd_in_ctl.last      = 1'($urandom());
+    rd_in_ctl.dv        = 2'($urandom());
+    rd_in_ctl.absent1   = ($urandom_range(0, 3) == 0);
+    rd_in_ctl.absent2   = ($urandom_range(0, 3) == 0);
+    rd_in_ctl.soft_pass = ($urandom_range(0, 3) == 0);
+    rd_in_ctl.pass2     = ($urandom_range(0, 3) == 0);
     for (int b = 0; b < LANES; b++) begin
-      logic [$bits(vnu_req_t)-1:0] bits;
-      for (int w = 0; w < $bits(vnu_req_t); w += 32) begin
-        bits[w+:32] = $urandom();
-      end
-      rd_in_req[b] = vnu_req_t'(bits);
+      rd_in_v1[b]     = random_beat();
+      rd_in_v2[b]     = random_beat();
+      rd_in_count1[b] = count_t'($urandom());
+      rd_in_count2[b] = count_t'($urandom());
+      rd_in_intr[b]   = random_beat();
+      rd_in_chan[b]   = random_chan();
     end
     if (valid) begin
       exp.tag = rd_in_tag;
-      for (int k = 0; k < LANES; k++) exp.req[k] = rd_in_req[(k+int'(rd_in_rot))%LANES];
+      for (int k = 0; k < LANES; k++) exp.req[k] = bank_request((k + int'(rd_in_rot)) % LANES);
       rd_queue.push_back(exp);
+      rd_pass2 += rd_in_ctl.pass2;
+      rd_absent1 += rd_in_ctl.absent1 && !rd_in_ctl.pass2;
+      rd_absent2 += rd_in_ctl.absent2 && rd_in_ctl.dv == 2'd3;
+      rd_soft += rd_in_ctl.soft_pass;
     end
   endtask
 
-  // Multiply every x of the field when sweep is set, else random symbols
-  task automatic drive_mul(input bit valid, input bit sweep, input sym_t h_value);
+  // Multiply every x of the field when sweep is set, else random symbols. A
+  // beat of a soft pass goes to the message memory, never to the multiply.
+  int unsigned mul_soft;
+
+  task automatic drive_mul(input bit valid, input bit sweep, input sym_t h_value,
+                           input bit soft_beat = 1'b0);
     mul_exp_t exp;
+    soft_busy    = soft_beat;
     mul_in_valid = valid;
     mul_in_h     = h_value;
     mul_in_tag   = tag_t'($urandom());
@@ -257,7 +342,8 @@ module tb_perm;
         mul_in_msg[k].entries[e].ldr = ldr_t'($urandom());
       end
     end
-    if (valid) begin
+    if (valid && soft_beat) mul_soft++;
+    if (valid && !soft_beat) begin
       exp.tag = mul_in_tag;
       for (int k = 0; k < LANES; k++) begin
         exp.msg[k] = mul_in_msg[k];
@@ -300,11 +386,16 @@ module tb_perm;
 
   initial begin
     field_e fields[3];
-    fields = '{GF16, GF64, GF256};
-    errors = 0;
-    checks = 0;
-    cycles = 0;
-    rst_n  = 1'b1;
+    fields     = '{GF16, GF64, GF256};
+    errors     = 0;
+    checks     = 0;
+    cycles     = 0;
+    rd_pass2   = 0;
+    rd_absent1 = 0;
+    rd_absent2 = 0;
+    rd_soft    = 0;
+    mul_soft   = 0;
+    rst_n      = 1'b1;
     #1 rst_n = 1'b0;
     field = GF16;
     drive_read(1'b0);
@@ -332,7 +423,7 @@ module tb_perm;
       #1;
       if ($urandom_range(0, 63) == 0) field = fields[$urandom_range(0, 2)];
       drive_read($urandom_range(0, 3) != 0);
-      drive_mul($urandom_range(0, 3) != 0, 1'b0, random_h(field));
+      drive_mul($urandom_range(0, 3) != 0, 1'b0, random_h(field), $urandom_range(0, 4) == 0);
       drive_div($urandom_range(0, 3) != 0, 1'b0, random_h(field));
       @(posedge clk);
     end
@@ -346,6 +437,16 @@ module tb_perm;
       fail("outputs missing at the end");
     end
     if (checks < 3 * RANDOM_CYCLES / 2) fail($sformatf("only %0d beats checked", checks));
+    if (rd_pass2 == 0 || rd_absent1 == 0 || rd_absent2 == 0 || rd_soft == 0 || mul_soft == 0) begin
+      fail($sformatf(
+           "read kinds pass 2 %0d, absent %0d and %0d, soft %0d, soft VNU beats %0d",
+           rd_pass2,
+           rd_absent1,
+           rd_absent2,
+           rd_soft,
+           mul_soft
+           ));
+    end
     if (errors == 0) begin
       $display("PASS perm (%0d beats checked)", checks);
       $finish;

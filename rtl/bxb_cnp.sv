@@ -270,8 +270,8 @@ module bxb_cnp
 
   a_in_last_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid |-> (in_ctl.last_port == (32'(in_ctl.port) + 1 == 32'(in_check_dc))))
-  else $error("bxb_cnp: input last_port disagrees with port and dc");
+      in_valid |-> (u_ctl.in_last_port == (32'(in_ctl.port) + 1 == 32'(in_check_dc))))
+  else $error("bxb_cnp: last port of the check control disagrees with port and dc");
 
   a_in_ctl_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -119,9 +119,12 @@ module bxb_cnp_ctl
   // ==========================================================================
   // The table is written in the cycle of arrival, so the rings clear the
   // slot and the steps see it before the first beat lands
-  tag_t                  slot_tag[SLOTS];
+  tag_t                  slot_tag     [SLOTS];
   logic                  in_lap;
   logic [BEAT_IDX_W-1:0] in_beat;
+  logic                  in_last_port;
+
+  assign in_last_port = ({1'b0, in_ctl.port} == in_ctl.dc - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,7 +150,7 @@ module bxb_cnp_ctl
       end
       if (in_valid) begin
         in_beat <= in_last ? '0 : in_beat + 1'b1;
-        if (in_last && in_ctl.last_port) begin
+        if (in_last && in_last_port) begin
           in_slot <= slot_after(in_slot);
           if (in_slot == SLOT_W'(SLOTS - 1)) begin
             in_lap <= !in_lap;

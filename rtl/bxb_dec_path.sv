@@ -322,10 +322,9 @@ module bxb_dec_path
   );
 
   always_comb begin
-    cnp_in_ctl.port      = cnp_in_tag.port;
-    cnp_in_ctl.last_port = ({1'b0, cnp_in_tag.port} == cnp_in_tag.dc - 1'b1);
-    cnp_in_ctl.dc        = cnp_in_tag.dc;
-    cnp_in_ctl.mode      = mode;
+    cnp_in_ctl.port = cnp_in_tag.port;
+    cnp_in_ctl.dc   = cnp_in_tag.dc;
+    cnp_in_ctl.mode = mode;
   end
 
   // ==========================================================================

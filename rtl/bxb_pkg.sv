@@ -398,7 +398,6 @@ package bxb_pkg;
   // Check control shared by all lanes of a group
   typedef struct packed {
     logic [PORT_W-1:0] port;
-    logic              last_port;
     logic [DC_W-1:0]   dc;
     mode_t             mode;
   } check_ctl_t;

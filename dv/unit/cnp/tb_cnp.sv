@@ -702,7 +702,6 @@ module tb_cnp;
         drive_t beat;
         beat.tag             = chk.tag;
         beat.ctl.port        = PORT_W'(p);
-        beat.ctl.last_port   = (p == chk.dc - 1);
         beat.ctl.dc          = DC_W'(chk.dc);
         beat.ctl.mode.field  = chk.field;
         beat.ctl.mode.nm     = NM_W'(chk.nm);

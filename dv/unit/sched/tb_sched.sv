@@ -866,8 +866,7 @@ module tb_sched;
       g     = cnp_in_tag.group;
       if (in_port == 0 && in_beat == 0) checks_held++;
       if (checks_held > CNP_CHECKS) fail("more checks in the CNP than credits");
-      if (cnp_in_ctl.port != in_port || cnp_in_ctl.dc != f.code.dc[layer] ||
-          cnp_in_ctl.last_port != (in_port == f.code.dc[layer] - 1) || cnp_in_ctl.mode.nm != f.nm ||
+      if (cnp_in_ctl.port != in_port || cnp_in_ctl.dc != f.code.dc[layer] || cnp_in_ctl.mode.nm != f.nm ||
           cnp_in_ctl.mode.field != field_e'(f.code.field) ||
           cnp_in_ctl.mode.offset != offset_t'(f.offset) || cnp_in_ctl.mode.minmax != f.minmax) begin
         fail($sformatf("CNP control port %0d", in_port));

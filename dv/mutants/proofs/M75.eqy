@@ -23,6 +23,12 @@
 # one partition. The two GF product registers of the permutation are the
 # same logic in both designs but stalled the SAT solver, so they are proved
 # on the structurally hashed graph instead.
+# This proof does not count for the row. It also passes on a copy with the
+# change of M07 (V2 of a present list driven 0), which the dec test kills.
+# The SAT strategy starts every register undefined and accepts any gate
+# value where the gold bit is undefined, and the gold registers of the
+# request path, clocked by the boxed clock gates, were never defined within
+# the steps checked, so no change of a request field can fail it.
 [gold]
 read_slang --keep-hierarchy -D SYNTHESIS rtl/bxb_pkg.sv rtl/bxb_gf_tables_pkg.sv rtl/bxb_cnp_pkg.sv rtl/bxb_sched_pkg.sv rtl/bxb_ram_pkg.sv rtl/bxb_clk_gate.sv rtl/bxb_ram_1r1w.sv rtl/bxb_fifo.sv rtl/bxb_perm_shift.sv rtl/bxb_perm_matrix.sv rtl/bxb_perm.sv rtl/bxb_msgmem.sv rtl/bxb_sched_table.sv rtl/bxb_sched_hazard.sv rtl/bxb_sched_soft.sv rtl/bxb_sched_issue.sv rtl/bxb_sched_write.sv rtl/bxb_sched_synd.sv rtl/bxb_sched_sym.sv rtl/bxb_sched_out.sv rtl/bxb_sched_frame.sv rtl/bxb_sched.sv rtl/bxb_vnu_sortnet.sv rtl/bxb_vnu_lane.sv rtl/bxb_vnu_tags.sv rtl/bxb_vnu.sv rtl/bxb_ecn.sv rtl/bxb_cnp_ring.sv rtl/bxb_cnp_dec.sv rtl/bxb_cnp_port.sv rtl/bxb_cnp_front.sv rtl/bxb_cnp_beat.sv rtl/bxb_cnp_lane.sv rtl/bxb_cnp_ctl.sv rtl/bxb_cnp.sv rtl/bxb_dec_path.sv rtl/bxb_dec.sv dv/mutants/proofs/M75_bound.sv --top bxb_dec_lanes_bound
 hierarchy -top bxb_dec_lanes_bound

@@ -25,7 +25,9 @@ DR-SO-1 to DR-SO-4 come from the review of the symbol soft output in the
 architecture, and DR-SO-5 to DR-SO-10 from a review of its microarchitecture
 (section 9) before its RTL was written. DR-SO-11 to DR-SO-17 come from a
 reading of its RTL for tape-out by a reviewer who took no part in it.
-Each row below gives the failing case, its severity, the fix now in the
+DR-GL-1 to DR-GL-8 come from a review of the move of the gates and registers
+of ``bxb_top`` and ``bxb_dec_path`` into the laid-out units, before its RTL
+was written. Each row below gives the failing case, its severity, the fix now in the
 design, and the test or run that covers it. A row whose test does not exist
 yet says so.
 
@@ -555,3 +557,43 @@ The findings and their coverage are listed below.
      - low
      - Both are type parameters of every module whose ports carry them, with the package types as defaults, and ``bxb_dec_path`` passes them down.
      - ``make lint`` of ``bxb_dec`` and ``bxb_top``, ``make elab-bxb_dec`` and the unit tests of the changed modules.
+   * - DR-GL-1
+     - The plan left the ports of the symbol gate in ``bxb_intrinsic`` open. An ``idle`` of the lane skid buffer alone reads high while a symbol waits in the outer skid register, so ``bxb_load`` could end its flush and the symbol would join the next job. A ``gate_ready`` that includes ``sym_open`` would be logic from an input on an early border, and random closures of the gate would fire ``a_sym_hold``.
+     - medium
+     - ``idle`` is low while either skid register holds a symbol, and ``gate_ready`` is the registered ready of the lane skid buffer. ``a_open_held`` checks that ``sym_open`` stays high after an offer that was shown and not taken, and ``a_sym_hold`` reads the offer behind the outer skid register. The intrinsic testbench closes the gate only with no offer shown.
+     - ``make test-intrinsic`` (simulator and Verilator), with random closures and offers withdrawn as on an abort, and ``make test-top_sym_mix``.
+   * - DR-GL-2
+     - With the skid inside ``bxb_intrinsic``, ``a_load_limit`` on the nets of ``bxb_load`` no longer sees what the lane skid buffer takes, so under M73 (offer not gated by ``sym_open``) no check aimed at it would fire.
+     - medium
+     - ``a_gate_pass`` in ``bxb_intrinsic`` checks that the lane skid buffer takes a symbol exactly when the outer skid register releases one. ``a_load_limit`` in ``bxb_top`` reads the top nets.
+     - ``make mutant-M73``, killed in ``top_sym_mix`` by ``a_gate_pass``.
+   * - DR-GL-3
+     - The three soft write assertions of ``bxb_dec_path`` had no place in the plan. ``a_soft_apart_from_cnp`` reads CNP and divide valids that ``bxb_msgmem`` does not have, and a register of entries and count alone would drop the first flag that ``a_soft_write_beat`` reads.
+     - medium
+     - ``bxb_msgmem`` registers the whole VNU beat, as before, and holds ``a_soft_write_meets_beat`` and ``a_soft_write_beat``. ``a_soft_apart_from_cnp`` stays in ``bxb_dec_path`` on the VNU valid AND ``soft_busy`` and its past value.
+     - ``make test-dec``, ``make test-sched`` and ``make test-msgmem``. ``make mutant-M72`` is killed by ``dec``.
+   * - DR-GL-4
+     - ``a_in_last_port`` in ``bxb_cnp.sv`` read the field that leaves ``check_ctl_t``, and the scheduler testbench drops its ``last_port`` term, so the flag would lose its independent check.
+     - medium
+     - ``a_in_last_port`` compares the flag formed in ``bxb_cnp_ctl`` (``in_last_port``) with the dc of the check held by ``bxb_cnp``.
+     - ``make test-cnp``, dc 4 to 8.
+   * - DR-GL-5
+     - The M75 proof had taken 28 of its 30 minutes and had never been shown to fail, while both waivers are taken.
+     - medium
+     - The proof was run on a copy with the change of M07, which the ``dec`` test kills, and it passed, so it cannot see a change of the request fields. M75 is recorded as ``survived`` and listed among the known issues beside M52.
+     - ``make mutant-M75`` (survives the three ``dec`` seeds). ``make mutant-proof-M75`` passes and is not counted (implementation, section 8).
+   * - DR-GL-6
+     - A ``last_port`` that cuts dc to the port width cannot hold dc 8.
+     - low
+     - ``bxb_cnp_ctl`` forms the flag with the unchanged formula ``{1'b0, port} == dc - 1``, so dc 8 ends at port 7.
+     - ``make test-cnp`` at dc 8, and ``a_in_last_port``.
+   * - DR-GL-7
+     - The perm figures of the implementation document were stale, and the intrinsic run, at +0.6 ps of fast-corner hold, gains short input-to-flop paths with the skid.
+     - low
+     - The four changed runs were laid out again and are given as measured. The intrinsic run met without a hold repair margin of its own. The run table of the implementation document is restated after the next full layout run.
+     - ``make pnr-intrinsic`` (BC hold +1.5 ps), ``make pnr-perm`` (+15.2 ps), ``make pnr-msgmem`` (+33.7 ps) and ``make pnr-cnp_ctl`` (+16.2 ps), each with no router DRC and its routed netlist proved. ``make synth-unit-bxb_perm``, ``-bxb_msgmem``, ``-bxb_intrinsic``, ``-bxb_dec`` and ``-bxb_cnp`` meet.
+   * - DR-GL-8
+     - Exclusion ranges given as line numbers in ``bxb_intrinsic.sv`` and ``bxb_msgmem.sv`` would drop whatever line moved there. A ``bxb_dec_path.sv`` with no coverage point would fail the report. The moved arms count in ``bxb_perm.sv`` and ``bxb_msgmem.sv``, and ``last_port`` moves from the proved ``bxb_dec`` part to the unanswered CNP part.
+     - low
+     - The ranges were found again by their text, with the same count of lines. ``bxb_dec_path.sv`` keeps two ``always_comb`` blocks of field wiring, so no ``empty`` row was added. Section 3.3 of the implementation document states that the routed netlist of run cnp_ctl covers ``last_port``, and the unit list of ``equiv-part-bxb_top`` stays.
+     - ``make coverage``, not run after the move. ``make vtest-perm`` passes. ``make pnr-cnp_ctl`` proves its routed netlist.

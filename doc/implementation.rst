@@ -170,9 +170,11 @@ that drives it and the ports that read it at the same time.
      - ``bxb_codetab``: ``lookup``
      - the descriptor check of ``bxb_regs``, in the same run (regs)
    * - late
-     - ``bxb_msgmem``: ``rd_intr``, ``rd_chan``, ``rd_v1``, ``rd_v2``
-     - ``bxb_perm``: ``rd_in_req``, through the absent masks of
-       ``bxb_dec_path``
+     - ``bxb_msgmem``: ``rd_intr``, ``rd_chan``, ``rd_v1``, ``rd_v2``,
+       ``rd_count1``, ``rd_count2``
+     - ``bxb_perm``: ``rd_in_intr``, ``rd_in_chan``, ``rd_in_v1``,
+       ``rd_in_v2``, ``rd_in_count1``, ``rd_in_count2``, which pass the
+       absent masks and pass-2 selects inside the unit
    * - late
      - ``bxb_msgmem``: ``delta``, ``out_rd_sym``
      - ``bxb_sched``: ``delta``, ``out_rd_sym``
@@ -334,7 +336,10 @@ times of the SDC. The decoder, VNU and CNP keep their lanes as black boxes
 with the lane pins untimed, because a port wired straight to a lane pin
 shares the pin's border time and has no time of its own. The top part of
 ``make synth`` times those pins (section 1.2). The figures, measured with
-``make synth-units``, are given below.
+``make synth-units``, are given below. The rows of bxb_intrinsic, bxb_dec,
+bxb_msgmem, bxb_perm and bxb_cnp were measured again with ``make
+synth-unit-NAME`` after the gates of ``bxb_top`` and ``bxb_dec_path`` moved
+into these units. The worst path of bxb_perm still starts at ``div_in_h``.
 
 .. list-table:: Units synthesized alone
    :header-rows: 1
@@ -366,10 +371,10 @@ shares the pin's border time and has no time of its own. The top part of
      - 893 (62.4%)
      - +360.2
    * - bxb_intrinsic
-     - 102,495
-     - 23,889
-     - 21,008 (87.9%)
-     - +285.9
+     - 102,950
+     - 24,010
+     - 21,008 (87.5%)
+     - +255.6
    * - bxb_dma
      - 16,293
      - 3,890
@@ -386,25 +391,25 @@ shares the pin's border time and has no time of its own. The top part of
      - 8,770 (43.3%)
      - +6.4
    * - bxb_msgmem
-     - 87,168
-     - 18,318
-     - 16,128 (88.0%)
-     - +446.5
+     - 82,793
+     - 21,742
+     - 19,552 (89.9%)
+     - +537.4
    * - bxb_perm
-     - 169,251
-     - 28,884
-     - 28,878 (100.0%)
-     - +82.9
+     - 173,779
+     - 28,779
+     - 28,773 (100.0%)
+     - +105.4
    * - bxb_vnu (lanes boxed)
      - 68
      - 20
      - 10 (50.0%)
      - +607.7
    * - bxb_cnp (lanes boxed)
-     - 2,584
+     - 2,598
      - 610
      - 0 (0.0%)
-     - +528.1
+     - +528.0
    * - bxb_enc
      - 52,326
      - 9,441
@@ -991,36 +996,38 @@ top it is comes first.
    * - bxb_enc, bxb_enc_rows, bxb_enc_pass1, bxb_enc_solve, bxb_enc_emit
      - enc
    * - bxb_top, bxb_dec, bxb_dec_path, bxb_vnu, bxb_cnp, bxb_cnp_lane
-     - none, instances, wiring and the gates below
+     - none, instances and wiring
 
-The levels without a run hold the gates and registers listed below and
-nothing else. They are timed only in the synthesis parts.
+The levels without a run hold instances and wiring. The only logic written
+in their RTL is the abort ties of the DMA clients in ``bxb_top``. The symbol
+skid between the rate matcher and the load stage, with the ANDs of
+``sym_open`` and the idle term, is placed in ``bxb_intrinsic`` (run
+intrinsic). The absent masks, the pass-2 selects and the multiply half of the
+VNU split are placed in ``bxb_perm`` (run perm), the soft write register with
+its clock gate and the soft half of the split in ``bxb_msgmem`` (run msgmem),
+and ``last_port`` in ``bxb_cnp_ctl`` (run cnp_ctl). The cells that synthesis
+puts on the levels are listed below. They are timed only in the synthesis
+parts.
 
-.. list-table:: Gates of the levels without a run
+.. list-table:: Cells of the levels without a run
    :header-rows: 1
    :widths: 22 78
 
    * - Level
-     - Gates
+     - Cells
    * - bxb_top
-     - the skid buffer (``bxb_skid``, two entries of symbol index and
-       channel) between the rate matcher and the intrinsic unit, and the two
-       ANDs of ``sym_open`` on its valid and ready; ``intr_idle``, one AND
-       with an inverted input; the abort inputs of the descriptor,
-       completion, decision, symbol output and encoder clients of the DMA
-       tied to 0
-   * - bxb_dec_path
-     - the absent masks and pass-2 selects of ``bank_req`` in every lane;
-       the split of the VNU output between the multiply and the soft write
-       (two ANDs); the soft write register, one valid flop and the VNU
-       output beat of every lane behind a clock gate (``bxb_clk_gate``);
-       ``last_port`` of the CNP control, a 4-bit decrement and compare
+     - the abort inputs of the descriptor, completion, decision, symbol
+       output and encoder clients of the DMA tied to 0
    * - bxb_cnp
      - buffers where lanes 1 to 15 share the first and last flags of the
        output beat, one tie cell
    * - bxb_cnp_lane
      - 83 buffers on the bits of ``slot_base``, one on ``rst_n``, and two
        tie cells
+   * - bxb_dec_path
+     - none written in the RTL, which packs the fields of the divide tag and
+       the CNP control and holds assertions. Its cells were not counted in a
+       netlist after the move.
    * - bxb_dec, bxb_vnu
      - none
 
@@ -1113,6 +1120,9 @@ the CNP lane. It was not run on the netlists of section 1.2. Its last run,
 on the earlier constraints with inputs at 0.30 and outputs due 0.30 before
 the edge, proved 12 of its 15 jobs and gave no answer for the CNP unit with
 its lanes boxed, the top with its units boxed and the CNP lane part.
+``last_port`` of the CNP control is formed in ``bxb_cnp_ctl``, so it lies in
+the unanswered job of the CNP unit and not in the proof of ``bxb_dec``. The
+routed netlist of run cnp_ctl (section 3.2) covers it.
 
 4 Gate-level simulation
 =======================
@@ -1898,14 +1908,13 @@ again after the changes of this release and are unchanged.
      - ``make synth SYN_TOP=bxb_cnp_lane SYN_F=rtl/bxb_cnp.f``
    * - Mutants, 66 rows
      - every row killed or proved equivalent, at most two waived
-     - not met: 57 killed, 6 proved equivalent, 2 waived (M05, M06), 1
-       survived (M52, section 8); M49, M53 and M60 proved equivalent under
-       the bounds their tests check, and M75 at four lanes; 10 rows left
-       the table, 8 whose lines are gone and M41 and M48, which do not build
+     - not met: 57 killed, 5 proved equivalent, 2 waived (M05, M06), 2
+       survived (M52 and M75, section 8); M49, M53 and M60 proved equivalent
+       under the bounds their tests check; 10 rows left the table, 8 whose
+       lines are gone and M41 and M48, which do not build
      - ``make mutants``, ``make mutant-M07``, ``make mutant-M50`` to
        ``make mutant-M76``, ``make mutant-proof-M49``,
-       ``make mutant-proof-M53``, ``make mutant-proof-M60``,
-       ``make mutant-proof-M75``
+       ``make mutant-proof-M53``, ``make mutant-proof-M60``
    * - Ring proofs (fetch and completion rings, and the job table between
        them)
      - proved
@@ -2112,12 +2121,11 @@ below.
   EMS table.
 - The block is not laid out whole, and bxb_top, bxb_dec, bxb_dec_path,
   bxb_vnu, bxb_cnp and bxb_cnp_lane lie in no layout run (section 2.4).
-- The gates of the levels without a run (bxb_top, bxb_dec_path, bxb_cnp and
-  bxb_cnp_lane, listed in section 2.4), among them the symbol skid buffer of
-  bxb_top and the soft write register of bxb_dec_path, and the wires between
-  the separately laid-out runs are timed only in the synthesis parts, with
-  wire loads by fan-out. The border times bound the side of every run, but
-  no layout run places these gates or routes these wires.
+- The tie cells and buffers on the levels without a run (bxb_top, bxb_cnp
+  and bxb_cnp_lane, listed in section 2.4) and the wires between the
+  separately laid-out runs are timed only in the synthesis parts, with wire
+  loads by fan-out. The border times bound the side of every run, but no
+  layout run places these cells or routes these wires.
 - The unit runs of bxb_dec, bxb_vnu and bxb_cnp (``make synth-units``) leave
   their lane pins untimed, because a port wired straight to a lane pin shares
   the pin's border time and has no time of its own. Only the top part of
@@ -2207,6 +2215,21 @@ below.
   (``a_dec_en_uniform``), at a reduced size of 4 lanes, 64 symbols and 128
   edges, because the changed register reads only the write valid and the
   enables of banks 0 and 1.
+- Mutant M75 (the count of an absent V1 set to all ones) survives the
+  ``dec`` test and is reported as known beside M52. It looks equivalent,
+  because the VNU lane reads the count of V1 only through ``use1``, which is
+  low for an absent V1. ``make mutant-proof-M75`` closed in 23 min, but the
+  same proof also passed (18 min) on a copy with the change of M07, the V2
+  of a present list driven 0, which the ``dec`` test kills. The proof runs
+  each partition from registers started undefined and accepts any mutant
+  value where the product's bit is undefined. The request fields pass from
+  ``bxb_perm`` to the beat window of the VNU lane through registers clocked
+  by boxed clock gates, and in the product these stayed undefined in every
+  step checked. A bounded check of the V2 partition of lane 0 found no
+  difference in 8 steps from undefined registers and found one from
+  registers at 0. The proof therefore cannot see a change of any request
+  field, the count of M75 included, and its pass does not count for the
+  row. No corrected setup was found or run.
 - M49 is proved equivalent only under the bound that the window register of
   ``bxb_cnp_dec`` lies inside the U ring. The register is reset and loaded
   clamped, and the assertion ``a_window_in_ring`` checks the bound in
@@ -2252,10 +2275,6 @@ below.
   scheduler fails to allocate memory at a 7 GB limit. The M05 proof no
   longer closes in its 20 minutes since the code table gained its row RAM
   and slot units. The equivalence proofs run outside CI.
-  ``make mutant-proof-M75`` proved its row at four lanes in 28 min of its
-  30 min limit on a loaded machine, so on a slower machine it can end
-  without an answer. No copy with a known difference was run through the
-  M75 proof to show that it can fail.
 - ``make formal-ecn-bmc`` (16 steps, 8 cycles) took 215 to 511 s on a loaded
   machine against its 600 s time-out, and CI leaves it to
   ``make formal-ecn-prove`` (section 6.1). The proofs read the clock gate's
@@ -2339,10 +2358,10 @@ below.
   (design review DR-SO-12). The runs sched and msgmem each time their side
   of that early border, and the wire between them is timed only in
   synthesis.
-- After an abort, a symbol held in the load's skid buffer behind the trailing
-  gate keeps the intrinsic unit busy, so the release of an aborted load can
-  wait until the readout passes that symbol. The readout always progresses,
-  so this delays and never hangs.
+- After an abort, a symbol held in the outer skid register of the intrinsic
+  unit behind the trailing gate keeps the intrinsic unit busy, so the release
+  of an aborted load can wait until the readout passes that symbol. The
+  readout always progresses, so this delays and never hangs.
 - ``col_dv``, ``col_node_base`` and ``col_edge_base`` of
   ``bxb_sched_table`` are not reset, and entries at or above nb stay
   unknown after reset. Every reader masks them with ``col < nb``.

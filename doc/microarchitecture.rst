@@ -171,7 +171,10 @@ and the beat leaf of each lane (``bxb_cnp_beat``) registers the flags, count
 and entries of its beat, so the row enables of the U rings come from
 registers and not from the base adder. The check table, the clear of the
 ring counts and the clear of the ready words stay in the arrival cycle, one
-cycle ahead of the first write.
+cycle ahead of the first write. The control moves its input slot on after the
+last beat of port dc - 1, which it finds by comparing the port of the beat
+with dc - 1 (``in_last_port``), so ``check_ctl_t`` carries the port and dc
+only. A check of dc 8 ends at port 7.
 
 ``bxb_cnp`` and ``bxb_cnp_lane`` contain only instances and wiring. The
 modules of the CNP are listed below.
@@ -1090,8 +1093,8 @@ occur, because a node is read only after the write of its previous group has
 cleared its pending bit. An assertion checks this, and another checks that no
 edge RAM of a bank receives two reads in one cycle. The edge memory is never
 cleared. Slots from an earlier frame are marked absent by the scheduler in
-the first iteration, and the decoder core drives absent slots to the VNU as
-empty messages with count 0.
+the first iteration, and ``bxb_perm`` drives absent slots to the VNU as empty
+messages with count 0, at the input of its read shifter.
 
 3.3 Halves
 ----------
@@ -1257,7 +1260,7 @@ half. Pass 1 reads slots 0 and 1 of node index a = 0 to N/16 - 1 in order.
 Pass 2 then reads, for the nodes of weight-3 columns, the pass-1 list from the
 intrinsic word as V1 and slot 2 as V2. A soft group is one node index read in
 every bank with rotation 0, in B beats of one cycle each. The read control
-marks the beat with ``soft_pass`` and ``pass2``, and ``bxb_dec_path`` then
+marks the beat with ``soft_pass`` and ``pass2``, and ``bxb_perm`` then
 builds the VNU request with dv = 3, no absent slot, the channel record driven
 0 and, in pass 2, the count of V1 taken from the count field stored in the low
 channel bits.
@@ -1277,12 +1280,14 @@ two share the tracker and the read path through a multiplexer selected by the
 pass. A soft beat carries a tag with h = 1 and no check.
 
 The soft write is timed by a delay line of 13 cycles from the memory read
-(read 1, read shifter 1, VNU 10 and one output register in ``bxb_dec_path``),
-so the tag is not used for it. ``bxb_dec_path`` registers each VNU beat of the
-pass once, which aligns it with ``out_gamma`` of the VNU, writes the entries,
-the count and gamma, and keeps the beat away from the multiply, so a soft beat
-never reaches the CNP. An abort during the pass stops further issue, and
-``soft_done`` still waits until every issued group has written.
+(read 1, read shifter 1, VNU 10 and the soft write register in
+``bxb_msgmem``), so the tag is not used for it. ``bxb_msgmem`` registers each
+VNU beat of the pass once, which aligns it with ``out_gamma`` of the VNU, and
+writes the entries, the count and gamma. ``bxb_perm`` keeps the same beat away
+from the multiply, so a soft beat never reaches the CNP. Both units split the
+VNU output on ``soft_busy`` of the scheduler. An abort during the pass stops
+further issue, and ``soft_done`` still waits until every issued group has
+written.
 
 The length of the pass from ``soft_start`` to ``soft_done`` is G·B + 17
 cycles without a hazard stall, where G is the number of soft groups (N/16,
@@ -1445,12 +1450,12 @@ connected by name. The top-level ports are those of the interface
 specification, section 1. The AXI4-Lite addresses reach ``bxb_regs`` with
 all 32 bits, of which the register file keeps and decodes bits [11:2], so
 every address above 4 KB aliases into the register window.
-``bxb_load`` controls the load stage and merges the results of the load
-stage and the decoder, and a skid register sits between ``bxb_ratemat`` and
-``bxb_intrinsic``. Every unit is reset by the synchronized reset, which is
-released two clock edges after ``rst_n``, and each unit keeps its ready and
-valid outputs low for one further cycle. The units' flops are cleared by the
-falling edge of the synchronized reset.
+``bxb_load`` controls the load stage and merges the results of the load stage
+and the decoder, and ``bxb_intrinsic`` takes the symbols of ``bxb_ratemat``
+into a skid register of its own (section 7.8). Every unit is reset by the
+synchronized reset, which is released two clock edges after ``rst_n``, and
+each unit keeps its ready and valid outputs low for one further cycle. The
+units' flops are cleared by the falling edge of the synchronized reset.
 
 7.1 DMA clients
 ---------------
@@ -1527,14 +1532,15 @@ job each.
 ``bxb_load`` takes a job from ``bxb_regs`` when the decoder reports
 ``load_free`` and the intrinsic pipeline is empty, and passes it to
 ``bxb_ratemat`` in the same cycle. The rate matcher issues its own DMA
-commands, combines the soft values and sends one channel record per symbol
-through the skid register to ``bxb_intrinsic``, which writes the lists and
-records into the load half. When the rate matcher reports the end of the load
-and the intrinsic unit is idle, ``bxb_load`` pulses ``load_done`` and
-presents the job to ``bxb_dec``. The decoder takes it when the frame starts,
-``load_free`` rises one cycle later and the next job can begin to load. The
-load of job n+1 therefore overlaps the decode of job n, and the output stage
-writes the decisions of job n-1 from its own half at the same time.
+commands, combines the soft values and sends one channel record per symbol to
+``bxb_intrinsic``. That unit holds each symbol at the symbol gate of
+``bxb_load`` and writes the lists and records into the load half. When the
+rate matcher reports the end of the load and the intrinsic unit is idle,
+``bxb_load`` pulses ``load_done`` and presents the job to ``bxb_dec``. The
+decoder takes it when the frame starts, ``load_free`` rises one cycle later
+and the next job can begin to load. The load of job n+1 therefore overlaps the
+decode of job n, and the output stage writes the decisions of job n-1 from its
+own half at the same time.
 
 7.3 Results
 -----------
@@ -1688,6 +1694,30 @@ paths.
 
 7.8 Intrinsic search
 --------------------
+
+The rate matcher withdraws its offer of a symbol when the job is aborted,
+which the lane skid buffer of ``bxb_intrinsic`` does not allow. The unit
+therefore takes every offer into an outer skid register (``u_sym_skid``),
+whose output is the symbol gate of ``bxb_load``. The gate ports are listed
+below.
+
+.. table:: Symbol gate of the intrinsic unit
+
+   ==============  =========  ==============================================================
+   Port            Direction  Meaning
+   ==============  =========  ==============================================================
+   ``sym_open``    in         the load stage takes the symbol shown, from ``bxb_load``
+   ``gate_valid``  out        a symbol waits in the outer skid register
+   ``gate_index``  out        its index, for the load limit of ``bxb_load``
+   ``gate_ready``  out        registered ready of the lane skid buffer
+   ``idle``        out        both skid registers and every lane empty
+   ==============  =========  ==============================================================
+
+A symbol passes when ``gate_valid``, ``sym_open`` and ``gate_ready`` are all
+high. ``sym_open`` must stay high in the cycle after an offer that was shown
+and not taken, which ``bxb_load`` keeps with its ``sym_shown`` register, and
+an assertion checks it. ``idle`` is low while a symbol waits at the gate,
+because that symbol belongs to the job being loaded.
 
 ``bxb_intrinsic`` orders the bits of each symbol once for all lanes and
 passes the symbol to the lane of its index mod 16. Because the keys
@@ -2271,9 +2301,9 @@ below.
    bxb_regs            ``SYM_OUT``, ``sym_k`` and ``sym_addr``, validated in steps 1 and 3
    bxb_sched_frame     soft pass state, owner flags of the intrinsic halves
    bxb_sched_soft      soft group issue, pass 2 hold, write delay line
-   bxb_dec_path        soft VNU requests, soft beat register, soft write
+   bxb_perm            soft VNU requests, soft beats kept from the multiply
    bxb_vnu             soft mode of the merge and union networks, output gamma
-   bxb_msgmem          one intrinsic RAM per half, soft write and readout ports
+   bxb_msgmem          one intrinsic RAM per half, soft beat register, soft write and readout ports
    bxb_sched_out       readout, record formatter, symbol output write client
    bxb_load            claim and release of the load half, trailing gate
    ==================  ==============================================================
@@ -2291,11 +2321,11 @@ through its union network with the merged gamma forced above every merged
 value and a channel record of 0, so no intrinsic candidate is kept ahead of a
 merged one and the latency stays ``VNU_LATENCY``. The count of the output is
 the number of merged entries kept, at most nm, and the VNU forms the gamma of
-the output list in the cycle after each beat. ``bxb_dec_path`` registers each
-soft beat once so that it meets its gamma, keeps it from the multiply, and
-writes entries, count and gamma into the decode half of the intrinsic
-memory. Count and gamma sit in the low bits of the channel record of the
-word.
+the output list in the cycle after each beat. ``bxb_msgmem`` registers each
+soft beat once so that it meets its gamma and writes entries, count and gamma
+into the decode half of the intrinsic memory, and ``bxb_perm`` keeps the beat
+from the multiply. Count and gamma sit in the low bits of the channel record
+of the word.
 
 A node of a weight-3 column takes a second pass. Pass 2 reads the stored
 pass-1 list from the intrinsic word as V1, with its count from the record,

@@ -2056,18 +2056,18 @@ compared cone. The proof took 2 min 8 s. Without the bound the same setup
 fails (exit code 2).
 
 M52 (the reader lookup of the CNP lane) survives the ``cnp`` test, because
-every output ring and V ring of a step has exactly two readers and the
-mutant only swaps them ahead of a room test that ANDs both. Its proof on the
-lane reads every submodule except the front ends as a black box. Grouped
-into one partition, its SAT step ran out of its 7 GB, because the ring reads
-of the 18 front ends are bit-blasted, and split by signal, the partition
-step ran past 10 min. Run by hand under a 14 min limit with one partition a
-step, ``M52.eqy`` proved 18 of its 20 partitions, but the partition of the
-ring write ports was still in its first SAT step when the limit ended it.
-The row stays ``survived``.
-``make mutants`` reports it as known and fails when any other row is not
-killed. ``make mutant-proofs`` fails on M05, M06 and M52, whose proofs do not
-close.
+every output ring and V ring of a step has exactly two readers and the mutant
+only swaps them ahead of a room test that ANDs both. Its proof on the lane
+reads every submodule except the front ends as a black box. Grouped into one
+partition, its SAT step ran out of its 7 GB, because the ring reads of the 18
+front ends are bit-blasted, and split by signal, the partition step ran past
+10 min. Run by hand under a 14 min limit with one partition a step,
+``M52.eqy`` proved 18 of its 20 partitions, but the partition of the ring
+write ports was still in its first SAT step when the limit ended it. The row
+stays ``survived``. ``make mutants`` reports it as known and fails when a row
+not recorded as ``survived`` is not killed. ``make mutant-proofs`` fails on
+M05, M06 and M52, whose proofs do not close. The M75 proof passes there but is
+not counted, for the reason given below.
 
 In the same change M01 of the CNP decision unit timed out once instead of
 being killed. Its assertion errors in every lane and port filled the log
@@ -2174,9 +2174,16 @@ swapped) is killed by seed 1 of the ``dec`` test, which stops at its tenth
 the assertions of ``bxb_perm`` and ``bxb_cnp`` in the ``dec`` test. M75 (the
 count of an absent V1 set to all ones) survives the ``dec`` test, whose
 symbol output checks do not reach it, because the VNU lane reads that count
-only for a V1 that is present. ``make mutant-proof-M75`` proves it
-equivalent on ``bxb_dec`` at four lanes, with the scheduler, message memory,
-CNP and sorting networks as black boxes, in 28 min of its 30 min limit.
+only for a V1 that is present. ``make mutant-proof-M75`` passes on
+``bxb_dec`` at four lanes, with the scheduler, message memory, CNP, sorting
+networks and clock gates as black boxes, but it passes as well on a copy
+with the change of M07, which the ``dec`` test kills. Its SAT steps start
+from undefined registers and accept any mutant value where the product's
+bit is undefined, and the product registers between the request mux of
+``bxb_perm`` and the beat window of the VNU lane, clocked by the boxed
+gates, never became defined in the steps checked. The proof cannot see a
+change of a request field, so M75 is recorded as ``survived`` and reported
+as known, like M52 (implementation, section 8).
 
 The outcomes of the 66 rows of the table are listed below.
 
@@ -2191,14 +2198,14 @@ The outcomes of the 66 rows of the table are listed below.
      - 57
      - every row not named below
    * - Proved equivalent
-     - 6
-     - M19, M28, M49, M53, M60, M75
+     - 5
+     - M19, M28, M49, M53, M60
    * - Waived
      - 2
      - M05, M06
    * - Survived
-     - 1
-     - M52
+     - 2
+     - M52, M75
    * - Not built
      - 0
      - none
@@ -2660,16 +2667,16 @@ line with its reason. They are given below.
    * - ``bxb_pkg.sv``, ``bxb_host_pkg.sv``, ``bxb_enc_pkg.sv``,
        ``bxb_ram_pkg.sv``, ``bxb_sched_pkg.sv`` may hold no point
      - Types, constants and functions, in which Verilator placed no counter
-   * - ``bxb_intrinsic.sv`` line 121
+   * - ``bxb_intrinsic.sv`` line 163
      - Lane select of a one-lane build, and both configurations have 4 or
        16 lanes
    * - ``bxb_ram_sp.sv`` line 45
      - Zero of an enabled read past ``DEPTH``, which ``a_addr_range`` rules
        out, kept only as a defensive default
-   * - ``bxb_msgmem.sv`` lines 71 to 72
+   * - ``bxb_msgmem.sv`` lines 87 to 88
      - Edge address, whose one-beat arm no build at ``nm_max`` 32 takes and
        whose two-beat arm ends in a return
-   * - ``bxb_msgmem.sv`` line 81
+   * - ``bxb_msgmem.sv`` line 98
      - Intrinsic address of a one-beat build, which no build at ``nm_max``
        32 takes
    * - ``bxb_cnp_dec.sv`` lines 76 to 77

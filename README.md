@@ -151,8 +151,8 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - The gamma-31 rule for a message holding all q symbols cannot be observed, because such a message leaves no symbol that takes its gamma.
 - No proof covers the offset bank choice or the min-max bit of a job, because the job-table proof leaves both offset tables free.
 - The min-max offset table comes from 500 paired frames per offset, which resolves a FER difference of about 1.3e-2 only.
-- The block is not laid out whole. bxb_top, bxb_dec, bxb_dec_path, bxb_vnu, bxb_cnp and bxb_cnp_lane lie in no run, because they hold instances, wiring and a few gates only.
-- The gates of those levels and the wires between layout runs are timed only in synthesis, with wire loads by fan-out.
+- The block is not laid out whole. bxb_top, bxb_dec, bxb_dec_path, bxb_vnu, bxb_cnp and bxb_cnp_lane lie in no run, because they hold instances and wiring only.
+- The tie cells and buffers that synthesis puts on those levels and the wires between layout runs are timed only in synthesis, with wire loads by fan-out.
 - The unit runs of bxb_dec, bxb_vnu and bxb_cnp leave their lane pins untimed, because those ports share the pins' border times, and only the top part of `make synth` times them.
 - No netlist of the whole CNP lane is proved. The front end is laid out at 3 of its 18 parameter sets, and the lane part proof gave no answer.
 - Proofs that hold clock gates run without the rule against pulses on clocks and resets, because the boxed gates give the checker several clocks.
@@ -161,6 +161,7 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - The synthesized top part is proved on a proof-only run that keeps the units' ports and is not judged on slack, so the netlist of `make synth` is not the one proved.
 - The elaboration check still flags reads whose index is wider than its array, so the proofs hold only while the tests keep those indices in range.
 - Mutant M52 survives. It looks equivalent (it swaps the two readers of each ring), but its proof did not close in 14 minutes.
+- Mutant M75 survives the `dec` test. It looks equivalent (it changes the count of an absent V1, which the VNU lane never reads), but its proof also passes on a copy with the change of M07, which `dec` kills, so the proof cannot see a change of the request fields and the row is not counted as equivalent.
 - M49 is proved equivalent only under the bound that the window register of `bxb_cnp_dec` lies inside the U ring, which only simulation checks.
 - The gate-level test of the block runs at 4 lanes (three `ref_ebn0` frames and the nine `minmax` jobs), because the 16-lane netlist would need about 13 to 14 GB.
 - Verilator 5.052 counts no `if` arm that ends in a `return` inside a function, so three such arms are excluded from coverage with their other arm.
@@ -169,7 +170,7 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - The CNP ring clock gates cover a row of 16 entries, because with one gate per entry the simulator failed internally and `make test-dec_rate` timed out.
 - The VNU lane meets 2.5 ns only with synthesis aimed at 0.85 of the period, because a deeper pipeline would break the credit loop at nm 17.
 - The credits never fill in the test codes of `make test-dec_rate` and `make test-dec_rate_mm`, so the interval at full credits is not measured in the decoder.
-- Mutants M05 and M06 are waived, because their equivalence proofs do not close (M06 runs out of memory on one of its 186 partitions). The proof of M75 closed in 28 of its 30 minutes on a loaded machine.
+- Mutants M05 and M06 are waived, because their equivalence proofs do not close (M06 runs out of memory on one of its 186 partitions).
 - `make formal-ecn-bmc` stays out of CI, the proofs read the clock gate model and not the ASAP7 cell, and the ring proofs are safety proofs only.
 - The DMA read FIFO, the job queue memory, the fetch buffers of the register file and the scheduler's code tables are left on the free-running clock.
 - A code whose first parity column has three blocks of distinct shifts is not encodable, even when its first-parity circulant is invertible.

@@ -120,6 +120,26 @@ foreach front {bxb_cnp_front bxb_cnp_front_fwd bxb_cnp_front_merge} {
   }
 }
 
+# Wrappers of the other parameter sets of the lane keep every port of their
+# module and take its entry
+foreach {module wrappers} {
+  bxb_cnp_ring  {bxb_cnp_ring_128 bxb_cnp_ring_192}
+  bxb_cnp_port  {
+    bxb_cnp_port_1 bxb_cnp_port_2 bxb_cnp_port_3 bxb_cnp_port_4
+    bxb_cnp_port_5 bxb_cnp_port_6 bxb_cnp_port_7
+  }
+  bxb_cnp_front {
+    bxb_cnp_front_f2 bxb_cnp_front_f4 bxb_cnp_front_f5 bxb_cnp_front_f6
+    bxb_cnp_front_f7 bxb_cnp_front_b3 bxb_cnp_front_b4 bxb_cnp_front_b5
+    bxb_cnp_front_b6 bxb_cnp_front_b7 bxb_cnp_front_v2 bxb_cnp_front_v4
+    bxb_cnp_front_v5 bxb_cnp_front_v6
+  }
+} {
+  foreach wrapper $wrappers {
+    dict set border_ports $wrapper [dict get $border_ports $module]
+  }
+}
+
 proc bxb_design_name {} {
   set design [current_design]
   if {[catch {get_name $design} name]} {

@@ -88,10 +88,68 @@ cnp_ring.top               = bxb_cnp_ring
 cnp_ring.files             = rtl/bxb_cnp.f
 cnp_ring.CORE_UTILIZATION  = 7
 
+# The long rings (128 entries) and the input rings U_1 to U_8 (192) have the
+# pins of the ring of 64 entries and up to three times its flops, so their
+# utilization rises with the depth
+PNR_RUNS                  += cnp_ring_128
+cnp_ring_128.top           = bxb_lay_cnp_ring_128
+cnp_ring_128.files         = rtl/bxb_cnp.f
+cnp_ring_128.wrap          = syn/layout/bxb_lay_cnp_ring_128.sv
+cnp_ring_128.CORE_UTILIZATION = 12
+
+PNR_RUNS                  += cnp_ring_192
+cnp_ring_192.top           = bxb_lay_cnp_ring_192
+cnp_ring_192.files         = rtl/bxb_cnp.f
+cnp_ring_192.wrap          = syn/layout/bxb_lay_cnp_ring_192.sv
+cnp_ring_192.CORE_UTILIZATION = 18
+
 PNR_RUNS                  += cnp_port
 cnp_port.top               = bxb_cnp_port
 cnp_port.files             = rtl/bxb_cnp.f
 cnp_port.CORE_UTILIZATION  = 2
+
+# Ports 1 to 7, each comparing dc with its own number
+PNR_RUNS                  += cnp_port_1
+cnp_port_1.top             = bxb_lay_cnp_port_1
+cnp_port_1.files           = rtl/bxb_cnp.f
+cnp_port_1.wrap            = syn/layout/bxb_lay_cnp_port_1.sv
+cnp_port_1.CORE_UTILIZATION = 2
+
+PNR_RUNS                  += cnp_port_2
+cnp_port_2.top             = bxb_lay_cnp_port_2
+cnp_port_2.files           = rtl/bxb_cnp.f
+cnp_port_2.wrap            = syn/layout/bxb_lay_cnp_port_2.sv
+cnp_port_2.CORE_UTILIZATION = 2
+
+PNR_RUNS                  += cnp_port_3
+cnp_port_3.top             = bxb_lay_cnp_port_3
+cnp_port_3.files           = rtl/bxb_cnp.f
+cnp_port_3.wrap            = syn/layout/bxb_lay_cnp_port_3.sv
+cnp_port_3.CORE_UTILIZATION = 2
+
+PNR_RUNS                  += cnp_port_4
+cnp_port_4.top             = bxb_lay_cnp_port_4
+cnp_port_4.files           = rtl/bxb_cnp.f
+cnp_port_4.wrap            = syn/layout/bxb_lay_cnp_port_4.sv
+cnp_port_4.CORE_UTILIZATION = 2
+
+PNR_RUNS                  += cnp_port_5
+cnp_port_5.top             = bxb_lay_cnp_port_5
+cnp_port_5.files           = rtl/bxb_cnp.f
+cnp_port_5.wrap            = syn/layout/bxb_lay_cnp_port_5.sv
+cnp_port_5.CORE_UTILIZATION = 2
+
+PNR_RUNS                  += cnp_port_6
+cnp_port_6.top             = bxb_lay_cnp_port_6
+cnp_port_6.files           = rtl/bxb_cnp.f
+cnp_port_6.wrap            = syn/layout/bxb_lay_cnp_port_6.sv
+cnp_port_6.CORE_UTILIZATION = 2
+
+PNR_RUNS                  += cnp_port_7
+cnp_port_7.top             = bxb_lay_cnp_port_7
+cnp_port_7.files           = rtl/bxb_cnp.f
+cnp_port_7.wrap            = syn/layout/bxb_lay_cnp_port_7.sv
+cnp_port_7.CORE_UTILIZATION = 2
 
 # Check table, block allocation and output order of the CNP, with the tag of
 # the decoder. Its 2,096 ports are mostly the lanes' ready flags.
@@ -126,6 +184,93 @@ cnp_front_merge.top        = bxb_lay_cnp_front_merge
 cnp_front_merge.files      = rtl/bxb_cnp.f
 cnp_front_merge.wrap       = syn/layout/bxb_lay_cnp_front_merge.sv
 cnp_front_merge.CORE_UTILIZATION = 1
+
+# The front ends of the other steps keep every port of bxb_cnp_front. Those
+# of f_2, f_4 to f_7 and b_7 take no alternate ring but keep its 2,664 input
+# pins, so their dies are set by the pins below a utilization of 1.
+PNR_RUNS                  += cnp_front_f2
+cnp_front_f2.top           = bxb_lay_cnp_front_f2
+cnp_front_f2.files         = rtl/bxb_cnp.f
+cnp_front_f2.wrap          = syn/layout/bxb_lay_cnp_front_f2.sv
+cnp_front_f2.CORE_UTILIZATION = 0.7
+
+PNR_RUNS                  += cnp_front_f4
+cnp_front_f4.top           = bxb_lay_cnp_front_f4
+cnp_front_f4.files         = rtl/bxb_cnp.f
+cnp_front_f4.wrap          = syn/layout/bxb_lay_cnp_front_f4.sv
+cnp_front_f4.CORE_UTILIZATION = 0.7
+
+PNR_RUNS                  += cnp_front_f5
+cnp_front_f5.top           = bxb_lay_cnp_front_f5
+cnp_front_f5.files         = rtl/bxb_cnp.f
+cnp_front_f5.wrap          = syn/layout/bxb_lay_cnp_front_f5.sv
+cnp_front_f5.CORE_UTILIZATION = 0.7
+
+PNR_RUNS                  += cnp_front_f6
+cnp_front_f6.top           = bxb_lay_cnp_front_f6
+cnp_front_f6.files         = rtl/bxb_cnp.f
+cnp_front_f6.wrap          = syn/layout/bxb_lay_cnp_front_f6.sv
+cnp_front_f6.CORE_UTILIZATION = 0.7
+
+PNR_RUNS                  += cnp_front_f7
+cnp_front_f7.top           = bxb_lay_cnp_front_f7
+cnp_front_f7.files         = rtl/bxb_cnp.f
+cnp_front_f7.wrap          = syn/layout/bxb_lay_cnp_front_f7.sv
+cnp_front_f7.CORE_UTILIZATION = 0.7
+
+PNR_RUNS                  += cnp_front_b3
+cnp_front_b3.top           = bxb_lay_cnp_front_b3
+cnp_front_b3.files         = rtl/bxb_cnp.f
+cnp_front_b3.wrap          = syn/layout/bxb_lay_cnp_front_b3.sv
+cnp_front_b3.CORE_UTILIZATION = 1
+
+PNR_RUNS                  += cnp_front_b4
+cnp_front_b4.top           = bxb_lay_cnp_front_b4
+cnp_front_b4.files         = rtl/bxb_cnp.f
+cnp_front_b4.wrap          = syn/layout/bxb_lay_cnp_front_b4.sv
+cnp_front_b4.CORE_UTILIZATION = 1
+
+PNR_RUNS                  += cnp_front_b5
+cnp_front_b5.top           = bxb_lay_cnp_front_b5
+cnp_front_b5.files         = rtl/bxb_cnp.f
+cnp_front_b5.wrap          = syn/layout/bxb_lay_cnp_front_b5.sv
+cnp_front_b5.CORE_UTILIZATION = 1
+
+PNR_RUNS                  += cnp_front_b6
+cnp_front_b6.top           = bxb_lay_cnp_front_b6
+cnp_front_b6.files         = rtl/bxb_cnp.f
+cnp_front_b6.wrap          = syn/layout/bxb_lay_cnp_front_b6.sv
+cnp_front_b6.CORE_UTILIZATION = 1
+
+PNR_RUNS                  += cnp_front_b7
+cnp_front_b7.top           = bxb_lay_cnp_front_b7
+cnp_front_b7.files         = rtl/bxb_cnp.f
+cnp_front_b7.wrap          = syn/layout/bxb_lay_cnp_front_b7.sv
+cnp_front_b7.CORE_UTILIZATION = 0.7
+
+PNR_RUNS                  += cnp_front_v2
+cnp_front_v2.top           = bxb_lay_cnp_front_v2
+cnp_front_v2.files         = rtl/bxb_cnp.f
+cnp_front_v2.wrap          = syn/layout/bxb_lay_cnp_front_v2.sv
+cnp_front_v2.CORE_UTILIZATION = 1
+
+PNR_RUNS                  += cnp_front_v4
+cnp_front_v4.top           = bxb_lay_cnp_front_v4
+cnp_front_v4.files         = rtl/bxb_cnp.f
+cnp_front_v4.wrap          = syn/layout/bxb_lay_cnp_front_v4.sv
+cnp_front_v4.CORE_UTILIZATION = 1
+
+PNR_RUNS                  += cnp_front_v5
+cnp_front_v5.top           = bxb_lay_cnp_front_v5
+cnp_front_v5.files         = rtl/bxb_cnp.f
+cnp_front_v5.wrap          = syn/layout/bxb_lay_cnp_front_v5.sv
+cnp_front_v5.CORE_UTILIZATION = 1
+
+PNR_RUNS                  += cnp_front_v6
+cnp_front_v6.top           = bxb_lay_cnp_front_v6
+cnp_front_v6.files         = rtl/bxb_cnp.f
+cnp_front_v6.wrap          = syn/layout/bxb_lay_cnp_front_v6.sv
+cnp_front_v6.CORE_UTILIZATION = 1
 
 PNR_RUNS                  += cnp_beat
 cnp_beat.top               = bxb_cnp_beat

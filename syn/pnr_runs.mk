@@ -121,35 +121,43 @@ cnp_port_2.files           = rtl/bxb_cnp.f
 cnp_port_2.wrap            = syn/layout/bxb_lay_cnp_port_2.sv
 cnp_port_2.CORE_UTILIZATION = 2
 
+# Ports 3 to 7 read a V ring of 128 entries. Their path from out_slot, an
+# early input, through that read to out_entries, a late output, missed WC
+# setup by 38 to 132 ps on the die of utilization 2, so their dies are made
+# smaller. The netlist of port 3 misses by 81 ps at the usual aim, and at
+# 0.80 its run still misses WC setup by 12 ps with the best die and setup
+# repair margin (ps) tried.
 PNR_RUNS                  += cnp_port_3
 cnp_port_3.top             = bxb_lay_cnp_port_3
 cnp_port_3.files           = rtl/bxb_cnp.f
 cnp_port_3.wrap            = syn/layout/bxb_lay_cnp_port_3.sv
-cnp_port_3.CORE_UTILIZATION = 2
+cnp_port_3.CORE_UTILIZATION = 3
+cnp_port_3.aim            = 0.80
+cnp_port_3.SETUP_SLACK_MARGIN = 50
 
 PNR_RUNS                  += cnp_port_4
 cnp_port_4.top             = bxb_lay_cnp_port_4
 cnp_port_4.files           = rtl/bxb_cnp.f
 cnp_port_4.wrap            = syn/layout/bxb_lay_cnp_port_4.sv
-cnp_port_4.CORE_UTILIZATION = 2
+cnp_port_4.CORE_UTILIZATION = 4
 
 PNR_RUNS                  += cnp_port_5
 cnp_port_5.top             = bxb_lay_cnp_port_5
 cnp_port_5.files           = rtl/bxb_cnp.f
 cnp_port_5.wrap            = syn/layout/bxb_lay_cnp_port_5.sv
-cnp_port_5.CORE_UTILIZATION = 2
+cnp_port_5.CORE_UTILIZATION = 4
 
 PNR_RUNS                  += cnp_port_6
 cnp_port_6.top             = bxb_lay_cnp_port_6
 cnp_port_6.files           = rtl/bxb_cnp.f
 cnp_port_6.wrap            = syn/layout/bxb_lay_cnp_port_6.sv
-cnp_port_6.CORE_UTILIZATION = 2
+cnp_port_6.CORE_UTILIZATION = 4
 
 PNR_RUNS                  += cnp_port_7
 cnp_port_7.top             = bxb_lay_cnp_port_7
 cnp_port_7.files           = rtl/bxb_cnp.f
 cnp_port_7.wrap            = syn/layout/bxb_lay_cnp_port_7.sv
-cnp_port_7.CORE_UTILIZATION = 2
+cnp_port_7.CORE_UTILIZATION = 4
 
 # Check table, block allocation and output order of the CNP, with the tag of
 # the decoder. Its 2,096 ports are mostly the lanes' ready flags.

@@ -471,7 +471,7 @@ The RTL changes made for timing are listed below.
 The layout runs are listed in ``syn/pnr_runs.mk``, one block each. ``make
 pnr-NAME`` synthesizes the run's top, lays it out with the stock flow from
 ``syn/config.mk`` and ``syn/bxb.sdc``, proves the routed netlist equal to its
-RTL and prints the run's row. ``make pnr`` runs all 23 runs, the longest
+RTL and prints the run's row. ``make pnr`` runs all 46 runs, the longest
 first, and prints the table, and ``syn/pnr_summary.py`` fails on a missing
 report, figure or verdict. ``make pnr-table`` prints the table of the runs as
 they stand without running them. A run at a reduced size reads a wrapper from
@@ -488,8 +488,11 @@ at ``CFG_LAYOUT`` (run sched, wrapper ``syn/layout/bxb_lay_sched.sv``,
 of them logic on both sides, are placed and timed in one run. The intrinsic,
 permutation, message-memory and VNU-lane units are laid out at
 ``CFG_LAYOUT`` as well. The CNP is laid out piece by piece in the runs ecn,
-cnp_front, cnp_front_fwd, cnp_front_merge, cnp_port, cnp_ring, cnp_dec,
-cnp_beat and cnp_ctl (section 2.5).
+cnp_dec, cnp_beat and cnp_ctl and in one run for every parameter set of the
+lane's rings, ports and step front ends (section 2.5). A run of a set other
+than the module's defaults reads a wrapper (``bxb_lay_NAME``) that only
+fixes the parameters, and the SDC gives the wrapper the border times of its
+module.
 
 The cnp_ctl and vnu_tags runs lay out the check table and output order of the
 CNP and the tag line of the VNU with the 24-bit tag of the decoder, through
@@ -544,16 +547,26 @@ on two cores each::
 2.3 Runs
 --------
 
-The rows below are those that ``make pnr-table`` prints on a81aaf4. The
-whole list was laid out with the sign-off command of section 2.2 on bf2539c
-(26.1 min on eight cores). Runs whose SDC entries or settings changed after
-it were laid out again with ``make pnr-NAME``, and the table keeps their last
-run: codetab, enc, ecn, cnp_front, cnp_front_fwd, cnp_front_merge, vnu_lane
-and load on 081d1fd, cnp_beat on 8dba909 (for its count of asynchronously
-reset flops), regs on 6a73484, msgmem and sched on b2c4cc3, and perm on
-294f1dc. The inputs of every run are the same on its commit and on a81aaf4.
-The flow time is that of the layout alone, and the total adds synthesis and
-the proof.
+The rows of the 23 runs that stood on a81aaf4 are those that ``make
+pnr-table`` prints there. That list was laid out with the sign-off command of
+section 2.2 on bf2539c (26.1 min on eight cores). Runs whose SDC entries or
+settings changed after it were laid out again with ``make pnr-NAME``, and the
+table keeps their last run: codetab, enc, ecn, cnp_front, cnp_front_fwd,
+cnp_front_merge, vnu_lane and load on 081d1fd, cnp_beat on 8dba909 (for its
+count of asynchronously reset flops), regs on 6a73484, msgmem and sched on
+b2c4cc3, and perm on 294f1dc. The inputs of every run are the same on its
+commit and on a81aaf4. The flow time is that of the layout alone, and the
+total adds synthesis and the proof.
+
+The 23 runs of the other parameter sets of the CNP lane (section 2.5) were
+laid out with ``make pnr-NAME PNR_CORES=2 EQUIV_THREADS=2 EQUIV_RSS_GB=4``,
+two at a time beside other jobs, and their rows are those of their
+``summary.txt``. The ring and front-end runs and cnp_port_1 and cnp_port_2
+were laid out on fe7deee and the other port runs on 2ea7662. fe7deee adds
+SDC entries under the names of the new wrappers only, so the other runs keep
+their constraints. The 23 runs add 60.7 min of run time to ``make
+pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
+5.3 min of proof and 2.1 min of synthesis).
 
 .. list-table:: Layout runs
    :header-rows: 1
@@ -723,6 +736,36 @@ the proof.
      - proved
      - 1.6
      - 1.7
+   * - cnp_ring_128
+     - bxb_lay_cnp_ring_128
+     - 14,921
+     - 0
+     - 112.87 × 112.87
+     - +63.0
+     - +73.4
+     - +197.5
+     - +22.8
+     - +1760.0, +217.8 / +1746.3, +274.2
+     - 0
+     - 0
+     - proved
+     - 1.8
+     - 2.0
+   * - cnp_ring_192
+     - bxb_lay_cnp_ring_192
+     - 19,200
+     - 0
+     - 105.88 × 105.88
+     - +71.8
+     - +57.3
+     - +197.6
+     - +15.3
+     - +1763.0, +199.4 / +1742.5, +271.1
+     - 0
+     - 0
+     - proved
+     - 1.6
+     - 1.9
    * - cnp_port
      - bxb_cnp_port
      - 17,372
@@ -738,6 +781,111 @@ the proof.
      - proved
      - 2.4
      - 2.7
+   * - cnp_port_1
+     - bxb_lay_cnp_port_1
+     - 17,606
+     - 0
+     - 227.01 × 227.01
+     - +19.5
+     - +51.2
+     - +284.7
+     - +11.2
+     - +1523.8, +236.3 / +1626.1, +281.9
+     - 0
+     - 0
+     - proved
+     - 2.1
+     - 2.4
+   * - cnp_port_2
+     - bxb_lay_cnp_port_2
+     - 17,581
+     - 0
+     - 227.59 × 227.59
+     - +51.2
+     - +54.1
+     - +303.6
+     - +13.7
+     - +1635.6, +221.4 / +1678.3, +277.4
+     - 0
+     - 0
+     - proved
+     - 2.0
+     - 2.3
+   * - cnp_port_3
+     - bxb_lay_cnp_port_3
+     - 18,317
+     - 0
+     - 196.03 × 196.03
+     - -12.0
+     - +45.4
+     - +273.5
+     - +8.8
+     - +1598.5, +234.7 / +1658.7, +280.4
+     - 0
+     - 0
+     - proved
+     - 2.3
+     - 2.6
+   * - cnp_port_4
+     - bxb_lay_cnp_port_4
+     - 18,488
+     - 0
+     - 172.65 × 172.65
+     - +12.0
+     - +53.2
+     - +274.4
+     - +13.3
+     - +1603.6, +218.7 / +1667.6, +273.2
+     - 0
+     - 0
+     - proved
+     - 3.2
+     - 3.5
+   * - cnp_port_5
+     - bxb_lay_cnp_port_5
+     - 17,903
+     - 0
+     - 172.48 × 172.48
+     - +14.5
+     - +53.7
+     - +279.2
+     - +13.5
+     - +1535.8, +228.7 / +1623.7, +283.6
+     - 0
+     - 0
+     - proved
+     - 2.5
+     - 2.9
+   * - cnp_port_6
+     - bxb_lay_cnp_port_6
+     - 17,794
+     - 0
+     - 172.44 × 172.44
+     - +15.3
+     - +52.4
+     - +276.3
+     - +12.8
+     - +1561.3, +253.8 / +1641.0, +284.1
+     - 0
+     - 0
+     - proved
+     - 2.8
+     - 3.1
+   * - cnp_port_7
+     - bxb_lay_cnp_port_7
+     - 17,817
+     - 0
+     - 172.01 × 172.01
+     - +5.8
+     - +52.2
+     - +275.0
+     - +12.8
+     - +1474.0, +224.3 / +1607.0, +277.9
+     - 0
+     - 0
+     - proved
+     - 3.2
+     - 3.5
    * - cnp_ctl
      - bxb_lay_cnp_ctl
      - 6,930
@@ -798,6 +946,216 @@ the proof.
      - proved
      - 1.9
      - 2.2
+   * - cnp_front_f2
+     - bxb_lay_cnp_front_f2
+     - 23,619
+     - 0
+     - 345.58 × 345.58
+     - +76.9
+     - +53.1
+     - +326.7
+     - +13.2
+     - +1449.2, +222.9 / +1600.2, +259.9
+     - 0
+     - 0
+     - proved
+     - 2.0
+     - 2.3
+   * - cnp_front_f4
+     - bxb_lay_cnp_front_f4
+     - 21,547
+     - 0
+     - 331.11 × 331.11
+     - +99.0
+     - +50.2
+     - +350.2
+     - +12.5
+     - +1247.1, +234.0 / +1502.2, +270.3
+     - 0
+     - 0
+     - proved
+     - 2.0
+     - 2.3
+   * - cnp_front_f5
+     - bxb_lay_cnp_front_f5
+     - 18,620
+     - 0
+     - 308.09 × 308.09
+     - +123.1
+     - +46.7
+     - +350.7
+     - +9.7
+     - +1325.2, +232.2 / +1535.9, +278.0
+     - 0
+     - 0
+     - proved
+     - 2.0
+     - 2.2
+   * - cnp_front_f6
+     - bxb_lay_cnp_front_f6
+     - 18,492
+     - 0
+     - 307.88 × 307.88
+     - +115.0
+     - +52.6
+     - +355.6
+     - +13.3
+     - +1395.0, +230.8 / +1574.6, +274.6
+     - 0
+     - 0
+     - proved
+     - 1.9
+     - 2.1
+   * - cnp_front_f7
+     - bxb_lay_cnp_front_f7
+     - 18,619
+     - 0
+     - 305.17 × 305.17
+     - +105.3
+     - +51.7
+     - +340.5
+     - +12.8
+     - +1332.4, +226.4 / +1537.4, +269.8
+     - 0
+     - 0
+     - proved
+     - 1.9
+     - 2.1
+   * - cnp_front_b3
+     - bxb_lay_cnp_front_b3
+     - 25,176
+     - 0
+     - 324.00 × 324.00
+     - +107.7
+     - +50.6
+     - +337.1
+     - +12.4
+     - +1174.9, +227.6 / +1473.6, +262.4
+     - 0
+     - 0
+     - proved
+     - 2.0
+     - 2.4
+   * - cnp_front_b4
+     - bxb_lay_cnp_front_b4
+     - 25,146
+     - 0
+     - 323.78 × 323.78
+     - +98.0
+     - +48.7
+     - +338.1
+     - +11.4
+     - +1391.5, +224.7 / +1566.9, +261.7
+     - 0
+     - 0
+     - proved
+     - 2.4
+     - 2.8
+   * - cnp_front_b5
+     - bxb_lay_cnp_front_b5
+     - 25,117
+     - 0
+     - 323.50 × 323.50
+     - +81.7
+     - +50.6
+     - +302.9
+     - +12.5
+     - +1030.1, +237.6 / +1402.3, +270.3
+     - 0
+     - 0
+     - proved
+     - 2.6
+     - 3.0
+   * - cnp_front_b6
+     - bxb_lay_cnp_front_b6
+     - 27,753
+     - 0
+     - 334.96 × 334.96
+     - +20.1
+     - +52.4
+     - +275.3
+     - +13.2
+     - +979.4, +228.5 / +1383.8, +254.6
+     - 0
+     - 0
+     - proved
+     - 2.9
+     - 3.3
+   * - cnp_front_b7
+     - bxb_lay_cnp_front_b7
+     - 23,783
+     - 0
+     - 343.00 × 343.00
+     - +92.1
+     - +52.8
+     - +307.4
+     - +13.4
+     - +1418.8, +216.9 / +1586.0, +270.7
+     - 0
+     - 0
+     - proved
+     - 2.2
+     - 2.5
+   * - cnp_front_v2
+     - bxb_lay_cnp_front_v2
+     - 25,110
+     - 0
+     - 323.22 × 323.22
+     - +102.4
+     - +53.0
+     - +341.5
+     - +13.7
+     - +905.6, +229.3 / +1332.3, +275.7
+     - 0
+     - 0
+     - proved
+     - 2.7
+     - 3.1
+   * - cnp_front_v4
+     - bxb_lay_cnp_front_v4
+     - 22,839
+     - 0
+     - 305.21 × 305.21
+     - +95.3
+     - +53.2
+     - +322.7
+     - +13.7
+     - +1424.0, +214.0 / +1591.2, +264.5
+     - 0
+     - 0
+     - proved
+     - 2.5
+     - 2.9
+   * - cnp_front_v5
+     - bxb_lay_cnp_front_v5
+     - 20,020
+     - 0
+     - 288.97 × 288.97
+     - +102.4
+     - +54.1
+     - +346.3
+     - +14.4
+     - +1387.8, +240.5 / +1563.0, +273.3
+     - 0
+     - 0
+     - proved
+     - 2.1
+     - 2.5
+   * - cnp_front_v6
+     - bxb_lay_cnp_front_v6
+     - 22,052
+     - 0
+     - 301.49 × 301.49
+     - +65.4
+     - +52.9
+     - +321.8
+     - +13.6
+     - +1354.8, +240.1 / +1553.8, +273.6
+     - 0
+     - 0
+     - proved
+     - 2.5
+     - 2.9
    * - cnp_beat
      - bxb_cnp_beat
      - 6,433
@@ -936,7 +1294,8 @@ top it is comes first.
      - rst_sync
    * - bxb_clk_gate
      - ratemat, dma, codetab, regs, enc, ecn, vnu_sortnet, cnp_ring,
-       cnp_beat, sched, intrinsic, perm, vnu_lane, msgmem, vnu_tags
+       cnp_ring_128, cnp_ring_192, cnp_beat, sched, intrinsic, perm,
+       vnu_lane, msgmem, vnu_tags
    * - bxb_ram_1r1w
      - dma, codetab, regs, enc, msgmem
    * - bxb_fifo
@@ -958,14 +1317,15 @@ top it is comes first.
    * - bxb_ecn
      - ecn
    * - bxb_cnp_ring
-     - cnp_ring
+     - cnp_ring, cnp_ring_128, cnp_ring_192
    * - bxb_cnp_dec
-     - cnp_dec, cnp_port
+     - cnp_dec, cnp_port, cnp_port_1 to cnp_port_7
    * - bxb_cnp_port
-     - cnp_port
+     - cnp_port, cnp_port_1 to cnp_port_7
    * - bxb_cnp_front
-     - cnp_front (step b_2), cnp_front_fwd (step f_3), cnp_front_merge (step
-       v_3)
+     - cnp_front (step b_2), cnp_front_fwd (f_3), cnp_front_merge (v_3),
+       cnp_front_f2, cnp_front_f4 to cnp_front_f7, cnp_front_b3 to
+       cnp_front_b7, cnp_front_v2, cnp_front_v4 to cnp_front_v6
    * - bxb_cnp_beat
      - cnp_beat
    * - bxb_cnp_ctl
@@ -1028,15 +1388,227 @@ nothing else. They are timed only in the synthesis parts.
 ------------
 
 The CNP lane is signed off piece by piece. ``bxb_cnp_lane`` holds instances
-and wiring only: 26 rings (run cnp_ring), 18 elementary steps (ecn), 8 ports
-with their decision units (cnp_port, cnp_dec), 18 step front ends (cnp_front,
-cnp_front_fwd and cnp_front_merge) and the beat leaf (cnp_beat). The ring and
-port runs take one parameter set each (depth 64, port 0) and the front end
-three, one step of each kind (b_2, f_3 and v_3). The other sets of the lane
-are covered by the CNP unit test. The borders inside the lane are bounded by
-the border times of section 1.1, of which the ring's ``count_next`` and
-``done_next`` and the elementary step's ``take`` and ``cur_load`` are
-last.
+and wiring only: 26 rings, 18 elementary steps, 8 ports with their decision
+units, 18 step front ends and the beat leaf. Every parameter set that these
+take at ``CFG_DEFAULT`` is laid out in a run of its own. The sets were read
+from the lane as slang elaborates it (``--ast-json`` on ``rtl/bxb_cnp.f``),
+and two instances share a set only where every parameter value is equal. The borders inside the lane are
+bounded by the border times of section 1.1, of which the ring's
+``count_next`` and ``done_next`` and the elementary step's ``take`` and
+``cur_load`` are last.
+
+The sets of the rings, ports and other leaves are listed below.
+
+.. list-table:: Parameter sets of the lane's leaves
+   :header-rows: 1
+   :widths: 16 30 34 20
+
+   * - Module
+     - Set
+     - Instances
+     - Run
+   * - bxb_cnp_ring
+     - ``DEPTH`` 64
+     - F_4 to F_6, B_2 to B_6, V_2, V_3
+     - cnp_ring
+   * - bxb_cnp_ring
+     - ``DEPTH`` 128
+     - F_2, F_3, F_7, B_7, V_4 to V_7
+     - cnp_ring_128
+   * - bxb_cnp_ring
+     - ``DEPTH`` 192
+     - U_1 to U_8
+     - cnp_ring_192
+   * - bxb_ecn
+     - one set
+     - all 18 steps
+     - ecn
+   * - bxb_cnp_front
+     - 17 sets, listed below
+     - the 18 front ends
+     - 17 runs
+   * - bxb_cnp_port
+     - ``PORT`` 0, ``V_DEPTH`` 64 (V ring B_2)
+     - port 0
+     - cnp_port
+   * - bxb_cnp_port
+     - ``PORT`` 1 or 2, ``V_DEPTH`` 64 (V_2, V_3)
+     - ports 1 and 2, a set each
+     - cnp_port_1, cnp_port_2
+   * - bxb_cnp_port
+     - ``PORT`` 3 to 7, ``V_DEPTH`` 128 (V_4 to V_7, F_7)
+     - ports 3 to 7, a set each
+     - cnp_port_3 to cnp_port_7
+   * - bxb_cnp_dec
+     - one set
+     - the decision units of the 8 ports
+     - cnp_dec and every port run
+   * - bxb_cnp_beat
+     - one set
+     - the beat leaf
+     - cnp_beat
+   * - bxb_clk_gate
+     - no parameters
+     - 273 gates, one per row of 16 entries of every ring, 4 in every step
+       and 1 in the beat leaf
+     - the ring runs, ecn and cnp_beat
+
+The front end of step k takes ``K`` = k, ``U_DEPTH`` 192 and two readers of
+every ring that it writes (``OUT_READS``, and ``V_READS`` where it writes a V
+ring), with the ring depths below. A depth with a ring name is that of an
+input ring (``A_INPUT`` or ``B_INPUT``). The alternate ring U_{k+1} is read
+in place of A or B for checks with dc = k + 1, and the V write goes to
+V_{k+1} for those checks. Steps f_7 and v_7 take the same set.
+
+.. list-table:: Parameter sets of the step front ends
+   :header-rows: 1
+
+   * - Steps
+     - A depth
+     - B depth
+     - Alternate for
+     - Output depth
+     - V write depth
+     - Run
+   * - f_2
+     - 192 (U_1)
+     - 192 (U_2)
+     - none
+     - 128
+     - 64
+     - cnp_front_f2
+   * - f_3
+     - 128
+     - 192 (U_3)
+     - none
+     - 128
+     - 128
+     - cnp_front_fwd
+   * - f_4
+     - 128
+     - 192 (U_4)
+     - none
+     - 64
+     - 128
+     - cnp_front_f4
+   * - f_5
+     - 64
+     - 192 (U_5)
+     - none
+     - 64
+     - 128
+     - cnp_front_f5
+   * - f_6
+     - 64
+     - 192 (U_6)
+     - none
+     - 64
+     - 128
+     - cnp_front_f6
+   * - f_7, v_7
+     - 64
+     - 192 (U_7, U_8)
+     - none
+     - 128
+     - none
+     - cnp_front_f7
+   * - b_2
+     - 64
+     - 192 (U_2)
+     - A
+     - 64
+     - none
+     - cnp_front
+   * - b_3
+     - 64
+     - 192 (U_3)
+     - A
+     - 64
+     - none
+     - cnp_front_b3
+   * - b_4
+     - 64
+     - 192 (U_4)
+     - A
+     - 64
+     - none
+     - cnp_front_b4
+   * - b_5
+     - 64
+     - 192 (U_5)
+     - A
+     - 64
+     - none
+     - cnp_front_b5
+   * - b_6
+     - 128
+     - 192 (U_6)
+     - A
+     - 64
+     - none
+     - cnp_front_b6
+   * - b_7
+     - 192 (U_8)
+     - 192 (U_7)
+     - none
+     - 128
+     - none
+     - cnp_front_b7
+   * - v_2
+     - 192 (U_1)
+     - 64
+     - B
+     - 64
+     - none
+     - cnp_front_v2
+   * - v_3
+     - 128
+     - 64
+     - B
+     - 64
+     - none
+     - cnp_front_merge
+   * - v_4
+     - 128
+     - 64
+     - B
+     - 128
+     - none
+     - cnp_front_v4
+   * - v_5
+     - 64
+     - 64
+     - B
+     - 128
+     - none
+     - cnp_front_v5
+   * - v_6
+     - 64
+     - 128
+     - B
+     - 128
+     - none
+     - cnp_front_v6
+
+Sets that differ only in ``K`` (b_2 to b_5) or in ``PORT`` (ports 1 and 2)
+have runs of their own, because these numbers enter the comparisons with dc
+(``dc > K``, ``dc = K + 1`` and ``dc > PORT``) and so the netlist. No two
+sets differ only in a parameter that the logic leaves unread.
+
+The wrappers of the runs added for these sets keep every port of their
+module, also the ports that a set leaves unread, such as the alternate ring
+of f_2, so the front-end dies are set by 5,307 to 8,644 pins. The wrappers
+of f_3 and v_3 drop those ports. Each wrapper (``bxb_lay_NAME``) takes the
+SDC entry of its module, so in the constraints that the flow writes for
+every added run (``6_final.sdc``) each port has a minimum and a maximum
+delay, and the maximum is the module's border time.
+
+Ports 3 to 7 read a V ring of 128 entries, one select level more than the
+other ports, on the path from ``out_slot`` (early) through the V read to
+``out_entries`` (late). At utilization 2, as in the cnp_port run, they
+missed WC setup by 38.0 to 132.2 ps, so their runs take utilization 4 and
+port 3 takes 3. Ports 4 to 7 meet every bound there, and port 3 misses WC
+setup by 12.0 ps (section 8).
 
 The front end of b_2 synthesized alone (``make synth SYN_TOP=bxb_cnp_front
 SYN_F=rtl/bxb_cnp.f``) has 6,523 cells and 76 registers at +461.4 ps, and
@@ -1966,15 +2538,16 @@ again after the changes of this release and are unchanged.
      - ``.ci/run`` under ``taskset -c 0,1``
    * - Layout at both corners, every net routed, no router DRC violation
      - no negative setup, hold, recovery or removal slack at WC and BC
-     - not met: 22 of 23 runs pass; perm misses BC hold by 5.5 ps. Worst
-       WC setup +5.5 ps (codetab), worst BC hold of the others +0.6 ps
+     - not met: 44 of 46 runs pass; perm misses BC hold by 5.5 ps and
+       cnp_port_3 WC setup by 12.0 ps. Worst WC setup of the others +5.5 ps
+       (codetab), worst BC hold of the others +0.6 ps
        (intrinsic), worst recovery +796.4 ps (sched) and removal +125.2 ps
        (msgmem) (section 2.3)
      - ``make pnr``, ``make pnr-NAME``
    * - Equivalence of every routed netlist and of the synthesized netlist of
        every part
      - proved
-     - 23 of 23 routed netlists proved inside their runs (section 3.2);
+     - 46 of 46 routed netlists proved inside their runs (section 3.2);
        the synthesized parts were not proved on this sign-off (section 3.3)
      - ``make equiv``, ``make equiv-NAME``, ``make equiv-synth``,
        ``make equiv-part-bxb_top``
@@ -2125,11 +2698,16 @@ below.
   (section 1.2).
 - The CNP lane is signed off piece by piece, and no netlist of the whole
   lane is proved. Its own logic lies in the step front ends and the beat
-  leaf, whose routed netlists are proved, but the front end is laid out at
-  three of its 18 parameter sets only (steps b_2, f_3 and v_3, one of each
-  kind). The other 15 are covered by simulation only. The proof of the
-  synthesized lane part (``make equiv-part-bxb_cnp_lane``) takes the lane
-  flat (section 3.3).
+  leaf, whose routed netlists are proved at every parameter set of the lane
+  (section 2.5). The proof of the synthesized lane part (``make
+  equiv-part-bxb_cnp_lane``) takes the lane flat (section 3.3).
+- The cnp_port_3 run misses WC setup by 12.0 ps on the path from
+  ``out_slot`` through the read of its 128-entry V ring to ``out_entries``,
+  between an early input and a late output. Its netlist meets the period
+  only at a synthesis aim of 0.80 (−80.6 ps at 0.85), and no die from
+  utilization 2 to 5, placement density or setup repair margin tried closed
+  the routed path, which missed by 12.0 to 132.2 ps. Ports 4 to 7, of the
+  same V depth, meet it by 5.8 to 15.3 ps at utilization 4.
 - Every proof that holds clock gates runs with the checker's rule against
   pulses on clocks and resets off, because the boxed gates give it several
   clocks. Glitches on clocks and resets are therefore not looked for in

@@ -113,8 +113,8 @@ doc/implementation.rst, section 7, gives every result in full.
 | Encoder codeword interval, reference code | at most 192 cycles | 68.0 cycles | `make enc-rate` |
 | Netlist slack of the three parts, 2.5 ns | slack ≥ 0 | +104.2 ps (top), +31.8 ps (VNU lane), +88.6 ps (CNP lane), met | `make synth` |
 | Netlist slack of every unit alone | slack ≥ 0 | +6.4 ps or more, met | `make synth-units` |
-| Layout at both corners, composing port budgets, reset release timed | no negative setup, hold, recovery or removal slack, every net routed, no router DRC | 22 of 23 runs met; perm misses BC hold by 5.5 ps | `make pnr`, `make pnr-table` |
-| Equivalence of the routed netlists | proved | 23 of 23 proved | `make pnr` |
+| Layout at both corners, composing port budgets, reset release timed | no negative setup, hold, recovery or removal slack, every net routed, no router DRC | 44 of 46 runs met; perm misses BC hold by 5.5 ps, cnp_port_3 WC setup by 12.0 ps | `make pnr`, `make pnr-table` |
+| Equivalence of the routed netlists | proved | 46 of 46 proved | `make pnr` |
 | Gate-level tests from X | pass, control outputs known after reset | `top_ref_ebn0`, `top_minmax` and the encoder (synthesized and routed) pass | `make gls-top`, `make gls-enc` |
 | Mutants, 66 rows | every row killed or proved equivalent, at most two waived | not met: 57 killed, 6 proved equivalent, 2 waived (M05, M06), M52 survives | `make mutants` |
 | Line and branch coverage, cover points | 90% in every RTL file, every point hit | met: 99.0% of lines, 98.7% of branches, every cover point hit | `make coverage` |
@@ -154,7 +154,8 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - The block is not laid out whole. bxb_top, bxb_dec, bxb_dec_path, bxb_vnu, bxb_cnp and bxb_cnp_lane lie in no run, because they hold instances, wiring and a few gates only.
 - The gates of those levels and the wires between layout runs are timed only in synthesis, with wire loads by fan-out.
 - The unit runs of bxb_dec, bxb_vnu and bxb_cnp leave their lane pins untimed, because those ports share the pins' border times, and only the top part of `make synth` times them.
-- No netlist of the whole CNP lane is proved. The front end is laid out at 3 of its 18 parameter sets, and the lane part proof gave no answer.
+- No netlist of the whole CNP lane is proved, and the lane part proof gave no answer.
+- The cnp_port_3 run misses WC setup by 12.0 ps on the read of its 128-entry V ring, at every die and setting tried.
 - Proofs that hold clock gates run without the rule against pulses on clocks and resets, because the boxed gates give the checker several clocks.
 - The perm run misses fast-corner hold by 5.5 ps with its 15 ps hold repair margin (7.4 ps at 25 ps), because its clock tree outruns the input hold budget and its late inputs leave hold buffers little setup time.
 - The vnu_lane and regs runs meet fast-corner hold only with hold repair margins of 15 and 5 ps, set per run because a 15 ps margin for every run left codetab with 1,296 router violations.

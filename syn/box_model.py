@@ -17,7 +17,7 @@ from pathlib import Path
 # table of the module is read back, so the model takes exactly the times
 # that the module's own run gets.
 SDC_READER = r"""
-set module [lindex $argv 0]
+set box_module [lindex $argv 0]
 foreach command {create_clock set_clock_uncertainty set_input_delay
                  set_output_delay set_false_path} {
   proc $command args {}
@@ -27,7 +27,7 @@ foreach command {get_clocks get_cells all_inputs all_outputs} {
 }
 proc get_ports args {return [lindex $args end]}
 proc get_name object {return $object}
-proc current_design {} {return $::module}
+proc current_design {} {return $::box_module}
 source [lindex $argv 1]
 puts "period $clock_period"
 puts "clock $clock_port"

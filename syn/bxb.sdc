@@ -123,7 +123,7 @@ foreach front {bxb_cnp_front bxb_cnp_front_fwd bxb_cnp_front_merge} {
 
 # Wrappers of the other parameter sets of the lane keep every port of their
 # module and take its entry
-foreach {module wrappers} {
+foreach {original copies} {
   bxb_cnp_ring  {bxb_cnp_ring_128 bxb_cnp_ring_192}
   bxb_cnp_port  {
     bxb_cnp_port_1 bxb_cnp_port_2 bxb_cnp_port_3 bxb_cnp_port_4
@@ -136,8 +136,8 @@ foreach {module wrappers} {
     bxb_cnp_front_v5 bxb_cnp_front_v6
   }
 } {
-  foreach wrapper $wrappers {
-    dict set border_ports $wrapper [dict get $border_ports $module]
+  foreach copy $copies {
+    dict set border_ports $copy [dict get $border_ports $original]
   }
 }
 

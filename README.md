@@ -119,7 +119,7 @@ doc/implementation.rst, section 7, gives every result in full.
 | Layout at both corners, composing port budgets, reset release timed | no negative setup, hold, recovery or removal slack, every net routed, no router DRC | 44 of 46 runs met; perm misses BC hold by 5.5 ps, cnp_port_3 WC setup by 12.0 ps | `make pnr`, `make pnr-table` |
 | Equivalence of the routed netlists | proved | 46 of 46 proved | `make pnr` |
 | Gate-level tests from X | pass, control outputs known after reset | `top_ref_ebn0`, `top_minmax` and the encoder (synthesized and routed) pass | `make gls-top`, `make gls-enc` |
-| Mutants, 66 rows | every row killed or proved equivalent, at most two waived | not met: 57 killed, 6 proved equivalent, 2 waived (M05, M06), M52 survives | `make mutants` |
+| Mutants, 66 rows | every row killed or proved equivalent, at most two waived | not met: 57 killed, 5 proved equivalent, 2 waived (M05, M06), M52 and M75 survive | `make mutants` |
 | Line and branch coverage, cover points | 90% in every RTL file, every point hit | met: 99.0% of lines, 98.7% of branches, every cover point hit | `make coverage` |
 | CI time, two CPUs | at most 100 minutes | not met: 105 min 5 s on 29af7cb | `.ci/run` under `taskset -c 0,1` |
 

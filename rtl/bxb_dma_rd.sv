@@ -53,6 +53,7 @@ module bxb_dma_rd #(
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned RAM_W = DATA_W + 1;
   localparam int unsigned RAM_DEPTH = SLOTS * BURST_BEATS;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
 
   typedef logic [RING_W-1:0] ring_ptr_t;
   typedef logic [SLOT_W-1:0] slot_t;
@@ -95,13 +96,18 @@ module bxb_dma_rd #(
 
   // Drain to the clients
   slot_t                       head_slot     [CLIENTS];
+  logic      [     FILL_W-1:0] head_beat     [CLIENTS];
+  logic      [      SLOTS-1:0] head_select   [CLIENTS];
+  logic      [ RAM_ADDR_W-1:0] head_addr     [CLIENTS];
   logic      [    CLIENTS-1:0] head_last;
+  logic      [    CLIENTS-1:0] head_final;
   logic      [    CLIENTS-1:0] drain_request;
   logic      [    CLIENTS-1:0] drain_grant;
   logic      [   CLIENT_W-1:0] drain_client;
   logic                        drain_any;
-  slot_t                       drain_slot;
   logic                        drain_done;
+  logic      [      SLOTS-1:0] drain_step;
+  logic      [      SLOTS-1:0] drain_release;
   logic                        read_valid_q;
   logic      [   CLIENT_W-1:0] read_client_q;
   logic                        read_last_q;
@@ -206,15 +212,19 @@ module bxb_dma_rd #(
     logic has_room;
 
     assign head_slot[client] = ring[client][drain_ptr[client]];
+    assign head_beat[client] = slot_drain[head_slot[client]];
     assign in_flight = read_valid_q && (read_client_q == CLIENT_W'(client));
-    assign has_beat = (issued[client] != '0) &&
-        (slot_fill[head_slot[client]] != slot_drain[head_slot[client]]);
+    assign has_beat = (issued[client] != '0) && (slot_fill[head_slot[client]] != head_beat[client]);
     assign has_room = abort[client] || ((32'(out_count[client]) + 32'(in_flight)) < OUT_DEPTH);
     assign drain_request[client] = has_beat && has_room;
 
-    // Last beat of the head burst, formed beside the request so that only
-    // the one-hot grant follows the arbiter
-    assign head_last[client] = (slot_drain[head_slot[client]] == FILL_W'(slot_len[head_slot[client]]));
+    // The head burst's slot decode, buffer address and last-beat tests are
+    // formed beside the request, so that only the one-hot grant and an
+    // AND-OR follow the arbiter
+    assign head_select[client] = SLOTS'(1) << head_slot[client];
+    assign head_addr[client] = {head_slot[client], BEAT_W'(head_beat[client])};
+    assign head_last[client] = (head_beat[client] == FILL_W'(slot_len[head_slot[client]]));
+    assign head_final[client] = head_last[client] && slot_last[head_slot[client]];
   end
 
   bxb_dma_arb #(
@@ -229,8 +239,17 @@ module bxb_dma_rd #(
       .granted    (drain_any)
   );
 
-  assign drain_slot = head_slot[drain_client];
   assign drain_done = drain_any && ((drain_grant & head_last) != '0);
+
+  // Slots stepped and released by the granted client
+  always_comb begin
+    drain_step    = '0;
+    drain_release = '0;
+    for (int client = 0; client < CLIENTS; client++) begin
+      drain_step |= head_select[client] & {SLOTS{drain_grant[client]}};
+      drain_release |= head_select[client] & {SLOTS{drain_grant[client] && head_last[client]}};
+    end
+  end
 
   // ==========================================================================
   // Slot and ring state
@@ -261,14 +280,18 @@ module bxb_dma_rd #(
       if (fill_done) begin
         fill_ptr[fill_client] <= fill_ptr[fill_client] + 1'b1;
       end
-      if (drain_any) begin
-        slot_drain[drain_slot] <= slot_drain[drain_slot] + 1'b1;
-      end
-      if (drain_done) begin
-        slot_free[drain_slot]   <= 1'b1;
-        drain_ptr[drain_client] <= drain_ptr[drain_client] + 1'b1;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (drain_step[slot]) begin
+          slot_drain[slot] <= slot_drain[slot] + 1'b1;
+        end
+        if (drain_release[slot]) begin
+          slot_free[slot] <= 1'b1;
+        end
       end
       for (int client = 0; client < CLIENTS; client++) begin
+        if (drain_grant[client] && head_last[client]) begin
+          drain_ptr[client] <= drain_ptr[client] + 1'b1;
+        end
         if (issue_grant[client] && !(drain_done && drain_grant[client])) begin
           issued[client] <= issued[client] + 1'b1;
         end else if (!issue_grant[client] && drain_done && drain_grant[client]) begin
@@ -299,7 +322,7 @@ module bxb_dma_rd #(
       .wr_addr({fill_slot, BEAT_W'(slot_fill[fill_slot])}),
       .wr_data({r_err_q, r_data_q}),
       .rd_en  (drain_any),
-      .rd_addr({drain_slot, BEAT_W'(slot_drain[drain_slot])}),
+      .rd_addr(head_addr[drain_client]),
       .rd_data(read_word)
   );
 
@@ -314,7 +337,7 @@ module bxb_dma_rd #(
   always_ff @(posedge clk) begin
     if (drain_any) begin
       read_client_q <= drain_client;
-      read_last_q   <= drain_done && slot_last[drain_slot];
+      read_last_q   <= (drain_grant & head_final) != '0;
     end
   end
 
@@ -366,7 +389,10 @@ module bxb_dma_rd #(
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  slot_t       drain_slot;
   int unsigned issued_total;
+
+  assign drain_slot = head_slot[drain_client];
 
   always_comb begin
     issued_total = 0;

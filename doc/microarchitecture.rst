@@ -1732,9 +1732,12 @@ one entry from the head of the frontier and merges both successors of the
 head into the rest of it. The two successor sums of the head are formed one
 cycle ahead and registered, for the second set and for the move successor
 alike, and the one that becomes the next head is picked after the register.
-The frontier loop therefore holds the key comparators and the merge
-multiplexers but no adder. The highest position of a set is always its top
-position, so the move successor exchanges two mask bits instead of adding.
+The two successor masks of the next head are registered too. They need no
+adder, so they are picked ahead of the register by the comparison that picks
+the next head. The frontier loop therefore holds the key comparators and the
+merge multiplexers, but no adder and no shift by the top position. The
+highest position of a set is always its top position, so the move successor
+exchanges two mask bits instead of adding.
 The next symbol is taken in the cycle of the last extraction, so lists follow
 each other without an idle cycle.
 
@@ -1749,7 +1752,7 @@ stay on the free clock.
    ===============  =======================================  ==========================
    prepared symbol  node, channel record, sorted magnitudes  FIFO pop of a valid symbol
    current symbol   copy of the prepared symbol              take of the next symbol
-   frontier         flip sets, successor sums of the head    search in progress
+   frontier         flip sets, successor sums and masks      search in progress
    buffered entry   one per entry slot 0 to 14 of a beat     write of that slot
    output beat      node, beat, last flag, record, entries   end of a beat
    ===============  =======================================  ==========================

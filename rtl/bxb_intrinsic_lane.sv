@@ -229,9 +229,30 @@ module bxb_intrinsic_lane
   logic                pick_moved;
   logic                pick_moved_d;
 
+  // Child masks of the head, formed a cycle ahead so that the mask end of
+  // every key comparator starts at a register. They need no adder, so the
+  // next head's masks are picked ahead of the register, and the pick of the
+  // metrics keeps its fanout.
+  logic [BITS_MAX-1:0] mask_add;
+  logic [BITS_MAX-1:0] mask_move;
+  logic [BITS_MAX-1:0] mask_add_d;
+  logic [BITS_MAX-1:0] mask_move_d;
+
   function automatic logic set_less(input logic left_valid, input set_key_t left,
                                     input logic right_valid, input set_key_t right);
     return left_valid && (!right_valid || left < right);
+  endfunction
+
+  function automatic logic [BITS_MAX-1:0] added_mask(input logic [BITS_MAX-1:0] mask,
+                                                     input logic [POS_W-1:0] top);
+    logic [POS_W-1:0] next;
+    next = top + 1'b1;
+    return mask | (BITS_MAX'(1) << next);
+  endfunction
+
+  function automatic logic [BITS_MAX-1:0] moved_mask(input logic [BITS_MAX-1:0] mask,
+                                                     input logic [POS_W-1:0] top);
+    return mask ^ (BITS_MAX'(3) << top);
   endfunction
 
   assign head       = frontier[0];
@@ -246,7 +267,7 @@ module bxb_intrinsic_lane
     child_add.valid       = head.has_next;
     child_add.key.metric  = head_add;
     child_add.key.count   = head.key.count + 1'b1;
-    child_add.key.mask    = head.key.mask | (BITS_MAX'(1) << next_pos);
+    child_add.key.mask    = mask_add;
     child_add.top         = next_pos;
     child_add.has_next    = after_next < field_m;
     child_add.mag_top     = head.mag_next;
@@ -255,7 +276,7 @@ module bxb_intrinsic_lane
     child_move.valid      = head.has_next;
     child_move.key.metric = head_move;
     child_move.key.count  = head.key.count;
-    child_move.key.mask   = head.key.mask ^ (BITS_MAX'(3) << head.top);
+    child_move.key.mask   = mask_move;
     child_move.top        = next_pos;
     child_move.has_next   = after_next < field_m;
     child_move.mag_top    = head.mag_next;
@@ -275,8 +296,21 @@ module bxb_intrinsic_lane
     assign below_add[i] = set_less(rest[i].valid, rest[i].key, child_add.valid, child_add.key);
   end
 
-  // Rest of the frontier with both children merged in, largest dropped.
-  // The empty set is extracted first and leaves the set of position 0.
+  // The empty set is extracted first and leaves the set of position 0
+  set_t first;
+
+  always_comb begin
+    first            = '0;
+    first.valid      = 1'b1;
+    first.key.metric = METRIC_W'(ctx.mags[0]);
+    first.key.count  = SIZE_W'(1);
+    first.key.mask   = BITS_MAX'(1);
+    first.has_next   = (POS_W + 1)'(1) < field_m;
+    first.mag_top    = ctx.mags[0];
+    first.mag_next   = ctx.mags[1];
+  end
+
+  // Rest of the frontier with both children merged in, largest dropped
   for (genvar slot = 0; slot < FRONTIER; slot++) begin : g_slot
     set_t merged;
     if (slot == 0) begin : g_first
@@ -297,16 +331,7 @@ module bxb_intrinsic_lane
     always_comb begin
       next_set = merged;
       if (index == '0) begin
-        next_set = '0;
-        if (slot == 0) begin
-          next_set.valid    = 1'b1;
-          next_set.key.metric  = METRIC_W'(ctx.mags[0]);
-          next_set.key.count = SIZE_W'(1);
-          next_set.key.mask = BITS_MAX'(1);
-          next_set.has_next = (POS_W + 1)'(1) < field_m;
-          next_set.mag_top = ctx.mags[0];
-          next_set.mag_next = ctx.mags[1];
-        end
+        next_set = (slot == 0) ? first : '0;
       end
     end
 
@@ -341,6 +366,19 @@ module bxb_intrinsic_lane
   assign head_add       = pick_add[pick_moved];
   assign head_move      = pick_move[pick_moved];
 
+  always_comb begin
+    if (index == '0) begin
+      mask_add_d  = added_mask(first.key.mask, first.top);
+      mask_move_d = moved_mask(first.key.mask, first.top);
+    end else if (below_move[0]) begin
+      mask_add_d  = added_mask(rest[0].key.mask, rest[0].top);
+      mask_move_d = moved_mask(rest[0].key.mask, rest[0].top);
+    end else begin
+      mask_add_d  = added_mask(child_move.key.mask, child_move.top);
+      mask_move_d = moved_mask(child_move.key.mask, child_move.top);
+    end
+  end
+
   // The frontier loads only during a search
   logic frontier_clk;
 
@@ -356,6 +394,8 @@ module bxb_intrinsic_lane
     pick_add   <= pick_add_d;
     pick_move  <= pick_move_d;
     pick_moved <= pick_moved_d;
+    mask_add   <= mask_add_d;
+    mask_move  <= mask_move_d;
   end
 
   // ==========================================================================
@@ -472,6 +512,12 @@ module bxb_intrinsic_lane
       head_add == head.key.metric + METRIC_W'(head.mag_next) &&
       head_move == head.key.metric - METRIC_W'(head.mag_top) + METRIC_W'(head.mag_next))
   else $error("bxb_intrinsic_lane: registered child metrics differ from the head");
+
+  a_head_child_masks :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && index != '0 |->
+      child_add.key.mask == (head.key.mask | (BITS_MAX'(1) << POS_W'(head.top + 1'b1))) &&
+      child_move.key.mask == (head.key.mask ^ (BITS_MAX'(3) << head.top)))
+  else $error("bxb_intrinsic_lane: registered child masks differ from the head");
 
   a_head_valid :
   assert property (@(posedge clk) disable iff (!rst_n) busy && index != '0 |-> head.valid)

@@ -2111,7 +2111,11 @@ shows it for every code.
 starts in ``ENC_IDLE`` in the cycle of ``VAL_ROWS_END`` and raises ``done``
 as it returns there. The merge and the order of the terms are registered in
 ``ENC_MERGE`` and their logs taken in ``ENC_LOG``, because the merge, the
-order and the log table lookup together do not fit the 2.5 ns clock.
+order and the log table lookup together do not fit the 2.5 ns clock. In
+``ENC_PRODUCTS`` the log sums of all first-column entries are formed side by
+side, and a one-hot select that steps with the entry index passes the sum of
+the entry in turn to the single antilog table. This keeps the entry index off
+the path into the table.
 
 .. table:: Solve states
 

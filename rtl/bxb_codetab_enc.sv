@@ -40,7 +40,6 @@ module bxb_codetab_enc
   localparam int unsigned FIRST_W = $clog2(FIRST_MAX + 1);
   localparam int unsigned STATE_W = 4;
   localparam int unsigned ROW_SPAN = 2 ** ROW_W;
-  localparam int unsigned FIRST_SPAN = 2 ** FIRST_W;
 
   typedef logic [7:0] log_t;
 
@@ -72,32 +71,24 @@ module bxb_codetab_enc
   logic [  COL_W-1:0] diag_t;
   logic               structure_ok;
   logic [FIRST_W-1:0] first_count;
-  logic [  ROW_W-1:0] first_row     [ FIRST_MAX];
-  logic [SHIFT_W-1:0] first_shift   [ FIRST_MAX];
-  log_t               first_log     [ FIRST_MAX];
-  log_t               upper_log     [      ROWS];
-  log_t               lower_log     [      ROWS];
+  logic [  ROW_W-1:0] first_row    [FIRST_MAX];
+  logic [SHIFT_W-1:0] first_shift  [FIRST_MAX];
+  log_t               first_log    [FIRST_MAX];
+  log_t               upper_log    [     ROWS];
+  log_t               lower_log    [     ROWS];
   log_t               block_log;
 
   // Read views over every index value
   // An index past the end reads the last entry. The views widen the read
   // muxes instead of clamping their indexes, which would lengthen the
-  // products step.
-  log_t               upper_read    [  ROW_SPAN];
-  log_t               lower_read    [  ROW_SPAN];
-  logic [  ROW_W-1:0] first_row_read[FIRST_SPAN];
-  log_t               first_log_read[FIRST_SPAN];
+  // weights and products steps.
+  log_t               upper_read   [ ROW_SPAN];
+  log_t               lower_read   [ ROW_SPAN];
 
   for (genvar index = 0; index < ROW_SPAN; index++) begin : g_row_read
     localparam int unsigned KEPT = (index < ROWS) ? index : ROWS - 1;
     assign upper_read[index] = upper_log[KEPT];
     assign lower_read[index] = lower_log[KEPT];
-  end
-
-  for (genvar index = 0; index < FIRST_SPAN; index++) begin : g_first_read
-    localparam int unsigned KEPT = (index < FIRST_MAX) ? index : FIRST_MAX - 1;
-    assign first_row_read[index] = first_row[KEPT];
-    assign first_log_read[index] = first_log[KEPT];
   end
 
   assign kb        = nb - COL_W'(mb);
@@ -146,14 +137,17 @@ module bxb_codetab_enc
   // ==========================================================================
   enc_state_e                 state;
   logic       [    ROW_W-1:0] weight_index;
-  log_t                       weight_log    [     ROWS];
-  log_t                       weight_read   [ ROW_SPAN];
+  log_t                       weight_log     [     ROWS];
+  log_t                       weight_read    [ ROW_SPAN];
   logic       [  FIRST_W-1:0] product_index;
-  sym_t                       product       [FIRST_MAX];
+  logic       [FIRST_MAX-1:0] product_select;
+  logic       [          8:0] product_sum    [FIRST_MAX];
+  logic       [          8:0] selected_sum;
+  sym_t                       product        [FIRST_MAX];
 
   // Merge of equal shifts, entry e owns its shift when no earlier entry has it
   logic       [FIRST_MAX-1:0] owner;
-  sym_t                       merged        [FIRST_MAX];
+  sym_t                       merged         [FIRST_MAX];
   logic       [FIRST_MAX-1:0] term;
   logic       [          1:0] term_count;
   sym_t                       low_value;
@@ -223,6 +217,20 @@ module bxb_codetab_enc
     assign weight_read[index] = weight_log[KEPT];
   end
 
+  // Log sums of the first-column entries
+  // Every entry forms its sum, and a one-hot select beside product_index
+  // picks the one in turn, so that the index stays off the path into the
+  // antilog table.
+  always_comb begin
+    selected_sum = '0;
+    for (int entry = 0; entry < FIRST_MAX; entry++) begin
+      product_sum[entry] = 9'(weight_read[first_row[entry]]) + 9'(first_log[entry]);
+      if (product_select[entry]) begin
+        selected_sum = selected_sum | product_sum[entry];
+      end
+    end
+  end
+
   assign walk_next = (ZIDX_W + 1)'(walk_pos) + (ZIDX_W + 1)'(walk_delta);
   assign walk_wrap = (walk_next >= z_size(
       zsel
@@ -232,24 +240,25 @@ module bxb_codetab_enc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state         <= ENC_IDLE;
-      done          <= 1'b0;
-      encodable     <= 1'b0;
-      result        <= '0;
-      weight_index  <= '0;
-      product_index <= '0;
-      kept_count    <= '0;
-      kept_low      <= '0;
-      kept_high     <= '0;
-      log_a         <= '0;
-      log_b         <= '0;
-      two_terms     <= 1'b0;
-      log_c         <= '0;
-      walk_delta    <= '0;
-      walk_pos      <= '0;
-      walk_log      <= '0;
-      walk_len      <= '0;
-      one_plus      <= '0;
+      state          <= ENC_IDLE;
+      done           <= 1'b0;
+      encodable      <= 1'b0;
+      result         <= '0;
+      weight_index   <= '0;
+      product_index  <= '0;
+      product_select <= '0;
+      kept_count     <= '0;
+      kept_low       <= '0;
+      kept_high      <= '0;
+      log_a          <= '0;
+      log_b          <= '0;
+      two_terms      <= 1'b0;
+      log_c          <= '0;
+      walk_delta     <= '0;
+      walk_pos       <= '0;
+      walk_log       <= '0;
+      walk_len       <= '0;
+      one_plus       <= '0;
       for (int row = 0; row < ROWS; row++) begin
         weight_log[row] <= '0;
       end
@@ -261,12 +270,13 @@ module bxb_codetab_enc
       case (state)
         ENC_IDLE: begin
           if (start) begin
-            encodable     <= structure_ok;
-            result        <= '0;
-            weight_log[0] <= '0;
-            weight_index  <= ROW_W'(1);
-            product_index <= '0;
-            state         <= (mb > ROW_W'(1)) ? ENC_WEIGHTS : ENC_PRODUCTS;
+            encodable      <= structure_ok;
+            result         <= '0;
+            weight_log[0]  <= '0;
+            weight_index   <= ROW_W'(1);
+            product_index  <= '0;
+            product_select <= FIRST_MAX'(1);
+            state          <= (mb > ROW_W'(1)) ? ENC_WEIGHTS : ENC_PRODUCTS;
           end
         end
 
@@ -286,13 +296,13 @@ module bxb_codetab_enc
 
         // w_r h of each first-column block
         ENC_PRODUCTS: begin
-          if (product_index < first_count) begin
-            product[product_index[1:0]] <= gf_alog(
-                field,
-                9'(weight_read[first_row_read[product_index]]) + 9'(first_log_read[product_index])
-            );
+          for (int entry = 0; entry < FIRST_MAX; entry++) begin
+            if (product_select[entry] && (product_index < first_count)) begin
+              product[entry] <= gf_alog(field, selected_sum);
+            end
           end
-          product_index <= product_index + 1'b1;
+          product_index  <= product_index + 1'b1;
+          product_select <= product_select << 1;
           if (product_index + 1'b1 >= first_count) begin
             state <= ENC_MERGE;
           end
@@ -410,6 +420,11 @@ module bxb_codetab_enc
   assert property (@(posedge clk) disable iff (!rst_n)
                    (state != ENC_IDLE) |-> !clear && !block_valid)
   else $error("bxb_codetab_enc: first-column records changed while solving");
+
+  a_product_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state == ENC_PRODUCTS) |-> (product_select == (FIRST_MAX'(1) << product_index)))
+  else $error("bxb_codetab_enc: product select out of step with its index");
 
   a_log_after_merge :
   assert property (@(posedge clk) disable iff (!rst_n) (state == ENC_MERGE) |=> (state == ENC_LOG))

@@ -65,6 +65,7 @@ module bxb_cnp
   logic   [    SLOT_W-1:0] sel_slot;
   logic   [    PORT_W-1:0] sel_port;
   logic   [BEAT_IDX_W-1:0] sel_beat;
+  logic   [CNP_ADDR_W-1:0] sel_base;
   logic                    out_first;
   logic                    out_last;
   count_t                  lane_count   [LANES];
@@ -106,6 +107,7 @@ module bxb_cnp
       .sel_slot    (sel_slot),
       .sel_port    (sel_port),
       .sel_beat    (sel_beat),
+      .sel_base    (sel_base),
       .out_valid   (out_valid),
       .out_ready   (out_ready),
       .out_port    (out_port),
@@ -146,6 +148,7 @@ module bxb_cnp
         .out_slot    (sel_slot),
         .out_port    (sel_port),
         .out_beat    (sel_beat),
+        .out_base    (sel_base),
         .out_count   (lane_count[l]),
         .out_entries (lane_entries[l]),
         .out_decision(lane_sym[l])

@@ -47,6 +47,7 @@ module bxb_cnp_ctl
     output logic [    SLOT_W-1:0] sel_slot,
     output logic [    PORT_W-1:0] sel_port,
     output logic [BEAT_IDX_W-1:0] sel_beat,
+    output logic [CNP_ADDR_W-1:0] sel_base,
 
     // Output register
     output logic              out_valid,
@@ -317,12 +318,16 @@ module bxb_cnp_ctl
     end
   end
 
+  // The base of the chosen check is registered beside its slot, so the beat
+  // read of the ports starts at a flop and not behind the slot multiplexer.
+  // No check arrives into an occupied slot, so the copy cannot go stale.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sel_valid      <= 1'b0;
       sel_slot       <= '0;
       sel_port       <= '0;
       sel_beat       <= '0;
+      sel_base       <= '0;
       sel_port_last  <= 1'b0;
       sel_check_last <= 1'b0;
     end else if (advance) begin
@@ -331,6 +336,7 @@ module bxb_cnp_ctl
         sel_slot       <= order_slot;
         sel_port       <= next_port;
         sel_beat       <= next_beat;
+        sel_base       <= addr_t'(slot_base[order_slot]);
         sel_port_last  <= next_port_last;
         sel_check_last <= next_check_last;
       end
@@ -446,6 +452,11 @@ module bxb_cnp_ctl
       {sel_slot, sel_port, sel_beat, sel_port_last, sel_check_last}
   ))
   else $error("bxb_cnp: select registers changed before their beat was loaded");
+
+  a_select_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_valid |-> sel_base == addr_t'(slot_base[sel_slot]))
+  else $error("bxb_cnp: select base differs from the base of its slot");
 
   a_select_live :
   assert property (@(posedge clk) disable iff (!rst_n) sel_valid |-> occupied[sel_slot])

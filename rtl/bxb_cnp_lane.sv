@@ -40,6 +40,7 @@ module bxb_cnp_lane
     input  logic   [    SLOT_W-1:0] out_slot,
     input  logic   [    PORT_W-1:0] out_port,
     input  logic   [BEAT_IDX_W-1:0] out_beat,
+    input  logic   [CNP_ADDR_W-1:0] out_base,
     output count_t                  out_count,
     output beat_t                   out_entries,
     output sym_t                    out_decision
@@ -572,6 +573,7 @@ module bxb_cnp_lane
         .ready       (port_ready[p]),
         .out_slot    (out_slot),
         .out_beat    (out_beat),
+        .out_base    (out_base),
         .out_count   (port_count[p]),
         .out_entries (port_entries[p]),
         .out_decision(port_sym[p])

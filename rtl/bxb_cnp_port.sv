@@ -44,6 +44,7 @@ module bxb_cnp_port
 
     input  logic   [    SLOT_W-1:0] out_slot,
     input  logic   [BEAT_IDX_W-1:0] out_beat,
+    input  logic   [CNP_ADDR_W-1:0] out_base,
     output count_t                  out_count,
     output beat_t                   out_entries,
     output sym_t                    out_decision
@@ -169,7 +170,7 @@ module bxb_cnp_port
   // The output slot counter wraps at SLOTS - 1. Past it only the top bit is
   // cleared, so the clamp sits on the last select level of the multiplexers.
   assign out_index    = (32'(out_slot) < SLOTS) ? out_slot : (out_slot & ~SLOT_TOP);
-  assign base         = addr_t'(slot_base[out_index] & base_t'(V_DEPTH - 1));
+  assign base         = out_base & addr_t'(V_DEPTH - 1);
   assign row          = LINE_ROW_W'(base >> ROW_LOW_W) | LINE_ROW_W'(out_beat);
   assign shift        = BLOCK_SHIFT_W'(base >> $clog2(BLOCK_MIN));
   assign out_count    = v_count[out_index];

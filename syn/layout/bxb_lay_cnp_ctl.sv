@@ -47,6 +47,7 @@ module bxb_lay_cnp_ctl
     output logic [    SLOT_W-1:0] sel_slot,
     output logic [    PORT_W-1:0] sel_port,
     output logic [BEAT_IDX_W-1:0] sel_beat,
+    output logic [CNP_ADDR_W-1:0] sel_base,
 
     // Output register
     output logic                  out_valid,
@@ -89,6 +90,7 @@ module bxb_lay_cnp_ctl
       .sel_slot    (sel_slot),
       .sel_port    (sel_port),
       .sel_beat    (sel_beat),
+      .sel_base    (sel_base),
       .out_valid   (out_valid),
       .out_ready   (out_ready),
       .out_port    (out_port),

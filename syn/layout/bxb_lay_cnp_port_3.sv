@@ -32,6 +32,7 @@ module bxb_lay_cnp_port_3
     output logic                    ready       [  SLOTS],
     input  logic   [    SLOT_W-1:0] out_slot,
     input  logic   [BEAT_IDX_W-1:0] out_beat,
+    input  logic   [CNP_ADDR_W-1:0] out_base,
     output count_t                  out_count,
     output beat_t                   out_entries,
     output sym_t                    out_decision
@@ -64,6 +65,7 @@ module bxb_lay_cnp_port_3
       .ready       (ready),
       .out_slot    (out_slot),
       .out_beat    (out_beat),
+      .out_base    (out_base),
       .out_count   (out_count),
       .out_entries (out_entries),
       .out_decision(out_decision)

@@ -27,7 +27,9 @@ architecture, and DR-SO-5 to DR-SO-10 from a review of its microarchitecture
 reading of its RTL for tape-out by a reviewer who took no part in it.
 DR-GL-1 to DR-GL-8 come from a review of the move of the gates and registers
 of ``bxb_top`` and ``bxb_dec_path`` into the laid-out units, before its RTL
-was written. Each row below gives the failing case, its severity, the fix now in the
+was written. DR-SB-1 to DR-SB-5 come from a review of the base register of
+the CNP output select, worked through on a copy of the changed RTL before
+it was committed. Each row below gives the failing case, its severity, the fix now in the
 design, and the test or run that covers it. A row whose test does not exist
 yet says so.
 
@@ -597,3 +599,28 @@ The findings and their coverage are listed below.
      - low
      - The ranges were found again by their text, with the same count of lines. ``bxb_dec_path.sv`` keeps two ``always_comb`` blocks of field wiring, so no ``empty`` row was added. Section 3.3 of the implementation document states that the routed netlist of run cnp_ctl covers ``last_port``, and the unit list of ``equiv-part-bxb_top`` stays.
      - ``make coverage``, not run after the move. ``make vtest-perm`` passes. ``make pnr-cnp_ctl`` proves its routed netlist.
+   * - DR-SB-1
+     - Run cnp_port_3 missed WC setup by 12.0 ps. Its worst path ran from ``out_slot`` (early input, 750 ps) through the slot decode and the 12-way multiplexer of ``slot_base[out_index]`` (about 270 ps) to the read of the 128-entry V ring, the block shift and ``out_entries`` (late output, required at 1,325 ps). The register proposed as the fix was worked through for an arrival into the order slot in the cycle of the load, a select held under an output stall, a slot reused while ``sel_valid`` is low, the width of the copy and reset.
+     - medium
+     - ``bxb_cnp_ctl`` loads ``sel_base`` with the low 8 bits of ``slot_base[order_slot]`` on the same enable as ``sel_slot``, and ``bxb_cnp`` and the lanes carry it to every port as ``out_base``, from which the beat read takes its base. A check arrives only into a free slot, and the slot in the select registers stays occupied until its last beat is loaded, so the copy always equals the table entry. The slot still selects the count and the decision. Eight bits hold the base of every V depth (64 and 128). The output pointer keeps reading ``slot_base[sel_slot]``.
+     - Assertion ``a_select_base`` in ``make test-cnp``, ``make vtest-cnp``, ``make test-dec`` (seed 1), ``make test-dec_rate``, ``make test-top_ref_ebn0``, ``make test-top_minmax`` and ``top_random`` (seed 1). On a copy that loaded the base of the old select slot, ``a_select_base`` and the data check of ``test-cnp`` failed. ``make pnr-cnp_port_3`` meets WC setup by 84.0 ps, and ``make pnr-cnp_port`` and ``make pnr-cnp_port_1`` to ``-cnp_port_7`` meet as well, each with its routed netlist proved.
+   * - DR-SB-2
+     - The layout wrappers of ports 1 to 7 lacked ``out_base``, and elaboration refused them because ``u_port.out_base`` had no driver.
+     - medium
+     - Every wrapper has the input ``out_base``. Like ``out_slot``, it takes the default early border.
+     - ``make elab-layout`` and ``make pnr-cnp_port_1`` to ``make pnr-cnp_port_7``.
+   * - DR-SB-3
+     - The layout wrapper of the CNP control lacked a ``sel_base`` output, so synthesis would drop the new register and run cnp_ctl would never time the slot multiplexer into it.
+     - medium
+     - ``bxb_lay_cnp_ctl`` has the output ``sel_base``, which leaves a register on an early border, as ``sel_slot`` does.
+     - ``make pnr-cnp_ctl`` (WC setup +345.0 ps), whose routed netlist holds the ``sel_base`` flops and is proved.
+   * - DR-SB-4
+     - The coverage exclusion of the slot clamp in ``bxb_cnp_port.sv`` named line 171, and the new port input moves the clamp one line down.
+     - low
+     - The range was found again by its text and names line 172.
+     - ``make coverage``, not run after the change.
+   * - DR-SB-5
+     - With the base taken from a register, the comment on the runs of ports 3 to 7 in ``syn/pnr_runs.mk`` still named a miss that no longer holds, and the register table of the CNP control lacked ``sel_base``.
+     - low
+     - The comment gives the worst paths of port 3 as they are now, and the settings of the runs are unchanged. Section 2.3.3 of the microarchitecture lists ``sel_base``.
+     - ``make pnr-cnp_port_3``: worst WC setup path from ``out_base`` (+84.0 ps), then ``out_beat`` (+89.0 ps) and ``out_slot`` through the count (+90.0 ps), each to ``out_entries``.

@@ -339,24 +339,32 @@ the decision. Symbols inside a block are distinct, so no two candidates tie.
 The output stage of a port (``bxb_cnp_port``) reads a beat of the V ring as
 one row of 16 entries, chosen by the block base and the beat, and shifts
 the row by the offset of the block inside it in steps of four entries, the
-smallest block. Entries past the count of the message are set to zero in
-every port before the port is chosen. The lane registers the chosen beat
-(count, entries and decision) when ``out_load`` is high. That register is
-part of the output register of ``bxb_cnp``, whose port, tag, ``first`` and
-``last`` are held in ``bxb_cnp_ctl``. No lane output depends on
-``out_slot``, ``out_port`` or ``out_beat`` without a register between.
+smallest block. The block base is ``out_base``, a register of the control,
+so the row read does not wait for the 12-way multiplexer of the check
+table. The slot selects only the count of the message and the decision.
+Entries past the count are set to zero in every port before the port is
+chosen. The lane registers the chosen beat (count, entries and decision)
+when ``out_load`` is high. That register is part of the output register of
+``bxb_cnp``, whose port, tag, ``first`` and ``last`` are held in
+``bxb_cnp_ctl``. No lane output depends on ``out_slot``, ``out_port``,
+``out_beat`` or ``out_base`` without a register between.
 
 Each lane reports the decision state of every port and slot (``out_ready``,
 one word of ports per slot). The control registers the AND of these words
 over the lanes for every slot, and chooses the next beat from the registered
 words one cycle ahead into its select registers, which drive the beat read
-of every lane. ``out_load`` is the valid of the select registers while the
-output register is empty or leaving. No path therefore runs from one lane
-through the control into another lane in one cycle. The one path from the
-CNP ports to the lanes' output clock gates is ``out_ready`` through one AND
-gate, which the decoder drives from a flop (``zero_wait``). A port is
-eligible two cycles after its ready flops rise, and a beat is loaded in
-every cycle in which the output is not stalled, across ports and checks.
+of every lane. Beside the slot they take the low 8 bits of the base B of
+its check (``sel_base``). A check arrives only into a slot that holds none,
+and the slot in the select registers holds its check until the last beat
+is loaded, so the copy equals the table entry while the select registers
+hold a beat (assertion ``a_select_base``). ``out_load`` is the valid of the
+select registers while the output register is empty or leaving. No path
+therefore runs from one lane through the control into another lane in one
+cycle. The one path from the CNP ports to the lanes' output clock gates is
+``out_ready`` through one AND gate, which the decoder drives from a flop
+(``zero_wait``). A port is eligible two cycles after its ready flops rise,
+and a beat is loaded in every cycle in which the output is not stalled,
+across ports and checks.
 
 A lane clears its ready word of a slot one cycle after the check arrives,
 and the slot counts as present from that cycle. For that reason the control
@@ -384,6 +392,7 @@ read. The registers of the input and output paths are listed below.
    ``cur_port``          port whose beats are being chosen, and its next beat
    ``sel_valid``         select registers hold a beat for the output register
    ``sel_slot``          slot, port and beat of that beat, read by every lane
+   ``sel_base``          low 8 bits of the base B of that check, read by the ports
    ``sel_check_last``    that beat ends its check
    ====================  =========================================================
 

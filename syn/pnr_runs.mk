@@ -122,11 +122,13 @@ cnp_port_2.wrap            = syn/layout/bxb_lay_cnp_port_2.sv
 cnp_port_2.CORE_UTILIZATION = 2
 
 # Ports 3 to 7 read a V ring of 128 entries. Their path from out_slot, an
-# early input, through that read to out_entries, a late output, missed WC
-# setup by 38 to 132 ps on the die of utilization 2, so their dies are made
-# smaller. The netlist of port 3 misses by 81 ps at the usual aim, and at
-# 0.80 its run still misses WC setup by 12 ps with the best die and setup
-# repair margin (ps) tried.
+# early input, through the 12-way base multiplexer and that read to
+# out_entries, a late output, missed WC setup by 38 to 132 ps on the die of
+# utilization 2, so their dies are made smaller, and port 3 also takes a
+# lower aim and a setup repair margin (ps). The read now starts from
+# out_base, a register of the control. Its path to out_entries is the worst
+# of port 3, and the paths from out_beat and from out_slot through the count
+# to the zeroing of entries follow within 6 ps.
 PNR_RUNS                  += cnp_port_3
 cnp_port_3.top             = bxb_lay_cnp_port_3
 cnp_port_3.files           = rtl/bxb_cnp.f

@@ -54,7 +54,7 @@ core clock with one active-low asynchronous reset.
 | Folder | Contents |
 |---|---|
 | rtl/ | SystemVerilog RTL, one module per file, `.f` file lists per build |
-| dv/model/ | fixed-point model (Python, NumPy, galois), floating-point EMS, GF(16) sum-product, encoder |
+| dv/model/ | fixed-point model (Python, NumPy, galois 0.4), floating-point EMS, GF(16) sum-product, encoder |
 | dv/unit/ | unit testbenches, one folder each |
 | dv/tb/ | top-level testbench and the galois codeword check |
 | dv/tests/cases/ | codes and inputs written by the project |

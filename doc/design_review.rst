@@ -29,7 +29,16 @@ DR-GL-1 to DR-GL-8 come from a review of the move of the gates and registers
 of ``bxb_top`` and ``bxb_dec_path`` into the laid-out units, before its RTL
 was written. DR-SB-1 to DR-SB-5 come from a review of the base register of
 the CNP output select, worked through on a copy of the changed RTL before
-it was committed. Each row below gives the failing case, its severity, the fix now in the
+it was committed. DR-TR-1 comes from a review, after their RTL was written,
+of three restructures for timing that keep every cycle: the drain of the DMA
+read (``bxb_dma_rd``), the successor masks of the intrinsic frontier
+(``bxb_intrinsic_lane``) and the products step of the code-table solve
+(``bxb_codetab_enc``). It worked a grant without a request, two clients on
+one head slot, an issue and a release of one slot in a cycle, an abort in
+mid-burst, a restarted search, the gated frontier clock, first-column counts
+of 0 to 3, the last weight write before the products and a clear during a
+solve, and ran each new module in lockstep with its former version. It
+found no fault in the logic. Each row below gives the failing case, its severity, the fix now in the
 design, and the test or run that covers it. A row whose test does not exist
 yet says so.
 
@@ -624,3 +633,8 @@ The findings and their coverage are listed below.
      - low
      - The comment gives the worst paths of port 3 as they are now, and the settings of the runs are unchanged. Section 2.3.3 of the microarchitecture lists ``sel_base``.
      - ``make pnr-cnp_port_3``: worst WC setup path from ``out_base`` (+84.0 ps), then ``out_beat`` (+89.0 ps) and ``out_slot`` through the count (+90.0 ps), each to ``out_entries``.
+   * - DR-TR-1
+     - Section 7.8 of the microarchitecture said that the frontier loop of the intrinsic lane holds no adder, but the 4-bit increment of the successor count still feeds the merge.
+     - low
+     - The section names the increment and says that no metric adder and no shift by the top position remain in the loop.
+     - Lockstep runs of the former and new ``bxb_intrinsic_lane`` (300,000 cycles with random fields, list sizes and resets), with no mismatch. ``a_head_child_masks`` fired on a copy with a swapped branch.

@@ -1744,7 +1744,8 @@ alike, and the one that becomes the next head is picked after the register.
 The two successor masks of the next head are registered too. They need no
 adder, so they are picked ahead of the register by the comparison that picks
 the next head. The frontier loop therefore holds the key comparators and the
-merge multiplexers, but no adder and no shift by the top position. The
+merge multiplexers and the 4-bit increment of the successor count, but no
+metric adder and no shift by the top position. The
 highest position of a set is always its top position, so the move successor
 exchanges two mask bits instead of adding.
 The next symbol is taken in the cycle of the last extraction, so lists follow

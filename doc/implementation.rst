@@ -267,8 +267,8 @@ prints the tables of this section, the macros and the 20 worst paths. It
 counts a flop as gated where its clock pin is driven through a clock gate
 cell in the netlist.
 
-The figures of the three parts, measured with ``make synth SYN_THREADS=2``,
-are given below.
+The figures of the three parts, measured with ``make synth`` on a clean
+clone of 2cfd8ee (30.3 min beside CI), are given below.
 
 .. list-table:: Figures of the parts
    :header-rows: 1
@@ -284,12 +284,12 @@ are given below.
      - Gated flops
    * - bxb_top
      - 1
-     - 622,072
-     - 121,350
-     - 192,879.1
-     - +104.2
-     - −107.2
-     - 83,794 (69.1%)
+     - 622,515
+     - 121,541
+     - 192,816.9
+     - +47.5
+     - −109.8
+     - 83,976 (69.1%)
    * - bxb_vnu_lane
      - 16
      - 120,715 each
@@ -300,24 +300,26 @@ are given below.
      - 99.7%
    * - bxb_cnp_lane
      - 16
-     - 416,876 each
+     - 417,687 each
      - 62,665 each
-     - 56,776.5 each
-     - +88.6
-     - −43.9
+     - 56,807.3 each
+     - +98.6
+     - −47.3
      - 88.3%
    * - Total
      -
-     - 9,223,528
-     - 1,272,566
-     - 1,337,456.4
+     - 9,236,947
+     - 1,272,757
+     - 1,337,887.2
      -
      -
-     - 1,117,138 (87.8%)
+     - 1,117,320 (87.8%)
 
-The worst path of the top part runs from ``u_ctl.order_slot`` of the CNP
-control to ``out_progress`` of the CNP lanes, timed against the lanes' border
-time through their models. That of the VNU lane runs from its input port
+The worst path of the top part runs from the code select register of the
+register block (``u_regs.ct_sel_code``) to the collision flag of the code
+table's window (``u_codetab.u_window``), and the next ones from the CNP
+control to ``out_progress`` of the CNP lanes, timed against the lanes'
+border time through their models. That of the VNU lane runs from its input port
 (``in_req``) into the first level of the merge network, and that of the CNP
 lane from the decision window of a port to its group minima (``u_dec.window``
 to ``u_dec.part_u``). The estimate, which adds port buffers and wires, misses
@@ -467,6 +469,23 @@ The RTL changes made for timing are listed below.
    * - Message memory, 73,937 flops
      - channel records in the intrinsic RAM word, decisions in gated RAM
        wrappers (18,049 flops)
+   * - DMA read drain, ``drain_ptr`` through the drain arbiter and the
+       granted slot to ``slot_drain``, −13.9 ps in the top part
+     - each client's head slot decoded and its buffer address formed beside
+       its request, and every slot steps and frees itself under the one-hot
+       grant
+   * - Intrinsic frontier loop, the shift by the head's top position into
+       the successor masks, −0.4 ps in the top part
+     - the successor masks of the next head registered with the frontier
+   * - Code-table solve, ``product_index`` through the row and weight
+       lookups and the antilog to ``product``, −23.5 ps in the top part
+     - one log sum per first-column entry and a one-hot select register
+       beside ``product_index`` ahead of the single antilog table
+   * - CNP port beat read, ``out_slot`` through the 12-way base multiplexer
+       and the 128-entry V read to ``out_entries``, −12.0 ps in run
+       cnp_port_3
+     - the base of the selected check registered in the control
+       (``sel_base``) and taken by every port as ``out_base``
 
 2 Layout
 ========
@@ -559,13 +578,6 @@ a flow that did not exit 0 (``flow.txt``), even where it wrote every report.
   than that false path.
 - The routed netlist is proved equal to its RTL, and the proof is no older
   than the netlist.
-
-The runs of section 2.3 were laid out before the constraint gaps, the checked
-pins, the clock period, the exceptions, the flow status, the uncounted
-violations and the second rule check became bounds. Those bounds were
-measured only on the runs rst_sync, vnu_tags, cnp_beat, ecn and dma (``make
-pnr-NAME``), which meet them with the slacks of section 2.3. The rst_sync run
-had left its ``rst_n`` without port delays, which the SDC now gives it.
 
 ``make synth`` and then ``make pnr`` run as they are from a clean checkout.
 ``make pnr`` lays out one run at a time on every core (``PNR_CORES``, which
@@ -1638,11 +1650,15 @@ every added run (``6_final.sdc``) each port has a minimum and a maximum
 delay, and the maximum is the module's border time.
 
 Ports 3 to 7 read a V ring of 128 entries, one select level more than the
-other ports, on the path from ``out_slot`` (early) through the V read to
-``out_entries`` (late). At utilization 2, as in the cnp_port run, they
-missed WC setup by 38.0 to 132.2 ps, so their runs take utilization 4 and
-port 3 takes 3. Ports 4 to 7 meet every bound there, and port 3 misses WC
-setup by 12.0 ps (section 8).
+other ports. Their beat read starts at ``out_base``, the base of the
+selected check that the control registers (``sel_base``), and ends at
+``out_entries`` (late). While it started at ``out_slot`` behind the 12-way
+multiplexer of the slot bases, these ports missed WC setup by 38.0 to
+132.2 ps at utilization 2, as in the cnp_port run, and port 3 by 12.0 ps at
+utilization 3 with an aim of 0.80. Their runs keep those smaller dies and
+port 3 its aim and setup repair margin. The worst paths of port 3 now run
+from ``out_base``, ``out_beat`` and, through the count, ``out_slot`` to
+``out_entries``, within 6 ps of one another.
 
 The front end of b_2 synthesized alone (``make synth SYN_TOP=bxb_cnp_front
 SYN_F=rtl/bxb_cnp.f``) has 6,523 cells and 76 registers at +461.4 ps, and
@@ -2484,7 +2500,7 @@ again after the changes of this release and are unchanged.
    * - Full-size block, ASAP7 slow corner, 2.5 ns, netlist slack of every
        part
      - slack ≥ 0
-     - +104.2 ps (top), +31.8 ps (VNU lane) and +88.6 ps (CNP lane), section 1.2
+     - +47.5 ps (top), +31.8 ps (VNU lane) and +98.6 ps (CNP lane), section 1.2
      - ``make synth``
    * - Every unit alone, ASAP7 slow corner, 2.5 ns, netlist slack with the
        SDC's border times
@@ -2676,12 +2692,14 @@ below.
   output can already be low, and a flop whose asynchronous reset starts low
   sees no edge in simulation, so without this hold it kept its start value
   until the first clock edge.
-- The parts of synthesis meet 2.5 ns in the netlist (+104.2 ps for the
-  top, whose worst path runs from the CNP control's ``order_slot`` to the
-  lanes' ``out_progress``), but the layout estimate of every part misses
-  (−107.2 ps top, −58.0 ps VNU lane, −43.9 ps CNP lane). A part's result
-  moves by tens of picoseconds with unrelated edits, so a later change
-  elsewhere can make it miss.
+- The parts of synthesis meet 2.5 ns in the netlist (+47.5 ps for the
+  top, whose worst path runs from the code select of the register block to
+  the window of the code table), but the layout estimate of every part
+  misses (−109.8 ps top, −58.0 ps VNU lane, −47.3 ps CNP lane). A part's
+  result moves by tens of picoseconds with unrelated edits, and single paths
+  by hundreds (the products step of the code-table solve went from +365.7
+  to −23.5 ps with its RTL unchanged), so a later change elsewhere can make
+  it miss.
 - The aim of synthesis is set per run where the netlist missed at the usual
   0.85: bxb_perm alone and the sched layout run aim at 0.80. bxb_dec alone
   meets by 24.2 ps at 0.85 and misses by 166.8 ps at 0.80 on ``ct_rsp``
@@ -2915,6 +2933,13 @@ below.
 - A ``random`` run can exceed the 20-minute run limit of the make target on
   a heavily loaded machine (one run took 22 minutes after an internal
   restart of the simulator).
+- ``random`` at seed 103, outside its seed list (``make prun-top_random-103
+  TOP_SEEDS_random=103``), fails its closing check that jobs with iteration
+  limits 1 and 32 were both decoded. The test drew its directed limit-1 frame
+  for the symbol-output write error, and its other limit-1 jobs were aborted
+  or drew a soft-output write error, so no limit-1 job decoded. No frame
+  mismatched the model, and the run fails the same way on 1bfece2, before
+  the latest timing changes.
 - The register block writes one completion record at a time.
 - An abort in the cycle in which its job changes place cannot be aimed from
   the ports for decode jobs (interface specification, section 9.5, gives

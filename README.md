@@ -114,7 +114,7 @@ doc/implementation.rst, section 7, gives every result in full.
 | CNP interval | nm+4 | nm+4 in every case, met | `make test-cnp`, `make test-dec_rate` |
 | CNP credit loop, GF(64), dc 8, nm 17 | at most 126 cycles | 112 (EMS), 108 (min-max), met; the directed hunt exceeds it in 28 of 32 cases | `make prun-cnp_nm17-1`, `make prun-cnp_hunt-1` |
 | Encoder codeword interval, reference code | at most 192 cycles | 68.0 cycles | `make enc-rate` |
-| Netlist slack of the three parts, 2.5 ns | slack ≥ 0 | +104.2 ps (top), +31.8 ps (VNU lane), +88.6 ps (CNP lane), met | `make synth` |
+| Netlist slack of the three parts, 2.5 ns | slack ≥ 0 | +47.5 ps (top), +31.8 ps (VNU lane), +98.6 ps (CNP lane), met | `make synth` |
 | Netlist slack of every unit alone | slack ≥ 0 | +6.4 ps or more, met | `make synth-units` |
 | Layout at both corners, composing port budgets, reset release timed | no negative setup, hold, recovery or removal slack, every net routed, no router DRC | 44 of 46 runs met; perm misses BC hold by 5.5 ps, cnp_port_3 WC setup by 12.0 ps | `make pnr`, `make pnr-table` |
 | Equivalence of the routed netlists | proved | 46 of 46 proved | `make pnr` |
@@ -146,7 +146,7 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - The decoder-core tests (`dec`, `dec_rate`) do not run in Verilator, because the C++ of the 16-lane core grows with the lanes and its compile did not finish.
 - The throughput test fails in Verilator, because the 4-lane build there runs at a quarter of the rate. The 16-lane figure is measured in the simulator.
 - The top-level testbench holds the synchronized reset high for its first nanosecond, because a flop whose reset starts low sees no edge in simulation.
-- The synthesis parts meet 2.5 ns in the netlist (+104.2 ps top) while their layout estimates miss (−107.2 ps top), and the slack moves by tens of picoseconds with unrelated edits.
+- The synthesis parts meet 2.5 ns in the netlist (+47.5 ps top) while their layout estimates miss (−109.8 ps top), and the slack moves by tens of picoseconds with unrelated edits.
 - The code-table response into the scheduler is logic on both sides of its border. It meets with its own border time, but bxb_dec alone misses by 166.8 ps if synthesis aims at 0.80 instead of 0.85, and no register was added there.
 - `cnp_nm17` passes (112 cycles against 126) but stays out of `make test`, because its Verilator run, at three to four times its simulator time, would lengthen CI.
 - The CNP unit test runs four lanes, so the 16-lane CNP is measured only through the issue-to-credit time of `make test-dec_rate` and `make test-dec_rate_mm`.
@@ -183,6 +183,7 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - Verilator 5.052 keeps one past value for every generate copy of `$rose`, so the CNP lane's message check takes its rise from a register.
 - The interrupt test learns the edge at which a register write is performed from `irq`, instead of taking it from the interface specification.
 - A `random` run can exceed the 20-minute run limit of the make target on a heavily loaded machine (one run took 22 minutes).
+- `random` at seed 103, outside its seed list, fails its own check that limits 1 and 32 were both decoded, because its stimulus spent every limit-1 job on errors and aborts.
 - The register block writes one completion record at a time.
 - CI on two CPUs takes 105 min 5 s with the symbol output, above its 100 minutes, after two attempts (doc/implementation.rst, section 6.5).
 - A job without `SYM_OUT` whose load trails the readout of a flagged job starts 576 cycles later than behind a job without the flag (reference code, K = 16).

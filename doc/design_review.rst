@@ -601,13 +601,13 @@ The findings and their coverage are listed below.
    * - DR-GL-7
      - The perm figures of the implementation document were stale, and the intrinsic run, at +0.6 ps of fast-corner hold, gains short input-to-flop paths with the skid.
      - low
-     - The four changed runs were laid out again and are given as measured. The intrinsic run met without a hold repair margin of its own. The run table of the implementation document is restated after the next full layout run.
+     - The four changed runs were laid out again and are given as measured. The intrinsic run met without a hold repair margin of its own. The run table of the implementation document gives the runs on 2cfd8ee.
      - ``make pnr-intrinsic`` (BC hold +1.5 ps), ``make pnr-perm`` (+15.2 ps), ``make pnr-msgmem`` (+33.7 ps) and ``make pnr-cnp_ctl`` (+16.2 ps), each with no router DRC and its routed netlist proved. ``make synth-unit-bxb_perm``, ``-bxb_msgmem``, ``-bxb_intrinsic``, ``-bxb_dec`` and ``-bxb_cnp`` meet.
    * - DR-GL-8
      - Exclusion ranges given as line numbers in ``bxb_intrinsic.sv`` and ``bxb_msgmem.sv`` would drop whatever line moved there. A ``bxb_dec_path.sv`` with no coverage point would fail the report. The moved arms count in ``bxb_perm.sv`` and ``bxb_msgmem.sv``, and ``last_port`` moves from the proved ``bxb_dec`` part to the unanswered CNP part.
      - low
      - The ranges were found again by their text, with the same count of lines. ``bxb_dec_path.sv`` keeps two ``always_comb`` blocks of field wiring, so no ``empty`` row was added. Section 3.3 of the implementation document states that the routed netlist of run cnp_ctl covers ``last_port``, and the unit list of ``equiv-part-bxb_top`` stays.
-     - ``make coverage``, not run after the move. ``make vtest-perm`` passes. ``make pnr-cnp_ctl`` proves its routed netlist.
+     - ``make coverage``, which passes in the CI run on 75b4260. ``make vtest-perm`` passes. ``make pnr-cnp_ctl`` proves its routed netlist.
    * - DR-SB-1
      - Run cnp_port_3 missed WC setup by 12.0 ps. Its worst path ran from ``out_slot`` (early input, 750 ps) through the slot decode and the 12-way multiplexer of ``slot_base[out_index]`` (about 270 ps) to the read of the 128-entry V ring, the block shift and ``out_entries`` (late output, required at 1,325 ps). The register proposed as the fix was worked through for an arrival into the order slot in the cycle of the load, a select held under an output stall, a slot reused while ``sel_valid`` is low, the width of the copy and reset.
      - medium
@@ -627,7 +627,7 @@ The findings and their coverage are listed below.
      - The coverage exclusion of the slot clamp in ``bxb_cnp_port.sv`` named line 171, and the new port input moves the clamp one line down.
      - low
      - The range was found again by its text and names line 172.
-     - ``make coverage``, not run after the change.
+     - ``make coverage`` in the CI run on 75b4260, which passes with the exclusion.
    * - DR-SB-5
      - With the base taken from a register, the comment on the runs of ports 3 to 7 in ``syn/pnr_runs.mk`` still named a miss that no longer holds, and the register table of the CNP control lacked ``sel_base``.
      - low

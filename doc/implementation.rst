@@ -545,7 +545,9 @@ corners, to 0 ps in every run but perm and vnu_lane (15 ps) and regs
 (5 ps), set by ``NAME.HOLD_SLACK_MARGIN``. The routed wires of those runs
 took a few ps of fast-corner hold after the last repair, which sees
 estimated wires only. Utilization is set from the port count where it is low, at about 6
-pins per µm of die edge.
+pins per µm of die edge. The perm run, with 9,084 ports, places a pin on
+every track (``perm.PLACE_PINS_ARGS``), which gives a 164 µm die whose clock
+tree stays inside the input hold budget of 0.15 of the period.
 
 Recovery and removal are the worst slacks of the timer's asynchronous path
 group at each corner, which holds the checks at the clear and preset pins of
@@ -591,26 +593,20 @@ below, three runs at a time on two cores each::
 2.3 Runs
 --------
 
-The rows of the 23 runs that stood on a81aaf4 are those that ``make
-pnr-table`` prints there. That list was laid out with the sign-off command of
-section 2.2 on bf2539c (26.1 min on eight cores). Runs whose SDC entries or
-settings changed after it were laid out again with ``make pnr-NAME``, and the
-table keeps their last run: codetab, enc, ecn, cnp_front, cnp_front_fwd,
-cnp_front_merge, vnu_lane and load on 081d1fd, cnp_beat on 8dba909 (for its
-count of asynchronously reset flops), regs on 6a73484, msgmem and sched on
-b2c4cc3, and perm on 294f1dc. The inputs of every run are the same on its
-commit and on a81aaf4. The flow time is that of the layout alone, and the
-total adds synthesis and the proof.
+The rows below are those that ``make pnr-table`` prints on a clean clone
+of 2cfd8ee, after ``make synth``. ``make pnr`` ran there as it is and laid
+out its first ten runs (sched, msgmem, codetab, regs, perm, vnu_lane, enc,
+load, ratemat and dma, 57.0 min beside CI) before the disk of the build
+machine filled during ecn. The other 36 runs were laid out in the same
+folder with ``make -k -j3 pnr-NAME ... PNR_CORES=2 SYN_THREADS=2
+EQUIV_THREADS=2 EQUIV_RSS_GB=4`` (46.3 min beside CI), and ``make
+pnr-table`` then read all 46, which meet every bound of section 2.2. The
+flow time is that of the layout alone, and the total adds synthesis and the
+proof.
 
-The 23 runs of the other parameter sets of the CNP lane (section 2.5) were
-laid out with ``make pnr-NAME PNR_CORES=2 EQUIV_THREADS=2 EQUIV_RSS_GB=4``,
-two at a time beside other jobs, and their rows are those of their
-``summary.txt``. The ring and front-end runs and cnp_port_1 and cnp_port_2
-were laid out on fe7deee and the other port runs on 2ea7662. fe7deee adds
-SDC entries under the names of the new wrappers only, so the other runs keep
-their constraints. The 23 runs add 60.7 min of run time to ``make
-pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
-5.3 min of proof and 2.1 min of synthesis).
+A plain ``make pnr`` on 1bfece2, before the select base register of the CNP
+control and the timing changes of section 1.4, ran all 46 runs in 105.6 min
+beside other jobs and failed in cnp_port_3 only (WC setup −12.0 ps).
 
 .. list-table:: Layout runs
    :header-rows: 1
@@ -643,8 +639,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 1.1
-     - 1.1
+     - 0.8
+     - 0.9
    * - ratemat
      - bxb_ratemat
      - 10,599
@@ -658,53 +654,53 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 1.6
-     - 1.8
+     - 1.0
+     - 1.2
    * - dma
      - bxb_dma
-     - 21,176
+     - 20,979
      - 3
-     - 93.37 × 93.37
-     - +110.0
-     - +59.4
-     - +400.3
-     - +16.5
-     - +1660.8, +235.3 / +1694.7, +279.6
+     - 93.69 × 93.69
+     - +87.0
+     - +59.5
+     - +390.7
+     - +13.0
+     - +1612.6, +192.9 / +1678.9, +261.8
      - 0
      - 0
      - proved
      - 1.9
-     - 2.2
+     - 2.3
    * - codetab
      - bxb_codetab
-     - 51,860
+     - 53,321
      - 42
-     - 260.23 × 260.23
-     - +5.5
-     - +59.8
-     - +318.2
-     - +9.5
-     - +1041.2, +229.9 / +1398.1, +274.6
+     - 260.47 × 260.47
+     - +80.1
+     - +54.6
+     - +331.0
+     - +9.9
+     - +1194.0, +248.1 / +1482.4, +273.8
      - 0
      - 0
      - proved
-     - 4.7
-     - 5.3
+     - 2.0
+     - 2.6
    * - regs
      - bxb_regs
-     - 77,001
+     - 76,105
      - 42
-     - 284.83 × 284.83
-     - +78.8
-     - +42.0
-     - +350.2
-     - +8.6
-     - +1086.9, +135.1 / +1434.6, +210.9
+     - 284.90 × 284.90
+     - +53.7
+     - +41.4
+     - +340.1
+     - +4.8
+     - +1133.1, +173.7 / +1457.9, +249.0
      - 0
      - 0
      - proved
-     - 5.6
-     - 6.8
+     - 3.0
+     - 3.7
    * - enc
      - bxb_enc
      - 59,250
@@ -718,8 +714,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 3.4
-     - 4.4
+     - 1.6
+     - 2.3
    * - ecn
      - bxb_ecn
      - 4,935
@@ -733,8 +729,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 1.1
-     - 1.2
+     - 1.9
+     - 2.0
    * - vnu_sortnet
      - bxb_vnu_sortnet
      - 1,148
@@ -748,8 +744,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 1.0
-     - 1.1
+     - 1.6
+     - 1.7
    * - cnp_dec
      - bxb_cnp_dec
      - 9,024
@@ -763,8 +759,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 1.6
-     - 1.8
+     - 2.1
+     - 2.3
    * - cnp_ring
      - bxb_cnp_ring
      - 10,403
@@ -778,8 +774,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 1.6
-     - 1.7
+     - 2.4
+     - 2.7
    * - cnp_ring_128
      - bxb_lay_cnp_ring_128
      - 14,921
@@ -793,8 +789,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 1.8
-     - 2.0
+     - 3.7
+     - 4.0
    * - cnp_ring_192
      - bxb_lay_cnp_ring_192
      - 19,200
@@ -808,143 +804,143 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 1.6
-     - 1.9
+     - 3.8
+     - 4.2
    * - cnp_port
      - bxb_cnp_port
-     - 17,372
+     - 17,613
      - 0
-     - 225.77 × 225.77
-     - +20.9
-     - +53.3
-     - +276.5
+     - 225.90 × 225.90
+     - +74.8
+     - +53.6
+     - +318.2
      - +13.3
-     - +1559.3, +248.5 / +1664.0, +268.4
+     - +1513.3, +229.3 / +1629.8, +268.9
      - 0
      - 0
      - proved
-     - 2.4
-     - 2.7
+     - 3.9
+     - 4.3
    * - cnp_port_1
      - bxb_lay_cnp_port_1
-     - 17,606
+     - 17,455
      - 0
-     - 227.01 × 227.01
-     - +19.5
-     - +51.2
-     - +284.7
-     - +11.2
-     - +1523.8, +236.3 / +1626.1, +281.9
+     - 224.14 × 224.14
+     - +68.7
+     - +54.0
+     - +310.1
+     - +13.5
+     - +1609.0, +231.6 / +1669.8, +268.5
      - 0
      - 0
      - proved
-     - 2.1
-     - 2.4
+     - 3.3
+     - 3.7
    * - cnp_port_2
      - bxb_lay_cnp_port_2
-     - 17,581
+     - 17,523
      - 0
-     - 227.59 × 227.59
-     - +51.2
-     - +54.1
-     - +303.6
-     - +13.7
-     - +1635.6, +221.4 / +1678.3, +277.4
+     - 225.20 × 225.20
+     - +76.0
+     - +50.5
+     - +320.6
+     - +11.7
+     - +1576.5, +229.5 / +1654.8, +272.5
      - 0
      - 0
      - proved
-     - 2.0
-     - 2.3
+     - 3.3
+     - 3.6
    * - cnp_port_3
      - bxb_lay_cnp_port_3
-     - 18,317
+     - 18,933
      - 0
-     - 196.03 × 196.03
-     - -12.0
-     - +45.4
-     - +273.5
-     - +8.8
-     - +1598.5, +234.7 / +1658.7, +280.4
+     - 197.92 × 197.92
+     - +84.0
+     - +53.9
+     - +318.4
+     - +13.2
+     - +1560.1, +210.9 / +1653.0, +269.7
      - 0
      - 0
      - proved
-     - 2.3
-     - 2.6
+     - 3.4
+     - 3.8
    * - cnp_port_4
      - bxb_lay_cnp_port_4
-     - 18,488
+     - 17,994
      - 0
-     - 172.65 × 172.65
-     - +12.0
-     - +53.2
-     - +274.4
-     - +13.3
-     - +1603.6, +218.7 / +1667.6, +273.2
-     - 0
-     - 0
-     - proved
-     - 3.2
-     - 3.5
-   * - cnp_port_5
-     - bxb_lay_cnp_port_5
-     - 17,903
-     - 0
-     - 172.48 × 172.48
-     - +14.5
-     - +53.7
-     - +279.2
+     - 173.76 × 173.76
+     - +67.2
+     - +53.9
+     - +320.1
      - +13.5
-     - +1535.8, +228.7 / +1623.7, +283.6
-     - 0
-     - 0
-     - proved
-     - 2.5
-     - 2.9
-   * - cnp_port_6
-     - bxb_lay_cnp_port_6
-     - 17,794
-     - 0
-     - 172.44 × 172.44
-     - +15.3
-     - +52.4
-     - +276.3
-     - +12.8
-     - +1561.3, +253.8 / +1641.0, +284.1
+     - +1655.7, +268.0 / +1687.8, +295.6
      - 0
      - 0
      - proved
      - 2.8
      - 3.1
+   * - cnp_port_5
+     - bxb_lay_cnp_port_5
+     - 17,894
+     - 0
+     - 173.74 × 173.74
+     - +66.4
+     - +54.0
+     - +315.0
+     - +13.5
+     - +1550.9, +222.4 / +1643.5, +279.1
+     - 0
+     - 0
+     - proved
+     - 2.8
+     - 3.2
+   * - cnp_port_6
+     - bxb_lay_cnp_port_6
+     - 17,985
+     - 0
+     - 173.78 × 173.78
+     - +73.8
+     - +53.9
+     - +318.8
+     - +13.4
+     - +1637.4, +227.1 / +1687.7, +271.8
+     - 0
+     - 0
+     - proved
+     - 2.6
+     - 3.0
    * - cnp_port_7
      - bxb_lay_cnp_port_7
-     - 17,817
+     - 18,018
      - 0
-     - 172.01 × 172.01
-     - +5.8
-     - +52.2
-     - +275.0
-     - +12.8
-     - +1474.0, +224.3 / +1607.0, +277.9
+     - 173.64 × 173.64
+     - +77.6
+     - +45.9
+     - +314.2
+     - +10.4
+     - +1631.3, +212.9 / +1688.8, +271.1
      - 0
      - 0
      - proved
-     - 3.2
-     - 3.5
+     - 2.7
+     - 3.1
    * - cnp_ctl
      - bxb_lay_cnp_ctl
-     - 6,930
+     - 6,970
      - 0
-     - 92.89 × 92.89
-     - +302.2
-     - +57.3
-     - +472.9
-     - +16.1
-     - +1456.3, +301.8 / +1590.3, +312.5
+     - 93.26 × 93.26
+     - +345.0
+     - +58.2
+     - +475.6
+     - +16.3
+     - +1463.5, +259.9 / +1604.6, +299.1
      - 0
      - 0
      - proved
-     - 1.3
-     - 1.4
+     - 1.5
+     - 1.6
    * - cnp_front
      - bxb_cnp_front
      - 24,977
@@ -958,8 +954,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 2.5
-     - 3.0
+     - 3.8
+     - 4.8
    * - cnp_front_fwd
      - bxb_lay_cnp_front_fwd
      - 15,055
@@ -973,8 +969,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 1.8
-     - 2.1
+     - 2.7
+     - 3.2
    * - cnp_front_merge
      - bxb_lay_cnp_front_merge
      - 22,831
@@ -988,8 +984,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 1.9
-     - 2.2
+     - 4.5
+     - 5.1
    * - cnp_front_f2
      - bxb_lay_cnp_front_f2
      - 23,619
@@ -1003,8 +999,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 2.0
-     - 2.3
+     - 5.3
+     - 6.2
    * - cnp_front_f4
      - bxb_lay_cnp_front_f4
      - 21,547
@@ -1018,8 +1014,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 2.0
-     - 2.3
+     - 5.2
+     - 5.9
    * - cnp_front_f5
      - bxb_lay_cnp_front_f5
      - 18,620
@@ -1033,8 +1029,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 2.0
-     - 2.2
+     - 5.0
+     - 5.5
    * - cnp_front_f6
      - bxb_lay_cnp_front_f6
      - 18,492
@@ -1048,8 +1044,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 1.9
-     - 2.1
+     - 4.0
+     - 4.7
    * - cnp_front_f7
      - bxb_lay_cnp_front_f7
      - 18,619
@@ -1063,8 +1059,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 1.9
-     - 2.1
+     - 4.2
+     - 4.8
    * - cnp_front_b3
      - bxb_lay_cnp_front_b3
      - 25,176
@@ -1078,8 +1074,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 2.0
-     - 2.4
+     - 5.1
+     - 6.0
    * - cnp_front_b4
      - bxb_lay_cnp_front_b4
      - 25,146
@@ -1093,8 +1089,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 2.4
-     - 2.8
+     - 5.3
+     - 6.2
    * - cnp_front_b5
      - bxb_lay_cnp_front_b5
      - 25,117
@@ -1108,8 +1104,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 2.6
-     - 3.0
+     - 5.0
+     - 6.0
    * - cnp_front_b6
      - bxb_lay_cnp_front_b6
      - 27,753
@@ -1123,8 +1119,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 2.9
-     - 3.3
+     - 7.2
+     - 8.1
    * - cnp_front_b7
      - bxb_lay_cnp_front_b7
      - 23,783
@@ -1138,8 +1134,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 2.2
-     - 2.5
+     - 5.3
+     - 5.9
    * - cnp_front_v2
      - bxb_lay_cnp_front_v2
      - 25,110
@@ -1153,8 +1149,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 2.7
-     - 3.1
+     - 5.1
+     - 5.6
    * - cnp_front_v4
      - bxb_lay_cnp_front_v4
      - 22,839
@@ -1183,7 +1179,7 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 2.1
+     - 2.3
      - 2.5
    * - cnp_front_v6
      - bxb_lay_cnp_front_v6
@@ -1198,8 +1194,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 2.5
-     - 2.9
+     - 2.4
+     - 2.7
    * - cnp_beat
      - bxb_cnp_beat
      - 6,433
@@ -1209,12 +1205,12 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - +75.6
      - +510.0
      - +24.2
-     - none
+     - none, none / none, none
      - 0
      - 0
      - proved
-     - 1.4
-     - 1.4
+     - 1.2
+     - 1.2
    * - sched
      - bxb_lay_sched
      - 130,799
@@ -1228,38 +1224,38 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 7.3
-     - 9.9
+     - 11.3
+     - 16.9
    * - intrinsic
      - bxb_lay_intrinsic
-     - 21,721
+     - 21,954
      - 0
-     - 87.44 × 87.44
-     - +251.9
-     - +28.3
-     - +471.9
-     - +0.6
-     - +1685.4, +168.1 / +1710.3, +250.1
+     - 88.62 × 88.62
+     - +240.5
+     - +28.8
+     - +464.6
+     - +1.7
+     - +1643.4, +149.3 / +1684.9, +239.2
      - 0
      - 0
      - proved
-     - 1.8
-     - 2.0
+     - 1.6
+     - 1.9
    * - perm
      - bxb_lay_perm
-     - 78,479
+     - 50,448
      - 0
-     - 320.89 × 320.89
-     - +102.6
-     - +16.7
-     - +371.4
-     - -5.5
-     - +1886.2, +135.4 / +1821.1, +214.3
+     - 164.34 × 164.34
+     - +274.1
+     - +28.1
+     - +470.0
+     - +15.2
+     - +1904.1, +115.5 / +1812.6, +220.1
      - 0
      - 0
      - proved
-     - 3.0
-     - 3.3
+     - 1.9
+     - 2.3
    * - vnu_lane
      - bxb_lay_vnu_lane
      - 47,219
@@ -1273,23 +1269,23 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 3.3
-     - 4.4
+     - 1.4
+     - 2.4
    * - msgmem
      - bxb_lay_msgmem
-     - 107,088
+     - 123,694
      - 128
-     - 341.54 × 341.54
-     - +176.6
-     - +38.6
-     - +603.5
-     - +19.4
-     - +1524.2, +125.2 / +1641.7, +211.4
+     - 341.86 × 341.86
+     - +98.3
+     - +32.3
+     - +651.1
+     - +33.7
+     - +1062.2, +130.2 / +1424.8, +202.1
      - 0
      - 0
      - proved
-     - 10.0
-     - 10.9
+     - 20.9
+     - 22.2
    * - vnu_tags
      - bxb_lay_vnu_tags
      - 713
@@ -1303,8 +1299,8 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - 0
      - 0
      - proved
-     - 0.9
-     - 0.9
+     - 0.8
+     - 0.8
    * - rst_sync
      - bxb_rst_sync
      - 78
@@ -1314,12 +1310,12 @@ pnr`` at ``PNR_CORES=2``, the sum of their totals (53.3 min of layout,
      - +49.0
      - +633.9
      - +11.9
-     - none
+     - none, none / none, none
      - 0
      - 0
      - proved
      - 0.8
-     - 0.9
+     - 0.8
 
 2.4 Modules in the runs
 -----------------------
@@ -2547,7 +2543,12 @@ again after the changes of this release and are unchanged.
      - ``make formal-ecn-prove``
    * - RTL line and branch coverage, with every cover point of the test plan
      - 90% of lines and of branches in every RTL file, every point hit
-     - 99.0% of lines (3,803 of 3,841) and 98.9% of branches (1,221 of
+     - 99.1% of lines (4,257 of 4,295) and 99.0% of branches (1,345 of
+       1,358) in the CI run of the sign-off on 75b4260, every file at 90%
+       or more (lowest: ``bxb_ratemat.sv`` 91.0% of lines,
+       ``bxb_sched_out.sv`` 93.3% of branches), every cover point hit and
+       649 lines and branches excluded with their reasons; before it 99.0%
+       of lines (3,803 of 3,841) and 98.9% of branches (1,221 of
        1,234) in the two-CPU CI run on 3e6edf4, with every file at 90% or
        more (lowest: ``bxb_ratemat.sv`` 91.0% of lines,
        ``bxb_codetab_enc.sv`` 91.7% of branches), every cover point hit and
@@ -2590,11 +2591,9 @@ again after the changes of this release and are unchanged.
      - ``.ci/run`` under ``taskset -c 0,1``
    * - Layout at both corners, every net routed, no router DRC violation
      - no negative setup, hold, recovery or removal slack at WC and BC
-     - not met: 44 of 46 runs pass; perm misses BC hold by 5.5 ps and
-       cnp_port_3 WC setup by 12.0 ps. Worst WC setup of the others +5.5 ps
-       (codetab), worst BC hold of the others +0.6 ps
-       (intrinsic), worst recovery +796.4 ps (sched) and removal +125.2 ps
-       (msgmem) (section 2.3)
+     - met: 46 of 46 runs pass. Worst WC setup +20.1 ps (cnp_front_b6),
+       worst BC hold +1.7 ps (intrinsic), worst recovery +796.4 ps (sched)
+       and removal +115.5 ps (perm) (section 2.3)
      - ``make pnr``, ``make pnr-NAME``
    * - Equivalence of every routed netlist and of the synthesized netlist of
        every part
@@ -2754,22 +2753,16 @@ below.
   leaf, whose routed netlists are proved at every parameter set of the lane
   (section 2.5). The proof of the synthesized lane part (``make
   equiv-part-bxb_cnp_lane``) takes the lane flat (section 3.3).
-- The cnp_port_3 run misses WC setup by 12.0 ps on the path from
-  ``out_slot`` through the read of its 128-entry V ring to ``out_entries``,
-  between an early input and a late output. Its netlist meets the period
-  only at a synthesis aim of 0.80 (−80.6 ps at 0.85), and no die from
-  utilization 2 to 5, placement density or setup repair margin tried closed
-  the routed path, which missed by 12.0 to 132.2 ps. Ports 4 to 7, of the
-  same V depth, meet it by 5.8 to 15.3 ps at utilization 4.
+- The wrappers of the runs of the CNP lane's parameter sets
+  (``syn/layout/bxb_lay_cnp_*``) repeat the parameters that the lane gives
+  its rings, ports and front ends by hand. They were compared with the
+  lane's elaboration when they were written (section 2.5), and no make
+  target compares them again, so a change of the lane must be carried into
+  them by hand.
 - Every proof that holds clock gates runs with the checker's rule against
   pulses on clocks and resets off, because the boxed gates give it several
   clocks. Glitches on clocks and resets are therefore not looked for in
   these proofs, and the reset is applied without clock ticks.
-- The perm run at ``CFG_LAYOUT`` misses hold at the fast corner by 5.5 ps
-  with its 15 ps repair margin (by 7.4 ps at 25 ps), and 16,450 of its 70,660 cells are hold buffers. Its
-  9,084 ports need a 319 µm die, and the clock tree across it (up to 364 ps
-  at WC) outruns the input hold budget of 0.15 of the period. With a repair
-  margin of 0 it missed BC hold by 4.1 ps (−13.8 ps at 3% utilization).
 - A 15 ps hold margin for every run, tried in ``syn/config.mk``, left
   codetab with 1,296 router violations at its register-file pins
   (``make pnr-codetab``), which routes clean without it, so margins are
@@ -3008,12 +3001,10 @@ below.
 9 Sign-off
 ==========
 
-Release 1.0 is signed off again on commit a81aaf4. Every step below ran
-on the RTL, constraints, layout settings and scripts of that commit, or on
-an earlier commit whose inputs to that step are the same. The later commits
-change documents only. The steps ran on the eight-core build machine beside
-one another and beside CI, so their wall times are those of a loaded
-machine.
+Release 1.0 is signed off again on the RTL, constraints, layout settings
+and scripts of commit 2cfd8ee. The later commits pin the galois package of
+CI and change documents only. The steps ran on the eight-core build machine
+beside one another, so their wall times are those of a loaded machine.
 
 .. list-table:: Sign-off of release 1.0
    :header-rows: 1
@@ -3024,42 +3015,45 @@ machine.
      - Result
      - Wall time
    * - Synthesis of the three parts at 2.5 ns, ASAP7 slow corner
-     - ``make synth SYN_THREADS=2`` on 6a73484
-     - PASS: +104.2 ps (top), +31.8 ps (VNU lane), +88.6 ps (CNP lane),
+     - ``make synth`` on a clean clone of 2cfd8ee
+     - PASS: +47.5 ps (top), +31.8 ps (VNU lane), +98.6 ps (CNP lane),
        section 1.2
-     - 638 s
+     - 1,815 s, beside CI
    * - Synthesis of every unit alone
-     - ``make -j2 synth-units SYN_THREADS=2`` on a81aaf4
-     - PASS: +6.4 ps or more, section 1.3
-     - about 8 min
-   * - Layout of the 23 runs at both corners, with the proof of each routed
+     - ``make synth-unit-NAME`` for the units changed since a81aaf4, on
+       their branches before the merge; the others on a81aaf4
+     - PASS: bxb_dma +110.9 ps, bxb_intrinsic +304.3 ps, bxb_codetab
+       +180.2 ps, bxb_cnp +528.0 ps; every other unit +6.4 ps or more on
+       a81aaf4, not run again, section 1.3
+     - 
+   * - Layout of the 46 runs at both corners, with the proof of each routed
        netlist
-     - ``make -j3 pnr PNR_CORES=2 SYN_THREADS=2 EQUIV_THREADS=2
-       EQUIV_RSS_GB=6`` on bf2539c, the runs named in section 2.3 again
-       with ``make pnr-NAME``, then ``make pnr-table``
-     - FAIL in one run: 22 of 23 runs meet every bound, perm misses BC hold
-       by 5.5 ps. Every net routed, no router DRC violation, 23 of 23
-       routed netlists proved, section 2.3
-     - 26.1 min for the whole list, then 5 to 11 min for each pass of
-       runs made again
+     - ``make pnr`` on the same clone, which stopped in its eleventh run
+       when the disk filled, the other 36 runs with ``make -k -j3 pnr-NAME
+       PNR_CORES=2 SYN_THREADS=2 EQUIV_THREADS=2 EQUIV_RSS_GB=4``, then
+       ``make pnr-table``
+     - PASS: 46 of 46 runs meet every bound of section 2.2, every net
+       routed, no router DRC violation, 46 of 46 routed netlists proved,
+       section 2.3
+     - 57.0 min and 46.3 min, beside CI
    * - Gate-level test of the block, from X
-     - ``make gls-top`` on b2c4cc3
+     - ``make gls-top`` on the same clone
      - PASS: ``top_ref_ebn0`` (9,463 cycles) and ``top_minmax`` (12,912
        cycles) at 4 lanes, every control output known after reset,
        section 4
-     - 1,244 s
+     - 949 s
    * - Gate-level test of the encoder, from X
      - ``make gls-enc``, and with ``GLS_ENC_NETLIST`` of the routed
-       netlist of run enc
+       netlist of run enc, on the same clone
      - PASS: 87 codewords on the synthesized and on the routed netlist,
        14,104 cycles known, section 4
-     - 31 s and 12 s
+     - 16 s and 2 s
    * - CI on eight cores
-     - ``.ci/run`` on a fresh clone of 54479b0, empty HOME
-     - PASS: every check but the listed known failures; 99.0% of lines
-       and 98.7% of branches, every cover point hit; four proofs; 57
-       mutants killed, M52 survives as listed
-     - 44 min 44 s, beside synthesis runs
+     - ``.ci/run`` on a fresh clone of 75b4260, empty HOME
+     - PASS: every check but the listed known failures; 99.1% of lines
+       and 99.0% of branches, every cover point hit; four proofs; 57
+       mutants killed, 5 proved equivalent, M52 and M75 survive as listed
+     - 44 min 1 s, beside layout runs
    * - CI on two CPUs
      - ``.ci/run`` under ``taskset -c 0,1``
      - not run on this sign-off; 105 min 5 s on 29af7cb, above its 100

@@ -116,26 +116,24 @@ doc/implementation.rst, section 7, gives every result in full.
 | Encoder codeword interval, reference code | at most 192 cycles | 68.0 cycles | `make enc-rate` |
 | Netlist slack of the three parts, 2.5 ns | slack ≥ 0 | +47.5 ps (top), +31.8 ps (VNU lane), +98.6 ps (CNP lane), met | `make synth` |
 | Netlist slack of every unit alone | slack ≥ 0 | +6.4 ps or more, met | `make synth-units` |
-| Layout at both corners, composing port budgets, reset release timed | no negative setup, hold, recovery or removal slack, every net routed, no router DRC | 44 of 46 runs met; perm misses BC hold by 5.5 ps, cnp_port_3 WC setup by 12.0 ps | `make pnr`, `make pnr-table` |
+| Layout at both corners, composing port budgets, reset release timed | no negative setup, hold, recovery or removal slack, every net routed, no router DRC | 46 of 46 runs met; worst WC setup +20.1 ps, worst BC hold +1.7 ps | `make pnr`, `make pnr-table` |
 | Equivalence of the routed netlists | proved | 46 of 46 proved | `make pnr` |
 | Gate-level tests from X | pass, control outputs known after reset | `top_ref_ebn0`, `top_minmax` and the encoder (synthesized and routed) pass | `make gls-top`, `make gls-enc` |
 | Mutants, 66 rows | every row killed or proved equivalent, at most two waived | not met: 57 killed, 5 proved equivalent, 2 waived (M05, M06), M52 and M75 survive | `make mutants` |
-| Line and branch coverage, cover points | 90% in every RTL file, every point hit | met: 99.0% of lines, 98.7% of branches, every cover point hit | `make coverage` |
+| Line and branch coverage, cover points | 90% in every RTL file, every point hit | met: 99.1% of lines, 99.0% of branches, every cover point hit | `make coverage` |
 | CI time, two CPUs | at most 100 minutes | not met: 105 min 5 s on 29af7cb | `.ci/run` under `taskset -c 0,1` |
 
 ## Release status
 
 This is release 1.0 with the symbol soft output (`VERSION` 0x00010002). It
-is signed off again on commit a81aaf4 with port budgets whose two sides add
-up to one period at every border and with the reset release timed in every
-run. `make synth` and `make synth-units` meet 2.5 ns, `make pnr` routes all
-23 runs clean and proves every routed netlist, and `make gls-top` and `make
-gls-enc` pass from X. One layout figure is missed: the perm run misses
-fast-corner hold by 5.5 ps after two repair margins. CI passes (44 min 44 s
-on eight cores, beside other jobs). doc/implementation.rst, section 9, lists
-the steps. Every feature of the requirements' first list, the min-max mode
-and the symbol soft output are built, and no data corruption or hang is
-known.
+is signed off again on the RTL and layout settings of commit 2cfd8ee.
+`make synth` meets 2.5 ns in all three parts, `make pnr` lays out all 46
+runs within every bound at both corners and proves every routed netlist,
+`make gls-top` and `make gls-enc` pass from X, and
+CI passes (44 min 1 s on eight cores, beside layout runs).
+doc/implementation.rst, section 9, lists the steps and how the layout was
+run. Every feature of the requirements' first list, the min-max mode and
+the symbol soft output are built, and no data corruption or hang is known.
 
 ## Known issues
 
@@ -155,12 +153,11 @@ test` reports them apart from new failures. doc/implementation.rst, section
 - No proof covers the offset bank choice or the min-max bit of a job, because the job-table proof leaves both offset tables free.
 - The min-max offset table comes from 500 paired frames per offset, which resolves a FER difference of about 1.3e-2 only.
 - The block is not laid out whole. bxb_top, bxb_dec, bxb_dec_path, bxb_vnu, bxb_cnp and bxb_cnp_lane lie in no run, because they hold instances and wiring only.
+- The wrappers of the CNP lane's parameter sets (`syn/layout/bxb_lay_cnp_*`) repeat the lane's parameters by hand, so a change of the lane must be carried into them.
 - The tie cells and buffers that synthesis puts on those levels and the wires between layout runs are timed only in synthesis, with wire loads by fan-out.
 - The unit runs of bxb_dec, bxb_vnu and bxb_cnp leave their lane pins untimed, because those ports share the pins' border times, and only the top part of `make synth` times them.
 - No netlist of the whole CNP lane is proved, and the lane part proof gave no answer.
-- The cnp_port_3 run misses WC setup by 12.0 ps on the read of its 128-entry V ring, at every die and setting tried.
 - Proofs that hold clock gates run without the rule against pulses on clocks and resets, because the boxed gates give the checker several clocks.
-- The perm run misses fast-corner hold by 5.5 ps with its 15 ps hold repair margin (7.4 ps at 25 ps), because its clock tree outruns the input hold budget and its late inputs leave hold buffers little setup time.
 - The vnu_lane and regs runs meet fast-corner hold only with hold repair margins of 15 and 5 ps, set per run because a 15 ps margin for every run left codetab with 1,296 router violations.
 - The synthesized top part is proved on a proof-only run that keeps the units' ports and is not judged on slack, so the netlist of `make synth` is not the one proved.
 - The elaboration check still flags reads whose index is wider than its array, so the proofs hold only while the tests keep those indices in range.
